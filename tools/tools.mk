@@ -11,3 +11,10 @@ SYNTH = gatesyn
 # router and equivalence
 PNR_EXE = laypnr
 EQ_CHECK = eqcheck
+
+# tools that the ci targets call
+.PHONY: check-tools
+check-tools:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
