@@ -1,0 +1,19 @@
++incdir+rtl/include
+rtl/common/vhn_fifo.v
+rtl/common/vhn_ram_sp.v
+rtl/common/vhn_rr_arb.v
+rtl/common/vhn_rst_sync.v
+rtl/ingress/vhn_ingress.v
+rtl/egress/vhn_egress.v
+rtl/addr_map/vhn_addr_map.v
+rtl/tracker/vhn_tracker.v
+rtl/pf/vhn_pf.v
+rtl/bie/vhn_bie.v
+rtl/probe/vhn_probe.v
+rtl/mem/vhn_mem.v
+rtl/databuf/vhn_databuf.v
+rtl/atomic_io/vhn_atomic_io.v
+rtl/reconfig/vhn_reconfig.v
+rtl/ras/vhn_ras.v
+rtl/regs/vhn_regs.v
+rtl/top/vhn_top.v
