@@ -1,0 +1,1305 @@
+Interface specification
+=======================
+
+The Velankanni-HN is the coherence home agent and probe filter for one DDR5
+sub-channel. Every request for a line homed on the sub-channel is serialized
+here. The home probes the sockets that may hold the line, reads memory
+speculatively in parallel, collects the probe responses, and returns the data
+to the requester. This document specifies everything seen at the ports and
+registers of ``vhn_top``. It is the authority for the reference model and the
+tests. Where the RTL and this document disagree, this document decides which
+one is fixed.
+
+The coherence model follows the broadcast invalidation protocol with a sparse
+probe filter described in the HyperTransport Technology Tutorial, Hot Chips
+2009 (sections "Cache Coherence Support" and "AMD cHT HT-Assist (Probe
+Filter)"), and its hot-plug transaction termination and sync-flood isolation
+(section "HT3 - Hot Plugging"). The message set, flit formats and encodings
+below are the project's own.
+
+Names in ``UPPER_CASE`` are the localparams of ``rtl/include/vhn_msg.vh``,
+``vhn_pf.vh`` and ``vhn_regs.vh``.
+
+
+Clock, reset and build parameters
+---------------------------------
+
+Every port belongs to one clock, ``clk``, with a target of 400 MHz. All
+inputs are sampled and all outputs change on its rising edge.
+
+The reset ``rst_n`` is active low. It is asserted asynchronously and released
+inside the block through a two-flop synchronizer, so the logic leaves reset
+on the second rising edge of ``clk`` after ``rst_n`` rises. While the logic
+is in reset, and until ``home_ready`` rises, the socket and memory ports
+accept no transfer and the register port accepts only reads of ``STATUS``
+once reset has ended:
+
+* ``req_in_credit``, ``rsp_in_credit``, ``prb_out_valid``,
+  ``rsp_out_valid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+  ``m_axi_rready`` and ``m_axi_bready`` are low.
+* Flits presented on ``req_in_valid`` or ``rsp_in_valid`` and credits
+  presented on ``prb_out_credit`` or ``rsp_out_credit`` are ignored.
+* APB accesses complete with PSLVERR as given in `APB rules`_.
+
+After the synchronized reset ends, the probe filter clears every set. The
+clear takes ``PF_SETS / PF_BANKS`` cycles (2,048 at the shipped size).
+``home_ready`` rises no later than 32 cycles after the clear has finished,
+so at most 2,082 cycles after ``rst_n`` rises in the shipped build.
+``home_ready`` falls only when ``rst_n`` is asserted.
+
+The home leaves reset with the following state, because a reset of the home
+alone can leave lines in the sockets' caches:
+
+=====================  ===============================================
+item                   value after reset
+=====================  ===============================================
+probe mode             broadcast
+epoch                  0 (copy 0 of the address map is used)
+address map            both copies zero, so every range is disabled
+enabled ways           all 16
+enabled sockets        all 8
+port-to-socket map     port p is socket p
+error log and counts   empty
+=====================  ===============================================
+
+Because copy 0 is disabled and cannot be written while it is in use (see
+`Address map registers`_), every request decodes to "no range" until software
+has written copy 1 and issued an epoch switch.
+
+The block is built once. The parameters of ``vhn_top`` take other values only
+for the layout flow and for formal proofs.
+
+==================  =======  =========  ==========================================
+parameter           shipped  make pnr   meaning
+==================  =======  =========  ==========================================
+``TRK_N``           128      32         tracker entries
+``TRK_WB_N``        4        2          entries reserved for write-backs
+``TRK_EV_N``        20       4          entries reserved for evictions
+``TRK_SWEEP_N``     32       8          general entries a way-disable sweep borrows
+``PF_SETS``         8,192    512        probe-filter sets of 16 ways
+``WB_LINES``        64       16         write-buffer lines
+==================  =======  =========  ==========================================
+
+The general pool holds ``TRK_N - TRK_WB_N - TRK_EV_N`` entries (104 shipped,
+26 for make pnr).
+
+
+Ports
+-----
+
+Socket ports
+~~~~~~~~~~~~
+
+There are ``NUM_PORTS`` = 8 socket ports. Port 0 is the on-die mesh port of
+the local socket and ports 1 to 7 are socket links. All eight carry the same
+messages. Every signal below is a vector of eight lanes, and lane ``p`` of a
+bus of width ``W`` per lane occupies bits ``[p*W + W-1 : p*W]``.
+
+==================  =====  ==================  ==========================================
+port                dir    width per lane      use
+==================  =====  ==================  ==========================================
+``req_in_valid``    in     1                   a request flit is transferred
+``req_in_flit``     in     ``REQ_W`` = 69      request flit
+``req_in_credit``   out    1                   one REQ credit returned to the socket
+``rsp_in_valid``    in     1                   a response flit is transferred
+``rsp_in_hdr``      in     ``RSP_HDR_W`` = 26  response header
+``rsp_in_data``     in     512                 line data, valid when the header's data bit is set
+``rsp_in_mask``     in     64                  byte mask of a partial write
+``rsp_in_credit``   out    1                   one RSP credit returned to the socket
+``prb_out_valid``   out    1                   a probe flit is transferred
+``prb_out_flit``    out    ``PRB_W`` = 50      probe flit
+``prb_out_credit``  in     1                   one PRB credit returned to the home
+``rsp_out_valid``   out    1                   a response flit is transferred
+``rsp_out_hdr``     out    26                  response header
+``rsp_out_data``    out    512                 line data, valid when the header's data bit is set
+``rsp_out_credit``  in     1                   one RSP credit returned to the home
+``link_up``         in     1                   the socket behind the port is reachable
+==================  =====  ==================  ==========================================
+
+A flit is transferred in every cycle in which its valid is high. There is no
+ready signal, because a sender transmits only when it holds a credit. Byte
+``k`` of a line is bits ``[8k+7:8k]`` of its data lane and is selected by bit
+``k`` of the mask. Byte ``k`` has the system address of the line plus ``k``.
+
+Memory port
+~~~~~~~~~~~
+
+The memory port is an AXI4 manager toward the DDR5 controller. Only the
+signals below are ports. The integrator ties the controller's other AXI4
+inputs to their defaults.
+
+==================  =====  =====  ==============================================
+port                dir    width  value driven by the home
+==================  =====  =====  ==============================================
+``m_axi_arvalid``   out    1
+``m_axi_arready``   in     1
+``m_axi_arid``      out    8      tracker index in bits 6:0, bit 7 zero
+``m_axi_araddr``    out    36     local byte address of the line, bits 5:0 zero
+``m_axi_arlen``     out    8      0
+``m_axi_arsize``    out    3      6 (64 bytes)
+``m_axi_arburst``   out    2      1 (INCR)
+``m_axi_rvalid``    in     1
+``m_axi_rready``    out    1
+``m_axi_rid``       in     8
+``m_axi_rdata``     in     512
+``m_axi_rresp``     in     2
+``m_axi_rlast``     in     1      must be high, not checked
+``m_axi_ruser``     in     1      read data is poisoned
+``m_axi_awvalid``   out    1
+``m_axi_awready``   in     1
+``m_axi_awid``      out    8      write-buffer line index in bits 5:0, bits 7:6 zero
+``m_axi_awaddr``    out    36     local byte address of the line, bits 5:0 zero
+``m_axi_awlen``     out    8      0
+``m_axi_awsize``    out    3      6
+``m_axi_awburst``   out    2      1
+``m_axi_wvalid``    out    1
+``m_axi_wready``    in     1
+``m_axi_wdata``     out    512
+``m_axi_wstrb``     out    64     all ones
+``m_axi_wlast``     out    1      1
+``m_axi_wuser``     out    1      the line is written poisoned
+``m_axi_bvalid``    in     1
+``m_axi_bready``    out    1
+``m_axi_bid``       in     8
+``m_axi_bresp``     in     2
+==================  =====  =====  ==============================================
+
+Register port
+~~~~~~~~~~~~~
+
+==============  =====  =====  ==============================================
+port            dir    width  use
+==============  =====  =====  ==============================================
+``psel``        in     1      APB select
+``penable``     in     1      APB access phase
+``pwrite``      in     1      write access
+``paddr``       in     12     byte address of a 32-bit register
+``pwdata``      in     32
+``prdata``      out    32     zero on writes and on refused reads
+``pready``      out    1      high in every access phase
+``pslverr``     out    1      the access was refused
+==============  =====  =====  ==============================================
+
+Status ports
+~~~~~~~~~~~~
+
+===================  =====  ==================================================
+port                 dir    meaning
+===================  =====  ==================================================
+``clk``              in     the clock
+``rst_n``            in     active-low asynchronous reset
+``home_ready``       out    reset and the probe-filter clear have finished
+``irq_error``        out    level, ``ERR_STATUS.VALID`` and ``CTRL.IRQ_EN``
+``sync_flood_req``   out    level, set on a fatal error when enabled, held until reset
+``reconfig_busy``    out    a reconfiguration flow is running (``STATUS.BUSY``)
+===================  =====  ==================================================
+
+
+Flits
+-----
+
+Every field not listed for an opcode is ignored by the receiver and driven
+zero by the home. Testbenches drive such fields zero as well.
+
+Request flit
+~~~~~~~~~~~~
+
+==========  =============  ===================================================
+bits        field          meaning
+==========  =============  ===================================================
+3:0         opcode         ``REQ_*``
+11:4        rtag           requester's tag, returned in every response to it
+57:12       address        46-bit system byte address
+61:58       stream         posted-write stream of the source (``NC_WRITE``)
+62          relaxed        posted write not ordered with its stream
+63          posted         ``NC_WRITE`` expects no completion
+64          full           ``NC_WRITE`` writes the whole line
+67:65       aop            atomic operation (``AOP_*``)
+68          asize          atomic size, 0 for 4 bytes, 1 for 8 bytes
+==========  =============  ===================================================
+
+The home uses address bits 45:6 as the line address. Bits 5:0 are used only
+by ``REQ_ATOMIC``. The address of ``REQ_FLUSH`` and ``REQ_FENCE`` is not
+decoded.
+
+Probe flit
+~~~~~~~~~~
+
+==========  =============  ===================================================
+bits        field          meaning
+==========  =============  ===================================================
+2:0         opcode         ``PRB_*``
+9:3         htag           tracker index of the probing transaction
+49:10       address        40-bit system line address (system address bits 45:6)
+==========  =============  ===================================================
+
+A flush-cache probe has htag and address zero.
+
+Response header
+~~~~~~~~~~~~~~~
+
+==========  =============  ===================================================
+bits        field          meaning
+==========  =============  ===================================================
+3:0         opcode         ``RSP_*``
+11:4        rtag           home to socket: the request's rtag
+18:12       htag           tracker index of the transaction
+21:19       state          ``CST_*``, see the opcode tables
+23:22       status         ``STS_OK``, ``STS_POISON`` or ``STS_ERROR``
+24          cancel         ``RSP_WR_DATA`` carries no data
+25          data           the data lane carries a line
+==========  =============  ===================================================
+
+
+Message set
+-----------
+
+Each port has three virtual channels in each direction. The home receives on
+REQ and RSP and sends on PRB and RSP. A socket answers probes and pulls on
+RSP, which the home always sinks, so the channels form no cycle.
+
+Requests, socket to home
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+================  ====  ======================================================
+opcode            code  meaning
+================  ====  ======================================================
+``RD_SHARED``     0     read a line to cache it shared (granted S or E)
+``RD_EXCL``       1     read a line to write it (granted M)
+``UPGRADE``       2     gain write permission for a line held S or O
+``WRITEBACK``     3     write back a dirty line (held M or O)
+``EVICT_CLEAN``   4     notice that a clean line (S or E) was dropped
+``NC_READ``       5     non-coherent read of a line by the host bridge
+``NC_WRITE``      6     non-coherent write, full line or byte-masked
+``ATOMIC``        7     read-modify-write of 4 or 8 aligned bytes at home
+``FLUSH``         8     complete when earlier posted writes reach memory
+``FENCE``         9     order later posted writes after earlier ones
+================  ====  ======================================================
+
+Opcodes 10 to 15 are reserved. A socket must not send them, and the home's
+behaviour on them is undefined.
+
+Probes, home to socket
+~~~~~~~~~~~~~~~~~~~~~~
+
+===================  ====  ===================================================
+opcode               code  meaning
+===================  ====  ===================================================
+``PRB_INV``          0     invalidate the line
+``PRB_DOWNGRADE``    1     keep at most a shared or owned copy
+``PRB_READ``         2     supply dirty data, no state change
+``PRB_FLUSH_CACHE``  3     write back or drop every line of this home
+===================  ====  ===================================================
+
+Responses, socket to home
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ====  ======================================================
+opcode                 code  fields used
+=====================  ====  ======================================================
+``RSP_PRB_ACK``        0     htag of the probe, state held before the probe
+``RSP_PRB_ACK_DATA``   1     htag, state before the probe, status, data bit and line
+``RSP_COMP_ACK``       2     htag of the ``RSP_DATA`` or ``RSP_UPG_GRANT``
+``RSP_WR_DATA``        3     htag of the pull, cancel, status, data bit, line, mask
+``RSP_FLUSH_DONE``     4     htag of the flush-cache probe (zero)
+=====================  ====  ======================================================
+
+The data bit is set exactly for ``RSP_PRB_ACK_DATA`` and for a
+``RSP_WR_DATA`` without cancel. A socket sets status ``STS_POISON`` on data
+that it holds poisoned, and the home then treats the line as poisoned. The
+mask is used only by a partial ``NC_WRITE``.
+
+Responses, home to socket
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ====  ======================================================
+opcode                 code  fields used
+=====================  ====  ======================================================
+``RSP_DATA``           8     rtag, htag, granted state, status, data bit set, line
+``RSP_UPG_GRANT``      9     rtag, htag, state ``CST_M``, status ``STS_OK``
+``RSP_PULL``           10    rtag, htag
+``RSP_DONE``           11    rtag, htag, status ``STS_OK`` or ``STS_ERROR``
+=====================  ====  ======================================================
+
+The granted state of ``RSP_DATA`` is ``CST_S``, ``CST_E`` or ``CST_M`` for a
+cache request and ``CST_I`` for ``NC_READ``, ``ATOMIC`` and every error
+response. With ``STS_ERROR`` the line is zero. With ``STS_POISON`` the line
+is delivered and the requester marks it poisoned. The socket does not use
+the htag of ``RSP_DONE``.
+
+
+Transactions
+------------
+
+The table lists the messages of each request. Every ``RSP_DATA`` and
+``RSP_UPG_GRANT`` is answered with ``RSP_COMP_ACK`` carrying its htag, sent
+after the requester has installed the line. The home keeps the line busy until
+that acknowledgment arrives, so a later probe of the line cannot overtake the
+data it follows.
+
+=====================  ===================================  ===================================
+request                home sends                           requester sends
+=====================  ===================================  ===================================
+``RD_SHARED``          ``RSP_DATA`` S or E                  ``RSP_COMP_ACK``
+``RD_EXCL``            ``RSP_DATA`` M                       ``RSP_COMP_ACK``
+``UPGRADE``            ``RSP_UPG_GRANT`` or ``RSP_DATA`` M  ``RSP_COMP_ACK``
+``WRITEBACK``          ``RSP_PULL``, then ``RSP_DONE``      ``RSP_WR_DATA`` (line or cancel)
+``EVICT_CLEAN``        ``RSP_DONE``                         nothing
+``NC_READ``            ``RSP_DATA`` I                       ``RSP_COMP_ACK``
+``NC_WRITE``           ``RSP_PULL``, then ``RSP_DONE``      ``RSP_WR_DATA``
+posted ``NC_WRITE``    ``RSP_PULL``                         ``RSP_WR_DATA``
+``ATOMIC``             ``RSP_PULL``, then ``RSP_DATA`` I    ``RSP_WR_DATA``, ``RSP_COMP_ACK``
+``FLUSH``              ``RSP_DONE``                         nothing
+``FENCE``              ``RSP_DONE``                         nothing
+=====================  ===================================  ===================================
+
+Data pull
+~~~~~~~~~
+
+Requests never carry data. The home sends ``RSP_PULL`` when the transaction is
+the active one on its line and it has room for the data, and the socket
+answers with ``RSP_WR_DATA`` carrying the pull's htag. For ``WRITEBACK`` the
+line is whole and the mask is ignored. A write-back whose data has already
+been given to a probe is answered with cancel set and no data. Only a
+write-back may be cancelled. For ``NC_WRITE`` with the full bit set the whole
+line is written and the mask is ignored. Otherwise the bytes whose mask bit
+is set are merged into the line.
+
+The home sends ``RSP_DONE`` for a write-back, and for a non-posted
+``NC_WRITE``, when the write is performed. A write is performed when its line
+has entered the home's write buffer, and from then on every read of the line
+returns it. A cancelled write-back is answered ``RSP_DONE`` when the pulled
+cancel has arrived.
+
+Atomics
+~~~~~~~
+
+``ATOMIC`` operates on the 4 or 8 bytes at address bits 5:0, aligned down to
+the size. The pulled line carries the operand at those bytes, little-endian,
+and its mask is ignored. For ``AOP_CAS`` the operand is the compare value and
+the swap value is at the byte offset XOR 8 in the same line.
+
+============  ====  ============================================
+operation     code  new value
+============  ====  ============================================
+``AOP_ADD``   0     old + operand, wrapping at the operand size
+``AOP_AND``   1     old AND operand
+``AOP_OR``    2     old OR operand
+``AOP_XOR``   3     old XOR operand
+``AOP_SWAP``  4     operand
+``AOP_CAS``   5     swap value if old equals the compare value, else old
+============  ====  ============================================
+
+Codes 6 and 7 are reserved and must not be sent. The new line is written to
+memory in every case, and ``RSP_DATA`` returns the whole old line.
+
+Flush and fence
+~~~~~~~~~~~~~~~
+
+``FENCE`` is answered ``RSP_DONE`` when every posted write that its source
+sent before it has been performed. ``FLUSH`` is answered ``RSP_DONE`` when
+every posted write that its source sent before it has received its AXI write
+response. Neither takes part in a line's serialization, and neither has an
+address decode error.
+
+
+Probes and the socket's answers
+-------------------------------
+
+A socket answers every probe with one ``RSP_PRB_ACK`` or ``RSP_PRB_ACK_DATA``
+carrying the probe's htag and the state it held before the probe. The state
+after the probe is:
+
+===============  =================  ==================  ==================
+state before     ``PRB_INV``        ``PRB_DOWNGRADE``   ``PRB_READ``
+===============  =================  ==================  ==================
+M                I, with data       O, with data        M, with data
+O                I, with data       O, with data        O, with data
+E                I                  S                   E
+S                I                  S                   S
+I                I                  I                   I
+===============  =================  ==================  ==================
+
+A socket whose write-back of the line is pending (sent or waiting for a REQ
+credit, and not yet answered ``RSP_DONE``) no longer holds the line in its
+cache and answers as follows.
+
+* The first probe of the line after the write-back was issued, of any kind,
+  is answered ``RSP_PRB_ACK_DATA`` with state I and the dirty line.
+* Once the data has been given to a probe or to the pull, every later probe
+  of the line is answered ``RSP_PRB_ACK`` with state I.
+* If a probe took the data, the pull is answered with cancel set.
+
+The home treats "state I with data" as dirty data that nobody keeps. The
+probing transaction writes it to memory unless its requester is granted M,
+and the socket is no longer a holder.
+
+``PRB_FLUSH_CACHE`` asks the socket to issue a ``WRITEBACK`` for every dirty
+line of this home that it holds when the probe arrives and an
+``EVICT_CLEAN`` for every clean one. The socket sends ``RSP_FLUSH_DONE`` only
+after the home has answered every one of these requests with ``RSP_DONE``.
+It may keep issuing other requests meanwhile, and lines granted to it after
+the probe arrived need not be flushed.
+
+
+Rules for sockets
+-----------------
+
+Every socket model, and the link layer in front of it, follows these rules.
+The home relies on them and does not check them unless stated.
+
+1. A flit is sent on REQ or RSP only against a credit. PRB and RSP credits are
+   returned to the home as buffer space frees, without waiting for a REQ
+   credit or for any response to the socket's own requests.
+2. Probes and pulls are answered, and ``RSP_COMP_ACK`` is sent, without
+   waiting for a REQ credit or for any response to the socket's own requests.
+   ``RSP_FLUSH_DONE`` is the only answer that waits, as stated above.
+3. A socket has at most one cache request (``RD_SHARED``, ``RD_EXCL``,
+   ``UPGRADE``, ``WRITEBACK``, ``EVICT_CLEAN``) outstanding per line. Its host
+   bridge's ``NC_READ``, ``NC_WRITE`` and ``ATOMIC`` requests are not limited
+   by this.
+4. ``UPGRADE`` is sent only from S or O, and the copy is not dropped while the
+   upgrade is outstanding unless a probe invalidates it. When an upgrade is
+   answered with ``RSP_DATA`` and the requester's copy is still valid, it keeps
+   its own data and takes only the M state. It installs the data only if a
+   probe invalidated its copy meanwhile.
+5. A line held M or O leaves the cache only by ``WRITEBACK``. A line held S or E
+   may be dropped silently, except that a flush-cache probe requires an
+   ``EVICT_CLEAN`` for it.
+6. Rtags are unique among the socket's outstanding requests. The home does not
+   check them.
+7. A socket must not send two data-carrying answers to one transaction.
+8. A socket must not pulse ``prb_out_credit`` or ``rsp_out_credit`` while
+   ``home_ready`` is low, and must not grant more than 31 credits on one
+   channel.
+
+
+Credits and the restart handshake
+---------------------------------
+
+Each sender keeps one credit counter per virtual channel and port. It
+decrements the counter for each flit it sends and increments it for each
+credit pulse it receives. A credit pulse is one cycle of the credit signal
+high and returns one credit.
+
+The home's REQ and RSP buffers hold ``REQ_BUF_DEPTH`` = 8 and
+``RSP_BUF_DEPTH`` = 8 flits per port. In the first 16 cycles after
+``home_ready`` rises, the home pulses ``req_in_credit`` and ``rsp_in_credit``
+of every port 8 times each, at most once per cycle. From then on it returns
+one credit each time it removes a flit from a buffer. The home starts with
+zero PRB and RSP credits toward every port. The link layer grants its own
+buffer depth on ``prb_out_credit`` and ``rsp_out_credit`` once it sees
+``home_ready`` high.
+
+``home_ready`` is the restart handshake for a reset of the home alone. When a
+socket's link layer sees ``home_ready`` low, it:
+
+* zeroes its REQ and RSP credit counters toward the home,
+* discards every flit it has received from the home and not yet processed,
+  and every flit in flight toward the home,
+* forgets every transaction with the home, sending no answer to a probe, pull
+  or data response from before, and
+* keeps the lines in its cache in their present states.
+
+After ``home_ready`` rises the credits are exchanged again as after a cold
+start, and only then are flits sent. A request that had not completed is sent
+again if the socket still needs it. A write-back that had not received
+``RSP_DONE`` must be sent again, because its data is still dirty in the
+socket. Because the home forgets every tracker index at reset and the socket
+discards every answer from before it, an old acknowledgment can never reach a
+new transaction that reuses its index.
+
+A socket port whose ``link_up`` is low keeps its link layer running: the link
+layer keeps returning PRB and RSP credits for the flits that the home sends,
+and discards those flits. Credits are not reset by ``link_up``.
+
+
+Probe targets and grants
+------------------------
+
+The probe mode decides which sockets are probed. Only enabled sockets
+(``SOCKET_EN``) are probed, and a probe to a socket whose port has
+``link_up`` low counts as answered with ``RSP_PRB_ACK`` state I at once.
+Sockets map to ports through ``PORT_SOCKET``, and a request's source socket is
+the socket of the port it arrived on.
+
+==================  ============================  ============================
+request             broadcast and warm-up modes   directed mode
+==================  ============================  ============================
+``RD_SHARED``       ``PRB_DOWNGRADE`` to every    ``PRB_DOWNGRADE`` to the
+                    enabled socket but the        entry's owner (EM or O) if it
+                    requester                     is not the requester
+``RD_EXCL``         ``PRB_INV`` to every enabled  ``PRB_INV`` to every listed
+                    socket but the requester      holder but the requester
+``UPGRADE``         as ``RD_EXCL``                as ``RD_EXCL``
+``WRITEBACK``       none                          none
+``EVICT_CLEAN``     none                          none
+``NC_READ``         ``PRB_READ`` to every         ``PRB_READ`` to the entry's
+                    enabled socket                owner (EM or O), the
+                                                  requester included
+``NC_WRITE``        ``PRB_INV`` to every enabled  ``PRB_INV`` to every listed
+                    socket                        holder, the requester included
+``ATOMIC``          as ``NC_WRITE``               as ``NC_WRITE``
+eviction            ``PRB_INV`` to every enabled  ``PRB_INV`` to every listed
+                    socket                        holder
+==================  ============================  ============================
+
+The non-coherent requests and atomics probe the requesting socket as well,
+because its host bridge does not see its caches. ``FLUSH`` and ``FENCE`` send
+no probes.
+
+Data and grants
+~~~~~~~~~~~~~~~
+
+Data returned to a requester, or merged by a write or atomic, comes from the
+probe answer that carries data, if any, and otherwise from memory. Dirty data
+from a probe always wins over the speculative memory read, whichever arrives
+first.
+
+* ``RD_SHARED`` is granted E when, after its probes, no socket other than the
+  requester is left holding the line (in directed mode, none is left listed).
+  Otherwise it is granted S. An owner that answered with its M or O state
+  keeps the line in O, and memory is not written.
+* ``RD_EXCL`` is always granted M. ``UPGRADE`` in directed mode, with the
+  requester still listed as a holder, reads no memory and is answered
+  ``RSP_UPG_GRANT``. In every other case an upgrade is answered ``RSP_DATA``
+  with state M, from dirty probe data or memory.
+* ``NC_READ`` leaves every holder's state unchanged, except that a pending
+  write-back's data is written to memory.
+
+The home writes a line to memory for a write-back that was not cancelled, for
+every ``NC_WRITE`` and ``ATOMIC``, for an eviction that collected dirty data,
+and for "state I with data" from a pending write-back when the requester is
+not granted M. A line whose owner answered a downgrade or read probe with data
+stays dirty in that owner and is not written.
+
+Probe-filter entries
+~~~~~~~~~~~~~~~~~~~~
+
+In directed and warm-up modes the probe filter holds an entry per tracked
+line, keyed by its local line address. The entry has a state (``PFS_*``), an
+owner and an 8-bit sharer vector.
+
+==========  ===========================================================
+state       meaning
+==========  ===========================================================
+``PFS_I``   no entry (the way is free)
+``PFS_EM``  the owner alone holds the line E or M, sharers zero
+``PFS_O``   the owner holds it O and the sharers hold it S
+``PFS_S``   the sharers hold it S, owner zero
+==========  ===========================================================
+
+The owner is never also set in the sharer vector. An entry may list a socket
+that has silently dropped a clean line, and never omits a socket that holds
+the line in directed mode.
+
+The entry is written once, when the transaction completes. Its new value is
+derived from each socket's state after the transaction:
+
+* a probed socket takes the state after its probe from the table in `Probes
+  and the socket's answers`_, or I if it answered state I with data,
+* the requester of a cache request takes its granted state, and the requester
+  of ``WRITEBACK`` or ``EVICT_CLEAN`` takes I,
+* every other socket keeps its listed role (owner in ``PFS_EM`` as E, owner in
+  ``PFS_O`` as O, sharers as S).
+
+The entry is then ``PFS_EM`` with the socket in E or M if there is one,
+otherwise ``PFS_O`` with the socket in O as owner and the sockets in S as
+sharers, otherwise ``PFS_S`` if any socket is in S, otherwise ``PFS_I``. For
+``NC_WRITE``, ``ATOMIC`` and evictions every holder was invalidated, so the
+entry becomes ``PFS_I``. A request that misses allocates an entry only if it
+is a cache read (``RD_SHARED``, ``RD_EXCL``, ``UPGRADE``). A write-back,
+clean eviction notice or non-coherent request that misses writes nothing.
+
+The resulting directed-mode transitions, for a request from socket r, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 22 40
+
+   * - request
+     - entry before
+     - probes
+     - entry after and grant
+   * - ``RD_SHARED``
+     - miss, or EM(r)
+     - none
+     - EM(r), granted E
+   * - ``RD_SHARED``
+     - EM(o)
+     - downgrade o
+     - O(o, {r}) granted S if o answered M. S({o, r}) granted S if o answered E. EM(r) granted E if o answered I.
+   * - ``RD_SHARED``
+     - O(o, s)
+     - downgrade o
+     - O(o, s+r) granted S. If o answered I, S(s+r) granted S, or EM(r) granted E when s holds no socket but r.
+   * - ``RD_SHARED``
+     - S(s)
+     - none
+     - S(s+r) granted S, or EM(r) granted E when s holds no socket but r
+   * - ``RD_EXCL``
+     - any
+     - invalidate every holder but r
+     - EM(r), granted M
+   * - ``UPGRADE``, r listed
+     - EM(r), O or S
+     - invalidate every holder but r
+     - EM(r), ``RSP_UPG_GRANT``
+   * - ``UPGRADE``, r not listed
+     - any
+     - invalidate every holder
+     - EM(r), ``RSP_DATA`` M
+   * - ``WRITEBACK``
+     - EM(r) or O(r, s)
+     - none
+     - I from EM. S(s) from O, or I when s is empty.
+   * - ``EVICT_CLEAN``
+     - r listed
+     - none
+     - r removed, I when no holder is left
+   * - ``NC_READ``
+     - EM(o) or O(o, s)
+     - read o
+     - unchanged, with o removed if it answered I
+   * - ``NC_WRITE``, ``ATOMIC``
+     - any
+     - invalidate every holder
+     - I
+   * - eviction
+     - any
+     - invalidate every holder
+     - I
+
+In warm-up mode the probes are broadcast, and the entry is written by the same
+rule from the answers of every enabled socket. In broadcast mode the probe
+filter is neither read nor written.
+
+
+Where requests meet
+-------------------
+
+The table gives the outcome wherever two operations can meet on one line or
+resource. "Free" means that either order may be seen and both are correct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - meeting
+     - outcome
+   * - two requests on one line
+     - They are served one at a time, each completing (including its
+       ``RSP_COMP_ACK``) before the next is probed or answered. Requests from
+       one port are served in arrival order. Between ports the order is free.
+   * - a request and a write-back of the same line
+     - Free. If the request goes first, its probe finds the pending write-back
+       and takes the dirty data, and the pull is cancelled. If the write-back
+       goes first, memory is written and the request reads it. The requester
+       sees the dirty data either way.
+   * - a probe and a pending write-back
+     - The first probe takes the data as state I with data, later probes get
+       state I without data, and the pull is cancelled.
+   * - two writes to one line at AXI
+     - At most one write per line is outstanding on AXI (from the AW
+       handshake to its B response). A later write of the line is merged into
+       the buffered line if that has not been sent, or is sent after the B
+       response of the earlier one. No read address of a line is issued while
+       a write of it is outstanding or buffered. Reads in the meantime return
+       the newest buffered data.
+   * - two reads of one line at AXI
+     - Allowed with different ARIDs, because a speculative read can still be
+       in flight when the next transaction on the line starts. Its data is
+       discarded.
+   * - responses from several sockets in one cycle
+     - All are accepted. Acknowledgments from different sockets to one
+       transaction in one cycle are all counted. Data answers go to the slot
+       of their own transaction, so the order in which they are written is
+       free and not visible.
+   * - a request and an epoch switch
+     - Every request is decoded wholly under one copy of the map. A request
+       whose flit arrives after ``STATUS.BUSY`` has returned to 0 uses the new
+       copy. One that was waiting during the switch may use either copy.
+       Posted writes of a source decoded under the new epoch are performed
+       after that source's posted writes decoded under the old epoch.
+   * - a request and a change to broadcast mode
+     - A transaction whose probe-filter lookup was issued before the change
+       completes in directed mode. Later lookups use broadcast mode.
+   * - a request and warm-up
+     - Transactions looked up while the mode reads broadcast probe by
+       broadcast and write no entry. Those looked up in warm-up probe by
+       broadcast and write entries. The flush-cache probes are sent only
+       after every transaction allocated before warm-up began has completed.
+   * - a request and a way disable
+     - Free-way and victim choice stop using the ways when the command is
+       accepted. A request that had already reserved a disabled way completes
+       normally and its entry is then removed by the sweep.
+   * - a request and a socket removal
+     - Requests from the departing socket are served normally until
+       ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty. The socket
+       must send none after ``RSP_FLUSH_DONE``. One sent anyway is served
+       either normally or with an error response (free).
+   * - a request and an eviction of its line
+     - The eviction is a transaction on the victim line and is serialized
+       with the other transactions on it in allocation order.
+   * - a request and a link going down
+     - Transactions waiting on the socket complete at once as described in
+       `Errors`_.
+
+
+Ordering
+--------
+
+* Per line, one transaction is active at a time and the others wait in
+  allocation order. Requests from one port are allocated in arrival order.
+* Posted writes of one source and stream are performed in arrival order. Posted
+  writes with the relaxed bit set, and posted writes of different streams, are
+  not ordered with each other.
+* A ``FENCE`` holds every later posted write of its source, in every stream,
+  until every earlier posted write of that source is performed.
+* An epoch switch acts as a fence for every source.
+* Reads and non-posted writes are not ordered with posted writes. A source
+  that needs them ordered waits for the ``RSP_DONE`` of a ``FENCE`` or
+  ``FLUSH``.
+
+The source of a request is its port.
+
+
+Memory port use
+---------------
+
+Every AXI transfer is one beat of one whole line. Partial writes and atomics
+are merged in the home, so ``m_axi_wstrb`` is all ones.
+
+* ARID is the index of the tracker entry that issued the read. An ARID is not
+  issued again until its R beat has arrived, so at most 128 reads are
+  outstanding. R beats of different IDs may return in any order.
+* AWID is the index of the write-buffer line, and at most 64 writes are
+  outstanding. B responses of different IDs may return in any order.
+* ``m_axi_wuser`` marks a line written poisoned. ``m_axi_ruser`` high marks
+  read data as poisoned.
+* The home may hold ``m_axi_rready`` and ``m_axi_bready`` low.
+* ``m_axi_rresp`` or ``m_axi_bresp`` of SLVERR or DECERR is an error (see
+  `Errors`_). EXOKAY is treated as OKAY.
+
+The DDR5 controller is reset together with the home.
+
+
+Address decode
+--------------
+
+Each request's 46-bit system address ``A`` is decoded under the copy of the
+address map selected by the epoch when the request is decoded. ``B`` is
+``A[45:26]``, the 64 MiB block number, and the fields below are those of the
+matching range.
+
+1. If an enabled MMIO range has ``BASE <= B <= LIMIT``, the result is MMIO.
+2. Otherwise the enabled DRAM range with the lowest index that has
+   ``BASE <= B <= LIMIT`` is used. If there is none, the result is no range.
+3. The range interleaves ``2**w`` ways (``w = WAYS``, 0 to 3) at a granule of
+   ``2**g`` bytes with ``g = 6 + GRAN`` (64 bytes to 8 KiB). If ``w`` is not
+   zero and ``A[g+w-1:g]`` differs from ``INDEX[w-1:0]``, the line belongs to
+   another home.
+4. Otherwise the interleave bits are removed from the offset in the range and
+   the local base is added::
+
+      O = A - BASE * 2**26
+      R = (O >> (g + w)) * 2**g + O % 2**g
+      L = (LOCAL * 2**26 + R) % 2**36
+
+   The local line address ``L[35:6]`` keys the probe filter, and ``L`` with
+   bits 5:0 zero is the AXI address.
+
+A range whose ``LIMIT`` is below its ``BASE`` matches nothing. Software sizes
+the ranges so that local addresses do not overflow 36 bits or overlap.
+
+Back-invalidation probes carry a system address rebuilt from the local line
+address under the current epoch's copy. The enabled DRAM range with the
+lowest index whose local window contains ``L`` is used, and the interleave
+bits are put back::
+
+   R = L - LOCAL * 2**26
+   O = (R >> g) * 2**(g + w) + INDEX[w-1:0] * 2**g + R % 2**g
+   A = BASE * 2**26 + O
+
+The result is valid only if ``A[45:26] <= LIMIT``. A line that no range maps
+back is handled as given in `Errors`_.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A request whose address decodes to MMIO, to no range or to another home, or
+that arrives from a port whose socket is not enabled, sends no probe, reads
+no memory and pulls no data. It is answered:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - request
+     - answer
+   * - ``RD_SHARED``, ``RD_EXCL``, ``UPGRADE``, ``NC_READ``, ``ATOMIC``
+     - ``RSP_DATA`` with state I, ``STS_ERROR`` and a zero line, which the
+       requester acknowledges with ``RSP_COMP_ACK``
+   * - ``WRITEBACK``, ``EVICT_CLEAN``, non-posted ``NC_WRITE``
+     - ``RSP_DONE`` with ``STS_ERROR``
+   * - posted ``NC_WRITE``
+     - dropped without a response
+   * - ``FLUSH``, ``FENCE``
+     - ``RSP_DONE``, with ``STS_ERROR`` only for a disabled socket
+
+Decode errors are logged (``ERR_DECODE``). Requests from a disabled socket
+are not logged.
+
+
+Registers
+---------
+
+The registers are 32 bits wide at 12-bit byte addresses. Bits not listed read
+as zero and ignore writes.
+
+APB rules
+~~~~~~~~~
+
+Every access completes in its first access-phase cycle (no wait states). An
+access is refused with PSLVERR, no effect and PRDATA zero in these cases:
+
+* while the block is in reset, any access,
+* from reset until ``home_ready`` rises, any access other than a read of
+  ``STATUS``,
+* a write to a read-only register,
+* a write to the address-map copy selected by the current epoch,
+* an access to an address not in the map.
+
+A read of a write-only register returns zero without error.
+
+Register map
+~~~~~~~~~~~~
+
+===========  ===================  ======  =============  ==============================
+address      register             access  reset          use
+===========  ===================  ======  =============  ==============================
+0x000        ``ID``               RO      0x5648_4E01    block identifier
+0x004        ``STATUS``           RO      0x0000_0000    state of the home
+0x008        ``CTRL``             RW      0x0000_0000    interrupt and sync-flood enables
+0x010        ``PORT_SOCKET``      RW      0x00FA_C688    socket of each port
+0x014        ``SOCKET_EN``        RO      0x0000_00FF    enabled sockets
+0x018        ``WAY_EN``           RO      0x0000_FFFF    enabled probe-filter ways
+0x01C        ``CMD``              WO                     reconfiguration command
+0x020        ``CMD_STATUS``       RO      0x0000_0000    state of the last command
+0x028        ``ERR_STATUS``       RO      0x0000_0000    error log state
+0x02C        ``ERR_INFO``         RO      0x0000_0000    error code
+0x030        ``ERR_ADDR_LO``      RO      0x0000_0000    error address bits 31:0
+0x034        ``ERR_ADDR_HI``      RO      0x0000_0000    error address bits 39:32
+0x038        ``ERR_CLEAR``        WO                     clears the log and counts
+0x03C        ``ERR_COUNT``        RO      0x0000_0000    error counts
+0x080-0x09C  ``PERF0``-``PERF7``  RO      0x0000_0000    performance counters
+0x100-0x14C  address map copy 0   RW      0              see `Address map registers`_
+0x200-0x24C  address map copy 1   RW      0              see `Address map registers`_
+===========  ===================  ======  =============  ==============================
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 22 50
+
+   * - register
+     - bits
+     - field
+     - meaning
+   * - ``STATUS``
+     - 0
+     - ``INIT_DONE``
+     - the value of ``home_ready``
+   * -
+     - 2:1
+     - ``MODE``
+     - probe mode: 0 broadcast, 1 warm-up, 2 directed
+   * -
+     - 3
+     - ``EPOCH``
+     - the address-map copy in use
+   * -
+     - 4
+     - ``BUSY``
+     - a reconfiguration flow is running (``reconfig_busy``)
+   * -
+     - 5
+     - ``SYNC_FLOOD``
+     - the value of ``sync_flood_req``
+   * - ``CTRL``
+     - 0
+     - ``IRQ_EN``
+     - drive ``irq_error`` while the log holds an error
+   * -
+     - 1
+     - ``SYNC_FLOOD_EN``
+     - request sync flood on a fatal error
+   * - ``PORT_SOCKET``
+     - 3p+2:3p
+     - ``SOCKET``\ p
+     - socket ID of port p, for p = 0 to 7. Ports must map to distinct
+       sockets. A field is changed only while its port has no transaction in
+       flight and its socket is not enabled, or the result is undefined.
+   * - ``SOCKET_EN``
+     - 7:0
+     - ``SOCKETS``
+     - bit s is set while socket s is enabled
+   * - ``WAY_EN``
+     - 15:0
+     - ``WAYS``
+     - bit w is set while way w may receive new entries
+   * - ``CMD``
+     - 3:0
+     - ``OP``
+     - command opcode (``CMD_*``)
+   * -
+     - 31:16
+     - ``ARG``
+     - command argument
+   * - ``CMD_STATUS``
+     - 0
+     - ``BUSY``
+     - a flow is running
+   * -
+     - 1
+     - ``REFUSED``
+     - the last command written was refused
+   * -
+     - 7:4
+     - ``OP``
+     - opcode of the last command written (other than ``CMD_NOP``)
+   * - ``ERR_STATUS``
+     - 0
+     - ``VALID``
+     - the log holds an error
+   * -
+     - 1
+     - ``FATAL``
+     - the logged error is fatal
+   * - ``ERR_INFO``
+     - 3:0
+     - ``CODE``
+     - error code (``ERR_*``)
+   * - ``ERR_ADDR_LO``
+     - 31:0
+     - ``ADDR``
+     - bits 31:0 of the logged address field
+   * - ``ERR_ADDR_HI``
+     - 7:0
+     - ``ADDR``
+     - bits 39:32 of the logged address field
+   * - ``ERR_CLEAR``
+     - 0
+     - ``CLEAR``
+     - writing 1 empties the log and zeroes ``ERR_COUNT``
+   * - ``ERR_COUNT``
+     - 15:0
+     - ``ERRORS``
+     - errors of every kind since the last clear, saturating
+   * -
+     - 31:16
+     - ``CORRECTED``
+     - corrected probe-filter ECC errors since the last clear, saturating
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The counters are 32 bits, wrap, and are cleared only by reset.
+
+=======  ===========  =====================================================
+address  register     counts
+=======  ===========  =====================================================
+0x080    ``PERF0``    requests allocated a tracker entry
+0x084    ``PERF1``    probe flits sent, one per port
+0x088    ``PERF2``    probe-filter lookups that hit
+0x08C    ``PERF3``    probe-filter lookups that missed
+0x090    ``PERF4``    evictions, including those of a way-disable sweep
+0x094    ``PERF5``    AXI read addresses
+0x098    ``PERF6``    AXI write addresses
+0x09C    ``PERF7``    cycles in which the general pool had no free entry
+=======  ===========  =====================================================
+
+Address map registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Copy 0 starts at 0x100 and copy 1 at 0x200. Within a copy, DRAM range i
+(0 to 3) starts at offset 0x10 * i and MMIO range j (0 to 1) at offset
+0x40 + 0x8 * j. Writes to the copy that ``STATUS.EPOCH`` selects are refused.
+Both copies are readable at any time after ``home_ready``.
+
+==============  =======  ======  ========  =============================================
+register        offset   bits    field     meaning
+==============  =======  ======  ========  =============================================
+range BASE      0x0      19:0    BLOCK     first 64 MiB block (system address bits 45:26)
+range LIMIT     0x4      19:0    BLOCK     last block, inclusive
+range CTRL      0x8      0       EN        range enabled
+\                        2:1     WAYS      interleave of 2^WAYS ways (1, 2, 4, 8)
+\                        5:3     GRAN      interleave granule of 2^(6+GRAN) bytes
+\                        8:6     INDEX     this home's way in the interleave
+range LOCAL     0xC      9:0     BLOCK     first local block (local address bits 35:26)
+MMIO BASE       0x0      19:0    BLOCK     first block of the MMIO range
+\                        31      EN        range enabled
+MMIO LIMIT      0x4      19:0    BLOCK     last block, inclusive
+==============  =======  ======  ========  =============================================
+
+
+Reconfiguration commands
+------------------------
+
+A write to ``CMD`` issues a command. ``CMD_NOP`` has no effect at all. Any
+other command either is accepted, which updates ``CMD_STATUS.OP`` and clears
+``REFUSED``, or is refused, which sets ``REFUSED``, changes nothing else, and
+logs ``ERR_REFUSED`` with the command word as its address field. The APB
+write itself completes without error in both cases. Software polls
+``STATUS.BUSY`` for the end of a flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 40 32
+
+   * - command
+     - code
+     - effect
+     - refused when
+   * - ``CMD_BROADCAST``
+     - 1
+     - The home enters broadcast mode for the next lookup. No flow runs.
+     - busy
+   * - ``CMD_DIRECTED``
+     - 2
+     - Warm-up flow to directed mode (below).
+     - busy, mode not broadcast, or ``WAY_EN`` zero
+   * - ``CMD_SET_WAYS``
+     - 3
+     - ``ARG`` is the new ``WAY_EN``. Newly enabled ways are used at once. In
+       directed mode, disabled ways are swept (below). In broadcast mode no
+       sweep runs.
+     - busy, or ``ARG`` zero in directed mode
+   * - ``CMD_ADD_SOCKET``
+     - 4
+     - ``ARG``\ [2:0] is set in ``SOCKET_EN`` at once. The socket must hold no
+       line of this home. Adding an enabled socket has no effect.
+     - busy
+   * - ``CMD_REMOVE_SOCKET``
+     - 5
+     - Removal flow for socket ``ARG``\ [2:0] (below).
+     - busy, or the socket not enabled
+   * - ``CMD_EPOCH_SWITCH``
+     - 6
+     - The arbiter is held until the decode stages are empty (at most 3
+       cycles), ``STATUS.EPOCH`` flips, and acceptance resumes. The
+       tracker is not drained.
+     - busy
+   * - other
+     - 7-15
+     - none
+     - always
+
+After a sync flood every command is refused. Only one flow runs at a time.
+
+Warm-up
+~~~~~~~
+
+1. The probe filter clears every set (2,048 cycles). The mode still reads
+   broadcast.
+2. The mode becomes warm-up. From here on lookups write entries.
+3. The controller waits until every transaction allocated before step 2 has
+   completed.
+4. A ``PRB_FLUSH_CACHE`` is sent to every enabled socket.
+5. When every one has answered ``RSP_FLUSH_DONE``, the mode becomes directed
+   and ``BUSY`` clears.
+
+If the link of an enabled socket goes down or its flush times out before it
+has answered, or an uncorrectable probe-filter error occurs, warm-up ends in
+broadcast mode. A flush-cache probe to a socket whose ``link_up`` is already
+low counts as answered.
+
+Way disable
+~~~~~~~~~~~
+
+Victim choice and free-way choice stop using the disabled ways when the
+command is accepted. The controller waits until every transaction allocated
+before then has completed, then passes every set through the probe-filter
+pipeline and evicts each valid entry in a disabled way. Lookups keep matching
+entries in disabled ways until they are evicted. Requests are accepted
+throughout. ``BUSY`` clears when the last eviction has completed. An
+uncorrectable probe-filter error ends the sweep, leaving the ways disabled,
+in broadcast mode.
+
+Socket removal
+~~~~~~~~~~~~~~
+
+1. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
+   write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
+   arrived and its REQ buffer is empty.
+2. The controller waits until every transaction involving the socket has
+   completed.
+3. In directed mode every set is swept. The socket is removed from every
+   entry, and each line it still owns is written to memory poisoned
+   (``m_axi_wuser`` high).
+4. The socket is cleared from ``SOCKET_EN`` and ``BUSY`` clears. Its later
+   requests get error responses.
+
+If the socket's link is down, step 1 is skipped and the removal proceeds
+without flush.
+
+
+Errors
+------
+
+Every error is counted in ``ERR_COUNT.ERRORS``. The log captures the first
+error after a clear, and a fatal error replaces a non-fatal one that is
+already logged. ``irq_error`` is high while the log holds an error and
+``CTRL.IRQ_EN`` is set. A fatal error with ``CTRL.SYNC_FLOOD_EN`` set raises
+``sync_flood_req``, which stays high until reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 36 34
+
+   * - code
+     - fatal
+     - cause and action
+     - address field
+   * - ``ERR_DECODE`` (1)
+     - no
+     - A request decodes to MMIO, no range or another home, and gets an error
+       response. A back-invalidation line that no range maps back: its entry
+       is written invalid without probes.
+     - system line address, or the local line address for a reverse decode
+   * - ``ERR_PF_CORRECTED`` (2)
+     - no
+     - A single-bit error in a probe-filter entry is corrected and written
+       back corrected with the transaction's update. Also counted in
+       ``ERR_COUNT.CORRECTED``.
+     - local line address
+   * - ``ERR_PF_UNCORRECTED`` (3)
+     - yes
+     - A double-bit error. The home switches to broadcast mode at once
+       (ending a warm-up or sweep), and the transaction is probed by
+       broadcast. Directed mode returns only through warm-up.
+     - local line address
+   * - ``ERR_AXI`` (4)
+     - no
+     - RRESP or BRESP of SLVERR or DECERR. Read data is returned with
+       ``STS_POISON``.
+     - local line address
+   * - ``ERR_POISON`` (5)
+     - no
+     - Read data with ``m_axi_ruser`` high, returned with ``STS_POISON``.
+     - local line address
+   * - ``ERR_UNEXPECTED`` (6)
+     - no
+     - A response whose htag, port, opcode or state no transaction expects,
+       or a ``RSP_FLUSH_DONE`` with no flush outstanding to that socket. It is
+       dropped with no effect other than its credit.
+     - port in bits 2:0, response header in bits 31:6
+   * - ``ERR_PROBE_TIMEOUT`` (7)
+     - yes
+     - A probe, pull or link credit wait exceeded its limit. The socket is
+       treated as if its link went down.
+     - socket ID in bits 2:0
+   * - ``ERR_LINK_DOWN`` (8)
+     - yes
+     - ``link_up`` of an enabled socket's port fell.
+     - socket ID in bits 2:0
+   * - ``ERR_REFUSED`` (9)
+     - no
+     - A refused command.
+     - the command word
+
+Poison
+~~~~~~
+
+A line read from memory with ``m_axi_ruser`` high or an error response, or
+delivered by a socket with ``STS_POISON``, is poisoned. A requester receives
+it with ``STS_POISON`` and the granted state. Dirty data from a probe that
+wins over a poisoned memory read is not poisoned. A poisoned line that is
+merged or written back is written with ``m_axi_wuser`` high.
+
+Loss of a socket
+~~~~~~~~~~~~~~~~
+
+When ``link_up`` of an enabled socket's port falls, or the socket times out,
+every transaction waiting on that socket completes at once:
+
+* its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
+* in directed mode, a line whose entry names it as owner is written to memory
+  poisoned and returned to the requester with ``STS_POISON``,
+* a data pull it owes cancels its transaction. A write-back from it is
+  treated as above, and an atomic or write from it is not performed,
+* an ``RSP_COMP_ACK`` it owes counts as received, and
+* responses to it may be dropped by the home or discarded by its link layer.
+
+The controller then removes the socket as in `Socket removal`_ without
+flush, once no other flow is running. In broadcast and warm-up modes the
+lines it owned cannot be found, which is why the loss is a fatal error.
+
+Sync flood
+~~~~~~~~~~
+
+From the cycle after ``sync_flood_req`` rises, the home presents no new AXI
+write address and sends no new probe. A write whose address was accepted
+completes its data beat. The state is held for the error log until reset.
+
+Timeouts
+~~~~~~~~
+
+Timeouts use a shared prescaled tick and an age count per tracker entry. Their
+values are not yet specified. Until they are, no timeout fires and a
+transaction waits for its responses indefinitely.
+
+
+Reset of the home alone
+-----------------------
+
+The sockets and their link layers run on while the home and its DDR5
+controller are reset. The restart handshake above discards every message of
+the old transactions. The home comes back in broadcast mode, so lines held in
+the sockets' caches stay coherent without a probe-filter entry. Directed mode
+returns only through warm-up.
+
+The transactions in flight at the reset are lost. A line that had write data,
+write-back data or dirty probe data inside the home at the reset has an
+undefined value afterwards. The reference model marks such a line unknown
+until it is next written. Every other line keeps its value in memory and in
+the caches.
+
+
+Limits and targets
+------------------
+
+=====================================================  =====================
+item                                                   value
+=====================================================  =====================
+tracker entries, general, write-back and eviction      128, 104, 4, 20
+general entries borrowed by a way-disable sweep        up to 32
+probe-filter sets, ways, banks                         8,192, 16, 4
+write-buffer lines                                     64
+outstanding AXI reads, writes                          128, 64
+REQ and RSP buffer per port, initial credits           8 and 8
+credits a link may grant the home per channel          at most 31
+probe-filter clear after reset                         2,048 cycles
+``home_ready`` after ``rst_n`` rises                   at most 2,082 cycles
+idle miss, request flit to ``m_axi_arvalid``           at most 8 cycles
+epoch switch, arbiter held                             at most 3 cycles
+=====================================================  =====================
+
+The performance targets are measured at the ports with the shipped build.
+
+* Latency: with the home idle and ``m_axi_arready`` high, a read that misses
+  the probe filter raises ``m_axi_arvalid`` at most 8 cycles after the cycle
+  in which its flit was presented on ``req_in_valid``. The same holds in
+  broadcast mode, since the memory read does not wait for the lookup.
+* Throughput: in directed mode with four sockets sending random reads to
+  uncached lines, and a memory model that returns one line per cycle after 60
+  cycles, the home accepts at least 0.9 requests per cycle over 20,000 cycles.
+  A request is accepted when its REQ credit is returned.
+* Probe traffic: on a mix of 80% private lines, directed mode sends at most
+  10% of the probe flits that broadcast mode sends on the same traffic.
+* Reconfiguration: disabling 8 ways under full load finishes within 300,000
+  cycles of the ``CMD`` write, and in no run of more than 64 consecutive
+  cycles is no REQ credit returned on any port while a socket has a request
+  waiting for a credit.
