@@ -1,6 +1,6 @@
 module vhn_pf #(
     parameter integer PF_SETS = 8192,
-    parameter integer TRK_N = 128
+    parameter integer TRK_N   = 128
 ) (
     clk,
     rst_n,
@@ -36,8 +36,11 @@ module vhn_pf #(
     pf_ecc_lline
 );
 
+  // shared definitions, of which this module uses a few
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -83,5 +86,429 @@ module vhn_pf #(
   output wire pf_ecc_cerr;
   output wire pf_ecc_uerr;
   output wire [LOCAL_LINE_W-1:0] pf_ecc_lline;
+
+  localparam integer SET_W = $clog2(PF_SETS);
+  localparam integer ROW_W = SET_W - PF_BANK_W;
+  localparam integer BANK_SETS = PF_SETS / PF_BANKS;
+  localparam integer TAG_W = LOCAL_LINE_W - SET_W;
+  localparam integer ENTRY_W = PFE_TAG_LSB + TAG_W;
+  localparam integer CODE_W = ENTRY_W + PFE_ECC_W;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_LEVEL_W = 3;
+
+  // queued op: {op, tid, line, way, state, owner, sharers}
+  localparam integer OPF_SHARERS_LSB = 0;
+  localparam integer OPF_OWNER_LSB = OPF_SHARERS_LSB + PFE_SHARERS_W;
+  localparam integer OPF_STATE_LSB = OPF_OWNER_LSB + PFE_OWNER_W;
+  localparam integer OPF_WAY_LSB = OPF_STATE_LSB + PFE_STATE_W;
+  localparam integer OPF_LINE_LSB = OPF_WAY_LSB + PF_WAY_W;
+  localparam integer OPF_TID_LSB = OPF_LINE_LSB + LOCAL_LINE_W;
+  localparam integer OPF_OP_LSB = OPF_TID_LSB + HTAG_W;
+  localparam integer OP_W = OPF_OP_LSB + 2;
+
+  // clear sweep; ops are refused until the first sweep after reset has run
+  reg clear_busy_q;
+  reg cleared_q;
+  reg [ROW_W-1:0] clear_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_busy_q <= 1'b0;
+      cleared_q <= 1'b0;
+      clear_row_q <= {ROW_W{1'b0}};
+    end else if (clear_busy_q) begin
+      clear_row_q <= clear_row_q + 1'b1;
+      if (clear_row_q == {ROW_W{1'b1}}) begin
+        clear_busy_q <= 1'b0;
+        cleared_q <= 1'b1;
+      end
+    end else if (rcfg_pf_clear) begin
+      clear_busy_q <= 1'b1;
+      clear_row_q  <= {ROW_W{1'b0}};
+    end
+  end
+
+  assign pf_clear_busy = clear_busy_q;
+
+  // P0: bank queues
+  wire [PF_BANKS-1:0] queue_push;
+  wire [PF_BANKS-1:0] queue_pop;
+  wire [PF_BANKS-1:0] queue_empty;
+  wire [PF_BANKS-1:0] queue_full;
+  wire [PF_BANKS*OP_W-1:0] queue_head;
+
+  wire [OP_W-1:0] op_in = {
+    trk_pf_op, trk_pf_tid, trk_pf_lline, trk_pf_way, trk_pf_state, trk_pf_owner, trk_pf_sharers
+  };
+  wire accept = trk_pf_valid && pf_trk_ready;
+  wire [PF_BANK_W-1:0] accept_bank = trk_pf_lline[PF_BANK_W-1:0];
+
+  assign pf_trk_ready = cleared_q && !clear_busy_q && !rcfg_pf_clear && !(|queue_full);
+
+  genvar b;
+  generate
+    for (b = 0; b < PF_BANKS; b = b + 1) begin : g_queue
+      wire [QUEUE_LEVEL_W-1:0] unused_level;
+
+      assign queue_push[b] = accept && (accept_bank == b);
+
+      vhn_fifo #(
+          .WIDTH  (OP_W),
+          .DEPTH  (QUEUE_DEPTH),
+          .LEVEL_W(QUEUE_LEVEL_W)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(queue_push[b]),
+          .push_data(op_in),
+          .pop(queue_pop[b]),
+          .pop_data(queue_head[b*OP_W+:OP_W]),
+          .empty(queue_empty[b]),
+          .full(queue_full[b]),
+          .level(unused_level)
+      );
+    end
+  endgenerate
+
+  // P2 and P3 lookup registers, declared here for the same-set stall
+  reg p2_valid_q;
+  reg [1:0] p2_op_q;
+  reg [HTAG_W-1:0] p2_tid_q;
+  reg [LOCAL_LINE_W-1:0] p2_lline_q;
+  reg p3_valid_q;
+  reg [1:0] p3_op_q;
+  reg [HTAG_W-1:0] p3_tid_q;
+  reg [LOCAL_LINE_W-1:0] p3_lline_q;
+
+  // P1: issue from the queue heads, one lookup and one update per cycle on different banks
+  wire [PF_BANKS-1:0] lookup_req;
+  wire [PF_BANKS-1:0] update_req;
+  wire [PF_BANKS-1:0] lookup_grant;
+  wire [PF_BANKS-1:0] update_grant;
+  wire [PF_BANKS*CODE_W-1:0] head_code;
+  wire [PF_BANKS*ROW_W-1:0] head_row;
+
+  generate
+    for (b = 0; b < PF_BANKS; b = b + 1) begin : g_head
+      wire [1:0] op = queue_head[b*OP_W+OPF_OP_LSB+:2];
+      wire [LOCAL_LINE_W-1:0] lline = queue_head[b*OP_W+OPF_LINE_LSB+:LOCAL_LINE_W];
+      wire [SET_W-1:0] set = lline[SET_W-1:0];
+      wire [ENTRY_W-1:0] entry = {
+        lline[LOCAL_LINE_W-1:SET_W],
+        queue_head[b*OP_W+OPF_STATE_LSB+:PFE_STATE_W],
+        queue_head[b*OP_W+OPF_OWNER_LSB+:PFE_OWNER_W],
+        queue_head[b*OP_W+OPF_SHARERS_LSB+:PFE_SHARERS_W]
+      };
+      wire [PFE_ECC_W-1:0] check;
+
+      // a lookup waits while an older lookup of its set is in P2 or P3
+      wire same_set = (p2_valid_q && (p2_lline_q[SET_W-1:0] == set)) ||
+                      (p3_valid_q && (p3_lline_q[SET_W-1:0] == set));
+
+      assign lookup_req[b] = !queue_empty[b] && (op != PFOP_UPDATE) && !same_set && !clear_busy_q;
+      assign update_req[b] = !queue_empty[b] && (op == PFOP_UPDATE) && !clear_busy_q;
+      assign head_row[b*ROW_W+:ROW_W] = set[SET_W-1:PF_BANK_W];
+
+      vhn_secded_enc #(
+          .DATA_W (ENTRY_W),
+          .CHECK_W(PFE_ECC_W)
+      ) u_enc (
+          .data (entry),
+          .check(check)
+      );
+
+      assign head_code[b*CODE_W+:CODE_W] = {check, entry};
+    end
+  endgenerate
+
+  vhn_rr_arb #(
+      .N(PF_BANKS)
+  ) u_lookup_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(lookup_req),
+      .advance(1'b1),
+      .grant(lookup_grant)
+  );
+
+  vhn_rr_arb #(
+      .N(PF_BANKS)
+  ) u_update_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(update_req),
+      .advance(1'b1),
+      .grant(update_grant)
+  );
+
+  assign queue_pop = lookup_grant | update_grant;
+
+  // granted heads
+  reg [OP_W-1:0] lookup_op;
+  reg [OP_W-1:0] update_op;
+  reg [CODE_W-1:0] update_code;
+  integer g;
+
+  always @* begin
+    lookup_op   = {OP_W{1'b0}};
+    update_op   = {OP_W{1'b0}};
+    update_code = {CODE_W{1'b0}};
+    for (g = 0; g < PF_BANKS; g = g + 1) begin
+      if (lookup_grant[g]) begin
+        lookup_op = lookup_op | queue_head[g*OP_W+:OP_W];
+      end
+      if (update_grant[g]) begin
+        update_op   = update_op | queue_head[g*OP_W+:OP_W];
+        update_code = update_code | head_code[g*CODE_W+:CODE_W];
+      end
+    end
+  end
+
+  wire lookup_issue = |lookup_grant;
+  wire update_issue = |update_grant;
+  wire [PF_WAY_W-1:0] update_way = update_op[OPF_WAY_LSB+:PF_WAY_W];
+  wire [HTAG_W-1:0] update_tid = update_op[OPF_TID_LSB+:HTAG_W];
+
+  // single-way macros; an update enables only its own way, the sweep writes a whole set
+  wire [PF_BANKS*PF_WAYS*CODE_W-1:0] ram_rdata;
+  wire [CODE_W-1:0] ram_wdata = clear_busy_q ? {CODE_W{1'b0}} : update_code;
+
+  genvar w;
+  generate
+    for (b = 0; b < PF_BANKS; b = b + 1) begin : g_bank
+      wire [ROW_W-1:0] addr = clear_busy_q ? clear_row_q : head_row[b*ROW_W+:ROW_W];
+      wire write = clear_busy_q || update_grant[b];
+
+      for (w = 0; w < PF_WAYS; w = w + 1) begin : g_way
+        wire enable = clear_busy_q || lookup_grant[b] || (update_grant[b] && (update_way == w));
+
+        vhn_ram_sp #(
+            .DEPTH (BANK_SETS),
+            .WIDTH (CODE_W),
+            .ADDR_W(ROW_W)
+        ) u_ram (
+            .clk(clk),
+            .ce(enable),
+            .we(write),
+            .addr(addr),
+            .wdata(ram_wdata),
+            .rdata(ram_rdata[(b*PF_WAYS+w)*CODE_W+:CODE_W])
+        );
+      end
+    end
+  endgenerate
+
+  // update done, the cycle after the write
+  reg upd_done_valid_q;
+  reg [HTAG_W-1:0] upd_done_tid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_done_valid_q <= 1'b0;
+    end else begin
+      upd_done_valid_q <= update_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (update_issue) begin
+      upd_done_tid_q <= update_tid;
+    end
+  end
+
+  assign pf_upd_done_valid = upd_done_valid_q;
+  assign pf_upd_done_tid   = upd_done_tid_q;
+
+  // P2 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid_q <= 1'b0;
+    end else begin
+      p2_valid_q <= lookup_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lookup_issue) begin
+      p2_op_q <= lookup_op[OPF_OP_LSB+:2];
+      p2_tid_q <= lookup_op[OPF_TID_LSB+:HTAG_W];
+      p2_lline_q <= lookup_op[OPF_LINE_LSB+:LOCAL_LINE_W];
+    end
+  end
+
+  // P2: correct the 16 ways of the set read in P1
+  wire [PF_BANK_W-1:0] p2_bank = p2_lline_q[PF_BANK_W-1:0];
+  wire [PF_WAYS*ENTRY_W-1:0] p2_entry;
+  wire [PF_WAYS-1:0] p2_cerr;
+  wire [PF_WAYS-1:0] p2_uerr;
+  wire [PF_WAYS-1:0] p2_reserved;
+
+  generate
+    for (w = 0; w < PF_WAYS; w = w + 1) begin : g_correct
+      reg [CODE_W-1:0] code;
+      integer k;
+
+      always @* begin
+        code = {CODE_W{1'b0}};
+        for (k = 0; k < PF_BANKS; k = k + 1) begin
+          if (p2_bank == k[PF_BANK_W-1:0]) begin
+            code = ram_rdata[(k*PF_WAYS+w)*CODE_W+:CODE_W];
+          end
+        end
+      end
+
+      vhn_secded_dec #(
+          .DATA_W (ENTRY_W),
+          .CHECK_W(PFE_ECC_W)
+      ) u_dec (
+          .data(code[ENTRY_W-1:0]),
+          .check(code[CODE_W-1:ENTRY_W]),
+          .data_out(p2_entry[w*ENTRY_W+:ENTRY_W]),
+          .cerr(p2_cerr[w]),
+          .uerr(p2_uerr[w])
+      );
+    end
+  endgenerate
+
+  // pending allocations: entered at P3, matched at P2, dropped once the update has passed P1
+  wire pend_enter;
+  wire [PF_WAY_W-1:0] pend_way;
+
+  vhn_pf_pend #(
+      .TRK_N(TRK_N),
+      .SET_W(SET_W)
+  ) u_pend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enter_valid(pend_enter),
+      .enter_tid(p3_tid_q),
+      .enter_set(p3_lline_q[SET_W-1:0]),
+      .enter_way(pend_way),
+      .leave_valid(update_issue),
+      .leave_tid(update_tid),
+      .match_set(p2_lline_q[SET_W-1:0]),
+      .match_ways(p2_reserved)
+  );
+
+  // P3 registers
+  reg [PF_WAYS*ENTRY_W-1:0] p3_entry_q;
+  reg p3_cerr_q;
+  reg [PF_WAYS-1:0] p3_uerr_q;
+  reg [PF_WAYS-1:0] p3_reserved_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_valid_q <= 1'b0;
+    end else begin
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_q) begin
+      p3_op_q <= p2_op_q;
+      p3_tid_q <= p2_tid_q;
+      p3_lline_q <= p2_lline_q;
+      p3_entry_q <= p2_entry;
+      p3_cerr_q <= |p2_cerr;
+      p3_uerr_q <= p2_uerr;
+      p3_reserved_q <= p2_reserved;
+    end
+  end
+
+  // P3: tag match over every valid way, reserved ones included
+  wire [TAG_W-1:0] p3_tag = p3_lline_q[LOCAL_LINE_W-1:SET_W];
+  wire [SET_W-1:0] p3_set = p3_lline_q[SET_W-1:0];
+  wire [PF_WAYS-1:0] way_valid;
+  wire [PF_WAYS-1:0] way_hit;
+  wire [PF_WAYS*PFE_STATE_W-1:0] way_state;
+  wire [PF_WAYS*PFE_SHARERS_W-1:0] way_sharers;
+
+  generate
+    for (w = 0; w < PF_WAYS; w = w + 1) begin : g_match
+      wire [PFE_STATE_W-1:0] state = p3_entry_q[w*ENTRY_W+PFE_STATE_LSB+:PFE_STATE_W];
+      wire [TAG_W-1:0] tag = p3_entry_q[w*ENTRY_W+PFE_TAG_LSB+:TAG_W];
+
+      assign way_state[w*PFE_STATE_W+:PFE_STATE_W] = state;
+      assign way_sharers[w*PFE_SHARERS_W+:PFE_SHARERS_W] =
+          p3_entry_q[w*ENTRY_W+PFE_SHARERS_LSB+:PFE_SHARERS_W];
+      assign way_valid[w] = (state != PFS_I) && !p3_uerr_q[w];
+      assign way_hit[w] = way_valid[w] && (tag == p3_tag);
+    end
+  endgenerate
+
+  reg [PF_WAY_W-1:0] hit_way;
+  integer h;
+
+  always @* begin
+    hit_way = {PF_WAY_W{1'b0}};
+    for (h = PF_WAYS - 1; h >= 0; h = h - 1) begin
+      if (way_hit[h]) begin
+        hit_way = h[PF_WAY_W-1:0];
+      end
+    end
+  end
+
+  // free way or victim, never a disabled, reserved or uncorrectable way
+  wire [PF_WAYS-1:0] way_usable = rcfg_way_en & ~p3_reserved_q & ~p3_uerr_q;
+  wire victim_found;
+  wire victim_free;
+  wire [PF_WAY_W-1:0] victim_way;
+
+  vhn_bie_victim u_victim (
+      .way_valid(way_valid),
+      .way_state(way_state),
+      .way_sharers(way_sharers),
+      .way_usable(way_usable),
+      .victim_found(victim_found),
+      .victim_free(victim_free),
+      .victim_way(victim_way)
+  );
+
+  wire p3_hit = |way_hit;
+  wire p3_alloc = (p3_op_q == PFOP_LOOKUP_ALLOC) && !p3_hit;
+  wire take_free = p3_alloc && victim_free;
+  wire take_victim = p3_alloc && !victim_free && victim_found && bie_ev_ok;
+
+  wire [PFE_TAG_LSB-1:0] hit_fields = p3_entry_q[hit_way*ENTRY_W+:PFE_TAG_LSB];
+  wire [TAG_W-1:0] victim_tag = p3_entry_q[victim_way*ENTRY_W+PFE_TAG_LSB+:TAG_W];
+
+  assign pend_enter = p3_valid_q && (take_free || take_victim);
+  assign pend_way   = victim_way;
+
+  // result
+  reg [1:0] result;
+
+  always @* begin
+    if (p3_hit) begin
+      result = PFR_HIT;
+    end else if (!p3_alloc || take_free) begin
+      result = PFR_MISS;
+    end else if (take_victim) begin
+      result = PFR_EVICT;
+    end else begin
+      result = PFR_REPLAY;
+    end
+  end
+
+  assign pf_rsp_valid_p3 = p3_valid_q;
+  assign pf_rsp_tid_p3 = p3_tid_q;
+  assign pf_rsp_result_p3 = result;
+  assign pf_rsp_way_p3 = p3_hit ? hit_way : (take_free || take_victim) ? victim_way : {PF_WAY_W{1'b0}};
+  assign pf_rsp_state_p3 = p3_hit ? hit_fields[PFE_STATE_LSB+:PFE_STATE_W] : PFS_I;
+  assign pf_rsp_owner_p3 = p3_hit ? hit_fields[PFE_OWNER_LSB+:PFE_OWNER_W] : {PFE_OWNER_W{1'b0}};
+  assign pf_rsp_sharers_p3 = p3_hit ? hit_fields[PFE_SHARERS_LSB+:PFE_SHARERS_W] : {PFE_SHARERS_W{1'b0}};
+  assign pf_rsp_uerr_p3 = p3_valid_q && (|p3_uerr_q);
+
+  // victim to the back-invalidation engine
+  assign pf_ev_valid_p3 = p3_valid_q && take_victim;
+  assign pf_ev_lline_p3 = {victim_tag, p3_set};
+  assign pf_ev_way_p3 = victim_way;
+  assign pf_ev_waiter_p3 = p3_tid_q;
+
+  // ECC events, with the looked-up line
+  assign pf_ecc_cerr = p3_valid_q && p3_cerr_q;
+  assign pf_ecc_uerr = p3_valid_q && (|p3_uerr_q);
+  assign pf_ecc_lline = p3_lline_q;
 
 endmodule
