@@ -219,7 +219,7 @@ bits        field          meaning
 ==========  =============  ===================================================
 
 The home uses address bits 45:6 as the line address. Bits 5:0 are used only
-by ``REQ_ATOMIC``. The address of ``REQ_FLUSH`` and ``REQ_FENCE`` is not
+by ``ATOMIC``. The address of ``FLUSH`` and ``FENCE`` is not
 decoded.
 
 Probe flit
@@ -250,6 +250,16 @@ bits        field          meaning
 25          data           the data lane carries a line
 ==========  =============  ===================================================
 
+==========  ====  ==============  ====
+state       code  status          code
+==========  ====  ==============  ====
+``CST_I``   0     ``STS_OK``      0
+``CST_S``   1     ``STS_POISON``  1
+``CST_E``   2     ``STS_ERROR``   2
+``CST_O``   3     reserved        3
+``CST_M``   4
+==========  ====  ==============  ====
+
 
 Message set
 -----------
@@ -260,6 +270,8 @@ RSP, which the home always sinks, so the channels form no cycle.
 
 Requests, socket to home
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+Request opcodes are written here without their ``REQ_`` prefix.
 
 ================  ====  ======================================================
 opcode            code  meaning
@@ -465,7 +477,8 @@ The home relies on them and does not check them unless stated.
    probe invalidated its copy meanwhile.
 5. A line held M or O leaves the cache only by ``WRITEBACK``. A line held S or E
    may be dropped silently, except that a flush-cache probe requires an
-   ``EVICT_CLEAN`` for it.
+   ``EVICT_CLEAN`` for it. While a clean eviction notice is pending, probes of
+   the line are answered as state I.
 6. Rtags are unique among the socket's outstanding requests. The home does not
    check them.
 7. A socket must not send two data-carrying answers to one transaction.
@@ -642,7 +655,7 @@ The resulting directed-mode transitions, for a request from socket r, are:
      - invalidate every holder but r
      - EM(r), granted M
    * - ``UPGRADE``, r listed
-     - EM(r), O or S
+     - O(r, s), or O(o, s) or S(s) with r in s
      - invalidate every holder but r
      - EM(r), ``RSP_UPG_GRANT``
    * - ``UPGRADE``, r not listed
@@ -661,6 +674,10 @@ The resulting directed-mode transitions, for a request from socket r, are:
      - EM(o) or O(o, s)
      - read o
      - unchanged, with o removed if it answered I
+   * - ``NC_READ``
+     - S(s) or miss
+     - none
+     - unchanged
    * - ``NC_WRITE``, ``ATOMIC``
      - any
      - invalidate every holder
@@ -757,6 +774,9 @@ Ordering
 * A ``FENCE`` holds every later posted write of its source, in every stream,
   until every earlier posted write of that source is performed.
 * An epoch switch acts as a fence for every source.
+* A posted write that waits for an earlier posted write or a fence may
+  already probe and invalidate the holders of its line. It sends its pull
+  only when its turn in the order has come.
 * Reads and non-posted writes are not ordered with posted writes. A source
   that needs them ordered waits for the ``RSP_DONE`` of a ``FENCE`` or
   ``FLUSH``.
