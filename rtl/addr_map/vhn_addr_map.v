@@ -20,8 +20,11 @@ module vhn_addr_map (
     amap_rev_sline
 );
 
+  // the shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -48,5 +51,281 @@ module vhn_addr_map (
   output wire amap_rev_valid;
   output wire amap_rev_ok;
   output wire [LINE_ADDR_W-1:0] amap_rev_sline;
+
+  // line address split: block number above, line within the 64 MiB block below
+  localparam integer BLOCK_LINE_W = AMAP_BLOCK_LSB - LINE_OFF_W;
+  localparam integer MAX_WAYS_LOG = (1 << RCFG_WAYS_W) - 1;
+  localparam integer MAX_GRAN = (1 << RCFG_GRAN_W) - 1;
+  localparam integer SPAN_W = AMAP_LOCAL_BLOCK_W + MAX_WAYS_LOG;
+  localparam integer STRETCH_W = SPAN_W + BLOCK_LINE_W;
+  localparam integer MMIO_BASE_OFS = AMAP_RANGES * RANGE_CFG_W;
+
+  genvar r;
+  genvar m;
+  integer i;
+
+  // stage 2 registers
+  reg valid_s2_q;
+  reg [PORT_W-1:0] port_s2_q;
+  reg [REQ_W-1:0] flit_s2_q;
+  reg epoch_s2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2_q <= 1'b0;
+      epoch_s2_q <= 1'b0;
+    end else begin
+      valid_s2_q <= ing_req_valid_s1;
+      if (ing_req_valid_s1) begin
+        epoch_s2_q <= rcfg_epoch;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_req_valid_s1) begin
+      port_s2_q <= ing_req_port_s1;
+      flit_s2_q <= ing_req_flit_s1;
+    end
+  end
+
+  // cycle 2: range match, interleave check and block offset
+  wire [AMAP_CFG_W-1:0] cfg_s2 = epoch_s2_q ? reg_amap_cfg[2*AMAP_CFG_W-1:AMAP_CFG_W] :
+      reg_amap_cfg[AMAP_CFG_W-1:0];
+  wire [AMAP_BLOCK_W-1:0] block_s2 = flit_s2_q[REQ_ADDR_LSB+AMAP_BLOCK_LSB+:AMAP_BLOCK_W];
+  wire [MAX_GRAN+RCFG_INDEX_W-1:0] window_s2 =
+      flit_s2_q[REQ_ADDR_LSB+LINE_OFF_W+:MAX_GRAN+RCFG_INDEX_W];
+
+  wire [AMAP_RANGES-1:0] range_hit_s2;
+  wire [AMAP_RANGES-1:0] range_home_s2;
+  wire [AMAP_RANGES*SPAN_W-1:0] range_offset_s2;
+  wire [AMAP_MMIO-1:0] mmio_hit_s2;
+
+  generate
+    for (r = 0; r < AMAP_RANGES; r = r + 1) begin : g_fwd
+      wire [ RANGE_CFG_W-1:0] cfg = cfg_s2[r*RANGE_CFG_W+:RANGE_CFG_W];
+      wire [ RCFG_WAYS_W-1:0] ways = cfg[RCFG_WAYS_LSB+:RCFG_WAYS_W];
+      wire [ RCFG_GRAN_W-1:0] gran = cfg[RCFG_GRAN_LSB+:RCFG_GRAN_W];
+      wire [RCFG_INDEX_W-1:0] index = cfg[RCFG_INDEX_LSB+:RCFG_INDEX_W];
+      wire [AMAP_BLOCK_W-1:0] base = cfg[RCFG_BASE_LSB+:AMAP_BLOCK_W];
+      wire [AMAP_BLOCK_W-1:0] limit = cfg[RCFG_LIMIT_LSB+:AMAP_BLOCK_W];
+      wire [RCFG_INDEX_W-1:0] way_mask = ~({RCFG_INDEX_W{1'b1}} << ways);
+      wire [RCFG_INDEX_W-1:0] select = window_s2[{1'b0, gran}+:RCFG_INDEX_W];
+
+      assign range_hit_s2[r] = cfg[RCFG_EN_BIT] && (block_s2 >= base) && (block_s2 <= limit);
+      assign range_home_s2[r] = ((select ^ index) & way_mask) == {RCFG_INDEX_W{1'b0}};
+      assign range_offset_s2[r*SPAN_W+:SPAN_W] = block_s2[SPAN_W-1:0] - base[SPAN_W-1:0];
+    end
+
+    for (m = 0; m < AMAP_MMIO; m = m + 1) begin : g_mmio
+      wire [  MMIO_CFG_W-1:0] cfg = cfg_s2[MMIO_BASE_OFS+m*MMIO_CFG_W+:MMIO_CFG_W];
+      wire [AMAP_BLOCK_W-1:0] base = cfg[MCFG_BASE_LSB+:AMAP_BLOCK_W];
+      wire [AMAP_BLOCK_W-1:0] limit = cfg[MCFG_LIMIT_LSB+:AMAP_BLOCK_W];
+
+      assign mmio_hit_s2[m] = cfg[MCFG_EN_BIT] && (block_s2 >= base) && (block_s2 <= limit);
+    end
+  endgenerate
+
+  // lowest matching range wins; ranges are not meant to overlap
+  reg [1:0] dec_s2;
+  reg [SPAN_W-1:0] offset_s2;
+  reg [RCFG_WAYS_W-1:0] ways_s2;
+  reg [RCFG_GRAN_W-1:0] gran_s2;
+  reg [AMAP_LOCAL_BLOCK_W-1:0] local_s2;
+
+  always @(*) begin
+    dec_s2 = DEC_NO_RANGE;
+    offset_s2 = {SPAN_W{1'b0}};
+    ways_s2 = {RCFG_WAYS_W{1'b0}};
+    gran_s2 = {RCFG_GRAN_W{1'b0}};
+    local_s2 = {AMAP_LOCAL_BLOCK_W{1'b0}};
+    for (i = AMAP_RANGES - 1; i >= 0; i = i - 1) begin
+      if (range_hit_s2[i]) begin
+        dec_s2 = range_home_s2[i] ? DEC_OK : DEC_OTHER_HOME;
+        offset_s2 = range_offset_s2[i*SPAN_W+:SPAN_W];
+        ways_s2 = cfg_s2[i*RANGE_CFG_W+RCFG_WAYS_LSB+:RCFG_WAYS_W];
+        gran_s2 = cfg_s2[i*RANGE_CFG_W+RCFG_GRAN_LSB+:RCFG_GRAN_W];
+        local_s2 = cfg_s2[i*RANGE_CFG_W+RCFG_LOCAL_LSB+:AMAP_LOCAL_BLOCK_W];
+      end
+    end
+    if (|mmio_hit_s2) begin
+      dec_s2 = DEC_MMIO;
+    end
+  end
+
+  // stage 3 registers
+  reg valid_s3_q;
+  reg [PORT_W-1:0] port_s3_q;
+  reg [REQ_W-1:0] flit_s3_q;
+  reg epoch_s3_q;
+  reg [1:0] dec_s3_q;
+  reg [SPAN_W-1:0] offset_s3_q;
+  reg [RCFG_WAYS_W-1:0] ways_s3_q;
+  reg [RCFG_GRAN_W-1:0] gran_s3_q;
+  reg [AMAP_LOCAL_BLOCK_W-1:0] local_s3_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3_q <= 1'b0;
+      epoch_s3_q <= 1'b0;
+      dec_s3_q   <= DEC_NO_RANGE;
+    end else begin
+      valid_s3_q <= valid_s2_q;
+      if (valid_s2_q) begin
+        epoch_s3_q <= epoch_s2_q;
+        dec_s3_q   <= dec_s2;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s2_q) begin
+      port_s3_q   <= port_s2_q;
+      flit_s3_q   <= flit_s2_q;
+      offset_s3_q <= offset_s2;
+      ways_s3_q   <= ways_s2;
+      gran_s3_q   <= gran_s2;
+      local_s3_q  <= local_s2;
+    end
+  end
+
+  // cycle 3: drop the interleave bits and move to the local window
+  wire [BLOCK_LINE_W-1:0] inner_s3 = flit_s3_q[REQ_ADDR_LSB+LINE_OFF_W+:BLOCK_LINE_W];
+  wire [STRETCH_W-1:0] relative_s3 = {offset_s3_q, inner_s3};
+  reg [LOCAL_LINE_W-1:0] squeezed_s3;
+
+  always @(*) begin
+    case (ways_s3_q)
+      2'd0: squeezed_s3 = relative_s3[LOCAL_LINE_W-1:0];
+      2'd1: squeezed_s3 = relative_s3[LOCAL_LINE_W:1];
+      2'd2: squeezed_s3 = relative_s3[LOCAL_LINE_W+1:2];
+      default: squeezed_s3 = relative_s3[LOCAL_LINE_W+2:3];
+    endcase
+  end
+
+  wire [BLOCK_LINE_W-1:0] keep_mask_s3 = ~({BLOCK_LINE_W{1'b1}} << gran_s3_q);
+  wire [BLOCK_LINE_W-1:0] local_inner_s3 = (inner_s3 & keep_mask_s3) |
+      (squeezed_s3[BLOCK_LINE_W-1:0] & ~keep_mask_s3);
+  wire [AMAP_LOCAL_BLOCK_W-1:0] local_block_s3 =
+      squeezed_s3[BLOCK_LINE_W+:AMAP_LOCAL_BLOCK_W] + local_s3_q;
+
+  assign amap_req_valid_s3 = valid_s3_q;
+  assign amap_req_port_s3 = port_s3_q;
+  assign amap_req_flit_s3 = flit_s3_q;
+  assign amap_req_lline_s3 = {local_block_s3, local_inner_s3};
+  assign amap_req_dec_s3 = dec_s3_q;
+  assign amap_req_epoch_s3 = epoch_s3_q;
+  assign amap_busy = valid_s2_q || valid_s3_q;
+
+  // range spans (limit - base) are registered to take a 20-bit subtract off the reverse path.
+  // they lag a register write by one cycle, which only touches the copy not in use.
+  reg [2*AMAP_RANGES*AMAP_BLOCK_W-1:0] span_q;
+  reg [2*AMAP_RANGES-1:0] span_ok_q;
+
+  generate
+    for (r = 0; r < 2 * AMAP_RANGES; r = r + 1) begin : g_span
+      localparam integer LSB = (r / AMAP_RANGES) * AMAP_CFG_W + (r % AMAP_RANGES) * RANGE_CFG_W;
+
+      wire [ RANGE_CFG_W-1:0] cfg = reg_amap_cfg[LSB+:RANGE_CFG_W];
+      wire [AMAP_BLOCK_W-1:0] base = cfg[RCFG_BASE_LSB+:AMAP_BLOCK_W];
+      wire [AMAP_BLOCK_W-1:0] limit = cfg[RCFG_LIMIT_LSB+:AMAP_BLOCK_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          span_q[r*AMAP_BLOCK_W+:AMAP_BLOCK_W] <= {AMAP_BLOCK_W{1'b0}};
+          span_ok_q[r] <= 1'b0;
+        end else begin
+          span_q[r*AMAP_BLOCK_W+:AMAP_BLOCK_W] <= limit - base;
+          span_ok_q[r] <= cfg[RCFG_EN_BIT] && (limit >= base);
+        end
+      end
+    end
+  endgenerate
+
+  // reverse decode: local window match, index reinsertion, base added back
+  wire [AMAP_LOCAL_BLOCK_W-1:0] rev_block = bie_rev_lline[BLOCK_LINE_W+:AMAP_LOCAL_BLOCK_W];
+  wire [BLOCK_LINE_W-1:0] rev_inner = bie_rev_lline[BLOCK_LINE_W-1:0];
+
+  wire [AMAP_RANGES-1:0] rev_hit;
+  wire [AMAP_RANGES*LINE_ADDR_W-1:0] rev_line;
+
+  generate
+    for (r = 0; r < AMAP_RANGES; r = r + 1) begin : g_rev
+      localparam integer LOW = r * RANGE_CFG_W;
+      localparam integer HIGH = AMAP_CFG_W + r * RANGE_CFG_W;
+
+      wire [AMAP_BLOCK_W-1:0] span = rcfg_epoch ?
+          span_q[(AMAP_RANGES+r)*AMAP_BLOCK_W+:AMAP_BLOCK_W] : span_q[r*AMAP_BLOCK_W+:AMAP_BLOCK_W];
+      wire span_ok = rcfg_epoch ? span_ok_q[AMAP_RANGES+r] : span_ok_q[r];
+      wire [RCFG_WAYS_W-1:0] ways = rcfg_epoch ? reg_amap_cfg[HIGH+RCFG_WAYS_LSB+:RCFG_WAYS_W] :
+          reg_amap_cfg[LOW+RCFG_WAYS_LSB+:RCFG_WAYS_W];
+      wire [RCFG_GRAN_W-1:0] gran = rcfg_epoch ? reg_amap_cfg[HIGH+RCFG_GRAN_LSB+:RCFG_GRAN_W] :
+          reg_amap_cfg[LOW+RCFG_GRAN_LSB+:RCFG_GRAN_W];
+      wire [RCFG_INDEX_W-1:0] index = rcfg_epoch ? reg_amap_cfg[HIGH+RCFG_INDEX_LSB+:RCFG_INDEX_W] :
+          reg_amap_cfg[LOW+RCFG_INDEX_LSB+:RCFG_INDEX_W];
+      wire [AMAP_BLOCK_W-1:0] base = rcfg_epoch ? reg_amap_cfg[HIGH+RCFG_BASE_LSB+:AMAP_BLOCK_W] :
+          reg_amap_cfg[LOW+RCFG_BASE_LSB+:AMAP_BLOCK_W];
+      wire [AMAP_LOCAL_BLOCK_W-1:0] local_base = rcfg_epoch ?
+          reg_amap_cfg[HIGH+RCFG_LOCAL_LSB+:AMAP_LOCAL_BLOCK_W] :
+          reg_amap_cfg[LOW+RCFG_LOCAL_LSB+:AMAP_LOCAL_BLOCK_W];
+
+      // the local window wraps at the top of the local space, as the forward add does
+      wire [AMAP_LOCAL_BLOCK_W-1:0] relative = rev_block - local_base;
+      wire [SPAN_W-1:0] key_full = {relative, rev_inner[BLOCK_LINE_W-1-:MAX_WAYS_LOG]};
+      wire [SPAN_W-1:0] key = key_full >> (MAX_WAYS_LOG[RCFG_WAYS_W-1:0] - ways);
+
+      wire [BLOCK_LINE_W-1:0] low_mask = ~({BLOCK_LINE_W{1'b1}} << gran);
+      wire [RCFG_GRAN_W:0] index_top = {1'b0, gran} + {2'b00, ways};
+      wire [BLOCK_LINE_W-1:0] index_mask = ~({BLOCK_LINE_W{1'b1}} << index_top) & ~low_mask;
+      wire [BLOCK_LINE_W-1:0] index_field = {{(BLOCK_LINE_W - RCFG_INDEX_W) {1'b0}}, index} << gran;
+      wire [BLOCK_LINE_W-1:0] spread = rev_inner << ways;
+      wire [BLOCK_LINE_W-1:0] inner = (rev_inner & low_mask) | (index_field & index_mask) |
+          (spread & ~(low_mask | index_mask));
+      wire [AMAP_BLOCK_W-1:0] block = base + {{(AMAP_BLOCK_W - SPAN_W) {1'b0}}, key};
+
+      assign rev_hit[r] = span_ok && ({{(AMAP_BLOCK_W - SPAN_W) {1'b0}}, key} <= span);
+      assign rev_line[r*LINE_ADDR_W+:LINE_ADDR_W] = {block, inner};
+    end
+  endgenerate
+
+  reg rev_ok;
+  reg [LINE_ADDR_W-1:0] rev_sline;
+
+  always @(*) begin
+    rev_ok = 1'b0;
+    rev_sline = {LINE_ADDR_W{1'b0}};
+    for (i = AMAP_RANGES - 1; i >= 0; i = i - 1) begin
+      if (rev_hit[i]) begin
+        rev_ok = 1'b1;
+        rev_sline = rev_line[i*LINE_ADDR_W+:LINE_ADDR_W];
+      end
+    end
+  end
+
+  reg rev_valid_q;
+  reg rev_ok_q;
+  reg [LINE_ADDR_W-1:0] rev_sline_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rev_valid_q <= 1'b0;
+      rev_ok_q <= 1'b0;
+    end else begin
+      rev_valid_q <= bie_rev_valid;
+      if (bie_rev_valid) begin
+        rev_ok_q <= rev_ok;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bie_rev_valid) begin
+      rev_sline_q <= rev_sline;
+    end
+  end
+
+  assign amap_rev_valid = rev_valid_q;
+  assign amap_rev_ok = rev_ok_q;
+  assign amap_rev_sline = rev_sline_q;
 
 endmodule
