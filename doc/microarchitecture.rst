@@ -1,0 +1,660 @@
+Microarchitecture
+=================
+
+The home is one clock domain built from thirteen units. A request enters a
+port's REQ buffer, is picked by the ingress arbiter, decoded by the address
+map and allocated a tracker entry. The tracker serializes it on its line,
+starts the speculative memory read and the probe-filter lookup in the same
+cycle, and hands probe work to the probe engine. All data for a transaction
+lands in the entry's slot in the data buffer, and the egress unit sends the
+response from there. Writes go through the memory path's write buffer, and
+partial writes and atomics are merged on their way into it.
+
+=====================  ===================  ==================================================
+unit                   module               job
+=====================  ===================  ==================================================
+ingress                ``vhn_ingress``      REQ and RSP buffers, credit return, request
+                                            arbitration, response routing
+address map            ``vhn_addr_map``     forward and reverse decode under two map copies
+tracker                ``vhn_tracker``      entries and pools, line chains, ordering, entry
+                                            state machines, schedulers, retirement
+probe filter           ``vhn_pf``           entry RAMs, SECDED, lookup and update pipeline,
+                                            pending allocations, clear
+probe engine           ``vhn_probe``        probe issue per port, pending-ack vectors
+back-invalidation      ``vhn_bie``          eviction queue, reverse decode, eviction entries,
+                                            release of the waiting allocation
+memory path            ``vhn_mem``          AXI channels, speculative reads, write buffer
+data buffer            ``vhn_databuf``      one line slot per tracker entry
+atomics and I/O        ``vhn_atomic_io``    byte merge and atomic ALU
+egress                 ``vhn_egress``       PRB and RSP queues, credit counters, flit format
+reconfiguration        ``vhn_reconfig``     modes, ways, sockets, epoch, flows
+RAS                    ``vhn_ras``          error log, counts, interrupt, sync flood
+registers              ``vhn_regs``         APB register file
+=====================  ===================  ==================================================
+
+Common blocks sit behind wrappers: the single-port RAM ``vhn_ram_sp`` (one
+cycle read latency, no write mask, macros above 4,096 bits and flops below),
+the synchronous FIFO ``vhn_fifo``, the round-robin arbiter ``vhn_rr_arb``,
+the SECDED encoder and decoder, and the reset synchronizer ``vhn_rst_sync``.
+
+Signals carry their unit's prefix, registered signals end in ``_q``, and
+pipeline stages end in ``_s1`` to ``_s7`` (request pipeline) or ``_p0`` to
+``_p3`` (probe-filter pipeline).
+
+
+Request pipeline
+----------------
+
+==========  =====================  ==========================================================
+cycle       unit                   work
+==========  =====================  ==========================================================
+0           ingress                flit written into the port's REQ buffer
+1           ingress                round-robin pick among ports whose head fits its pool
+2           address map            range compare of both copies, MMIO compare
+3           address map            interleave check and local address under the epoch's copy
+4           tracker                entry allocation, line match against every valid entry
+5           tracker                chain decision; a line head issues its memory read and its
+                                   probe-filter lookup
+6           memory path            write-buffer match
+7           memory path            ``m_axi_arvalid``
+==========  =====================  ==========================================================
+
+AR is valid 7 cycles after the flit arrives, against a budget of 8. A stage
+added anywhere must be paid for elsewhere.
+
+The line match in cycle 4 compares the request's local line with every valid
+entry and with the entry allocated in the previous cycle, which is bypassed
+because it is not yet in the match array. A request that matches becomes the
+tail of that line's chain and issues nothing until it becomes the head.
+
+The memory read is issued in cycle 5, before the lookup result, for every
+request that may need memory data: ``RD_SHARED``, ``RD_EXCL``, ``NC_READ``,
+partial ``NC_WRITE`` and ``ATOMIC``. A full-line write, a write-back and a
+clean eviction notice issue none. An upgrade issues none in directed mode
+and reads memory only if the lookup finds the requester no longer listed. In
+broadcast and warm-up modes an upgrade reads memory in cycle 5 like a read
+exclusive.
+
+The address map has no back-pressure and the ingress pulse in cycle 1 has no
+ready, so the tracker must take every request that reaches cycle 4. The
+ingress picks a request only when ``trk_gen_ok`` (or ``trk_wb_ok`` for a
+write-back) says that the pool has room for it after the requests already in
+cycles 1 to 3.
+
+
+Ingress
+-------
+
+Each port has a REQ buffer of 8 flits and an RSP buffer of 8 flits, and
+returns a credit on the cycle a flit leaves either one. The initial credits
+are pulsed after ``rcfg_home_ready`` rises, as given in the interface
+specification.
+
+The arbiter is a round-robin over the eight REQ buffer heads. A port is
+eligible when its head is allowed by ``rcfg_port_req_en`` and its pool has
+room: write-backs may use the write-back or the general pool, everything else
+only the general pool. ``rcfg_arb_hold`` stops all picks for an epoch switch.
+Requests of one port leave in arrival order, so a head that cannot be
+allocated blocks its own port only.
+
+Responses are routed as they leave the RSP buffer:
+
+* probe acknowledgments go to the probe engine and the tracker, each port on
+  its own lane, so eight dataless acknowledgments are taken in one cycle,
+* ``RSP_COMP_ACK`` and a cancelled ``RSP_WR_DATA`` go to the tracker,
+* probe-ack data and full-line write data are written into the entry's data
+  slot (``ing_dw_*``), one line per cycle,
+* pulled data of an entry marked in ``trk_merge_vec`` (partial write or
+  atomic) goes with its mask to the atomics and I/O unit (``ing_mw_*``),
+* ``RSP_FLUSH_DONE`` goes to the reconfiguration controller.
+
+A header is presented on ``ing_rsp_*`` in the cycle its data is written, so
+the tracker never sees an acknowledgment before its data. The data buffer
+and the merge unit can stall the data lane, and the RSP buffers absorb the
+stall. Dataless responses are never stalled.
+
+
+Address map
+-----------
+
+The register file presents both copies on ``reg_amap_cfg`` as two 318-bit
+fields (four ranges of ``RANGE_CFG_W`` bits, then two MMIO ranges of
+``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against
+every range of both copies at once, and cycle 3 selects the copy given by
+``rcfg_epoch``, checks the interleave bits, and forms the local line address
+by a shift and a 10-bit add. No divider is needed because the number of ways
+is a power of two. The decode result (``DEC_*``) and the epoch travel with
+the request to the tracker, which keeps the epoch in the entry.
+``amap_busy`` is high while a request is in cycles 2 or 3.
+
+The reverse decode for back-invalidation answers one cycle after
+``bie_rev_valid``, under the current epoch's copy. It searches the four
+ranges in parallel for the one whose local window contains the line and
+reinserts the home index bits.
+
+
+Tracker
+-------
+
+Entries and pools
+~~~~~~~~~~~~~~~~~
+
+========================  =======  =========  ========================================
+pool                      shipped  make pnr   used by
+========================  =======  =========  ========================================
+general                   104      26         every request
+write-back                4        2          ``WRITEBACK`` only, when general is full
+eviction                  20       4          evictions only
+borrowed by a sweep       32       8          way-disable sweep evictions, from general
+========================  =======  =========  ========================================
+
+The tracker index (``tid``) is 7 bits at every size. It is the htag on the
+socket ports, the ARID, and the data-buffer slot number. An entry is not
+reused until its speculative read has returned, its probe-filter update has
+passed P1, and its ``RSP_COMP_ACK`` has arrived.
+
+Each entry holds the request (opcode, port, rtag, attributes, system line
+address, local line address, decode epoch), its chain links, its phase, the
+probe-filter way and the state read at lookup, the flags of the work it
+still waits for, and its age for the timeouts.
+
+Line chains
+~~~~~~~~~~~
+
+Every line has at most one active entry, the head of its chain. An entry
+allocated on a line that already has a valid entry becomes the tail and
+records its predecessor. When the head retires, or releases the line on its
+``RSP_COMP_ACK``, its successor becomes the head and starts its memory read
+and lookup. Evictions are chained in the same way on the victim line.
+``FLUSH`` and ``FENCE`` are never chained.
+
+Phases
+~~~~~~
+
+An entry passes through the phases its request needs, in this order:
+
+1. lookup (directed and warm-up modes), with replay on ``PFR_REPLAY``,
+2. eviction wait, when the lookup returned ``PFR_EVICT``, until the
+   back-invalidation engine releases it,
+3. probes, until the probe engine reports every acknowledgment,
+4. order wait, for a posted write held behind an earlier posted write or a
+   fence,
+5. memory data, until the read has landed or been dropped,
+6. write-buffer reservation and data pull, then the merged or pulled line is
+   written,
+7. response to the requester,
+8. ``RSP_COMP_ACK`` wait,
+9. probe-filter update, written with the state that the probe answers
+   established,
+10. retirement.
+
+Phases 3 and 5 overlap. A posted write in the order wait has already done its
+lookup, probes and, if it invalidated every holder, its probe-filter update,
+so a chained eviction on its line is released early (see `Deadlock
+freedom`_). Its reservation and pull wait for the order.
+
+Schedulers
+~~~~~~~~~~
+
+Separate round-robin schedulers pick, each cycle, one entry for probe-filter
+work, one for a memory read, one for a memory write or reservation, one for
+probe issue and one for a response. Each picks among entries whose phase asks
+for that work, so no unit waits on another unit's queue.
+
+Ordering
+~~~~~~~~
+
+Posted writes are ordered by source (port) and stream. Each posted write
+records the youngest earlier non-relaxed posted write of its source and
+stream that is not yet performed, and each fence or epoch flip records the
+set of earlier posted writes of its source (every source for a flip). A
+posted write leaves the order wait when its predecessor has been performed
+(``mem_wr_done``) and every fence ahead of it has cleared. A relaxed posted
+write waits only for fences. A ``FENCE`` is answered when every earlier posted
+write of its source has been performed. A ``FLUSH`` is answered when each of
+them has received its AXI write response.
+
+Snapshot
+~~~~~~~~
+
+``rcfg_snap`` marks every valid entry, and ``trk_snap_empty`` rises when the
+last marked entry has retired. The reconfiguration controller uses it to wait
+for every transaction allocated before a point in time.
+
+
+Probe filter
+------------
+
+Organization
+~~~~~~~~~~~~
+
+The filter has 8,192 sets of 16 ways in 4 banks, selected by the two low set
+bits. Each way of each bank is a single-port macro of 2,048 words. A word is
+the entry (tag, state, owner and sharers) with 7 SECDED check bits:
+
+===========  =========================  ==================================
+bits         field                      width at full size
+===========  =========================  ==================================
+7:0          sharer vector              8
+10:8         owner                      3
+12:11        state (``PFS_*``)          2
+29:13        tag                        17 (``LOCAL_LINE_W`` - log2 sets)
+36:30        SECDED check bits          7
+===========  =========================  ==================================
+
+The local line address splits into the set (bits 12:0, bank in 1:0, row in
+12:2) and the tag (bits 29:13). At the make pnr size the set has 9 bits and
+the tag 21.
+
+Pipeline
+~~~~~~~~
+
+=====  ================================================================
+stage  work
+=====  ================================================================
+P0     the op enters its bank's queue; ops of one bank stay in order
+P1     RAM access: a lookup reads all 16 ways of the set, an update writes
+       one way
+P2     SECDED correction of the 16 ways, match of the set against the
+       pending-allocation table
+P3     tag match over every valid way, free-way or victim choice, result
+       to the tracker; a new allocation enters the pending table
+=====  ================================================================
+
+Each bank performs one access per cycle. Issue in P1 takes at most one lookup
+and one update per cycle, from different banks, which carries one request per
+cycle and its completion write. A lookup waits in its queue while an older
+lookup of the same set is in P2 or P3. That is the only stall, and there is
+no bypass. Lines with an active transaction are not looked up by another one,
+because the chain holds the later transaction back.
+
+=====================  ======================================================
+op                     behaviour
+=====================  ======================================================
+``PFOP_LOOKUP``        returns hit or miss, allocates nothing
+``PFOP_LOOKUP_ALLOC``  on a miss, reserves a free way, or a victim when
+                       ``bie_ev_ok`` is high, or returns ``PFR_REPLAY``
+``PFOP_UPDATE``        writes one way with the given state, owner and
+                       sharers, and clears the entry's pending row;
+                       ``pf_upd_done`` pulses when the write has passed P1
+``PFOP_SWEEP``         reads a set for a way-disable or removal sweep
+=====================  ======================================================
+
+Free way and victim
+~~~~~~~~~~~~~~~~~~~
+
+A way is usable when it is enabled, not reserved in the pending table, and
+has no uncorrectable error. Among usable ways the lowest invalid one is taken.
+If there is none, the victim is the usable way with the fewest holders (the
+owner counts as one holder), the lowest way on a tie. If no way is usable, the
+result is ``PFR_REPLAY``. The tag match covers every valid way, reserved and
+disabled ones included, so that an eviction finds its victim in a reserved
+way and a lookup finds an entry in a disabled way that has not yet been
+swept.
+
+Pending allocations
+~~~~~~~~~~~~~~~~~~~
+
+The table has one row per tracker entry holding the set and way it reserved.
+A row is entered at P3 and cleared once that entry's update has passed P1. A
+reserved way is excluded from free-way and victim choice. The entry is
+written only at completion, with the exact state its probe answers
+established. An update of a way that an older lookup read stale can only
+mislead victim choice, which is safe because the eviction looks the victim up
+again at its turn.
+
+ECC
+~~~
+
+Every word is checked in P2. A single-bit error is corrected and counted
+(``pf_ecc_cerr``). The corrected value is what the transaction uses, and the
+corrected word is written back with the transaction's update of that way. A
+double-bit error anywhere in the set raises ``pf_rsp_uerr_p3`` and
+``pf_ecc_uerr``. The tracker then probes that transaction by broadcast, and
+the reconfiguration controller switches the home to broadcast mode at once.
+A way with an uncorrectable error is not chosen as a victim.
+
+Clear
+~~~~~
+
+``rcfg_pf_clear`` starts a sweep that writes every way of one row in all four
+banks per cycle, taking 2,048 cycles. ``pf_clear_busy`` is high meanwhile and
+no op is issued. The clear runs after reset and at the start of warm-up.
+
+
+Probe-filter use by mode
+------------------------
+
+The next-state rule and the directed-mode transitions are given in the
+interface specification (section "Probe-filter entries"). The table below
+gives the operations each mode uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - request
+     - broadcast
+     - warm-up
+     - directed
+   * - ``RD_SHARED``, ``RD_EXCL``
+     - no lookup, no update
+     - ``PFOP_LOOKUP_ALLOC``, broadcast probes, update from every answer
+     - ``PFOP_LOOKUP_ALLOC``, probes from the entry, update
+   * - ``UPGRADE``
+     - no lookup, memory read, data response
+     - as ``RD_EXCL``
+     - ``PFOP_LOOKUP_ALLOC``; grant without data if listed, else as
+       ``RD_EXCL``
+   * - ``WRITEBACK``, ``EVICT_CLEAN``
+     - no lookup
+     - ``PFOP_LOOKUP``, socket removed if the entry exists
+     - ``PFOP_LOOKUP``, socket removed
+   * - ``NC_READ``, ``NC_WRITE``, ``ATOMIC``
+     - no lookup
+     - ``PFOP_LOOKUP``, broadcast probes, update on a hit
+     - ``PFOP_LOOKUP``, probes from the entry, update on a hit
+   * - eviction
+     - ``PFOP_LOOKUP``, broadcast invalidation, update to invalid
+     - as broadcast
+     - ``PFOP_LOOKUP``, invalidation of the holders, update to invalid
+
+An eviction is created only in warm-up or directed mode, but it may run after
+a switch to broadcast, which is why it has a broadcast form. A lookup that
+reports an uncorrectable error is probed by broadcast, and at completion it
+only writes invalid into a way it had reserved.
+
+
+Probe engine
+------------
+
+The tracker passes a probe opcode, the system line address and a socket
+target vector. The probe engine maps sockets to ports through
+``reg_port_socket`` and offers the same flit on every target port's lane. A
+port whose egress queue is full is retried later without holding back the
+others. A target whose ``link_up`` is low is counted as answered at once.
+
+Each entry has an 8-bit pending vector. Each ingress lane clears only its own
+socket's bit, so eight acknowledgments to one entry land in one cycle. The
+engine records which sockets still hold the line after the probe and in what
+state, which socket is the owner, and whether dirty data arrived. When the
+vector is empty it reports ``prb_done_*`` for the entry. Completions are
+queued and reported one per cycle. An empty target vector completes at once.
+
+Flush-cache probes come from the reconfiguration controller with their own
+target vector, carry htag zero, and expect ``RSP_FLUSH_DONE``, which goes to
+the controller.
+
+
+Back-invalidation engine
+------------------------
+
+A ``PFR_EVICT`` result carries the victim's local line, its way and the
+waiting entry (``pf_ev_*_p3``). The engine queues the victim, asks the address
+map for its system line address, and asks the tracker for an eviction-pool
+entry (``bie_ev_valid``, ``trk_ev_ready``, ``trk_ev_tid``). It records which
+entry waits for each eviction. ``bie_ev_ok`` tells the probe filter that a
+victim can be accepted, and is low when the eviction pool or the queue is
+full, so a victim is never taken that cannot be given an entry.
+
+The eviction entry is chained on the victim line like any request. At its turn
+it looks the victim up (the tag match covers the reserved way), invalidates
+every holder, writes dirty data to memory, writes the way invalid and
+retires. On ``trk_ev_retire`` the engine pulses ``bie_release`` for the
+waiting entry, which may then complete and write its reserved way.
+
+An eviction is also released early, when a transaction ahead of it on the
+victim line writes the victim's entry invalid. The tracker then reports the
+eviction as retired to the engine, and the eviction entry completes without
+probing when it reaches the head of its chain. A reverse decode that fails
+writes the entry invalid without probes and logs ``ERR_DECODE``.
+
+
+Memory path
+-----------
+
+Reads
+~~~~~
+
+A read from the tracker is matched against the write buffer in cycle 6. On a
+match the newest buffered data is forwarded to the slot. Otherwise the read
+is issued on AR in cycle 7 with ARID equal to the tid. R data goes to the
+data buffer (``mem_dw_*``), which drops it if socket data has already landed
+in the slot. ``mem_mrd_done`` reports the read as landed or dropped, with
+poison when RRESP is an error or RUSER is set. R is accepted as fast as the
+data buffer takes it.
+
+Write buffer
+~~~~~~~~~~~~
+
+The write buffer holds 64 lines in 4 single-port banks of 16, with a line
+address, state and poison bit per line in flops. A line is written once
+(whole-slot write from the tracker through ``mem_dr_*``, or merged line from
+the atomics and I/O unit into a line reserved by ``trk_rsv_*``) and read once
+for the W beat, so each line costs one write and one read. New lines are
+steered to a bank that the W read and the forwarding reads leave free in that
+cycle, which keeps one line per cycle in each direction.
+
+=============  ==============================================================
+state          meaning
+=============  ==============================================================
+free           available
+reserved       held for a merge whose data has not arrived
+filled         holds a performed write, not yet sent
+sent           AW issued, waiting for B
+=============  ==============================================================
+
+A newer write of a line that is filled and not yet sent overwrites it in
+place. A write of a line that is sent takes a new buffer line, which is not
+sent until the older one's B has returned, so at most one write per line is
+on AXI. Forwarding
+always takes the newest line of an address. ``mem_wr_done`` pulses when a
+write has entered the buffer, which is when it is performed. A line is freed
+on its B response. Poisoned lines are written with WUSER set.
+
+
+Data buffer
+-----------
+
+One 512-bit slot per tracker entry, in 4 single-port banks selected by the
+two low tid bits (32 rows of 512 bits each at full size, so each bank is a
+macro). Per-bank arbiters serve the writers (ingress data, memory data) and
+readers (egress, memory path, atomics and I/O). Read data follows an accepted
+read by ``DBUF_RD_LAT`` = 2 cycles.
+
+Each slot has a landed bit, cleared when the entry is allocated and set when
+socket data is written. Memory data for a slot whose landed bit is set is
+dropped and reported through ``dbuf_mem_wdropped``. This implements the rule
+that dirty data from a probe wins over the speculative read, in either
+arrival order.
+
+
+Atomics and I/O
+---------------
+
+Pulled data of a partial write or atomic arrives on ``ing_mw_*``. The unit
+reads the entry's fields from the tracker (``aio_query_tid``), reads the old
+line from the slot, merges the masked bytes or computes the atomic, and
+writes the new line to the reserved write-buffer line (``aio_mwr_*``). The
+slot keeps the old line, which is the atomic's response. ``aio_done`` then
+tells the tracker that the write is complete. Poison of the old line is
+carried into the new one. The pipeline takes one line per cycle.
+
+
+Egress
+------
+
+Each port has a PRB queue and an RSP queue with their credit counters (up to
+31 credits per channel). A response with the data bit set reads its slot
+from the data buffer on the way out, and the flit leaves when the data
+returns. Each port sends at most one flit per channel per cycle and only
+against a credit. A port out of credits holds only its own queues.
+``egr_prb_ready`` and ``egr_rsp_ready`` tell the probe engine and the tracker
+which ports can take another flit. Nothing is sent before
+``rcfg_home_ready``.
+
+
+Reconfiguration controller
+--------------------------
+
+The controller holds the mode, the enabled ways and sockets, the epoch, and
+``rcfg_home_ready``. After reset it starts the probe-filter clear and raises
+``rcfg_home_ready`` when the clear has finished. It accepts commands from the
+register file, refuses those listed in the interface specification, and runs
+one flow at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - flow
+     - steps
+   * - broadcast
+     - Set the mode. Lookups issued from the next cycle use broadcast mode.
+   * - warm-up
+     - Clear the filter. Set the mode to warm-up and take a snapshot. Wait for
+       ``trk_snap_empty``. Send flush-cache probes to every enabled socket.
+       Wait for every ``RSP_FLUSH_DONE``. Set the mode to directed.
+   * - way disable
+     - Update the enabled ways. Take a snapshot and wait for it. Sweep every
+       set, evicting the valid entries of the disabled ways with up to 32
+       borrowed general entries. Wait for the sweep's evictions.
+   * - socket removal
+     - Send a flush-cache probe and keep the port's requests enabled until
+       ``RSP_FLUSH_DONE`` has arrived and the port's REQ buffer is empty. Hold
+       the port (``rcfg_port_req_en``). Take a snapshot and wait for it. In
+       directed mode, sweep every set, removing the socket from each entry and
+       poisoning each line it owns. Clear the socket's enable and release the
+       port, whose later requests then get error responses.
+   * - epoch switch
+     - Raise ``rcfg_arb_hold``. Wait for ``amap_busy`` to fall. Flip the epoch,
+       which the tracker treats as a fence for every source. Release the
+       arbiter.
+
+A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
+a warm-up or a sweep. A link going down during warm-up ends it in broadcast
+mode. A link going down at other times starts a removal without flush as
+soon as no other flow is running.
+
+
+RAS
+---
+
+The RAS unit collects error events from the tracker, probe filter, memory
+path, probe engine, back-invalidation engine and reconfiguration controller.
+It holds the first error (code, address field, fatal bit) until software
+clears it, lets a fatal error replace a non-fatal one, and counts every error
+and every corrected ECC error in saturating 16-bit counters. It drives
+``irq_error`` and, on a fatal error with the enable set, ``sync_flood_req``
+until reset. Fatal codes are ``ERR_PF_UNCORRECTED``, ``ERR_PROBE_TIMEOUT``
+and ``ERR_LINK_DOWN``.
+
+Timeouts count a shared prescaled tick in a small age field per tracker entry
+and per flow. Their values are not yet specified.
+
+
+Registers
+---------
+
+The register file decodes APB accesses with no wait states. It holds
+``CTRL``, ``PORT_SOCKET`` and both address-map copies, refuses writes to the
+copy that ``rcfg_epoch`` selects, and turns a ``CMD`` write into a one-cycle
+``reg_cmd_valid`` with the opcode and argument. ``ERR_CLEAR`` becomes a
+one-cycle ``reg_err_clear``. Status fields are read directly from the
+reconfiguration controller and the RAS unit.
+
+
+Deadlock freedom
+----------------
+
+A transaction waits only for the following:
+
+* the transaction ahead of it on its line,
+* a probe-filter bank, which serves its queue in order,
+* an eviction, when its lookup chose a victim,
+* probe answers, pulled data and ``RSP_COMP_ACK`` from sockets, which answer
+  without waiting for a REQ credit or for their own requests,
+* memory read data and write responses, which the DDR5 controller always
+  returns,
+* a write-buffer line, which frees on a write response,
+* its turn in the posted-write order, and
+* room in an egress queue, which frees as the socket returns credits.
+
+Responses never wait. An acknowledgment only clears a bit, and data goes to a
+slot or write-buffer line reserved before the data was asked for. A general
+entry never waits for a request that has not been allocated, and a socket's
+probe answer does not need its write-back to be allocated, so the general pool
+always drains. Write-backs may also use their own pool, and evictions have
+their own, so neither can be starved by reads.
+
+Two waits could close a cycle, and both are broken by rule:
+
+* An eviction waits for the transactions ahead of it on the victim line. A
+  transaction on a line that has an entry hits, needs no eviction of its own,
+  and finishes. If one of them writes the victim's entry invalid (a clean-up
+  by a write-back, a non-coherent write or an atomic), a later transaction on
+  the victim line could miss, need the reserved way and replay forever. The
+  eviction is therefore released as soon as the victim's entry is invalid.
+* A posted write in the order wait would otherwise hold its line, and an
+  eviction chained behind it, while its predecessor waits on a transaction
+  that waits for that eviction. A posted write therefore does its lookup,
+  probes and probe-filter update before its order wait, and only its
+  reservation, pull and write wait for the order. It reserves no write-buffer
+  line while it waits, so waiting writes cannot fill the buffer.
+
+A lookup that replays because every usable way of its set is reserved waits
+for a reservation to clear. Reservations belong to transactions that wait
+only for evictions, probes and memory, so they clear.
+
+The way-disable sweep borrows general entries only as they free, up to 32,
+and returns them when it ends. Normal evictions keep all 20 eviction entries,
+so the sweep and normal back-invalidation cannot starve each other, and
+request acceptance is never stopped.
+
+
+RAMs
+----
+
+=======================  =====================  ======  ==========  ============
+RAM                      organization           ports   bits each   count
+=======================  =====================  ======  ==========  ============
+probe-filter way         2,048 x 37             single  75,776      64
+data-buffer bank         32 x 512               single  16,384      4
+write-buffer bank        16 x 512               single  8,192       4
+=======================  =====================  ======  ==========  ============
+
+The REQ and RSP buffers, egress queues, tracker state, pending-allocation
+table and write-buffer tags are flops.
+
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - target
+     - how it is met
+   * - idle miss in 8 cycles
+     - the request pipeline above reaches AR in cycle 7
+   * - 0.9 requests per cycle, directed, 4 sockets, uncached reads, 60-cycle
+       memory
+     - one allocation, one lookup and one AXI read per cycle. An entry lives
+       about 60 cycles of memory latency plus the pipeline, the response and
+       the completion acknowledgment and its probe-filter write, up to 115
+       cycles, which 104 general entries cover at 0.9 per cycle.
+   * - write bandwidth of one line per cycle
+     - 64 write-buffer lines in 4 banks against about 60 cycles of write
+       response
+   * - directed probes at most 10% of broadcast on an 80% private mix
+     - no probe for a line that only the requester holds or that nobody holds
+   * - 8 ways disabled within 300,000 cycles under load
+     - 8,192 sweep reads and up to 65,536 evictions. With 32 borrowed entries
+       and about 55 cycles per eviction, about 0.58 evictions per cycle, or
+       about 113,000 cycles.
+   * - no acceptance stall over 64 cycles
+     - acceptance is never stopped. On a full filter every miss needs an
+       eviction, and 20 eviction entries at about 55 cycles each allow about
+       0.36 evictions per cycle, so a request is accepted about every 3
+       cycles.
