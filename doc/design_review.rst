@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it: operations meeting on the same state, full queues, errors and resets in
+mid-operation, and the budgets. Each row is a case that broke the plan as
+first written, with the change that the design now carries. Rows R1 to R13
+were found on the architecture, and rows R14 to R19 on the plan once the
+protocol rules had been added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 35 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - A miss reserves the victim's way. The victim's eviction then looks the
+       victim up, the reservation hides the way from the tag match, nothing is
+       invalidated, and the owner keeps an M copy with no entry.
+     - high
+     - A reservation excludes the way from free-way and victim choice only.
+       The tag match covers every valid way.
+     - not yet covered
+   * - R2
+     - An O owner writes back while a read shared probes the line. The owner
+       answers with the data, the reader gets it in S, the pulled write-back
+       is cancelled, and memory never receives the dirty data.
+     - high
+     - A probe that finds a pending write-back is answered as state I with
+       data. The probing transaction writes the data to memory unless its
+       requester is granted M, and removes the socket from the entry.
+     - not yet covered
+   * - R3
+     - An upgrade chained behind a read exclusive that invalidated its copy
+       reaches the head with no memory read and no data to return.
+     - high
+     - In directed mode an upgrade whose requester is no longer listed reads
+       memory and completes as a read exclusive. In broadcast and warm-up
+       modes an upgrade always reads memory and returns data.
+     - not yet covered
+   * - R4
+     - An atomic's pulled operands and the old line share one data slot, so
+       one overwrites the other and the response loses the old value.
+     - high
+     - Partial writes and atomics pull only when the old line is in the slot
+       and a write-buffer line is reserved. The result goes to the write
+       buffer, and the slot keeps the old line as the response.
+     - not yet covered
+   * - R5
+     - Two writes of one line are on AXI at once with different IDs. The
+       memory completes the younger first and keeps the older data.
+     - high
+     - At most one write per line is on AXI. A newer write waits for the
+       older one's B response, and reads forward the newest buffered data.
+     - not yet covered
+   * - R6
+     - A departing socket has a write-back queued behind an atomic. The home
+       stops taking its requests before the flush, so the write-back is never
+       pulled, flush done never comes, and the dirty line is lost.
+     - high
+     - The departing socket's requests are accepted until flush done has
+       arrived and its REQ buffer is empty. Later requests get error
+       responses.
+     - not yet covered
+   * - R7
+     - A double-bit error in the tag of a live entry in directed mode. The way
+       is written invalid, the line is cached with no entry, and a later read
+       gets stale data and makes a second writer.
+     - high
+     - The home switches to broadcast at once (a warm-up ends in broadcast)
+       and returns to directed mode only through warm-up. Logged as fatal,
+       sync flood if enabled.
+     - not yet covered
+   * - R8
+     - A socket's link goes down during warm-up before it answers flush done.
+       Its answer is counted and the home enters directed mode while that
+       socket's dirty lines have no entries.
+     - high
+     - Warm-up ends in broadcast mode and the loss is handled as a removal
+       without flush, which is a fatal error.
+     - not yet covered
+   * - R9
+     - Under full load on a full filter every miss needs an eviction. Normal
+       evictions win every freed eviction entry and the way-disable sweep
+       never finishes.
+     - high
+     - The sweep borrows up to 32 general entries as they free. Normal
+       evictions keep the 20 eviction entries.
+     - not yet covered
+   * - R10
+     - The home is reset in mid-traffic while sockets hold lines, leaves reset
+       in directed mode with a cleared filter, and grants a stale line
+       exclusive.
+     - high
+     - The home leaves reset in broadcast mode. Directed mode is reached only
+       through warm-up.
+     - not yet covered
+   * - R11
+     - A 32-line single-port write buffer needs a write and a read per line,
+       so it moves at most half a line per cycle.
+     - medium
+     - 64 lines in 4 single-port banks, with new lines steered away from busy
+       banks.
+     - not yet covered
+   * - R12
+     - An epoch switch that drains the tracker stops acceptance for over 100
+       cycles, and a request decoded under the old epoch can still be
+       allocated after the flip.
+     - medium
+     - The arbiter is held only until the decode stages are empty. Entries
+       keep their decode epoch, and the flip acts as a fence on every
+       source's posted writes.
+     - not yet covered
+   * - R13
+     - Warm-up is accepted with every way disabled, after which every miss
+       replays its lookup forever.
+     - medium
+     - Warm-up is refused unless at least one way is enabled, and the last
+       way cannot be disabled in directed mode.
+     - not yet covered
+   * - R14
+     - Directed mode, full set. A read T of line N is allocated, then posted
+       writes P1 to N and P2 to V of one source and stream. T picks V as
+       victim, and the eviction is chained behind P2, which waits for P1,
+       which waits for T. A second route needs one enabled way: a read of V
+       chained behind V's write-back misses after the write-back clears the
+       way, and replays forever because the way is reserved. Both hang.
+     - high
+     - A posted write does its lookup, probes and probe-filter update before
+       its order wait, and only its pull and write wait. An eviction is
+       released as soon as a transaction ahead of it writes the victim's
+       entry invalid, and then completes without probing.
+     - not yet covered
+   * - R15
+     - Broadcast mode. A holds X modified with v1, B reads it shared, so A is
+       O with v1 and memory has v0. A upgrades, the home reads memory and
+       answers with v0 in M, and A's data is lost if it installs it.
+     - high
+     - A requester whose copy is still valid when the upgrade's data arrives
+       keeps its own data and takes only the M state. It installs the data
+       only if a probe invalidated its copy meanwhile.
+     - not yet covered
+   * - R16
+     - Broadcast mode. A's dirty write-back of X waits for a REQ credit. A
+       read exclusive by B takes A's data and B writes v2. A read by C probes
+       A and B, A answers again with its old v1 as dirty data, and if it lands
+       last C reads v1.
+     - high
+     - A socket that has given its write-back data to a probe or a pull
+       answers later probes of the line as state I without data.
+     - not yet covered
+   * - R17
+     - Flush done travels on RSP and write-backs on REQ. A socket sends flush
+       done while a write-back still waits for a credit. Warm-up enters
+       directed mode and a later read misses and returns stale memory, or a
+       removal refuses the late write-back and the line is lost.
+     - high
+     - A socket sends flush done only after the home has answered every
+       write-back and clean eviction notice of the flush with done.
+     - not yet covered
+   * - R18
+     - Socket 1's core holds X modified and its host bridge writes X. The
+       requester is not probed, the bytes merge into stale memory, and the
+       core later writes back over them. Non-coherent reads and atomics by
+       the same bridge see stale data too.
+     - high
+     - Non-coherent reads, writes and atomics probe the requesting socket as
+       well, in every mode. Only cache requests exclude the requester.
+     - not yet covered
+   * - R19
+     - After a reset of the home alone, a socket that still holds 8 credits
+       receives 8 more and overflows the REQ buffer, and an acknowledgment
+       of a probe sent before the reset clears the pending bit of a new
+       transaction that reuses the tracker index.
+     - high
+     - ``home_ready`` is a restart handshake. While it is low the sockets zero
+       their credits toward the home and discard every message of the old
+       transactions. Credits are exchanged again after it rises, and no flit
+       is accepted before.
+     - not yet covered
