@@ -1,6 +1,6 @@
 module vhn_fifo #(
-    parameter integer WIDTH = 8,
-    parameter integer DEPTH = 4,
+    parameter integer WIDTH   = 8,
+    parameter integer DEPTH   = 4,
     parameter integer LEVEL_W = 3
 ) (
     clk,
@@ -25,6 +25,7 @@ module vhn_fifo #(
   output wire [LEVEL_W-1:0] level;
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer PTR_LAST = DEPTH - 1;
 
   reg [WIDTH-1:0] slot_q[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;
@@ -42,10 +43,10 @@ module vhn_fifo #(
       level_q  <= {LEVEL_W{1'b0}};
     end else begin
       if (do_push) begin
-        wr_ptr_q <= (wr_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == PTR_LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
       end
       if (do_pop) begin
-        rd_ptr_q <= (rd_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == PTR_LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
       end
       if (do_push && !do_pop) begin
         level_q <= level_q + 1'b1;
