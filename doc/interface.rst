@@ -5,7 +5,7 @@ The Velankanni-HN is the coherence home agent and probe filter for one DDR5
 sub-channel. Every request for a line homed on the sub-channel is serialized
 here. The home probes the sockets that may hold the line, reads memory
 speculatively in parallel, collects the probe responses, and returns the data
-to the requester. This document specifies everything seen at the ports and
+to the requester. This document specifies what is seen at the ports and
 registers of ``vhn_top``. It is the authority for the reference model and the
 tests. Where the RTL and this document disagree, this document decides which
 one is fixed.
@@ -41,7 +41,7 @@ once reset has ended:
   presented on ``prb_out_credit`` or ``rsp_out_credit`` are ignored.
 * APB accesses complete with PSLVERR as given in `APB rules`_.
 
-After the synchronized reset ends, the probe filter clears every set. The
+After the synchronized reset ends, the probe filter clears all its sets. The
 clear takes ``PF_SETS / PF_BANKS`` cycles (2,048 at the shipped size).
 ``home_ready`` rises no later than 32 cycles after the clear has finished,
 so at most 2,082 cycles after ``rst_n`` rises in the shipped build.
@@ -55,7 +55,7 @@ item                   value after reset
 =====================  ===============================================
 probe mode             broadcast
 epoch                  0 (copy 0 of the address map is used)
-address map            both copies zero, so every range is disabled
+address map            both copies zero, so all ranges are disabled
 enabled ways           all 16
 enabled sockets        all 8
 port-to-socket map     port p is socket p
@@ -63,7 +63,7 @@ error log and counts   empty
 =====================  ===============================================
 
 Because copy 0 is disabled and cannot be written while it is in use (see
-`Address map registers`_), every request decodes to "no range" until software
+`Address map registers`_), all requests decode to "no range" until software
 has written copy 1 and issued an epoch switch.
 
 The block is built once. The parameters of ``vhn_top`` take other values only
@@ -116,7 +116,7 @@ port                dir    width per lane      use
 ``link_up``         in     1                   the socket behind the port is reachable
 ==================  =====  ==================  ==========================================
 
-A flit is transferred in every cycle in which its valid is high. There is no
+A flit is transferred in each cycle in which its valid is high. There is no
 ready signal, because a sender transmits only when it holds a credit. Byte
 ``k`` of a line is bits ``[8k+7:8k]`` of its data lane and is selected by bit
 ``k`` of the mask. Byte ``k`` has the system address of the line plus ``k``.
@@ -176,7 +176,7 @@ port            dir    width  use
 ``paddr``       in     12     byte address of a 32-bit register
 ``pwdata``      in     32
 ``prdata``      out    32     zero on writes and on refused reads
-``pready``      out    1      high in every access phase
+``pready``      out    1      high in each access phase
 ``pslverr``     out    1      the access was refused
 ==============  =====  =====  ==============================================
 
@@ -208,7 +208,7 @@ Request flit
 bits        field          meaning
 ==========  =============  ===================================================
 3:0         opcode         ``REQ_*``
-11:4        rtag           requester's tag, returned in every response to it
+11:4        rtag           requester's tag, returned in the responses to it
 57:12       address        46-bit system byte address
 61:58       stream         posted-write stream of the source (``NC_WRITE``)
 62          relaxed        posted write not ordered with its stream
@@ -300,7 +300,7 @@ opcode               code  meaning
 ``PRB_INV``          0     invalidate the line
 ``PRB_DOWNGRADE``    1     keep at most a shared or owned copy
 ``PRB_READ``         2     supply dirty data, no state change
-``PRB_FLUSH_CACHE``  3     write back or drop every line of this home
+``PRB_FLUSH_CACHE``  3     write back or drop all lines of this home
 ===================  ====  ===================================================
 
 Responses, socket to home
@@ -334,7 +334,7 @@ opcode                 code  fields used
 =====================  ====  ======================================================
 
 The granted state of ``RSP_DATA`` is ``CST_S``, ``CST_E`` or ``CST_M`` for a
-cache request and ``CST_I`` for ``NC_READ``, ``ATOMIC`` and every error
+cache request and ``CST_I`` for ``NC_READ``, ``ATOMIC`` and all error
 response. With ``STS_ERROR`` the line is zero. With ``STS_POISON`` the line
 is delivered and the requester marks it poisoned. The socket does not use
 the htag of ``RSP_DONE``.
@@ -379,8 +379,8 @@ is set are merged into the line.
 
 The home sends ``RSP_DONE`` for a write-back, and for a non-posted
 ``NC_WRITE``, when the write is performed. A write is performed when its line
-has entered the home's write buffer, and from then on every read of the line
-returns it. A cancelled write-back is answered ``RSP_DONE`` when the pulled
+has entered the home's write buffer, and from then on all reads of the line
+return it. A cancelled write-back is answered ``RSP_DONE`` when the pulled
 cancel has arrived.
 
 Atomics
@@ -403,22 +403,22 @@ operation     code  new value
 ============  ====  ============================================
 
 Codes 6 and 7 are reserved and must not be sent. The new line is written to
-memory in every case, and ``RSP_DATA`` returns the whole old line.
+memory in all cases, and ``RSP_DATA`` returns the whole old line.
 
 Flush and fence
 ~~~~~~~~~~~~~~~
 
-``FENCE`` is answered ``RSP_DONE`` when every posted write that its source
-sent before it has been performed. ``FLUSH`` is answered ``RSP_DONE`` when
-every posted write that its source sent before it has received its AXI write
-response. Neither takes part in a line's serialization, and neither has an
+``FENCE`` is answered ``RSP_DONE`` when the posted writes that its source
+sent before it have been performed. ``FLUSH`` is answered ``RSP_DONE`` when
+the posted writes that its source sent before it have received their AXI
+write responses. Neither takes part in a line's serialization, and neither has an
 address decode error.
 
 
 Probes and the socket's answers
 -------------------------------
 
-A socket answers every probe with one ``RSP_PRB_ACK`` or ``RSP_PRB_ACK_DATA``
+A socket answers each probe with one ``RSP_PRB_ACK`` or ``RSP_PRB_ACK_DATA``
 carrying the probe's htag and the state it held before the probe. The state
 after the probe is:
 
@@ -438,18 +438,18 @@ cache and answers as follows.
 
 * The first probe of the line after the write-back was issued, of any kind,
   is answered ``RSP_PRB_ACK_DATA`` with state I and the dirty line.
-* Once the data has been given to a probe or to the pull, every later probe
-  of the line is answered ``RSP_PRB_ACK`` with state I.
+* Once the data has been given to a probe or to the pull, later probes of
+  the line are answered ``RSP_PRB_ACK`` with state I.
 * If a probe took the data, the pull is answered with cancel set.
 
 The home treats "state I with data" as dirty data that nobody keeps. The
 probing transaction writes it to memory unless its requester is granted M,
 and the socket is no longer a holder.
 
-``PRB_FLUSH_CACHE`` asks the socket to issue a ``WRITEBACK`` for every dirty
+``PRB_FLUSH_CACHE`` asks the socket to issue a ``WRITEBACK`` for each dirty
 line of this home that it holds when the probe arrives and an
-``EVICT_CLEAN`` for every clean one. The socket sends ``RSP_FLUSH_DONE`` only
-after the home has answered every one of these requests with ``RSP_DONE``.
+``EVICT_CLEAN`` for each clean one. The socket sends ``RSP_FLUSH_DONE`` only
+after the home has answered all of these requests with ``RSP_DONE``.
 It may keep issuing other requests meanwhile, and lines granted to it after
 the probe arrived need not be flushed.
 
@@ -498,9 +498,9 @@ high and returns one credit.
 The home's REQ and RSP buffers hold ``REQ_BUF_DEPTH`` = 8 and
 ``RSP_BUF_DEPTH`` = 8 flits per port. In the first 16 cycles after
 ``home_ready`` rises, the home pulses ``req_in_credit`` and ``rsp_in_credit``
-of every port 8 times each, at most once per cycle. From then on it returns
+of each port 8 times, at most once per cycle. From then on it returns
 one credit each time it removes a flit from a buffer. The home starts with
-zero PRB and RSP credits toward every port. The link layer grants its own
+zero PRB and RSP credits toward each port. The link layer grants its own
 buffer depth on ``prb_out_credit`` and ``rsp_out_credit`` once it sees
 ``home_ready`` high.
 
@@ -508,9 +508,9 @@ buffer depth on ``prb_out_credit`` and ``rsp_out_credit`` once it sees
 socket's link layer sees ``home_ready`` low, it:
 
 * zeroes its REQ and RSP credit counters toward the home,
-* discards every flit it has received from the home and not yet processed,
-  and every flit in flight toward the home,
-* forgets every transaction with the home, sending no answer to a probe, pull
+* discards the flits it has received from the home and not yet processed,
+  and those in flight toward the home,
+* forgets all its transactions with the home, sending no answer to a probe, pull
   or data response from before, and
 * keeps the lines in its cache in their present states.
 
@@ -518,9 +518,9 @@ After ``home_ready`` rises the credits are exchanged again as after a cold
 start, and only then are flits sent. A request that had not completed is sent
 again if the socket still needs it. A write-back that had not received
 ``RSP_DONE`` must be sent again, because its data is still dirty in the
-socket. Because the home forgets every tracker index at reset and the socket
-discards every answer from before it, an old acknowledgment can never reach a
-new transaction that reuses its index.
+socket. Because the home forgets its tracker indexes at reset and the socket
+discards all answers from before it, an old acknowledgment cannot reach a new
+transaction that reuses its index.
 
 A socket port whose ``link_up`` is low keeps its link layer running: the link
 layer keeps returning PRB and RSP credits for the flits that the home sends,
@@ -575,13 +575,13 @@ first.
   keeps the line in O, and memory is not written.
 * ``RD_EXCL`` is always granted M. ``UPGRADE`` in directed mode, with the
   requester still listed as a holder, reads no memory and is answered
-  ``RSP_UPG_GRANT``. In every other case an upgrade is answered ``RSP_DATA``
+  ``RSP_UPG_GRANT``. In all other cases an upgrade is answered ``RSP_DATA``
   with state M, from dirty probe data or memory.
-* ``NC_READ`` leaves every holder's state unchanged, except that a pending
+* ``NC_READ`` leaves the holders' states unchanged, except that a pending
   write-back's data is written to memory.
 
 The home writes a line to memory for a write-back that was not cancelled, for
-every ``NC_WRITE`` and ``ATOMIC``, for an eviction that collected dirty data,
+each ``NC_WRITE`` and ``ATOMIC``, for an eviction that collected dirty data,
 and for "state I with data" from a pending write-back when the requester is
 not granted M. A line whose owner answered a downgrade or read probe with data
 stays dirty in that owner and is not written.
@@ -602,9 +602,9 @@ state       meaning
 ``PFS_S``   the sharers hold it S, owner zero
 ==========  ===========================================================
 
-The owner is never also set in the sharer vector. An entry may list a socket
-that has silently dropped a clean line, and never omits a socket that holds
-the line in directed mode.
+The owner is not also set in the sharer vector. An entry may list a socket
+that has silently dropped a clean line. In directed mode it does not omit a
+socket that holds the line.
 
 The entry is written once, when the transaction completes. Its new value is
 derived from each socket's state after the transaction:
@@ -613,16 +613,19 @@ derived from each socket's state after the transaction:
   and the socket's answers`_, or I if it answered state I with data,
 * the requester of a cache request takes its granted state, and the requester
   of ``WRITEBACK`` or ``EVICT_CLEAN`` takes I,
-* every other socket keeps its listed role (owner in ``PFS_EM`` as E, owner in
+* any other socket keeps its listed role (owner in ``PFS_EM`` as E, owner in
   ``PFS_O`` as O, sharers as S).
 
 The entry is then ``PFS_EM`` with the socket in E or M if there is one,
 otherwise ``PFS_O`` with the socket in O as owner and the sockets in S as
 sharers, otherwise ``PFS_S`` if any socket is in S, otherwise ``PFS_I``. For
-``NC_WRITE``, ``ATOMIC`` and evictions every holder was invalidated, so the
+``NC_WRITE``, ``ATOMIC`` and evictions all holders were invalidated, so the
 entry becomes ``PFS_I``. A request that misses allocates an entry only if it
 is a cache read (``RD_SHARED``, ``RD_EXCL``, ``UPGRADE``). A write-back,
-clean eviction notice or non-coherent request that misses writes nothing.
+clean eviction notice or non-coherent request that misses writes nothing. A
+write-back or clean eviction notice from a socket that the entry does not
+list leaves the entry unchanged, and a write-back that is not cancelled is
+still written to memory.
 
 The resulting directed-mode transitions, for a request from socket r, are:
 
@@ -688,7 +691,7 @@ The resulting directed-mode transitions, for a request from socket r, are:
      - I
 
 In warm-up mode the probes are broadcast, and the entry is written by the same
-rule from the answers of every enabled socket. In broadcast mode the probe
+rule from the answers of all enabled sockets. In broadcast mode the probe
 filter is neither read nor written.
 
 
@@ -745,11 +748,15 @@ resource. "Free" means that either order may be seen and both are correct.
      - Transactions looked up while the mode reads broadcast probe by
        broadcast and write no entry. Those looked up in warm-up probe by
        broadcast and write entries. The flush-cache probes are sent only
-       after every transaction allocated before warm-up began has completed.
+       after all transactions allocated before warm-up began have completed.
    * - a request and a way disable
      - Free-way and victim choice stop using the ways when the command is
        accepted. A request that had already reserved a disabled way completes
        normally and its entry is then removed by the sweep.
+   * - a request and a socket add
+     - Probe targets computed after the command is accepted include the new
+       socket. The socket holds no line of this home, so earlier
+       transactions need not probe it.
    * - a request and a socket removal
      - Requests from the departing socket are served normally until
        ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty. The socket
@@ -771,9 +778,9 @@ Ordering
 * Posted writes of one source and stream are performed in arrival order. Posted
   writes with the relaxed bit set, and posted writes of different streams, are
   not ordered with each other.
-* A ``FENCE`` holds every later posted write of its source, in every stream,
-  until every earlier posted write of that source is performed.
-* An epoch switch acts as a fence for every source.
+* A ``FENCE`` holds the later posted writes of its source, in all streams,
+  until the earlier posted writes of that source are performed.
+* An epoch switch acts as a fence for all sources.
 * A posted write that waits for an earlier posted write or a fence may
   already probe and invalidate the holders of its line. It sends its pull
   only when its turn in the order has come.
@@ -1017,7 +1024,7 @@ Fields
    * - ``ERR_COUNT``
      - 15:0
      - ``ERRORS``
-     - errors of every kind since the last clear, saturating
+     - errors of all kinds since the last clear, saturating
    * -
      - 31:16
      - ``CORRECTED``
@@ -1117,18 +1124,18 @@ write itself completes without error in both cases. Software polls
      - none
      - always
 
-After a sync flood every command is refused. Only one flow runs at a time.
+After a sync flood all commands are refused. Only one flow runs at a time.
 
 Warm-up
 ~~~~~~~
 
-1. The probe filter clears every set (2,048 cycles). The mode still reads
+1. The probe filter clears all sets (2,048 cycles). The mode still reads
    broadcast.
 2. The mode becomes warm-up. From here on lookups write entries.
-3. The controller waits until every transaction allocated before step 2 has
+3. The controller waits until the transactions allocated before step 2 have
    completed.
-4. A ``PRB_FLUSH_CACHE`` is sent to every enabled socket.
-5. When every one has answered ``RSP_FLUSH_DONE``, the mode becomes directed
+4. A ``PRB_FLUSH_CACHE`` is sent to each enabled socket.
+5. When all have answered ``RSP_FLUSH_DONE``, the mode becomes directed
    and ``BUSY`` clears.
 
 If the link of an enabled socket goes down or its flush times out before it
@@ -1140,8 +1147,8 @@ Way disable
 ~~~~~~~~~~~
 
 Victim choice and free-way choice stop using the disabled ways when the
-command is accepted. The controller waits until every transaction allocated
-before then has completed, then passes every set through the probe-filter
+command is accepted. The controller waits until the transactions allocated
+before then have completed, then passes each set through the probe-filter
 pipeline and evicts each valid entry in a disabled way. Lookups keep matching
 entries in disabled ways until they are evicted. Requests are accepted
 throughout. ``BUSY`` clears when the last eviction has completed. An
@@ -1154,9 +1161,9 @@ Socket removal
 1. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
    write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
    arrived and its REQ buffer is empty.
-2. The controller waits until every transaction involving the socket has
+2. The controller waits until the transactions involving the socket have
    completed.
-3. In directed mode every set is swept. The socket is removed from every
+3. In directed mode all sets are swept. The socket is removed from each
    entry, and each line it still owns is written to memory poisoned
    (``m_axi_wuser`` high).
 4. The socket is cleared from ``SOCKET_EN`` and ``BUSY`` clears. Its later
@@ -1243,7 +1250,7 @@ Loss of a socket
 ~~~~~~~~~~~~~~~~
 
 When ``link_up`` of an enabled socket's port falls, or the socket times out,
-every transaction waiting on that socket completes at once:
+the transactions waiting on that socket complete at once:
 
 * its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
 * in directed mode, a line whose entry names it as owner is written to memory
@@ -1276,7 +1283,7 @@ Reset of the home alone
 -----------------------
 
 The sockets and their link layers run on while the home and its DDR5
-controller are reset. The restart handshake above discards every message of
+controller are reset. The restart handshake above discards all messages of
 the old transactions. The home comes back in broadcast mode, so lines held in
 the sockets' caches stay coherent without a probe-filter entry. Directed mode
 returns only through warm-up.

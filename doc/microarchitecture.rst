@@ -52,9 +52,9 @@ cycle       unit                   work
 1           ingress                round-robin pick among ports whose head fits its pool
 2           address map            range compare of both copies, MMIO compare
 3           address map            interleave check and local address under the epoch's copy
-4           tracker                entry allocation, line match against every valid entry
-5           tracker                chain decision; a line head issues its memory read and its
-                                   probe-filter lookup
+4           tracker                entry allocation, line match against the valid entries
+5           tracker                chain decision, and a line head issues its memory read and
+                                   its probe-filter lookup
 6           memory path            write-buffer match
 7           memory path            ``m_axi_arvalid``
 ==========  =====================  ==========================================================
@@ -62,12 +62,12 @@ cycle       unit                   work
 AR is valid 7 cycles after the flit arrives, against a budget of 8. A stage
 added anywhere must be paid for elsewhere.
 
-The line match in cycle 4 compares the request's local line with every valid
-entry and with the entry allocated in the previous cycle, which is bypassed
+The line match in cycle 4 compares the request's local line with all valid
+entries and with the entry allocated in the previous cycle, which is bypassed
 because it is not yet in the match array. A request that matches becomes the
 tail of that line's chain and issues nothing until it becomes the head.
 
-The memory read is issued in cycle 5, before the lookup result, for every
+The memory read is issued in cycle 5, before the lookup result, for each
 request that may need memory data: ``RD_SHARED``, ``RD_EXCL``, ``NC_READ``,
 partial ``NC_WRITE`` and ``ATOMIC``. A full-line write, a write-back and a
 clean eviction notice issue none. An upgrade issues none in directed mode
@@ -76,7 +76,7 @@ broadcast and warm-up modes an upgrade reads memory in cycle 5 like a read
 exclusive.
 
 The address map has no back-pressure and the ingress pulse in cycle 1 has no
-ready, so the tracker must take every request that reaches cycle 4. The
+ready, so the tracker must take each request that reaches cycle 4. The
 ingress picks a request only when ``trk_gen_ok`` (or ``trk_wb_ok`` for a
 write-back) says that the pool has room for it after the requests already in
 cycles 1 to 3.
@@ -109,9 +109,9 @@ Responses are routed as they leave the RSP buffer:
 * ``RSP_FLUSH_DONE`` goes to the reconfiguration controller.
 
 A header is presented on ``ing_rsp_*`` in the cycle its data is written, so
-the tracker never sees an acknowledgment before its data. The data buffer
+the tracker cannot see an acknowledgment before its data. The data buffer
 and the merge unit can stall the data lane, and the RSP buffers absorb the
-stall. Dataless responses are never stalled.
+stall. Dataless responses are not stalled.
 
 
 Address map
@@ -120,7 +120,7 @@ Address map
 The register file presents both copies on ``reg_amap_cfg`` as two 318-bit
 fields (four ranges of ``RANGE_CFG_W`` bits, then two MMIO ranges of
 ``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against
-every range of both copies at once, and cycle 3 selects the copy given by
+all ranges of both copies at once, and cycle 3 selects the copy given by
 ``rcfg_epoch``, checks the interleave bits, and forms the local line address
 by a shift and a 10-bit add. No divider is needed because the number of ways
 is a power of two. The decode result (``DEC_*``) and the epoch travel with
@@ -142,13 +142,13 @@ Entries and pools
 ========================  =======  =========  ========================================
 pool                      shipped  make pnr   used by
 ========================  =======  =========  ========================================
-general                   104      26         every request
+general                   104      26         all requests
 write-back                4        2          ``WRITEBACK`` only, when general is full
 eviction                  20       4          evictions only
 borrowed by a sweep       32       8          way-disable sweep evictions, from general
 ========================  =======  =========  ========================================
 
-The tracker index (``tid``) is 7 bits at every size. It is the htag on the
+The tracker index (``tid``) is 7 bits at all sizes. It is the htag on the
 socket ports, the ARID, and the data-buffer slot number. An entry is not
 reused until its speculative read has returned, its probe-filter update has
 passed P1, and its ``RSP_COMP_ACK`` has arrived.
@@ -166,7 +166,7 @@ allocated on a line that already has a valid entry becomes the tail and
 records its predecessor. When the head retires, or releases the line on its
 ``RSP_COMP_ACK``, its successor becomes the head and starts its memory read
 and lookup. Evictions are chained in the same way on the victim line.
-``FLUSH`` and ``FENCE`` are never chained.
+``FLUSH`` and ``FENCE`` are not chained.
 
 Phases
 ~~~~~~
@@ -176,7 +176,7 @@ An entry passes through the phases its request needs, in this order:
 1. lookup (directed and warm-up modes), with replay on ``PFR_REPLAY``,
 2. eviction wait, when the lookup returned ``PFR_EVICT``, until the
    back-invalidation engine releases it,
-3. probes, until the probe engine reports every acknowledgment,
+3. probes, until the probe engine reports all acknowledgments,
 4. order wait, for a posted write held behind an earlier posted write or a
    fence,
 5. memory data, until the read has landed or been dropped,
@@ -189,7 +189,7 @@ An entry passes through the phases its request needs, in this order:
 10. retirement.
 
 Phases 3 and 5 overlap. A posted write in the order wait has already done its
-lookup, probes and, if it invalidated every holder, its probe-filter update,
+lookup, probes and, if it invalidated all holders, its probe-filter update,
 so a chained eviction on its line is released early (see `Deadlock
 freedom`_). Its reservation and pull wait for the order.
 
@@ -207,19 +207,19 @@ Ordering
 Posted writes are ordered by source (port) and stream. Each posted write
 records the youngest earlier non-relaxed posted write of its source and
 stream that is not yet performed, and each fence or epoch flip records the
-set of earlier posted writes of its source (every source for a flip). A
+set of earlier posted writes of its source (all sources for a flip). A
 posted write leaves the order wait when its predecessor has been performed
-(``mem_wr_done``) and every fence ahead of it has cleared. A relaxed posted
-write waits only for fences. A ``FENCE`` is answered when every earlier posted
+(``mem_wr_done``) and the fences ahead of it have cleared. A relaxed posted
+write waits only for fences. A ``FENCE`` is answered when each earlier posted
 write of its source has been performed. A ``FLUSH`` is answered when each of
 them has received its AXI write response.
 
 Snapshot
 ~~~~~~~~
 
-``rcfg_snap`` marks every valid entry, and ``trk_snap_empty`` rises when the
+``rcfg_snap`` marks the valid entries, and ``trk_snap_empty`` rises when the
 last marked entry has retired. The reconfiguration controller uses it to wait
-for every transaction allocated before a point in time.
+for the transactions allocated before a point in time.
 
 
 Probe filter
@@ -252,13 +252,13 @@ Pipeline
 =====  ================================================================
 stage  work
 =====  ================================================================
-P0     the op enters its bank's queue; ops of one bank stay in order
+P0     the op enters its bank's queue, and ops of one bank stay in order
 P1     RAM access: a lookup reads all 16 ways of the set, an update writes
        one way
 P2     SECDED correction of the 16 ways, match of the set against the
        pending-allocation table
-P3     tag match over every valid way, free-way or victim choice, result
-       to the tracker; a new allocation enters the pending table
+P3     tag match over all valid ways, free-way or victim choice, result
+       to the tracker, and a new allocation enters the pending table
 =====  ================================================================
 
 Each bank performs one access per cycle. Issue in P1 takes at most one lookup
@@ -275,8 +275,8 @@ op                     behaviour
 ``PFOP_LOOKUP_ALLOC``  on a miss, reserves a free way, or a victim when
                        ``bie_ev_ok`` is high, or returns ``PFR_REPLAY``
 ``PFOP_UPDATE``        writes one way with the given state, owner and
-                       sharers, and clears the entry's pending row;
-                       ``pf_upd_done`` pulses when the write has passed P1
+                       sharers and clears the entry's pending row, with
+                       ``pf_upd_done`` when the write has passed P1
 ``PFOP_SWEEP``         reads a set for a way-disable or removal sweep
 =====================  ======================================================
 
@@ -287,7 +287,7 @@ A way is usable when it is enabled, not reserved in the pending table, and
 has no uncorrectable error. Among usable ways the lowest invalid one is taken.
 If there is none, the victim is the usable way with the fewest holders (the
 owner counts as one holder), the lowest way on a tie. If no way is usable, the
-result is ``PFR_REPLAY``. The tag match covers every valid way, reserved and
+result is ``PFR_REPLAY``. The tag match covers all valid ways, reserved and
 disabled ones included, so that an eviction finds its victim in a reserved
 way and a lookup finds an entry in a disabled way that has not yet been
 swept.
@@ -317,7 +317,7 @@ A way with an uncorrectable error is not chosen as a victim.
 Clear
 ~~~~~
 
-``rcfg_pf_clear`` starts a sweep that writes every way of one row in all four
+``rcfg_pf_clear`` starts a sweep that writes all ways of one row in all four
 banks per cycle, taking 2,048 cycles. ``pf_clear_busy`` is high meanwhile and
 no op is issued. The clear runs after reset and at the start of warm-up.
 
@@ -339,12 +339,12 @@ gives the operations each mode uses.
      - directed
    * - ``RD_SHARED``, ``RD_EXCL``
      - no lookup, no update
-     - ``PFOP_LOOKUP_ALLOC``, broadcast probes, update from every answer
+     - ``PFOP_LOOKUP_ALLOC``, broadcast probes, update from the answers
      - ``PFOP_LOOKUP_ALLOC``, probes from the entry, update
    * - ``UPGRADE``
      - no lookup, memory read, data response
      - as ``RD_EXCL``
-     - ``PFOP_LOOKUP_ALLOC``; grant without data if listed, else as
+     - ``PFOP_LOOKUP_ALLOC``, with a grant without data if listed, else as
        ``RD_EXCL``
    * - ``WRITEBACK``, ``EVICT_CLEAN``
      - no lookup
@@ -370,7 +370,7 @@ Probe engine
 
 The tracker passes a probe opcode, the system line address and a socket
 target vector. The probe engine maps sockets to ports through
-``reg_port_socket`` and offers the same flit on every target port's lane. A
+``reg_port_socket`` and offers the same flit on each target port's lane. A
 port whose egress queue is full is retried later without holding back the
 others. A target whose ``link_up`` is low is counted as answered at once.
 
@@ -395,11 +395,11 @@ map for its system line address, and asks the tracker for an eviction-pool
 entry (``bie_ev_valid``, ``trk_ev_ready``, ``trk_ev_tid``). It records which
 entry waits for each eviction. ``bie_ev_ok`` tells the probe filter that a
 victim can be accepted, and is low when the eviction pool or the queue is
-full, so a victim is never taken that cannot be given an entry.
+full, so a victim is not taken unless it can be given an entry.
 
 The eviction entry is chained on the victim line like any request. At its turn
 it looks the victim up (the tag match covers the reserved way), invalidates
-every holder, writes dirty data to memory, writes the way invalid and
+the holders, writes dirty data to memory, writes the way invalid and
 retires. On ``trk_ev_retire`` the engine pulses ``bie_release`` for the
 waiting entry, which may then complete and write its reserved way.
 
@@ -513,22 +513,22 @@ one flow at a time.
      - Set the mode. Lookups issued from the next cycle use broadcast mode.
    * - warm-up
      - Clear the filter. Set the mode to warm-up and take a snapshot. Wait for
-       ``trk_snap_empty``. Send flush-cache probes to every enabled socket.
-       Wait for every ``RSP_FLUSH_DONE``. Set the mode to directed.
+       ``trk_snap_empty``. Send flush-cache probes to the enabled sockets.
+       Wait for all ``RSP_FLUSH_DONE`` answers. Set the mode to directed.
    * - way disable
-     - Update the enabled ways. Take a snapshot and wait for it. Sweep every
-       set, evicting the valid entries of the disabled ways with up to 32
+     - Update the enabled ways. Take a snapshot and wait for it. Sweep all
+       sets, evicting the valid entries of the disabled ways with up to 32
        borrowed general entries. Wait for the sweep's evictions.
    * - socket removal
      - Send a flush-cache probe and keep the port's requests enabled until
        ``RSP_FLUSH_DONE`` has arrived and the port's REQ buffer is empty. Hold
        the port (``rcfg_port_req_en``). Take a snapshot and wait for it. In
-       directed mode, sweep every set, removing the socket from each entry and
+       directed mode, sweep all sets, removing the socket from each entry and
        poisoning each line it owns. Clear the socket's enable and release the
        port, whose later requests then get error responses.
    * - epoch switch
      - Raise ``rcfg_arb_hold``. Wait for ``amap_busy`` to fall. Flip the epoch,
-       which the tracker treats as a fence for every source. Release the
+       which the tracker treats as a fence for all sources. Release the
        arbiter.
 
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
@@ -543,8 +543,8 @@ RAS
 The RAS unit collects error events from the tracker, probe filter, memory
 path, probe engine, back-invalidation engine and reconfiguration controller.
 It holds the first error (code, address field, fatal bit) until software
-clears it, lets a fatal error replace a non-fatal one, and counts every error
-and every corrected ECC error in saturating 16-bit counters. It drives
+clears it, lets a fatal error replace a non-fatal one, and counts all errors
+and corrected ECC errors in saturating 16-bit counters. It drives
 ``irq_error`` and, on a fatal error with the enable set, ``sync_flood_req``
 until reset. Fatal codes are ``ERR_PF_UNCORRECTED``, ``ERR_PROBE_TIMEOUT``
 and ``ERR_LINK_DOWN``.
@@ -580,9 +580,9 @@ A transaction waits only for the following:
 * its turn in the posted-write order, and
 * room in an egress queue, which frees as the socket returns credits.
 
-Responses never wait. An acknowledgment only clears a bit, and data goes to a
+Responses do not wait. An acknowledgment only clears a bit, and data goes to a
 slot or write-buffer line reserved before the data was asked for. A general
-entry never waits for a request that has not been allocated, and a socket's
+entry does not wait for a request that has not been allocated, and a socket's
 probe answer does not need its write-back to be allocated, so the general pool
 always drains. Write-backs may also use their own pool, and evictions have
 their own, so neither can be starved by reads.
@@ -609,7 +609,7 @@ only for evictions, probes and memory, so they clear.
 The way-disable sweep borrows general entries only as they free, up to 32,
 and returns them when it ends. Normal evictions keep all 20 eviction entries,
 so the sweep and normal back-invalidation cannot starve each other, and
-request acceptance is never stopped.
+request acceptance is not stopped.
 
 
 RAMs
@@ -654,7 +654,7 @@ Budgets
        and about 55 cycles per eviction, about 0.58 evictions per cycle, or
        about 113,000 cycles.
    * - no acceptance stall over 64 cycles
-     - acceptance is never stopped. On a full filter every miss needs an
+     - acceptance is not stopped. On a full filter each miss needs an
        eviction, and 20 eviction entries at about 55 cycles each allow about
        0.36 evictions per cycle, so a request is accepted about every 3
        cycles.
