@@ -840,16 +840,16 @@ A range whose ``LIMIT`` is below its ``BASE`` matches nothing. Software sizes
 the ranges so that local addresses do not overflow 36 bits or overlap.
 
 Back-invalidation probes carry a system address rebuilt from the local line
-address under the current epoch's copy. The enabled DRAM range with the
-lowest index whose local window contains ``L`` is used, and the interleave
-bits are put back::
+address under the current epoch's copy. For each enabled DRAM range the
+interleave bits are put back::
 
-   R = L - LOCAL * 2**26
+   R = (L - LOCAL * 2**26) % 2**36
    O = (R >> g) * 2**(g + w) + INDEX[w-1:0] * 2**g + R % 2**g
    A = BASE * 2**26 + O
 
-The result is valid only if ``A[45:26] <= LIMIT``. A line that no range maps
-back is handled as given in `Errors`_.
+The range with the lowest index for which ``BASE <= A[45:26] <= LIMIT``
+gives the result. A line that no range maps back is handled as given in
+`Errors`_.
 
 Error responses
 ~~~~~~~~~~~~~~~

@@ -563,6 +563,26 @@ copy that ``rcfg_epoch`` selects, and turns a ``CMD`` write into a one-cycle
 one-cycle ``reg_err_clear``. Status fields are read directly from the
 reconfiguration controller and the RAS unit.
 
+Each copy of the address map is driven on ``reg_amap_cfg`` as
+``AMAP_CFG_W`` bits, copy 0 in the low half. Range i occupies bits
+``i*RANGE_CFG_W`` upward and MMIO range j bits ``4*RANGE_CFG_W +
+j*MMIO_CFG_W`` upward, with the register fields placed as follows.
+
+================  ==========================  ==========================
+bus field         bits within the range       register field
+================  ==========================  ==========================
+``RCFG_EN``       0                           range CTRL bit 0
+``RCFG_WAYS``     2:1                         range CTRL bits 2:1
+``RCFG_GRAN``     5:3                         range CTRL bits 5:3
+``RCFG_INDEX``    8:6                         range CTRL bits 8:6
+``RCFG_BASE``     28:9                        range BASE bits 19:0
+``RCFG_LIMIT``    48:29                       range LIMIT bits 19:0
+``RCFG_LOCAL``    58:49                       range LOCAL bits 9:0
+``MCFG_EN``       0                           MMIO BASE bit 31
+``MCFG_BASE``     20:1                        MMIO BASE bits 19:0
+``MCFG_LIMIT``    40:21                       MMIO LIMIT bits 19:0
+================  ==========================  ==========================
+
 
 Deadlock freedom
 ----------------
