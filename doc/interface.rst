@@ -1193,8 +1193,8 @@ already logged. ``irq_error`` is high while the log holds an error and
    * - ``ERR_DECODE`` (1)
      - no
      - A request decodes to MMIO, no range or another home, and gets an error
-       response. A back-invalidation line that no range maps back: its entry
-       is written invalid without probes.
+       response. A back-invalidation line that no range maps back has its
+       entry written invalid without probes.
      - system line address, or the local line address for a reverse decode
    * - ``ERR_PF_CORRECTED`` (2)
      - no
