@@ -1,0 +1,258 @@
+module vhn_regs_chk (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    reg_port_socket,
+    reg_amap_cfg,
+    reg_irq_en,
+    reg_sync_flood_en,
+    reg_cmd_valid,
+    reg_cmd_op,
+    reg_cmd_arg,
+    reg_err_clear,
+    rcfg_home_ready,
+    rcfg_mode,
+    rcfg_epoch,
+    rcfg_way_en,
+    rcfg_socket_en,
+    rcfg_busy,
+    rcfg_refused,
+    rcfg_last_op,
+    ras_log_valid,
+    ras_log_fatal,
+    ras_log_code,
+    ras_log_addr,
+    ras_log_count,
+    ras_cerr_count,
+    sync_flood_req
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_pf.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [APB_ADDR_W-1:0] paddr;
+  input logic [31:0] pwdata;
+  input logic [31:0] prdata;
+  input logic pready;
+  input logic pslverr;
+  input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
+  input logic [2*AMAP_CFG_W-1:0] reg_amap_cfg;
+  input logic reg_irq_en;
+  input logic reg_sync_flood_en;
+  input logic reg_cmd_valid;
+  input logic [CMD_OP_W-1:0] reg_cmd_op;
+  input logic [CMD_ARG_W-1:0] reg_cmd_arg;
+  input logic reg_err_clear;
+  input logic rcfg_home_ready;
+  input logic [1:0] rcfg_mode;
+  input logic rcfg_epoch;
+  input logic [PF_WAYS-1:0] rcfg_way_en;
+  input logic [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input logic rcfg_busy;
+  input logic rcfg_refused;
+  input logic [CMD_OP_W-1:0] rcfg_last_op;
+  input logic ras_log_valid;
+  input logic ras_log_fatal;
+  input logic [3:0] ras_log_code;
+  input logic [LINE_ADDR_W-1:0] ras_log_addr;
+  input logic [15:0] ras_log_count;
+  input logic [15:0] ras_cerr_count;
+  input logic sync_flood_req;
+
+
+  wire setup = psel && !penable;
+  wire access = psel && penable;
+  wire done = access && pready;
+  wire done_ok = done && !pslverr;
+  wire amap_access = paddr[11:8] == REG_AMAP0_BASE[11:8] || paddr[11:8] == REG_AMAP1_BASE[11:8];
+
+  // previous cycle, for the protocol and for effects that show a cycle later
+  logic started;
+  logic setup_d;
+  logic write_d;
+  logic [APB_ADDR_W-1:0] paddr_d;
+  logic pwrite_d;
+  logic [31:0] pwdata_d;
+  logic [2*AMAP_CFG_W-1:0] amap_cfg_d;
+  logic amap_access_d;
+  logic epoch_d;
+  logic [NUM_PORTS*SOCKET_W-1:0] port_socket_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      setup_d <= 1'b0;
+      write_d <= 1'b0;
+    end else begin
+      started <= 1'b1;
+      setup_d <= setup;
+      write_d <= done_ok && pwrite;
+    end
+  end
+
+  // expected read data, from the register description and the status inputs
+  function automatic logic [31:0] amap_value(input logic [2*AMAP_CFG_W-1:0] cfg,
+                                             input logic copy_bit, input logic [7:0] offset_bits);
+    int copy = copy_bit ? 1 : 0;
+    int offset = int'(offset_bits);
+    logic [31:0] value = '0;
+    if (offset < 'h40) begin
+      int lsb = copy * AMAP_CFG_W + (offset / 'h10) * RANGE_CFG_W;
+      case ((offset / 4) % 4)
+        0: for (int b = 0; b < AMAP_BLOCK_W; b++) value[b] = cfg[lsb+RCFG_BASE_LSB+b];
+        1: for (int b = 0; b < AMAP_BLOCK_W; b++) value[b] = cfg[lsb+RCFG_LIMIT_LSB+b];
+        2: for (int b = 0; b < 9; b++) value[b] = cfg[lsb+b];
+        default: for (int b = 0; b < AMAP_LOCAL_BLOCK_W; b++) value[b] = cfg[lsb+RCFG_LOCAL_LSB+b];
+      endcase
+    end else if (offset < 'h50) begin
+      int lsb = copy * AMAP_CFG_W + AMAP_RANGES * RANGE_CFG_W + ((offset - 'h40) / 8) * MMIO_CFG_W;
+      if (offset % 8 == 0) begin
+        for (int b = 0; b < AMAP_BLOCK_W; b++) value[b] = cfg[lsb+MCFG_BASE_LSB+b];
+        value[31] = cfg[lsb+MCFG_EN_BIT];
+      end else begin
+        for (int b = 0; b < AMAP_BLOCK_W; b++) value[b] = cfg[lsb+MCFG_LIMIT_LSB+b];
+      end
+    end
+    return value;
+  endfunction
+
+  logic [31:0] expect_read;
+
+  always_comb begin
+    expect_read = '0;
+    case (paddr)
+      REG_ID: expect_read = 32'h56484e01;
+      REG_STATUS:
+      expect_read = {26'd0, sync_flood_req, rcfg_busy, rcfg_epoch, rcfg_mode, rcfg_home_ready};
+      REG_CTRL: expect_read = {30'd0, reg_sync_flood_en, reg_irq_en};
+      REG_PORT_SOCKET: expect_read = {8'd0, reg_port_socket};
+      REG_SOCKET_EN: expect_read = {24'd0, rcfg_socket_en};
+      REG_WAY_EN: expect_read = {16'd0, rcfg_way_en};
+      REG_CMD_STATUS: expect_read = {24'd0, rcfg_last_op, 2'd0, rcfg_refused, rcfg_busy};
+      REG_ERR_STATUS: expect_read = {30'd0, ras_log_fatal, ras_log_valid};
+      REG_ERR_INFO: expect_read = {28'd0, ras_log_code};
+      REG_ERR_ADDR_LO: expect_read = ras_log_addr[31:0];
+      REG_ERR_ADDR_HI: expect_read = {24'd0, ras_log_addr[39:32]};
+      REG_ERR_COUNT: expect_read = {ras_cerr_count, ras_log_count};
+      default: if (amap_access) expect_read = amap_value(reg_amap_cfg, paddr[9], paddr[7:0]);
+    endcase
+  end
+
+  logic [31:0] expect_read_d;
+
+  always_ff @(posedge clk) begin
+    expect_read_d <= expect_read;
+    paddr_d <= paddr;
+    pwrite_d <= pwrite;
+    pwdata_d <= pwdata;
+    amap_cfg_d <= reg_amap_cfg;
+    amap_access_d <= amap_access;
+    epoch_d <= rcfg_epoch;
+    port_socket_d <= reg_port_socket;
+  end
+
+  // disable iff samples the asynchronous reset, which lint reads as a synchronous use
+  // verilator lint_off SYNCASYNCNET
+
+  // APB protocol seen from the requester side
+  a_penable_with_psel :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
+
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) started && access |-> setup_d);
+
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && setup_d |-> paddr == paddr_d && pwrite == pwrite_d && (!pwrite || pwdata == pwdata_d));
+
+  // zero wait states and the completion
+  a_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready);
+
+  a_refused_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) done && (pwrite || pslverr) |-> prdata == '0);
+
+  a_refused_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done && !rcfg_home_ready && !(!pwrite && paddr == REG_STATUS) |-> pslverr);
+
+  a_active_copy_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done && pwrite && amap_access && paddr[9] == rcfg_epoch |-> pslverr);
+
+  a_read_only_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done && pwrite && (paddr == REG_ID || paddr == REG_STATUS || paddr == REG_SOCKET_EN ||
+      paddr == REG_WAY_EN || paddr == REG_CMD_STATUS || paddr == REG_ERR_STATUS ||
+      paddr == REG_ERR_COUNT) |-> pslverr);
+
+  a_id_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_ok && !pwrite && paddr == REG_ID |-> prdata == VHN_ID_VALUE);
+
+  // read data is taken in the setup phase
+  a_read_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_ok && !pwrite && setup_d |-> prdata == expect_read_d);
+
+  // side effects only from accepted writes
+  a_cmd_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> reg_cmd_valid == (write_d && paddr_d == REG_CMD));
+
+  a_cmd_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_cmd_valid |-> reg_cmd_op == pwdata_d[CMD_OP_W-1:0] &&
+      reg_cmd_arg == pwdata_d[31:32-CMD_ARG_W]);
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> reg_err_clear == (write_d && paddr_d == REG_ERR_CLEAR && pwdata_d[0]));
+
+  a_amap_written_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && reg_amap_cfg != amap_cfg_d |-> write_d && amap_access_d);
+
+  a_active_copy_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && rcfg_epoch == epoch_d |->
+      (rcfg_epoch ? reg_amap_cfg[2*AMAP_CFG_W-1:AMAP_CFG_W] == amap_cfg_d[2*AMAP_CFG_W-1:AMAP_CFG_W] :
+       reg_amap_cfg[AMAP_CFG_W-1:0] == amap_cfg_d[AMAP_CFG_W-1:0]));
+
+  a_port_socket_written_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && reg_port_socket != port_socket_d |-> write_d && paddr_d == REG_PORT_SOCKET);
+
+  a_port_socket_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !started |-> reg_port_socket == 24'hfac688);
+
+  c_refused_write :
+  cover property (@(posedge clk) disable iff (!rst_n) done && pwrite && pslverr);
+  c_amap_write :
+  cover property (@(posedge clk) disable iff (!rst_n) done_ok && pwrite && amap_access);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) done && psel && setup_d && $past(done));
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind vhn_regs vhn_regs_chk u_chk (.*);
