@@ -23,7 +23,10 @@ module vhn_egress (
     dbuf_egr_rdata
 );
 
+  // the shared definitions hold more names than this unit needs
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -55,5 +58,273 @@ module vhn_egress (
   input wire dbuf_egr_rready;
   input wire dbuf_egr_rvalid;
   input wire [LINE_BITS-1:0] dbuf_egr_rdata;
+
+  localparam integer PRB_DEPTH = 4;
+  localparam integer PRB_LEVEL_W = 3;
+  localparam integer RSP_DEPTH = 2;
+  localparam integer ENT_W = 1;
+  localparam integer NUM_ENT = NUM_PORTS * RSP_DEPTH;
+  localparam integer TAG_W = PORT_W + ENT_W;
+  localparam integer RDQ_W = TAG_W + HTAG_W;
+  localparam integer RDQ_LEVEL_W = $clog2(NUM_ENT + 1);
+  localparam integer CREDIT_W = 6;
+
+  // home readiness; queues drain and credits clear while the home is not ready
+  reg live_q;
+  wire idle;
+  wire live = live_q && rcfg_home_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= rcfg_home_ready && (live_q || idle);
+    end
+  end
+
+  // probe queues
+  wire [NUM_PORTS-1:0] prb_push;
+  wire [NUM_PORTS-1:0] prb_pop;
+  wire [NUM_PORTS-1:0] prb_send;
+  wire [NUM_PORTS-1:0] prb_empty;
+  wire [NUM_PORTS-1:0] prb_full;
+  reg [NUM_PORTS-1:0] prb_out_valid_q;
+  reg [PRB_W-1:0] prb_out_flit_q[0:NUM_PORTS-1];
+
+  genvar p;
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_prb
+      wire [PRB_W-1:0] head;
+      wire [PRB_LEVEL_W-1:0] level;
+      reg [CREDIT_W-1:0] credit_q;
+
+      assign egr_prb_ready[p] = live && !prb_full[p];
+      assign prb_push[p] = prb_egr_valid[p] && egr_prb_ready[p];
+      assign prb_send[p] = live && !prb_empty[p] && (credit_q != {CREDIT_W{1'b0}});
+      assign prb_pop[p] = prb_send[p] || (!live && !prb_empty[p]);
+
+      vhn_fifo #(
+          .WIDTH  (PRB_W),
+          .DEPTH  (PRB_DEPTH),
+          .LEVEL_W(PRB_LEVEL_W)
+      ) u_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (prb_push[p]),
+          .push_data(prb_egr_flit),
+          .pop      (prb_pop[p]),
+          .pop_data (head),
+          .empty    (prb_empty[p]),
+          .full     (prb_full[p]),
+          .level    (level)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_q <= {CREDIT_W{1'b0}};
+        end else if (!rcfg_home_ready) begin
+          credit_q <= {CREDIT_W{1'b0}};
+        end else begin
+          credit_q <= credit_q + {{(CREDIT_W - 1) {1'b0}}, prb_out_credit[p]}
+              - {{(CREDIT_W - 1) {1'b0}}, prb_send[p]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (prb_send[p]) begin
+          prb_out_flit_q[p] <= head;
+        end
+      end
+
+      assign prb_out_valid[p] = prb_out_valid_q[p] && rcfg_home_ready;
+      assign prb_out_flit[p*PRB_W+:PRB_W] = prb_out_flit_q[p];
+
+      wire unused_level = ^level;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prb_out_valid_q <= {NUM_PORTS{1'b0}};
+    end else begin
+      prb_out_valid_q <= prb_send;
+    end
+  end
+
+  // response entries, reserved at acceptance and filled when slot data returns
+  reg [NUM_ENT-1:0] ent_busy_q;
+  reg [NUM_ENT-1:0] ent_full_q;
+  reg [RSP_HDR_W-1:0] ent_hdr_q[0:NUM_ENT-1];
+  reg [LINE_BITS-1:0] ent_data_q[0:NUM_ENT-1];
+  reg [ENT_W-1:0] alloc_ptr_q[0:NUM_PORTS-1];
+  reg [ENT_W-1:0] head_ptr_q[0:NUM_PORTS-1];
+
+  wire rsp_accept = trk_rsp_valid && egr_rsp_ready[trk_rsp_port];
+  wire rsp_with_data = trk_rsp_hdr[RSP_DATA_BIT];
+  wire [TAG_W-1:0] accept_tag = {trk_rsp_port, alloc_ptr_q[trk_rsp_port]};
+
+  // slot reads, in acceptance order
+  wire rdq_push = rsp_accept && rsp_with_data;
+  wire rdq_pop;
+  wire rdq_empty;
+  wire rdq_full;
+  wire [RDQ_W-1:0] rdq_head;
+  wire [RDQ_LEVEL_W-1:0] rdq_level;
+
+  vhn_fifo #(
+      .WIDTH  (RDQ_W),
+      .DEPTH  (NUM_ENT),
+      .LEVEL_W(RDQ_LEVEL_W)
+  ) u_read_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rdq_push),
+      .push_data({accept_tag, trk_rsp_hdr[RSP_HTAG_LSB+:HTAG_W]}),
+      .pop      (rdq_pop),
+      .pop_data (rdq_head),
+      .empty    (rdq_empty),
+      .full     (rdq_full),
+      .level    (rdq_level)
+  );
+
+  assign egr_dr_valid = live && !rdq_empty;
+  assign egr_dr_slot = rdq_head[HTAG_W-1:0];
+  assign rdq_pop = (egr_dr_valid && dbuf_egr_rready) || (!live && !rdq_empty);
+
+  wire unused_rdq = ^{rdq_full, rdq_level};
+
+  // read data returns a fixed number of cycles after acceptance
+  reg [DBUF_RD_LAT-1:0] rd_pipe_valid_q;
+  reg [TAG_W-1:0] rd_pipe_tag_q[0:DBUF_RD_LAT-1];
+  wire ret_valid = rd_pipe_valid_q[DBUF_RD_LAT-1] && dbuf_egr_rvalid;
+  wire [TAG_W-1:0] ret_tag = rd_pipe_tag_q[DBUF_RD_LAT-1];
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pipe_valid_q <= {DBUF_RD_LAT{1'b0}};
+      for (i = 0; i < DBUF_RD_LAT; i = i + 1) begin
+        rd_pipe_tag_q[i] <= {TAG_W{1'b0}};
+      end
+    end else begin
+      rd_pipe_valid_q[0] <= live && egr_dr_valid && dbuf_egr_rready;
+      rd_pipe_tag_q[0]   <= rdq_head[HTAG_W+:TAG_W];
+      for (i = 1; i < DBUF_RD_LAT; i = i + 1) begin
+        rd_pipe_valid_q[i] <= live && rd_pipe_valid_q[i-1];
+        rd_pipe_tag_q[i]   <= rd_pipe_tag_q[i-1];
+      end
+    end
+  end
+
+  // per-port response queues
+  wire [NUM_PORTS-1:0] rsp_send;
+  reg [NUM_PORTS-1:0] rsp_out_valid_q;
+  reg [RSP_HDR_W-1:0] rsp_out_hdr_q[0:NUM_PORTS-1];
+  reg [LINE_BITS-1:0] rsp_out_data_q[0:NUM_PORTS-1];
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_rsp
+      wire [TAG_W-1:0] head_tag = {p[PORT_W-1:0], head_ptr_q[p]};
+      wire [TAG_W-1:0] tail_tag = {p[PORT_W-1:0], alloc_ptr_q[p]};
+      wire accept_here = rsp_accept && (trk_rsp_port == p);
+      reg [CREDIT_W-1:0] credit_q;
+
+      assign egr_rsp_ready[p] = live && !ent_busy_q[tail_tag];
+      assign rsp_send[p] = live && ent_busy_q[head_tag] && ent_full_q[head_tag]
+          && (credit_q != {CREDIT_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          alloc_ptr_q[p] <= {ENT_W{1'b0}};
+          head_ptr_q[p]  <= {ENT_W{1'b0}};
+        end else if (!live) begin
+          alloc_ptr_q[p] <= {ENT_W{1'b0}};
+          head_ptr_q[p]  <= {ENT_W{1'b0}};
+        end else begin
+          if (accept_here) begin
+            alloc_ptr_q[p] <= alloc_ptr_q[p] + 1'b1;
+          end
+          if (rsp_send[p]) begin
+            head_ptr_q[p] <= head_ptr_q[p] + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_q <= {CREDIT_W{1'b0}};
+        end else if (!rcfg_home_ready) begin
+          credit_q <= {CREDIT_W{1'b0}};
+        end else begin
+          credit_q <= credit_q + {{(CREDIT_W - 1) {1'b0}}, rsp_out_credit[p]}
+              - {{(CREDIT_W - 1) {1'b0}}, rsp_send[p]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rsp_send[p]) begin
+          rsp_out_hdr_q[p] <= ent_hdr_q[head_tag];
+        end
+        if (rsp_send[p] && ent_hdr_q[head_tag][RSP_DATA_BIT]) begin
+          rsp_out_data_q[p] <= ent_data_q[head_tag];
+        end
+      end
+
+      assign rsp_out_valid[p] = rsp_out_valid_q[p] && rcfg_home_ready;
+      assign rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W] = rsp_out_hdr_q[p];
+      assign rsp_out_data[p*LINE_BITS+:LINE_BITS] = rsp_out_data_q[p];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_out_valid_q <= {NUM_PORTS{1'b0}};
+    end else begin
+      rsp_out_valid_q <= rsp_send;
+    end
+  end
+
+  // entry state
+  genvar k;
+  generate
+    for (k = 0; k < NUM_ENT; k = k + 1) begin : g_ent
+      wire alloc = rsp_accept && (accept_tag == k);
+      wire fill = ret_valid && (ret_tag == k);
+      localparam integer PORT = k / RSP_DEPTH;
+      localparam integer ENTRY = k % RSP_DEPTH;
+      wire leave = rsp_send[PORT] && (head_ptr_q[PORT] == ENTRY[ENT_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ent_busy_q[k] <= 1'b0;
+          ent_full_q[k] <= 1'b0;
+        end else if (!live) begin
+          ent_busy_q[k] <= 1'b0;
+          ent_full_q[k] <= 1'b0;
+        end else if (alloc) begin
+          ent_busy_q[k] <= 1'b1;
+          ent_full_q[k] <= !rsp_with_data;
+        end else begin
+          if (leave) begin
+            ent_busy_q[k] <= 1'b0;
+          end
+          if (fill) begin
+            ent_full_q[k] <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (alloc) begin
+          ent_hdr_q[k] <= trk_rsp_hdr;
+        end
+        if (fill) begin
+          ent_data_q[k] <= dbuf_egr_rdata;
+        end
+      end
+    end
+  endgenerate
+
+  assign idle = (&prb_empty) && rdq_empty && !(|ent_busy_q) && !(|rd_pipe_valid_q);
 
 endmodule
