@@ -1,0 +1,487 @@
+package vhn_ref_pkg;
+
+  import vhn_tb_pkg::*;
+
+  // address map as programmed by the testbench: one DRAM range, no interleave
+  longint map_base_block = 1;
+  longint map_limit_block = 1;
+  longint map_local_block = 0;
+  localparam longint BLOCK_LINES = 64'd1 << (AMAP_BLOCK_LSB - LINE_OFF_W);
+
+  // serialization-order value of every line touched
+  line_t golden[longint];
+  bit golden_unknown[longint];
+
+  // socket caches, write-back buffers and outstanding requests
+  cline_t caches[NUM_PORTS][longint];
+  wbent_t wbbuf[NUM_PORTS][longint];
+  outst_t outst[NUM_PORTS][int];
+  int pull_map[NUM_PORTS][int];
+  int port_socket[NUM_PORTS];
+  bit socket_enabled[NUM_PORTS];
+
+  // memory model store, keyed by local line address
+  line_t mem_store[longint];
+  bit mem_poison[longint];
+  logic [1:0] mem_rresp[longint];
+
+  // probe mode as the testbench knows it
+  logic [1:0] ref_mode = MODE_BROADCAST;
+  bit mode_uncertain = 0;
+  bit map_valid = 0;
+
+  // statistics
+  longint stat_req_in;
+  longint stat_req_in_port[NUM_PORTS];
+  longint stat_prb_out;
+  longint stat_prb_port[NUM_PORTS];
+  longint stat_rsp_out;
+  longint stat_reads_checked;
+  longint stat_ar;
+  longint stat_aw;
+  longint last_req_in_cycle;
+  longint last_req_in_seen;
+  longint lat_samples;
+  longint lat_max;
+  longint lat_sum;
+  bit lat_armed;
+
+  // keys of one port's tables; a foreach over a variable-indexed table is not portable
+  function automatic void outst_keys(int p, ref int keys[$]);
+    int r;
+    keys.delete();
+    if (outst[p].first(r)) do keys.push_back(r); while (outst[p].next(r));
+  endfunction
+
+  function automatic void cache_keys(int p, ref longint keys[$]);
+    longint l;
+    keys.delete();
+    if (caches[p].first(l)) do keys.push_back(l); while (caches[p].next(l));
+  endfunction
+
+  function automatic void wbbuf_keys(int p, ref longint keys[$]);
+    longint l;
+    keys.delete();
+    if (wbbuf[p].first(l)) do keys.push_back(l); while (wbbuf[p].next(l));
+  endfunction
+
+  function automatic bit addr_mapped(sysaddr_t addr);
+    longint block;
+    block = longint'(addr >> AMAP_BLOCK_LSB);
+    return map_valid && block >= map_base_block && block <= map_limit_block;
+  endfunction
+
+  function automatic longint sys_to_local(lineaddr_t line);
+    return longint'(line) - map_base_block * BLOCK_LINES + map_local_block * BLOCK_LINES;
+  endfunction
+
+  function automatic lineaddr_t local_to_sys(longint local_line);
+    return lineaddr_t'(local_line - map_local_block * BLOCK_LINES + map_base_block * BLOCK_LINES);
+  endfunction
+
+  function automatic lineaddr_t line_of(sysaddr_t addr);
+    return addr[SYS_ADDR_W-1:LINE_OFF_W];
+  endfunction
+
+  function automatic sysaddr_t addr_of(lineaddr_t line);
+    return {line, {LINE_OFF_W{1'b0}}};
+  endfunction
+
+  // memory content before any write
+  function automatic line_t line_init(longint local_line);
+    line_t r;
+    for (int w = 0; w < LINE_BITS / 32; w++) r[w*32+:32] = {local_line[23:0], 8'(w)} ^ 32'h5a00_0000;
+    return r;
+  endfunction
+
+  function automatic line_t mem_read(longint local_line);
+    if (mem_store.exists(local_line)) return mem_store[local_line];
+    return line_init(local_line);
+  endfunction
+
+  function automatic line_t golden_get(lineaddr_t line);
+    if (golden.exists(line)) return golden[line];
+    return line_init(sys_to_local(line));
+  endfunction
+
+  function automatic bit is_unknown(lineaddr_t line);
+    return golden_unknown.exists(line) && golden_unknown[line];
+  endfunction
+
+  function automatic void golden_set(lineaddr_t line, line_t value);
+    golden[line] = value;
+    golden_unknown[line] = 0;
+  endfunction
+
+  function automatic logic [2:0] cache_state(int p, lineaddr_t line);
+    if (caches[p].exists(line)) return caches[p][line].state;
+    return CST_I;
+  endfunction
+
+  function automatic bit holds(int p, lineaddr_t line);
+    return cache_state(p, line) != CST_I;
+  endfunction
+
+  // single writer or multiple readers, and every copy equal to the line's value
+  function automatic void check_line(lineaddr_t line, string where);
+    int writers;
+    int owners;
+    int readers;
+    line_t value;
+    writers = 0;
+    owners = 0;
+    readers = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      case (cache_state(p, line))
+        CST_M, CST_E: writers++;
+        CST_O: owners++;
+        CST_S: readers++;
+        default: ;
+      endcase
+    end
+    if (writers > 1 || (writers == 1 && owners + readers > 0) || owners > 1)
+      tb_error($sformatf("%s: line %h held by %0d E/M, %0d O, %0d S", where, line, writers, owners,
+                         readers));
+    if (is_unknown(line)) return;
+    value = golden_get(line);
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (holds(p, line) && caches[p][line].data !== value)
+        tb_error($sformatf("%s: port %0d holds stale data for line %h in %s", where, p, line,
+                           cst_name(cache_state(p, line))));
+  endfunction
+
+  // cache updates from the socket models
+  function automatic void cache_install(int p, lineaddr_t line, logic [2:0] state, line_t data);
+    cline_t c;
+    c.state = state;
+    c.data = data;
+    caches[p][line] = c;
+    check_line(line, $sformatf("install on port %0d", p));
+  endfunction
+
+  function automatic void cache_set_state(int p, lineaddr_t line, logic [2:0] state);
+    if (state == CST_I) begin
+      if (caches[p].exists(line)) caches[p].delete(line);
+    end else caches[p][line].state = state;
+    check_line(line, $sformatf("state change on port %0d", p));
+  endfunction
+
+  function automatic void cache_store(int p, lineaddr_t line, line_t data, mask_t mask);
+    line_t value;
+    if (!(caches[p].exists(line) && caches[p][line].state == CST_M)) begin
+      tb_error($sformatf("store by port %0d to line %h without M", p, line));
+      return;
+    end
+    value = merge_line(caches[p][line].data, data, mask);
+    caches[p][line].data = value;
+    golden_set(line, value);
+    check_line(line, $sformatf("store on port %0d", p));
+  endfunction
+
+  function automatic bit other_holder(int p, lineaddr_t line);
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p && holds(q, line)) return 1;
+    return 0;
+  endfunction
+
+  // the home may still list a socket whose clean eviction it has not yet served
+  function automatic bit other_evicting(int p, lineaddr_t line);
+    int keys[$];
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p) continue;
+      outst_keys(q, keys);
+      foreach (keys[k])
+        if (outst[q][keys[k]].line == line && outst[q][keys[k]].req.opc == REQ_EVICT_CLEAN) return 1;
+    end
+    return 0;
+  endfunction
+
+  // atomics on aligned 4 or 8 bytes
+  function automatic line_t atomic_apply(line_t old, line_t operand, sysaddr_t addr,
+                                         logic [2:0] aop, bit asize);
+    int off;
+    int nbytes;
+    logic [63:0] cur;
+    logic [63:0] arg;
+    logic [63:0] swp;
+    logic [63:0] res;
+    logic [63:0] size_mask;
+    line_t r;
+    nbytes = asize ? 8 : 4;
+    off = int'(addr[LINE_OFF_W-1:0]) & ~(nbytes - 1);
+    size_mask = asize ? 64'hffff_ffff_ffff_ffff : 64'h0000_0000_ffff_ffff;
+    cur = '0;
+    arg = '0;
+    swp = '0;
+    for (int b = 0; b < nbytes; b++) begin
+      cur[b*8+:8] = old[(off+b)*8+:8];
+      arg[b*8+:8] = operand[(off+b)*8+:8];
+      swp[b*8+:8] = operand[((off^8)+b)*8+:8];
+    end
+    case (aop)
+      AOP_ADD: res = (cur + arg) & size_mask;
+      AOP_AND: res = cur & arg;
+      AOP_OR: res = cur | arg;
+      AOP_XOR: res = cur ^ arg;
+      AOP_SWAP: res = arg;
+      AOP_CAS: res = (cur == arg) ? swp : cur;
+      default: res = cur;
+    endcase
+    r = old;
+    for (int b = 0; b < nbytes; b++) r[(off+b)*8+:8] = res[b*8+:8];
+    return r;
+  endfunction
+
+  function automatic string where_of(int p, rsp_msg_t m, outst_t o);
+    return $sformatf("port %0d %s rtag %0d line %h: %s htag %0d", p, req_name(o.req.opc), m.rtag,
+                     o.line, rsp_name(m.opc), m.htag);
+  endfunction
+
+  // a flit that the home received on a port's request channel
+  function automatic void home_req_in(int p, logic [REQ_W-1:0] flit);
+    stat_req_in++;
+    stat_req_in_port[p]++;
+    last_req_in_cycle = cycle;
+    lat_armed = 1;
+  endfunction
+
+  // a probe that the home sent
+  function automatic void home_prb_out(int p, logic [PRB_W-1:0] flit);
+    prb_msg_t m;
+    m = unpack_prb(flit);
+    stat_prb_out++;
+    stat_prb_port[p]++;
+    if (!port_active[p]) tb_error($sformatf("probe to port %0d that has no socket", p));
+  endfunction
+
+  // a response that the home sent: every field is predicted here
+  function automatic void home_rsp_out(int p, logic [RSP_HDR_W-1:0] hdr, line_t data);
+    rsp_msg_t m;
+    outst_t o;
+    string where;
+    line_t expect_data;
+    logic [2:0] own;
+    m = unpack_rsp(hdr);
+    stat_rsp_out++;
+    if (!outst[p].exists(int'(m.rtag))) begin
+      tb_error($sformatf("port %0d: %s rtag %0d htag %0d matches no outstanding request", p,
+                         rsp_name(m.opc), m.rtag, m.htag));
+      return;
+    end
+    o = outst[p][int'(m.rtag)];
+    where = where_of(p, m, o);
+    own = cache_state(p, o.line);
+
+    // decode errors
+    if (o.expect_error) begin
+      if (m.status != STS_ERROR) tb_error($sformatf("%s: status %0d, expected ERROR", where, m.status));
+      if (m.opc == RSP_PULL) tb_error($sformatf("%s: data pulled for a request with a decode error", where));
+      if (m.opc == RSP_DATA && data !== '0) tb_error($sformatf("%s: error response carries nonzero data", where));
+      if (m.opc == RSP_DATA && m.state != CST_I) tb_error($sformatf("%s: error response grants %s", where, cst_name(m.state)));
+      if (m.opc == RSP_DATA && !(o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_READ, REQ_ATOMIC}))
+        tb_error($sformatf("%s: DATA not expected", where));
+      if (m.opc == RSP_DONE && !(o.req.opc inside {REQ_WRITEBACK, REQ_EVICT_CLEAN, REQ_NC_WRITE}))
+        tb_error($sformatf("%s: DONE not expected", where));
+      if (m.opc == RSP_DONE && o.req.opc == REQ_NC_WRITE && o.req.posted)
+        tb_error($sformatf("%s: response to a posted write with a decode error", where));
+      return;
+    end
+
+    case (m.opc)
+      RSP_DATA: begin
+        if (!(o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_READ, REQ_ATOMIC}))
+          tb_error($sformatf("%s: DATA not expected", where));
+        if (o.req.opc == REQ_ATOMIC && !o.wrote)
+          tb_error($sformatf("%s: atomic answered before its operands arrived", where));
+        if (!m.has_data) tb_error($sformatf("%s: DATA without payload", where));
+
+        // status
+        if (o.expect_poison) begin
+          if (m.status != STS_POISON) tb_error($sformatf("%s: status %0d, expected POISON", where, m.status));
+        end else if (m.status != STS_OK)
+          tb_error($sformatf("%s: status %0d, expected OK", where, m.status));
+
+        // granted state
+        case (o.req.opc)
+          REQ_RD_SHARED: begin
+            if (other_holder(p, o.line)) begin
+              if (m.state != CST_S)
+                tb_error($sformatf("%s: granted %s while another socket holds the line", where,
+                                   cst_name(m.state)));
+            end else if (!other_evicting(p, o.line) && !mode_uncertain) begin
+              if (m.state != CST_E)
+                tb_error($sformatf("%s: granted %s, expected E (no other holder)", where, cst_name(m.state)));
+            end else if (!(m.state inside {CST_S, CST_E}))
+              tb_error($sformatf("%s: granted %s", where, cst_name(m.state)));
+          end
+          REQ_RD_EXCL, REQ_UPGRADE:
+            if (m.state != CST_M) tb_error($sformatf("%s: granted %s, expected M", where, cst_name(m.state)));
+          default:
+            if (m.state != CST_I) tb_error($sformatf("%s: state %s, expected I", where, cst_name(m.state)));
+        endcase
+
+        // upgrade of a copy still held in directed mode
+        if (o.req.opc == REQ_UPGRADE && own != CST_I && ref_mode == MODE_DIRECTED && !mode_uncertain)
+          tb_error($sformatf("%s: DATA for an upgrade whose copy is still held, expected UPG_GRANT", where));
+
+        // data in the line's serialization order
+        if (o.req.opc == REQ_ATOMIC) expect_data = o.old_line;
+        else expect_data = golden_get(o.line);
+        if (m.status == STS_POISON) begin
+          golden_unknown[o.line] = 1;
+        end else if (o.req.opc == REQ_UPGRADE && own != CST_I) begin
+          // the requester keeps its own copy, so the payload is not used
+        end else if (o.req.opc == REQ_ATOMIC ? !o.old_valid : is_unknown(o.line)) begin
+          // the line lost its value in a reset of the home; it is known again once written
+        end else begin
+          stat_reads_checked++;
+          if (data !== expect_data) begin
+            tb_error($sformatf("%s: data differs from the last value written", where));
+            $display("  expected %h", expect_data);
+            $display("  seen     %h", data);
+          end
+        end
+      end
+
+      RSP_UPG_GRANT: begin
+        if (o.req.opc != REQ_UPGRADE) tb_error($sformatf("%s: UPG_GRANT not expected", where));
+        else if (own == CST_I)
+          tb_error($sformatf("%s: UPG_GRANT to a socket whose copy was invalidated", where));
+        else if (ref_mode != MODE_DIRECTED && !mode_uncertain)
+          tb_error($sformatf("%s: UPG_GRANT outside directed mode", where));
+        if (m.status != STS_OK) tb_error($sformatf("%s: status %0d", where, m.status));
+      end
+
+      RSP_PULL: begin
+        if (!(o.req.opc inside {REQ_WRITEBACK, REQ_NC_WRITE, REQ_ATOMIC}))
+          tb_error($sformatf("%s: PULL not expected", where));
+        else if (o.pulled) tb_error($sformatf("%s: second PULL", where));
+        outst[p][int'(m.rtag)].pulled = 1;
+        pull_map[p][int'(m.htag)] = int'(m.rtag);
+      end
+
+      RSP_DONE: begin
+        case (o.req.opc)
+          REQ_WRITEBACK, REQ_NC_WRITE:
+            if (!o.wrote) tb_error($sformatf("%s: DONE before the write data", where));
+          REQ_EVICT_CLEAN, REQ_FLUSH, REQ_FENCE: ;
+          default: tb_error($sformatf("%s: DONE not expected", where));
+        endcase
+        if (o.req.opc == REQ_NC_WRITE && o.req.posted) tb_error($sformatf("%s: DONE for a posted write", where));
+        if (m.status != STS_OK) tb_error($sformatf("%s: status %0d", where, m.status));
+      end
+
+      default: tb_error($sformatf("%s: opcode not sent by the home", where));
+    endcase
+  endfunction
+
+  // a response that the home received
+  function automatic void home_rsp_in(int p, logic [RSP_HDR_W-1:0] hdr, line_t data, mask_t mask);
+    rsp_msg_t m;
+    int r;
+    outst_t o;
+    m = unpack_rsp(hdr);
+    if (m.opc != RSP_WR_DATA) return;
+    if (!pull_map[p].exists(int'(m.htag))) begin
+      tb_error($sformatf("port %0d: WR_DATA htag %0d without a PULL", p, m.htag));
+      return;
+    end
+    r = pull_map[p][int'(m.htag)];
+    pull_map[p].delete(int'(m.htag));
+    if (!outst[p].exists(r)) return;
+    o = outst[p][r];
+    outst[p][r].wrote = 1;
+    case (o.req.opc)
+      REQ_WRITEBACK:
+        if (!m.cancel && !is_unknown(o.line) && data !== golden_get(o.line))
+          tb_error($sformatf("port %0d: write-back of line %h is not the line's last value", p, o.line));
+      REQ_NC_WRITE:
+        golden_set(o.line, merge_line(golden_get(o.line), data, o.req.full ? '1 : mask));
+      REQ_ATOMIC: begin
+        outst[p][r].old_line = golden_get(o.line);
+        outst[p][r].old_valid = !is_unknown(o.line);
+        golden_set(o.line, atomic_apply(golden_get(o.line), data, o.req.addr, o.req.aop, o.req.asize));
+      end
+      default: ;
+    endcase
+    if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC}) check_line(o.line, "home write");
+  endfunction
+
+  // a reset of the home alone: lines whose data was inside the home become unknown
+  function automatic bit dirty_in_socket(longint l);
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (cache_state(p, l) inside {CST_M, CST_O} || (wbbuf[p].exists(l) && !wbbuf[p][l].given)) return 1;
+    return 0;
+  endfunction
+
+  function automatic void home_reset();
+    bit lost[longint];
+    int keys[$];
+    longint lines[$];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      outst_keys(p, keys);
+      foreach (keys[k])
+        if (!(outst[p][keys[k]].req.opc inside {REQ_FLUSH, REQ_FENCE})) lost[longint'(outst[p][keys[k]].line)] = 1;
+      wbbuf_keys(p, lines);
+      foreach (lines[k]) if (wbbuf[p][lines[k]].given) lost[lines[k]] = 1;
+    end
+    foreach (golden[l]) if (!dirty_in_socket(l) && mem_read(sys_to_local(l)) !== golden[l]) lost[l] = 1;
+    foreach (lost[l]) if (!dirty_in_socket(l)) golden_unknown[l] = 1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      outst[p].delete();
+      pull_map[p].delete();
+      wbbuf_keys(p, lines);
+      foreach (lines[k]) if (wbbuf[p][lines[k]].given) wbbuf[p].delete(lines[k]);
+    end
+  endfunction
+
+  // memory must hold every line that no socket holds dirty
+  function automatic void final_check();
+    int checked;
+    int bad;
+    checked = 0;
+    bad = 0;
+    foreach (golden[l]) begin
+      bit dirty_held;
+      dirty_held = 0;
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (cache_state(p, l) inside {CST_M, CST_O} || wbbuf[p].exists(l)) dirty_held = 1;
+      if (dirty_held || is_unknown(l)) continue;
+      checked++;
+      if (mem_read(sys_to_local(l)) !== golden[l]) begin
+        bad++;
+        tb_error($sformatf("memory holds a stale value for line %h", l));
+      end
+      check_line(l, "end of test");
+    end
+    $display("%0d memory check: %0d lines compared, %0d stale", cycle, checked, bad);
+  endfunction
+
+  function automatic void reset_model();
+    golden.delete();
+    golden_unknown.delete();
+    mem_store.delete();
+    mem_poison.delete();
+    mem_rresp.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      caches[p].delete();
+      wbbuf[p].delete();
+      outst[p].delete();
+      pull_map[p].delete();
+      port_socket[p] = p;
+      socket_enabled[p] = 0;
+      stat_req_in_port[p] = 0;
+      stat_prb_port[p] = 0;
+    end
+    stat_req_in = 0;
+    stat_prb_out = 0;
+    stat_rsp_out = 0;
+    stat_reads_checked = 0;
+    stat_ar = 0;
+    stat_aw = 0;
+    lat_samples = 0;
+    lat_max = 0;
+    lat_sum = 0;
+    lat_armed = 0;
+  endfunction
+
+endpackage

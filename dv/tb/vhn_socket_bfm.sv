@@ -1,0 +1,507 @@
+module vhn_socket_bfm #(
+    parameter integer PORT = 0
+) (
+    input logic clk
+);
+
+  import vhn_tb_pkg::*;
+  import vhn_ref_pkg::*;
+
+  int epoch_seen;
+  bit line_busy[longint];
+  bit fill_pending[longint];
+  bit rtag_used[256];
+  int next_rtag;
+  int n_outst;
+  longint fresh_count;
+
+  // flush-cache probe in progress
+  bit flush_active;
+  logic [HTAG_W-1:0] flush_htag;
+
+  // test command in progress
+  bit cmd_active;
+  sock_cmd_t cmd;
+  int wait_left;
+  int probe_stall;
+
+  initial begin
+    epoch_seen = 0;
+    next_rtag = 0;
+    n_outst = 0;
+    fresh_count = 0;
+    flush_active = 0;
+    cmd_active = 0;
+    wait_left = 0;
+    probe_stall = 0;
+  end
+
+  // outgoing messages
+  function automatic void send_req(req_msg_t m);
+    flit_t f;
+    f = '{default: '0};
+    f.req = pack_req(m);
+    f.due = cycle + urange(link_cfg[PORT].lat_min, link_cfg[PORT].lat_max);
+    f.epoch = port_epoch[PORT];
+    req_txq[PORT].push_back(f);
+  endfunction
+
+  function automatic void send_rsp(logic [3:0] opc, logic [HTAG_W-1:0] htag, logic [2:0] state,
+                                   bit cancel, bit with_data, line_t data, mask_t mask);
+    rsp_msg_t m;
+    flit_t f;
+    m = '{default: '0};
+    m.opc = opc;
+    m.htag = htag;
+    m.state = state;
+    m.cancel = cancel;
+    m.has_data = with_data;
+    f = '{default: '0};
+    f.hdr = pack_rsp(m);
+    f.data = with_data ? data : '0;
+    f.mask = with_data ? mask : '0;
+    f.due = cycle + urange(link_cfg[PORT].lat_min, link_cfg[PORT].lat_max);
+    f.epoch = port_epoch[PORT];
+    rsp_txq[PORT].push_back(f);
+  endfunction
+
+  function automatic int alloc_rtag();
+    for (int i = 0; i < 256; i++) begin
+      int t;
+      t = (next_rtag + i) % 256;
+      if (!rtag_used[t]) begin
+        rtag_used[t] = 1;
+        next_rtag = (t + 1) % 256;
+        return t;
+      end
+    end
+    return -1;
+  endfunction
+
+  // start a request; the line stays busy until it retires
+  function automatic int issue_req(logic [3:0] opc, sysaddr_t addr, sock_cmd_t c, bit busy);
+    req_msg_t m;
+    outst_t o;
+    int t;
+    t = alloc_rtag();
+    if (t < 0) return -1;
+    m = '{default: '0};
+    m.opc = opc;
+    m.rtag = t[RTAG_W-1:0];
+    m.addr = addr;
+    m.stream = c.stream;
+    m.relaxed = c.relaxed;
+    m.posted = c.posted;
+    m.full = c.full;
+    m.aop = c.aop;
+    m.asize = c.asize;
+    o = '{default: '0};
+    o.req = m;
+    o.line = line_of(addr);
+    o.data = c.data;
+    o.mask = c.full ? '1 : c.mask;
+    o.prior_state = cache_state(PORT, line_of(addr));
+    o.expect_error = !addr_mapped(addr) && !(opc inside {REQ_FLUSH, REQ_FENCE});
+    o.expect_poison = mem_rresp.exists(sys_to_local(line_of(addr))) ||
+        mem_poison.exists(sys_to_local(line_of(addr)));
+    o.issued = cycle;
+    outst[PORT][t] = o;
+    if (busy) line_busy[o.line] = 1;
+    n_outst++;
+    send_req(m);
+    // a posted write with a decode error is dropped without a response
+    if (opc == REQ_NC_WRITE && c.posted && o.expect_error) retire(t);
+    return t;
+  endfunction
+
+  function automatic void retire(int t);
+    outst_t o;
+    o = outst[PORT][t];
+    if (o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_WRITEBACK, REQ_EVICT_CLEAN,
+                          REQ_NC_READ, REQ_NC_WRITE, REQ_ATOMIC})
+      if (line_busy.exists(o.line)) line_busy.delete(o.line);
+    if (fill_pending.exists(o.line)) fill_pending.delete(o.line);
+    outst[PORT].delete(t);
+    rtag_used[t] = 0;
+    n_outst--;
+  endfunction
+
+  // capacity
+  function automatic int set_of(lineaddr_t line);
+    return int'(line % sock_cfg[PORT].cache_sets);
+  endfunction
+
+  function automatic int set_fill(int set);
+    int n;
+    n = 0;
+    foreach (caches[PORT][l]) if (set_of(l) == set) n++;
+    foreach (fill_pending[l]) if (set_of(l) == set && !holds(PORT, l)) n++;
+    return n;
+  endfunction
+
+  function automatic bit start_evict(lineaddr_t line);
+    sock_cmd_t c;
+    logic [2:0] s;
+    wbent_t w;
+    s = cache_state(PORT, line);
+    c = '{default: '0};
+    if (s == CST_I) return 1;
+    if (s inside {CST_M, CST_O}) begin
+      w.data = caches[PORT][line].data;
+      w.given = 0;
+      w.sent = 1;
+      if (issue_req(REQ_WRITEBACK, addr_of(line), c, 1) < 0) return 0;
+      wbbuf[PORT][line] = w;
+    end else begin
+      if (issue_req(REQ_EVICT_CLEAN, addr_of(line), c, 1) < 0) return 0;
+    end
+    cache_set_state(PORT, line, CST_I);
+    return 1;
+  endfunction
+
+  // make room in the line's set; 1 when a fill may start
+  function automatic bit make_room(lineaddr_t line);
+    int set;
+    lineaddr_t victims[$];
+    if (sock_cfg[PORT].unlimited) return 1;
+    set = set_of(line);
+    if (set_fill(set) < sock_cfg[PORT].cache_ways) return 1;
+    foreach (caches[PORT][l])
+      if (set_of(l) == set && !line_busy.exists(l) && !wbbuf[PORT].exists(l)) victims.push_back(l);
+    if (victims.size() == 0) return 0;
+    void'(start_evict(victims[$urandom % victims.size()]));
+    return 0;
+  endfunction
+
+  function automatic bit start_fill(logic [3:0] opc, sock_cmd_t c, bit store_after);
+    int t;
+    lineaddr_t line;
+    line = line_of(c.addr);
+    if (!make_room(line)) return 0;
+    t = issue_req(opc, {line, 6'd0}, c, 1);
+    if (t < 0) return 0;
+    fill_pending[line] = 1;
+    outst[PORT][t].store_after = store_after;
+    outst[PORT][t].store_data = c.data;
+    outst[PORT][t].store_mask = c.mask;
+    return 1;
+  endfunction
+
+  // one operation; 0 means try again later
+  function automatic bit start_op(sock_cmd_t c);
+    lineaddr_t line;
+    logic [2:0] s;
+    int t;
+    line = line_of(c.addr);
+    if (c.op inside {OP_FLUSH, OP_FENCE}) begin
+      if (n_outst >= sock_cfg[PORT].max_outst) return 0;
+      return issue_req(c.op == OP_FLUSH ? REQ_FLUSH : REQ_FENCE, c.addr, c, 0) >= 0;
+    end
+    if (line_busy.exists(line) || wbbuf[PORT].exists(line)) return 0;
+    if (n_outst >= sock_cfg[PORT].max_outst) return 0;
+    s = cache_state(PORT, line);
+    case (c.op)
+      OP_LOAD: begin
+        if (s != CST_I) return 1;
+        return start_fill(REQ_RD_SHARED, c, 0);
+      end
+      OP_STORE: begin
+        case (s)
+          CST_M: begin
+            cache_store(PORT, line, c.data, c.mask);
+            return 1;
+          end
+          CST_E: begin
+            cache_set_state(PORT, line, CST_M);
+            cache_store(PORT, line, c.data, c.mask);
+            return 1;
+          end
+          CST_S, CST_O: begin
+            t = issue_req(REQ_UPGRADE, {line, 6'd0}, c, 1);
+            if (t < 0) return 0;
+            outst[PORT][t].store_after = 1;
+            outst[PORT][t].store_data = c.data;
+            outst[PORT][t].store_mask = c.mask;
+            return 1;
+          end
+          default: return start_fill(REQ_RD_EXCL, c, 1);
+        endcase
+      end
+      OP_RD_SHARED: begin
+        if (s != CST_I) return 1;
+        return start_fill(REQ_RD_SHARED, c, 0);
+      end
+      OP_RD_EXCL: begin
+        if (s == CST_M) return 1;
+        return start_fill(REQ_RD_EXCL, c, 0);
+      end
+      OP_UPGRADE: begin
+        if (!(s inside {CST_S, CST_O})) return start_fill(REQ_RD_EXCL, c, 0);
+        return issue_req(REQ_UPGRADE, {line, 6'd0}, c, 1) >= 0;
+      end
+      OP_EVICT: return start_evict(line);
+      OP_NC_READ: return issue_req(REQ_NC_READ, c.addr, c, 1) >= 0;
+      OP_NC_WRITE: return issue_req(REQ_NC_WRITE, c.addr, c, 1) >= 0;
+      OP_ATOMIC: return issue_req(REQ_ATOMIC, c.addr, c, 1) >= 0;
+      default: return 1;
+    endcase
+  endfunction
+
+  // random stimulus
+  function automatic lineaddr_t pick_line();
+    longint n;
+    if (sock_cfg[PORT].fresh_lines) begin
+      // an odd multiplier spreads fresh lines over every set without repeating one
+      n = (fresh_count * NUM_PORTS + PORT) * 64'd2654435761;
+      fresh_count++;
+      return lineaddr_t'(sock_cfg[PORT].pool_base + (n % sock_cfg[PORT].pool_lines));
+    end
+    return lineaddr_t'(sock_cfg[PORT].pool_base + ($urandom % sock_cfg[PORT].pool_lines));
+  endfunction
+
+  function automatic sock_cmd_t random_cmd();
+    sock_cmd_t c;
+    int total;
+    int pick;
+    sock_cfg_t k;
+    k = sock_cfg[PORT];
+    c = '{default: '0};
+    c.addr = addr_of(pick_line());
+    c.data = random_line();
+    c.mask = random_mask();
+    total = k.w_load + k.w_store + k.w_evict + k.w_nc_read + k.w_nc_write + k.w_atomic + k.w_fence;
+    pick = int'($urandom % (total > 0 ? total : 1));
+    if ((pick -= k.w_load) < 0) c.op = OP_LOAD;
+    else if ((pick -= k.w_store) < 0) c.op = OP_STORE;
+    else if ((pick -= k.w_evict) < 0) c.op = OP_EVICT;
+    else if ((pick -= k.w_nc_read) < 0) c.op = OP_NC_READ;
+    else if ((pick -= k.w_nc_write) < 0) c.op = OP_NC_WRITE;
+    else if ((pick -= k.w_atomic) < 0) c.op = OP_ATOMIC;
+    else c.op = OP_FENCE;
+    if (c.op == OP_EVICT && caches[PORT].size() > 0) begin
+      lineaddr_t held[$];
+      foreach (caches[PORT][l]) held.push_back(l);
+      c.addr = addr_of(held[$urandom % held.size()]);
+    end
+    c.posted = $urandom % 2;
+    c.full = ($urandom % 3) == 0;
+    c.stream = $urandom % 4;
+    c.relaxed = ($urandom % 8) == 0;
+    c.aop = $urandom % 6;
+    c.asize = $urandom % 2;
+    c.addr[5:0] = 6'($urandom % 64) & (c.asize ? 6'h38 : 6'h3c);
+    if (c.op == OP_ATOMIC) begin
+      int off;
+      off = int'(c.addr[5:0]);
+      c.mask = '0;
+      for (int b = 0; b < (c.asize ? 8 : 4); b++) c.mask[off+b] = 1'b1;
+      if (c.aop == AOP_CAS) begin
+        // compare with the current value half of the time so that swaps happen
+        if ($urandom % 2 && !is_unknown(line_of(c.addr)))
+          for (int b = 0; b < (c.asize ? 8 : 4); b++)
+            c.data[(off+b)*8+:8] = golden_get(line_of(c.addr))[(off+b)*8+:8];
+        for (int b = 0; b < (c.asize ? 8 : 4); b++) c.mask[(off^8)+b] = 1'b1;
+      end
+    end
+    return c;
+  endfunction
+
+  // probes
+  function automatic void handle_probe();
+    flit_t f;
+    prb_msg_t m;
+    logic [2:0] s;
+    line_t d;
+    if (prb_rxq[PORT].size() == 0 || prb_rxq[PORT][0].due > cycle) return;
+    if (probe_stall > 0) begin
+      probe_stall--;
+      return;
+    end
+    probe_stall = urange(0, sock_cfg[PORT].probe_delay_max);
+    f = prb_rxq[PORT].pop_front();
+    m = unpack_prb(f.prb);
+
+    if (m.opc == PRB_FLUSH_CACHE) begin
+      if (flush_active) tb_error($sformatf("port %0d: flush-cache probe while a flush runs", PORT));
+      flush_active = 1;
+      flush_htag = m.htag;
+      return;
+    end
+
+    // a pending write-back gives its data to the first probe only
+    if (wbbuf[PORT].exists(m.line)) begin
+      if (!wbbuf[PORT][m.line].given) begin
+        wbbuf[PORT][m.line].given = 1;
+        send_rsp(RSP_PRB_ACK_DATA, m.htag, CST_I, 0, 1, wbbuf[PORT][m.line].data, '1);
+      end else send_rsp(RSP_PRB_ACK, m.htag, CST_I, 0, 0, '0, '0);
+      return;
+    end
+
+    s = cache_state(PORT, m.line);
+    d = (s == CST_I) ? '0 : caches[PORT][m.line].data;
+    case (m.opc)
+      PRB_INV: begin
+        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
+        else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
+        if (s != CST_I) cache_set_state(PORT, m.line, CST_I);
+      end
+      PRB_DOWNGRADE: begin
+        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
+        else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
+        if (s == CST_M) cache_set_state(PORT, m.line, CST_O);
+        if (s == CST_E) cache_set_state(PORT, m.line, CST_S);
+      end
+      PRB_READ: begin
+        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
+        else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
+      end
+      default: tb_error($sformatf("port %0d: probe opcode %0d", PORT, m.opc));
+    endcase
+  endfunction
+
+  // responses
+  function automatic void handle_response();
+    flit_t f;
+    rsp_msg_t m;
+    outst_t o;
+    int t;
+    logic [2:0] own;
+    if (rsp_rxq[PORT].size() == 0 || rsp_rxq[PORT][0].due > cycle) return;
+    f = rsp_rxq[PORT].pop_front();
+    m = unpack_rsp(f.hdr);
+    t = int'(m.rtag);
+    if (!outst[PORT].exists(t)) return;
+    o = outst[PORT][t];
+    own = cache_state(PORT, o.line);
+
+    case (m.opc)
+      RSP_DATA: begin
+        send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
+        if (m.status == STS_ERROR) begin
+          retire(t);
+          return;
+        end
+        case (o.req.opc)
+          REQ_RD_SHARED: cache_install(PORT, o.line, m.state, f.data);
+          REQ_RD_EXCL: cache_install(PORT, o.line, CST_M, f.data);
+          REQ_UPGRADE:
+            if (own != CST_I) cache_set_state(PORT, o.line, CST_M);
+            else cache_install(PORT, o.line, CST_M, f.data);
+          default: ;
+        endcase
+        if (o.store_after && holds(PORT, o.line)) cache_store(PORT, o.line, o.store_data, o.store_mask);
+        retire(t);
+      end
+      RSP_UPG_GRANT: begin
+        send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
+        if (own != CST_I) begin
+          cache_set_state(PORT, o.line, CST_M);
+          if (o.store_after) cache_store(PORT, o.line, o.store_data, o.store_mask);
+        end
+        retire(t);
+      end
+      RSP_PULL: begin
+        case (o.req.opc)
+          REQ_WRITEBACK:
+            if (!wbbuf[PORT].exists(o.line) || wbbuf[PORT][o.line].given)
+              send_rsp(RSP_WR_DATA, m.htag, CST_I, 1, 0, '0, '0);
+            else begin
+              wbbuf[PORT][o.line].given = 1;
+              send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, wbbuf[PORT][o.line].data, '1);
+            end
+          REQ_NC_WRITE: begin
+            send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
+            if (o.req.posted) retire(t);
+          end
+          REQ_ATOMIC: send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
+          default: ;
+        endcase
+      end
+      RSP_DONE: begin
+        if (o.req.opc == REQ_WRITEBACK && wbbuf[PORT].exists(o.line)) wbbuf[PORT].delete(o.line);
+        retire(t);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // flush cache: write back and invalidate everything, then report
+  function automatic void flush_progress();
+    lineaddr_t held[$];
+    if (!flush_active) return;
+    if (caches[PORT].size() > 0) begin
+      foreach (caches[PORT][l]) if (!line_busy.exists(l)) held.push_back(l);
+      foreach (held[i]) begin
+        if (n_outst >= 200) break;
+        void'(start_evict(held[i]));
+      end
+      return;
+    end
+    if (n_outst > 0 || wbbuf[PORT].size() > 0 || sock_cfg[PORT].flush_hold) return;
+    send_rsp(RSP_FLUSH_DONE, flush_htag, CST_I, 0, 0, '0, '0);
+    flush_active = 0;
+  endfunction
+
+  // after a restart: the home forgot everything, so resend write-backs still holding data
+  function automatic void restart();
+    epoch_seen = port_epoch[PORT];
+    line_busy.delete();
+    fill_pending.delete();
+    for (int i = 0; i < 256; i++) rtag_used[i] = 0;
+    n_outst = 0;
+    flush_active = 0;
+    probe_stall = 0;
+    foreach (wbbuf[PORT][l]) wbbuf[PORT][l].sent = 0;
+  endfunction
+
+  function automatic void resend_writebacks();
+    sock_cmd_t c;
+    c = '{default: '0};
+    foreach (wbbuf[PORT][l])
+      if (!wbbuf[PORT][l].sent && !line_busy.exists(l)) begin
+        if (issue_req(REQ_WRITEBACK, addr_of(l), c, 1) < 0) return;
+        wbbuf[PORT][l].sent = 1;
+      end
+  endfunction
+
+  function automatic void issue();
+    sock_cmd_t c;
+    if (flush_active) return;
+    resend_writebacks();
+    if (!cmd_active && cmd_q[PORT].size() > 0) begin
+      cmd = cmd_q[PORT].pop_front();
+      cmd_active = 1;
+      wait_left = cmd.cycles;
+    end
+    if (cmd_active) begin
+      case (cmd.op)
+        OP_WAIT: begin
+          if (wait_left > 0) wait_left--;
+          else cmd_active = 0;
+        end
+        OP_QUIET: if (n_outst == 0 && wbbuf[PORT].size() == 0) cmd_active = 0;
+        default: if (start_op(cmd)) cmd_active = 0;
+      endcase
+      return;
+    end
+    if (sock_cfg[PORT].random_en && n_outst < sock_cfg[PORT].max_outst &&
+        int'($urandom % 100) < sock_cfg[PORT].issue_pct) begin
+      c = random_cmd();
+      void'(start_op(c));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (port_epoch[PORT] != epoch_seen) restart();
+    if (port_active[PORT]) begin
+      handle_probe();
+      handle_response();
+      flush_progress();
+      issue();
+    end
+    sock_pending[PORT] = n_outst + wbbuf[PORT].size();
+    sock_busy[PORT] = cmd_active || cmd_q[PORT].size() > 0 || n_outst > 0 || flush_active ||
+        wbbuf[PORT].size() > 0;
+  end
+
+endmodule
