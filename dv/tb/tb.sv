@@ -13,7 +13,10 @@ module tb #(
   import vhn_ref_pkg::*;
 
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
+
+  // a falling edge before the first clock edge, so every asynchronous reset takes effect at once
+  initial #0.1 rst_n = 0;
 
   always #1.25 clk = ~clk;
   always @(negedge clk) cycle++;
@@ -414,20 +417,23 @@ module tb #(
     cmd_q[p].push_back(c);
   endtask
 
-  function automatic bit all_idle();
-    for (int p = 0; p < NUM_PORTS; p++) if (sock_busy[p] || req_txq[p].size() > 0 || rsp_txq[p].size() > 0)
-      return 0;
+  // ports that wait_idle waits for
+  logic [NUM_PORTS-1:0] idle_mask = '1;
+
+  function automatic bit all_idle(logic [NUM_PORTS-1:0] mask);
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (mask[p] && (sock_busy[p] || req_txq[p].size() > 0 || rsp_txq[p].size() > 0)) return 0;
     return 1;
   endfunction
 
-  // wait until every socket has finished its commands and every request has retired
-  task automatic wait_idle(int limit = 50000);
+  // wait until the sockets have finished their commands and their requests have retired
+  task automatic wait_ports(logic [NUM_PORTS-1:0] mask, int limit = 50000);
     longint start;
     start = cycle;
     @(posedge clk);
     @(posedge clk);
-    while (!all_idle() && cycle - start < limit) @(posedge clk);
-    if (!all_idle()) begin
+    while (!all_idle(mask) && cycle - start < limit) @(posedge clk);
+    if (!all_idle(mask)) begin
       tb_error($sformatf("sockets still busy after %0d cycles", limit));
       for (int p = 0; p < NUM_PORTS; p++) begin
         int keys[$];
@@ -439,6 +445,10 @@ module tb #(
       end
     end
     repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_idle(int limit = 50000);
+    wait_ports(idle_mask, limit);
   endtask
 
   task automatic stop_random();
@@ -458,6 +468,12 @@ module tb #(
 
   task automatic finish_test();
     stop_random();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sock_cfg[p].flush_hold = 0;
+      link_cfg[p].req_hold = 0;
+      link_cfg[p].rsp_hold = 0;
+    end
+    idle_mask = '1;
     wait_idle();
     drain_memory();
     final_check();
@@ -479,6 +495,7 @@ module tb #(
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 0;
+    if (!$value$plusargs("TRACE=%h", trace_line)) trace_line = -1;
     $display("test %s seed %0d TRK_N %0d PF_SETS %0d WB_LINES %0d", test_name, seed, TRK_N, PF_SETS,
              WB_LINES);
     for (int p = 0; p < NUM_PORTS; p++) port_active[p] = 1;

@@ -65,6 +65,13 @@ package vhn_ref_pkg;
     if (wbbuf[p].first(l)) do keys.push_back(l); while (wbbuf[p].next(l));
   endfunction
 
+  // event trace of one line, for debugging
+  longint trace_line = -1;
+
+  function automatic void trace(lineaddr_t line, string msg);
+    if (longint'(line) == trace_line) $display("%0d TRACE %h %s", cycle, line, msg);
+  endfunction
+
   function automatic bit addr_mapped(sysaddr_t addr);
     longint block;
     block = longint'(addr >> AMAP_BLOCK_LSB);
@@ -156,10 +163,12 @@ package vhn_ref_pkg;
     c.state = state;
     c.data = data;
     caches[p][line] = c;
+    trace(line, $sformatf("port %0d installs %s", p, cst_name(state)));
     check_line(line, $sformatf("install on port %0d", p));
   endfunction
 
   function automatic void cache_set_state(int p, lineaddr_t line, logic [2:0] state);
+    trace(line, $sformatf("port %0d goes to %s", p, cst_name(state)));
     if (state == CST_I) begin
       if (caches[p].exists(line)) caches[p].delete(line);
     end else caches[p][line].state = state;
@@ -173,6 +182,7 @@ package vhn_ref_pkg;
       return;
     end
     value = merge_line(caches[p][line].data, data, mask);
+    trace(line, $sformatf("port %0d stores", p));
     caches[p][line].data = value;
     golden_set(line, value);
     check_line(line, $sformatf("store on port %0d", p));
@@ -248,6 +258,7 @@ package vhn_ref_pkg;
   function automatic void home_prb_out(int p, logic [PRB_W-1:0] flit);
     prb_msg_t m;
     m = unpack_prb(flit);
+    trace(m.line, $sformatf("probe %0d htag %0d to port %0d", m.opc, m.htag, p));
     stat_prb_out++;
     stat_prb_port[p]++;
     if (!port_active[p]) tb_error($sformatf("probe to port %0d that has no socket", p));
@@ -269,6 +280,7 @@ package vhn_ref_pkg;
     end
     o = outst[p][int'(m.rtag)];
     where = where_of(p, m, o);
+    trace(o.line, $sformatf("home sends %s", where));
     own = cache_state(p, o.line);
 
     // decode errors
@@ -381,6 +393,8 @@ package vhn_ref_pkg;
     outst_t o;
     m = unpack_rsp(hdr);
     if (m.opc != RSP_WR_DATA) return;
+    if (pull_map[p].exists(int'(m.htag)) && outst[p].exists(pull_map[p][int'(m.htag)]))
+      trace(outst[p][pull_map[p][int'(m.htag)]].line, $sformatf("home receives WR_DATA cancel %0d from port %0d", m.cancel, p));
     if (!pull_map[p].exists(int'(m.htag))) begin
       tb_error($sformatf("port %0d: WR_DATA htag %0d without a PULL", p, m.htag));
       return;
@@ -425,7 +439,11 @@ package vhn_ref_pkg;
       foreach (lines[k]) if (wbbuf[p][lines[k]].given) lost[lines[k]] = 1;
     end
     foreach (golden[l]) if (!dirty_in_socket(l) && mem_read(sys_to_local(l)) !== golden[l]) lost[l] = 1;
-    foreach (lost[l]) if (!dirty_in_socket(l)) golden_unknown[l] = 1;
+    foreach (lost[l])
+      if (!dirty_in_socket(l)) begin
+        golden_unknown[l] = 1;
+        trace(lineaddr_t'(l), "value lost in the reset");
+      end
     for (int p = 0; p < NUM_PORTS; p++) begin
       outst[p].delete();
       pull_map[p].delete();

@@ -106,6 +106,7 @@ module vhn_socket_bfm #(
         mem_poison.exists(sys_to_local(line_of(addr)));
     o.issued = cycle;
     outst[PORT][t] = o;
+    trace(o.line, $sformatf("port %0d sends %s rtag %0d", PORT, req_name(opc), t));
     if (busy) line_busy[o.line] = 1;
     n_outst++;
     send_req(m);
@@ -320,6 +321,7 @@ module vhn_socket_bfm #(
     probe_stall = urange(0, sock_cfg[PORT].probe_delay_max);
     f = prb_rxq[PORT].pop_front();
     m = unpack_prb(f.prb);
+    trace(m.line, $sformatf("port %0d takes probe %0d, wb %0d", PORT, m.opc, wbbuf[PORT].exists(m.line)));
 
     if (m.opc == PRB_FLUSH_CACHE) begin
       if (flush_active) tb_error($sformatf("port %0d: flush-cache probe while a flush runs", PORT));
@@ -409,10 +411,7 @@ module vhn_socket_bfm #(
               wbbuf[PORT][o.line].given = 1;
               send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, wbbuf[PORT][o.line].data, '1);
             end
-          REQ_NC_WRITE: begin
-            send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
-            if (o.req.posted) retire(t);
-          end
+          REQ_NC_WRITE: send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
           REQ_ATOMIC: send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
           default: ;
         endcase
@@ -454,9 +453,11 @@ module vhn_socket_bfm #(
     foreach (wbbuf[PORT][l]) wbbuf[PORT][l].sent = 0;
   endfunction
 
+  // held until the map is programmed again, or the home would answer them with a decode error
   function automatic void resend_writebacks();
     sock_cmd_t c;
     c = '{default: '0};
+    if (!map_valid) return;
     foreach (wbbuf[PORT][l])
       if (!wbbuf[PORT][l].sent && !line_busy.exists(l)) begin
         if (issue_req(REQ_WRITEBACK, addr_of(l), c, 1) < 0) return;
@@ -491,9 +492,20 @@ module vhn_socket_bfm #(
     end
   endfunction
 
+  // a posted write retires once its data has reached the home
+  function automatic void retire_posted();
+    int keys[$];
+    outst_keys(PORT, keys);
+    foreach (keys[k])
+      if (outst[PORT][keys[k]].req.opc == REQ_NC_WRITE && outst[PORT][keys[k]].req.posted &&
+          outst[PORT][keys[k]].wrote)
+        retire(keys[k]);
+  endfunction
+
   always @(posedge clk) begin
     if (port_epoch[PORT] != epoch_seen) restart();
-    if (port_active[PORT]) begin
+    retire_posted();
+    if (port_active[PORT] && !tx_stop) begin
       handle_probe();
       handle_response();
       flush_progress();

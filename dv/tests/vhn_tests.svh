@@ -20,12 +20,12 @@ endtask
 
 task automatic step(int p, sock_op_e op, lineaddr_t line);
   do_op(p, op, line);
-  wait_idle();
+  wait_ports(1 << p);
 endtask
 
 task automatic step_store(int p, lineaddr_t line, int tag);
   do_store(p, line, pattern(tag));
-  wait_idle();
+  wait_ports(1 << p);
 endtask
 
 // every coherent flow from every port, one step at a time, then in races
@@ -103,6 +103,7 @@ task automatic t_coherent_warmup();
   step(7, OP_LOAD, L(500));
   step_store(6, L(501), 5);
   sock_cfg[7].flush_hold = 1;
+  idle_mask = 8'h7f;
   mode_uncertain = 1;
   apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
   apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
@@ -114,6 +115,7 @@ task automatic t_coherent_warmup();
   if (mode != MODE_WARMUP) tb_error($sformatf("mode %0d while a flush done is missing", mode));
   mode_uncertain = 1;
   sock_cfg[7].flush_hold = 0;
+  idle_mask = '1;
   apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
   read_mode(mode);
   if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up", mode));
@@ -363,6 +365,7 @@ task automatic wb_cross_suite(longint base);
     link_cfg[a].req_hold = 0;
     wait_idle();
     step(0, OP_NC_READ, x);
+    step(a, OP_LOAD, x);
   end
 endtask
 
@@ -474,7 +477,7 @@ task automatic t_reset_mid();
   do_op(2, OP_LOAD, L(3));
   apb.read_ok(REG_STATUS, v);
   if (v[STATUS_MODE_LSB+:2] != MODE_BROADCAST) tb_error("home left reset in a mode other than broadcast");
-  wait_idle();
+  wait_cycles(300);
 
   // lines cached across the reset stay coherent in broadcast mode
   configure_map();
