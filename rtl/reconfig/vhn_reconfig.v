@@ -32,9 +32,12 @@ module vhn_reconfig (
     rcfg_err_addr
 );
 
+  // the shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
   `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -78,5 +81,390 @@ module vhn_reconfig (
   output wire rcfg_err_valid;
   output wire [3:0] rcfg_err_code;
   output wire [LINE_ADDR_W-1:0] rcfg_err_addr;
+
+  localparam [3:0] ST_INIT = 4'd0;
+  localparam [3:0] ST_INIT_WAIT = 4'd1;
+  localparam [3:0] ST_IDLE = 4'd2;
+  localparam [3:0] ST_WARM_CLEAR = 4'd3;
+  localparam [3:0] ST_WARM_SNAP = 4'd4;
+  localparam [3:0] ST_WARM_PREP = 4'd5;
+  localparam [3:0] ST_WARM_FLUSH = 4'd6;
+  localparam [3:0] ST_WARM_WAIT = 4'd7;
+  localparam [3:0] ST_EPOCH_HOLD = 4'd8;
+
+  // responders see a pulse within two cycles; busy and empty are trusted after that
+  localparam [1:0] SETTLE_CYCLES = 2'd2;
+
+  localparam integer CMD_WORD_W = 32;
+
+  genvar p;
+  genvar s;
+
+  reg [3:0] state_q;
+  reg [1:0] settle_q;
+  reg aborting_q;
+  reg home_ready_q;
+  reg [1:0] mode_q;
+  reg [PF_WAYS-1:0] way_en_q;
+  reg [NUM_SOCKETS-1:0] socket_en_q;
+  reg epoch_q;
+  reg arb_hold_q;
+  reg pf_clear_q;
+  reg snap_q;
+  reg flush_valid_q;
+  reg [NUM_SOCKETS-1:0] flush_targets_q;
+  reg [NUM_SOCKETS-1:0] flush_waiting_q;
+  reg [NUM_SOCKETS-1:0] flush_outstanding_q;
+  reg refused_q;
+  reg [CMD_OP_W-1:0] last_op_q;
+  reg [NUM_PORTS-1:0] link_up_q;
+
+  wire settled = settle_q == 2'd0;
+  wire in_warmup = state_q == ST_WARM_CLEAR || state_q == ST_WARM_SNAP ||
+      state_q == ST_WARM_PREP || state_q == ST_WARM_FLUSH || state_q == ST_WARM_WAIT;
+
+  // per-socket view of the links and of flush-done answers
+  wire [NUM_PORTS-1:0] link_fell = link_up_q & ~link_up;
+  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_down;
+  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_fell;
+  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_done;
+  wire [NUM_PORTS-1:0] port_flush_done;
+  wire [NUM_PORTS-1:0] port_flush_expected;
+  wire [NUM_SOCKETS-1:0] socket_down;
+  wire [NUM_SOCKETS-1:0] socket_fell;
+  wire [NUM_SOCKETS-1:0] socket_flush_done;
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+      wire [ SOCKET_W-1:0] socket = reg_port_socket[p*SOCKET_W+:SOCKET_W];
+      wire [RSP_OPC_W-1:0] opcode = ing_rsp_hdr[p*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W];
+
+      assign port_flush_done[p] = ing_rsp_valid[p] && opcode == RSP_FLUSH_DONE;
+      assign port_flush_expected[p] = flush_outstanding_q[socket];
+
+      for (s = 0; s < NUM_SOCKETS; s = s + 1) begin : g_map
+        wire mapped = socket == s;
+
+        assign socket_port_down[s*NUM_PORTS+p] = mapped && !link_up[p];
+        assign socket_port_fell[s*NUM_PORTS+p] = mapped && link_fell[p];
+        assign socket_port_done[s*NUM_PORTS+p] = mapped && port_flush_done[p];
+      end
+    end
+
+    for (s = 0; s < NUM_SOCKETS; s = s + 1) begin : g_socket
+      assign socket_down[s] = |socket_port_down[s*NUM_PORTS+:NUM_PORTS];
+      assign socket_fell[s] = |socket_port_fell[s*NUM_PORTS+:NUM_PORTS];
+      assign socket_flush_done[s] = |socket_port_done[s*NUM_PORTS+:NUM_PORTS];
+    end
+  endgenerate
+
+  // warm-up ends in broadcast mode on an uncorrectable error or on the loss of a socket that has
+  // not answered its flush yet
+  wire [NUM_SOCKETS-1:0] unanswered = (state_q == ST_WARM_WAIT) ? flush_waiting_q : socket_en_q;
+  wire warm_abort = in_warmup && !aborting_q && (pf_ecc_uerr || |(socket_fell & unanswered));
+
+  // command decode
+  wire cmd = reg_cmd_valid && reg_cmd_op != CMD_NOP;
+  wire idle = state_q == ST_IDLE;
+  wire [PF_WAYS-1:0] arg_ways = reg_cmd_arg[PF_WAYS-1:0];
+  wire [SOCKET_W-1:0] arg_socket = reg_cmd_arg[SOCKET_W-1:0];
+
+  // refuse a way disable in directed mode, because the sweep it needs is not built
+  wire ways_refused = mode_q != MODE_BROADCAST &&
+      (arg_ways == {PF_WAYS{1'b0}} || |(way_en_q & ~arg_ways));
+
+  reg cmd_accept;
+
+  always @(*) begin
+    cmd_accept = 1'b0;
+    if (cmd && idle) begin
+      case (reg_cmd_op)
+        CMD_BROADCAST: cmd_accept = 1'b1;
+        CMD_DIRECTED: cmd_accept = mode_q == MODE_BROADCAST && |way_en_q;
+        CMD_SET_WAYS: cmd_accept = !ways_refused;
+        CMD_ADD_SOCKET: cmd_accept = 1'b1;
+        CMD_EPOCH_SWITCH: cmd_accept = 1'b1;
+        default: cmd_accept = 1'b0;
+      endcase
+    end
+  end
+
+  wire cmd_refuse = cmd && !cmd_accept;
+  wire flush_taken = flush_valid_q && prb_flush_ready;
+  wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
+
+  // flow control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_INIT;
+      settle_q <= 2'd0;
+      aborting_q <= 1'b0;
+      home_ready_q <= 1'b0;
+      mode_q <= MODE_BROADCAST;
+      way_en_q <= {PF_WAYS{1'b1}};
+      socket_en_q <= {NUM_SOCKETS{1'b1}};
+      epoch_q <= 1'b0;
+      arb_hold_q <= 1'b0;
+      pf_clear_q <= 1'b0;
+      snap_q <= 1'b0;
+      flush_valid_q <= 1'b0;
+      flush_targets_q <= {NUM_SOCKETS{1'b0}};
+      flush_waiting_q <= {NUM_SOCKETS{1'b0}};
+      refused_q <= 1'b0;
+      last_op_q <= CMD_NOP;
+    end else begin
+      pf_clear_q <= 1'b0;
+      snap_q <= 1'b0;
+      if (!settled) begin
+        settle_q <= settle_q - 2'd1;
+      end
+
+      if (cmd_accept) begin
+        refused_q <= 1'b0;
+        last_op_q <= reg_cmd_op;
+      end else if (cmd_refuse) begin
+        refused_q <= 1'b1;
+      end
+
+      // a double-bit error drops directed mode at once, in or out of a flow
+      if (pf_ecc_uerr && mode_q != MODE_BROADCAST) begin
+        mode_q <= MODE_BROADCAST;
+      end
+      if (warm_abort) begin
+        aborting_q <= 1'b1;
+        mode_q <= MODE_BROADCAST;
+      end
+
+      flush_waiting_q <= flush_waiting_q & ~socket_flush_done;
+
+      case (state_q)
+        ST_INIT: begin
+          pf_clear_q <= 1'b1;
+          settle_q <= SETTLE_CYCLES;
+          state_q <= ST_INIT_WAIT;
+        end
+
+        ST_INIT_WAIT: begin
+          if (settled && !pf_clear_busy) begin
+            home_ready_q <= 1'b1;
+            state_q <= ST_IDLE;
+          end
+        end
+
+        ST_IDLE: begin
+          if (cmd_accept) begin
+            case (reg_cmd_op)
+              CMD_BROADCAST:  mode_q <= MODE_BROADCAST;
+              CMD_DIRECTED: begin
+                pf_clear_q <= 1'b1;
+                settle_q <= SETTLE_CYCLES;
+                state_q <= ST_WARM_CLEAR;
+              end
+              CMD_SET_WAYS:   way_en_q <= arg_ways;
+              CMD_ADD_SOCKET: socket_en_q[arg_socket] <= 1'b1;
+              default: begin
+                arb_hold_q <= 1'b1;
+                settle_q <= 2'd1;
+                state_q <= ST_EPOCH_HOLD;
+              end
+            endcase
+          end
+        end
+
+        // an aborted clear still runs to its end, because the filter ignores a new clear until then
+        ST_WARM_CLEAR: begin
+          if (settled && !pf_clear_busy) begin
+            if (aborting_q || warm_abort) begin
+              aborting_q <= 1'b0;
+              state_q <= ST_IDLE;
+            end else begin
+              mode_q   <= MODE_WARMUP;
+              snap_q   <= 1'b1;
+              settle_q <= SETTLE_CYCLES;
+              state_q  <= ST_WARM_SNAP;
+            end
+          end
+        end
+
+        ST_WARM_SNAP: begin
+          if (warm_abort) begin
+            state_q <= ST_IDLE;
+          end else if (settled && trk_snap_empty) begin
+            state_q <= ST_WARM_PREP;
+          end
+        end
+
+        // a socket still owing an answer to an aborted flush is not probed again until it answers
+        ST_WARM_PREP: begin
+          if (warm_abort) begin
+            state_q <= ST_IDLE;
+          end else if (flush_goal == {NUM_SOCKETS{1'b0}}) begin
+            mode_q  <= MODE_DIRECTED;
+            state_q <= ST_IDLE;
+          end else if ((flush_goal & flush_outstanding_q) == {NUM_SOCKETS{1'b0}}) begin
+            flush_valid_q <= 1'b1;
+            flush_targets_q <= flush_goal;
+            state_q <= ST_WARM_FLUSH;
+          end
+        end
+
+        // the request is held until taken, even after an abort
+        ST_WARM_FLUSH: begin
+          if (flush_taken && (aborting_q || warm_abort)) begin
+            flush_valid_q <= 1'b0;
+            state_q <= ST_IDLE;
+          end else if (flush_taken) begin
+            flush_valid_q <= 1'b0;
+            flush_waiting_q <= flush_targets_q;
+            state_q <= ST_WARM_WAIT;
+          end
+        end
+
+        ST_WARM_WAIT: begin
+          if (warm_abort) begin
+            flush_waiting_q <= {NUM_SOCKETS{1'b0}};
+            state_q <= ST_IDLE;
+          end else if ((flush_waiting_q & ~socket_flush_done) == {NUM_SOCKETS{1'b0}}) begin
+            mode_q  <= MODE_DIRECTED;
+            state_q <= ST_IDLE;
+          end
+        end
+
+        // one cycle of margin covers a pick made as the hold rises
+        ST_EPOCH_HOLD: begin
+          if (settled && !amap_busy) begin
+            epoch_q <= ~epoch_q;
+            arb_hold_q <= 1'b0;
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+
+      if (state_q != ST_WARM_CLEAR && state_q != ST_WARM_FLUSH) begin
+        aborting_q <= 1'b0;
+      end
+    end
+  end
+
+  // flush answers still owed, across flows
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_outstanding_q <= {NUM_SOCKETS{1'b0}};
+      link_up_q <= {NUM_PORTS{1'b0}};
+    end else begin
+      link_up_q <= link_up;
+      flush_outstanding_q <= (flush_outstanding_q | (flush_taken ? flush_targets_q :
+          {NUM_SOCKETS{1'b0}})) & ~socket_flush_done & ~socket_down;
+    end
+  end
+
+  // error reports: refusals, link losses and unexpected flush-done answers, one per cycle
+  reg refuse_pending_q;
+  reg [CMD_WORD_W-1:0] refuse_word_q;
+  reg [NUM_SOCKETS-1:0] link_pending_q;
+  reg [NUM_PORTS-1:0] unexpected_pending_q;
+  reg [NUM_PORTS*RSP_HDR_W-1:0] unexpected_hdr_q;
+  reg err_valid_q;
+  reg [3:0] err_code_q;
+  reg [LINE_ADDR_W-1:0] err_addr_q;
+
+  wire [NUM_SOCKETS-1:0] link_lost = socket_fell & socket_en_q;
+  wire [NUM_PORTS-1:0] unexpected = port_flush_done & ~port_flush_expected;
+  wire [NUM_SOCKETS-1:0] link_pick = link_pending_q & (~link_pending_q + 1'b1);
+  wire [NUM_PORTS-1:0] unexpected_pick = unexpected_pending_q & (~unexpected_pending_q + 1'b1);
+
+  reg [SOCKET_W-1:0] link_pick_id;
+  reg [PORT_W-1:0] unexpected_pick_port;
+  reg [RSP_HDR_W-1:0] unexpected_pick_hdr;
+  integer i;
+
+  always @(*) begin
+    link_pick_id = {SOCKET_W{1'b0}};
+    unexpected_pick_port = {PORT_W{1'b0}};
+    unexpected_pick_hdr = {RSP_HDR_W{1'b0}};
+    for (i = 0; i < NUM_SOCKETS; i = i + 1) begin
+      if (link_pick[i]) begin
+        link_pick_id = i[SOCKET_W-1:0];
+      end
+    end
+    for (i = 0; i < NUM_PORTS; i = i + 1) begin
+      if (unexpected_pick[i]) begin
+        unexpected_pick_port = i[PORT_W-1:0];
+        unexpected_pick_hdr  = unexpected_hdr_q[i*RSP_HDR_W+:RSP_HDR_W];
+      end
+    end
+  end
+
+  wire report_refuse = refuse_pending_q;
+  wire report_link = !report_refuse && |link_pending_q;
+  wire report_unexpected = !report_refuse && !report_link && |unexpected_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_pending_q <= 1'b0;
+      refuse_word_q <= {CMD_WORD_W{1'b0}};
+      link_pending_q <= {NUM_SOCKETS{1'b0}};
+      unexpected_pending_q <= {NUM_PORTS{1'b0}};
+      err_valid_q <= 1'b0;
+      err_code_q <= ERR_NONE;
+      err_addr_q <= {LINE_ADDR_W{1'b0}};
+    end else begin
+      refuse_pending_q <= cmd_refuse;
+      if (cmd_refuse) begin
+        refuse_word_q <= {reg_cmd_arg, {(CMD_WORD_W - CMD_ARG_W - CMD_OP_W) {1'b0}}, reg_cmd_op};
+      end
+      link_pending_q <= (link_pending_q & ~(report_link ? link_pick : {NUM_SOCKETS{1'b0}})) |
+          link_lost;
+      unexpected_pending_q <= (unexpected_pending_q &
+          ~(report_unexpected ? unexpected_pick : {NUM_PORTS{1'b0}})) | unexpected;
+
+      err_valid_q <= report_refuse || report_link || report_unexpected;
+      if (report_refuse) begin
+        err_code_q <= ERR_REFUSED;
+        err_addr_q <= {{(LINE_ADDR_W - CMD_WORD_W) {1'b0}}, refuse_word_q};
+      end else if (report_link) begin
+        err_code_q <= ERR_LINK_DOWN;
+        err_addr_q <= {{(LINE_ADDR_W - SOCKET_W) {1'b0}}, link_pick_id};
+      end else if (report_unexpected) begin
+        err_code_q <= ERR_UNEXPECTED;
+        err_addr_q <= {
+          {(LINE_ADDR_W - RSP_HDR_W - 6) {1'b0}},
+          unexpected_pick_hdr,
+          {(6 - PORT_W) {1'b0}},
+          unexpected_pick_port
+        };
+      end
+    end
+  end
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_unexpected
+      always @(posedge clk) begin
+        if (unexpected[p]) begin
+          unexpected_hdr_q[p*RSP_HDR_W+:RSP_HDR_W] <= ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign rcfg_busy = home_ready_q && !idle;
+  assign rcfg_refused = refused_q;
+  assign rcfg_last_op = last_op_q;
+  assign rcfg_home_ready = home_ready_q;
+  assign rcfg_mode = mode_q;
+  assign rcfg_way_en = way_en_q;
+  assign rcfg_socket_en = socket_en_q;
+  assign rcfg_epoch = epoch_q;
+  assign rcfg_arb_hold = arb_hold_q;
+  assign rcfg_port_req_en = {NUM_PORTS{1'b1}};
+  assign rcfg_pf_clear = pf_clear_q;
+  assign rcfg_snap = snap_q;
+  assign rcfg_flush_valid = flush_valid_q;
+  assign rcfg_flush_targets = flush_targets_q;
+  assign rcfg_err_valid = err_valid_q;
+  assign rcfg_err_code = err_code_q;
+  assign rcfg_err_addr = err_addr_q;
 
 endmodule

@@ -1,0 +1,310 @@
+module vhn_reconfig_chk (
+    clk,
+    rst_n,
+    reg_cmd_valid,
+    reg_cmd_op,
+    reg_cmd_arg,
+    rcfg_busy,
+    rcfg_refused,
+    rcfg_last_op,
+    rcfg_home_ready,
+    rcfg_mode,
+    rcfg_way_en,
+    rcfg_socket_en,
+    rcfg_epoch,
+    rcfg_arb_hold,
+    rcfg_port_req_en,
+    rcfg_pf_clear,
+    pf_clear_busy,
+    pf_ecc_uerr,
+    rcfg_snap,
+    trk_snap_empty,
+    amap_busy,
+    rcfg_flush_valid,
+    rcfg_flush_targets,
+    prb_flush_ready,
+    ing_rsp_valid,
+    ing_rsp_hdr,
+    reg_port_socket,
+    link_up,
+    rcfg_err_valid,
+    rcfg_err_code,
+    rcfg_err_addr
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_pf.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic reg_cmd_valid;
+  input logic [CMD_OP_W-1:0] reg_cmd_op;
+  input logic [CMD_ARG_W-1:0] reg_cmd_arg;
+  input logic rcfg_busy;
+  input logic rcfg_refused;
+  input logic [CMD_OP_W-1:0] rcfg_last_op;
+  input logic rcfg_home_ready;
+  input logic [1:0] rcfg_mode;
+  input logic [PF_WAYS-1:0] rcfg_way_en;
+  input logic [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input logic rcfg_epoch;
+  input logic rcfg_arb_hold;
+  input logic [NUM_PORTS-1:0] rcfg_port_req_en;
+  input logic rcfg_pf_clear;
+  input logic pf_clear_busy;
+  input logic pf_ecc_uerr;
+  input logic rcfg_snap;
+  input logic trk_snap_empty;
+  input logic amap_busy;
+  input logic rcfg_flush_valid;
+  input logic [NUM_SOCKETS-1:0] rcfg_flush_targets;
+  input logic prb_flush_ready;
+  input logic [NUM_PORTS-1:0] ing_rsp_valid;
+  input logic [NUM_PORTS*RSP_HDR_W-1:0] ing_rsp_hdr;
+  input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
+  input logic [NUM_PORTS-1:0] link_up;
+  input logic rcfg_err_valid;
+  input logic [3:0] rcfg_err_code;
+  input logic [LINE_ADDR_W-1:0] rcfg_err_addr;
+
+
+  wire command = reg_cmd_valid && reg_cmd_op != CMD_NOP;
+  wire flush_taken = rcfg_flush_valid && prb_flush_ready;
+
+  // flush-done answers by socket
+  logic [NUM_SOCKETS-1:0] answered;
+  always_comb begin
+    answered = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ing_rsp_valid[p] && ing_rsp_hdr[p*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W] == RSP_FLUSH_DONE)
+        answered[reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
+    end
+  end
+
+  // sockets whose link is down, and those whose link fell this cycle
+  logic [  NUM_PORTS-1:0] link_up_d;
+  logic [NUM_SOCKETS-1:0] down;
+  logic [NUM_SOCKETS-1:0] lost;
+  always_comb begin
+    down = '0;
+    lost = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!link_up[p]) down[reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
+      if (link_up_d[p] && !link_up[p]) lost[reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
+    end
+  end
+
+  // history; a socket whose link is down counts as answered
+  logic started;
+  logic cleared;
+  logic [1:0] since_snap;
+  logic snap_drained;
+  logic [NUM_SOCKETS-1:0] owed;
+  logic [1:0] hold_run;
+  logic flush_valid_d;
+  logic [NUM_SOCKETS-1:0] flush_targets_d;
+  logic flush_ready_d;
+  logic [1:0] mode_d;
+  logic epoch_d;
+  logic amap_busy_d;
+  logic uerr_d;
+  logic busy_d;
+  logic home_ready_d;
+  logic [PF_WAYS-1:0] way_en_d;
+  logic [NUM_SOCKETS-1:0] socket_en_d;
+  logic [CMD_OP_W-1:0] last_op_d;
+  logic [1:0] command_d;
+  logic [CMD_OP_W-1:0] op_d[2];
+  logic [CMD_ARG_W-1:0] arg_d[2];
+  logic pf_clear_d;
+  logic snap_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      cleared <= 1'b0;
+      since_snap <= '0;
+      snap_drained <= 1'b0;
+      owed <= '0;
+      hold_run <= '0;
+      flush_valid_d <= 1'b0;
+      mode_d <= MODE_BROADCAST;
+      epoch_d <= 1'b0;
+      uerr_d <= 1'b0;
+      busy_d <= 1'b0;
+      home_ready_d <= 1'b0;
+      command_d <= '0;
+      pf_clear_d <= 1'b0;
+      snap_d <= 1'b0;
+    end else begin
+      started <= 1'b1;
+      if (rcfg_pf_clear) cleared <= 1'b1;
+      if (rcfg_snap) begin
+        since_snap   <= '0;
+        snap_drained <= 1'b0;
+      end else begin
+        if (since_snap != 2'd3) since_snap <= since_snap + 2'd1;
+        if (since_snap >= 2'd1 && trk_snap_empty) snap_drained <= 1'b1;
+      end
+      owed <= (owed & ~answered & ~down) | (flush_taken ? rcfg_flush_targets : '0);
+      hold_run <= !rcfg_arb_hold ? 2'd0 : (hold_run == 2'd3) ? hold_run : hold_run + 2'd1;
+      flush_valid_d <= rcfg_flush_valid;
+      mode_d <= rcfg_mode;
+      epoch_d <= rcfg_epoch;
+      uerr_d <= pf_ecc_uerr;
+      busy_d <= rcfg_busy;
+      home_ready_d <= rcfg_home_ready;
+      command_d <= {command_d[0], command};
+      pf_clear_d <= rcfg_pf_clear;
+      snap_d <= rcfg_snap;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flush_targets_d <= rcfg_flush_targets;
+    link_up_d <= link_up;
+    flush_ready_d <= prb_flush_ready;
+    amap_busy_d <= amap_busy;
+    way_en_d <= rcfg_way_en;
+    socket_en_d <= rcfg_socket_en;
+    last_op_d <= rcfg_last_op;
+    op_d <= '{reg_cmd_op, op_d[0]};
+    arg_d <= '{reg_cmd_arg, arg_d[0]};
+  end
+
+  // disable iff samples the asynchronous reset, which lint reads as a synchronous use
+  // verilator lint_off SYNCASYNCNET
+
+  // flush-cache request handshake
+  a_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_valid_d && !flush_ready_d |-> rcfg_flush_valid && rcfg_flush_targets == flush_targets_d);
+
+  a_flush_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_flush_valid |-> rcfg_busy && rcfg_flush_targets != '0);
+
+  a_flush_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_flush_valid && !flush_valid_d |-> snap_drained && rcfg_mode == MODE_WARMUP);
+
+  // pulses and the start-up sequence
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_clear_d |-> !rcfg_pf_clear);
+
+  a_snap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_d |-> !rcfg_snap);
+
+  a_snap_in_warmup :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_snap |-> rcfg_mode == MODE_WARMUP);
+
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) home_ready_d |-> rcfg_home_ready);
+
+  a_ready_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_home_ready && !home_ready_d |-> cleared && !pf_clear_busy);
+
+  a_no_flow_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !rcfg_home_ready |-> !rcfg_busy);
+
+  // modes: directed only through warm-up, and never with every way disabled
+  a_mode_code :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_mode != 2'd3);
+
+  a_directed_via_warmup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_mode == MODE_DIRECTED && mode_d != MODE_DIRECTED |-> mode_d == MODE_WARMUP);
+
+  a_directed_all_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_mode == MODE_DIRECTED && mode_d != MODE_DIRECTED |-> (owed & rcfg_socket_en) == '0);
+
+  a_warmup_from_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_mode == MODE_WARMUP && mode_d != MODE_WARMUP |-> mode_d == MODE_BROADCAST);
+
+  a_link_loss_ends_warmup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && rcfg_mode == MODE_WARMUP && |(lost & owed & rcfg_socket_en) |=>
+      rcfg_mode == MODE_BROADCAST);
+
+  a_warmup_is_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_mode == MODE_WARMUP |-> rcfg_busy);
+
+  a_uerr_to_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && uerr_d && mode_d != MODE_BROADCAST |-> rcfg_mode == MODE_BROADCAST);
+
+  a_ways_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_mode != MODE_BROADCAST |-> rcfg_way_en != '0);
+
+  a_no_way_disable_directed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && mode_d != MODE_BROADCAST |-> (way_en_d & ~rcfg_way_en) == '0);
+
+  a_sockets_only_added :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> (socket_en_d & ~rcfg_socket_en) == '0);
+
+  a_ports_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_port_req_en == '1);
+
+  // epoch switch: flip only under the hold, with the decode stages empty
+  a_epoch_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && rcfg_epoch != epoch_d |-> hold_run >= 2'd2 && !amap_busy_d);
+
+  a_hold_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_run >= 2'd2 && !amap_busy_d |-> !rcfg_arb_hold && rcfg_epoch != epoch_d);
+
+  a_hold_is_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_arb_hold |-> rcfg_busy);
+
+  // commands
+  a_busy_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_d[0] && busy_d |-> rcfg_refused && rcfg_last_op == last_op_d);
+
+  a_reserved_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_d[0] && op_d[0] > CMD_EPOCH_SWITCH |-> rcfg_refused);
+
+  a_remove_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_d[0] && op_d[0] == CMD_REMOVE_SOCKET |-> rcfg_refused);
+
+  a_accept_records_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_d[0] && !rcfg_refused |-> rcfg_last_op == op_d[0]);
+
+  a_refusal_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) command_d[1] && $past(
+      rcfg_refused
+  ) |-> rcfg_err_valid && rcfg_err_code == ERR_REFUSED &&
+      rcfg_err_addr == {8'd0, arg_d[1], 12'd0, op_d[1]});
+
+  a_error_codes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_err_valid |-> rcfg_err_code inside {ERR_REFUSED, ERR_LINK_DOWN, ERR_UNEXPECTED});
+
+  c_directed :
+  cover property (@(posedge clk) disable iff (!rst_n) rcfg_mode == MODE_DIRECTED);
+  c_warmup_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_d == MODE_WARMUP && rcfg_mode == MODE_BROADCAST);
+  c_epoch_flip :
+  cover property (@(posedge clk) disable iff (!rst_n) started && rcfg_epoch != epoch_d);
+  c_flush_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) rcfg_flush_valid && !prb_flush_ready);
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind vhn_reconfig vhn_reconfig_chk u_chk (.*);
