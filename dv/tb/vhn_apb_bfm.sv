@@ -13,6 +13,7 @@ module vhn_apb_bfm (
   import vhn_tb_pkg::*;
 
   int timeout_cycles = 100000;
+  bit trace = $test$plusargs("APB_TRACE");
 
   initial begin
     psel = 0;
@@ -44,6 +45,7 @@ module vhn_apb_bfm (
     end while (!pready);
     rdata = prdata;
     err = pslverr;
+    if (trace) $display("%0d APB %s %h %h err %0d", cycle, write ? "write" : "read", addr, write ? wdata : rdata, err);
     psel <= 0;
     penable <= 0;
   endtask

@@ -1,0 +1,64 @@
+# top-level tests: make test runs them all, make perf the latency and throughput measurements
+# each test sets NAME_TEST (the +TEST name), NAME_SEED, and optionally NAME_ARGS and NAME_PARAMS
+
+TEST_DIR := build/test
+TB_F := dv/tb/tb.f
+CHECKERS := $(wildcard dv/checkers/*.sv)
+TEST_JOBS ?= $(shell nproc)
+KNOWN_ISSUES := dv/tests/known_issues.txt
+
+# reduced build that the layout flow takes; most tests run on it because it resets quickly
+SMALL := -GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=4 -GTRK_SWEEP_N=8 -GPF_SETS=512 -GWB_LINES=16
+
+define add_test
+TESTS += $(1)
+$(1)_TEST := $(2)
+$(1)_SEED := $(3)
+$(1)_ARGS := $(4)
+$(1)_PARAMS := $(5)
+endef
+
+$(eval $(call add_test,apb,apb,1,,$(SMALL)))
+$(eval $(call add_test,smoke,smoke,1,,$(SMALL)))
+$(eval $(call add_test,coherent_broadcast,coherent_broadcast,1,,$(SMALL)))
+$(eval $(call add_test,coherent_warmup,coherent_warmup,1,,$(SMALL)))
+$(eval $(call add_test,coherent_directed,coherent_directed,1,,$(SMALL)))
+$(eval $(call add_test,writeback,writeback,1,,$(SMALL)))
+$(eval $(call add_test,evict_full_set,evict_full_set,1,,-GPF_SETS=16))
+$(eval $(call add_test,nc,nc,1,,$(SMALL)))
+$(eval $(call add_test,atomics,atomics,1,,$(SMALL)))
+$(eval $(call add_test,decode_error,decode_error,1,,$(SMALL)))
+$(eval $(call add_test,mem_errors,mem_errors,1,,$(SMALL)))
+$(eval $(call add_test,upgrade_chain,upgrade_chain,1,,$(SMALL)))
+$(eval $(call add_test,wb_cross,wb_cross,1,,$(SMALL)))
+$(eval $(call add_test,axi_reorder,axi_reorder,1,,$(SMALL)))
+$(eval $(call add_test,reset_mid,reset_mid,1,,$(SMALL)))
+$(eval $(call add_test,random_broadcast_1,random,1,+MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,random_broadcast_2,random,2,+MODE=broadcast +LINES=24,$(SMALL)))
+$(eval $(call add_test,random_directed_1,random,1,+MODE=directed,$(SMALL)))
+$(eval $(call add_test,random_directed_2,random,2,+MODE=directed +LINES=200,-GPF_SETS=16))
+$(eval $(call add_test,random_mixed_1,random,1,+MODE=mixed,$(SMALL)))
+$(eval $(call add_test,random_full_1,random,3,+MODE=mixed +CYCLES=10000,))
+$(eval $(call add_test,perf_latency,perf_latency,1,,))
+$(eval $(call add_test,perf_throughput,perf_throughput,1,+WATCHDOG=100000,))
+
+PERF_TESTS := perf_latency perf_throughput
+
+.PHONY: test perf $(addprefix run-,$(TESTS))
+
+$(addprefix run-,$(TESTS)): run-%:
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(TEST_DIR)/$*.log $(TEST_DIR)/$*.rc
+	@echo "run $*"
+	@$(SIM_RUN) -f $(RTL_F) -f $(TB_F) $(CHECKERS) --top tb --seed $($*_SEED) \
+	  +SEED=$($*_SEED) +TEST=$($*_TEST) $($*_ARGS) $($*_PARAMS) >$(TEST_DIR)/$*.log 2>&1; \
+	  echo $$? >$(TEST_DIR)/$*.rc
+
+test:
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(TESTS))
+	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
+
+perf:
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(PERF_TESTS))
+	@grep -h -E '^(latency|throughput)' $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(PERF_TESTS))) || true
+	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(PERF_TESTS)
