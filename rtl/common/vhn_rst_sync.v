@@ -8,7 +8,10 @@ module vhn_rst_sync (
   input wire rst_n;
   output wire rst_sync_n;
 
+  // the second stage is the block's asynchronous reset, so its flops are clocked data and a reset net
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

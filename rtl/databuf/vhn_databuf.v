@@ -93,7 +93,7 @@ module vhn_databuf #(
   localparam integer RD_MEM = 1;
   localparam integer RD_AIO = 2;
 
-  // socket data landed
+  // memory data is dropped once socket data has landed or is waiting for the same slot
   reg [TRK_N-1:0] landed_q;
 
   wire mem_same_slot = ing_dw_valid && (ing_dw_slot == mem_dw_slot);
@@ -114,7 +114,7 @@ module vhn_databuf #(
   assign req_slot[REQ_MEM_RD*HTAG_W+:HTAG_W] = mem_dr_slot;
   assign req_slot[REQ_AIO*HTAG_W+:HTAG_W] = aio_dr_slot;
 
-  // slot to bank and row; slot bits above the tracker size are unused at reduced sizes
+  // slot to bank and row
   wire [NUM_REQ*BANK_SEL_W-1:0] req_bank;
   wire [NUM_REQ*ROW_W-1:0] req_row;
   wire unused_slot_bits = ^{req_slot, trk_alloc_tid};
@@ -196,7 +196,8 @@ module vhn_databuf #(
   assign dbuf_mem_wready = req_grant[REQ_MEM_WR] || mem_drop;
   assign dbuf_mem_wdropped = mem_drop;
 
-  // landed bits; a new allocation clears its slot even if a stray write hits it in the same cycle
+  // landed bits
+  // a new allocation wins over a stray socket write to its slot in the same cycle
   reg [TRK_N-1:0] landed_next;
 
   always @(*) begin
@@ -217,7 +218,7 @@ module vhn_databuf #(
     end
   end
 
-  // reader pipeline: ram access, then the output register
+  // read pipeline
   wire [NUM_RD-1:0] rd_accept;
   wire [NUM_RD*BANK_SEL_W-1:0] rd_bank;
   reg [NUM_RD-1:0] rd_s1_q;

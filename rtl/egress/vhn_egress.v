@@ -69,8 +69,8 @@ module vhn_egress (
   localparam integer RDQ_LEVEL_W = $clog2(NUM_ENT + 1);
   localparam integer CREDIT_W = 6;
 
-  // home readiness; queues drain and credits clear while the home is not ready
-  reg live_q;
+  // home readiness
+  reg  live_q;
   wire idle;
   wire live = live_q && rcfg_home_ready;
 
@@ -151,7 +151,8 @@ module vhn_egress (
     end
   end
 
-  // response entries, reserved at acceptance and filled when slot data returns
+  // response entries
+  // an entry is reserved when the response is accepted and filled when its slot data returns
   reg [NUM_ENT-1:0] ent_busy_q;
   reg [NUM_ENT-1:0] ent_full_q;
   reg [RSP_HDR_W-1:0] ent_hdr_q[0:NUM_ENT-1];
@@ -193,7 +194,7 @@ module vhn_egress (
 
   wire unused_rdq = ^{rdq_full, rdq_level};
 
-  // read data returns a fixed number of cycles after acceptance
+  // slot data return
   reg [DBUF_RD_LAT-1:0] rd_pipe_valid_q;
   reg [TAG_W-1:0] rd_pipe_tag_q[0:DBUF_RD_LAT-1];
   wire ret_valid = rd_pipe_valid_q[DBUF_RD_LAT-1] && dbuf_egr_rvalid;

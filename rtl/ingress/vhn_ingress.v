@@ -87,7 +87,7 @@ module vhn_ingress #(
   localparam integer RSP_LEVEL_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam integer TAG_SPACE = 1 << HTAG_W;
 
-  // home readiness; buffers are dropped and no credit is returned while the home is not ready
+  // home readiness
   reg  live_q;
   wire all_empty;
   wire live = live_q && rcfg_home_ready;
@@ -230,7 +230,8 @@ module vhn_ingress #(
           .empty          (rsp_empty[p])
       );
 
-      // a header without data goes out on its lane at once, after any line of its port ahead of it
+      // a plain header waits while a line of its own port is in the output register, which keeps
+      // the port's order and one header per lane
       assign plain_go[p] = live && rsp_head_valid[p] && !head_hdr[RSP_DATA_BIT] && !out_here;
       assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT] && rsp_line_valid[p];
       assign rsp_pop[p] = plain_go[p] || line_take[p];
@@ -240,7 +241,7 @@ module vhn_ingress #(
     end
   endgenerate
 
-  // data write port, shared by every port
+  // shared data write port
   reg out_merge_q;
   reg [LINE_BITS-1:0] out_data_q;
   reg [LINE_BYTES-1:0] out_mask_q;
@@ -280,7 +281,7 @@ module vhn_ingress #(
     end
   end
 
-  // pulled data of a merging entry goes to atomics and I/O, everything else to the data buffer
+  // merge or slot write
   wire [TAG_SPACE-1:0] merge_vec;
   wire [HTAG_W-1:0] line_htag = line_hdr[RSP_HTAG_LSB+:HTAG_W];
   wire line_merge = (line_hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_WR_DATA) && merge_vec[line_htag];
@@ -326,7 +327,7 @@ module vhn_ingress #(
 
   assign all_empty = (&req_empty) && (&rsp_empty) && !out_valid_q;
 
-  // credit return: the buffer depth once the home is ready, then one per flit taken out
+  // credit return
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_credit
       reg [REQ_LEVEL_W-1:0] req_owed_q;

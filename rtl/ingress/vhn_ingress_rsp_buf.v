@@ -66,7 +66,7 @@ module vhn_ingress_rsp_buf (
 
   wire unused_hdr = ^{hdr_full, hdr_level};
 
-  // lines: the oldest one waits in the stage register, the rest in the row ram
+  // the oldest line waits in the stage register and later ones in the row RAM
   reg stage_valid_q;
   reg [LINE_W-1:0] stage_q;
   reg [ROW_W-1:0] wr_row_q;
@@ -82,7 +82,7 @@ module vhn_ingress_rsp_buf (
   wire bypass = push_line && rows_empty && stage_free;
   wire row_write = push_line && !bypass;
 
-  // an arriving line owns the ram port, so the read waits a cycle
+  // an arriving line owns the RAM port, so the read waits a cycle
   wire row_read = !flush && !row_write && !rows_empty && !read_pending_q && stage_free;
 
   vhn_ram_sp #(
