@@ -1,0 +1,187 @@
+module vhn_ras_chk (
+    clk,
+    rst_n,
+    reg_irq_en,
+    reg_sync_flood_en,
+    reg_err_clear,
+    trk_err_valid,
+    trk_err_code,
+    trk_err_addr,
+    pf_ecc_cerr,
+    pf_ecc_uerr,
+    pf_ecc_lline,
+    mem_err_valid,
+    mem_err_code,
+    mem_err_addr,
+    prb_err_valid,
+    prb_err_code,
+    prb_err_addr,
+    bie_err_valid,
+    bie_err_code,
+    bie_err_addr,
+    rcfg_err_valid,
+    rcfg_err_code,
+    rcfg_err_addr,
+    ras_log_valid,
+    ras_log_fatal,
+    ras_log_code,
+    ras_log_addr,
+    ras_log_count,
+    ras_cerr_count,
+    irq_error,
+    sync_flood_req
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_pf.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic reg_irq_en;
+  input logic reg_sync_flood_en;
+  input logic reg_err_clear;
+  input logic trk_err_valid;
+  input logic [3:0] trk_err_code;
+  input logic [LINE_ADDR_W-1:0] trk_err_addr;
+  input logic pf_ecc_cerr;
+  input logic pf_ecc_uerr;
+  input logic [LOCAL_LINE_W-1:0] pf_ecc_lline;
+  input logic mem_err_valid;
+  input logic [3:0] mem_err_code;
+  input logic [LINE_ADDR_W-1:0] mem_err_addr;
+  input logic prb_err_valid;
+  input logic [3:0] prb_err_code;
+  input logic [LINE_ADDR_W-1:0] prb_err_addr;
+  input logic bie_err_valid;
+  input logic [3:0] bie_err_code;
+  input logic [LINE_ADDR_W-1:0] bie_err_addr;
+  input logic rcfg_err_valid;
+  input logic [3:0] rcfg_err_code;
+  input logic [LINE_ADDR_W-1:0] rcfg_err_addr;
+  input logic ras_log_valid;
+  input logic ras_log_fatal;
+  input logic [3:0] ras_log_code;
+  input logic [LINE_ADDR_W-1:0] ras_log_addr;
+  input logic [15:0] ras_log_count;
+  input logic [15:0] ras_cerr_count;
+  input logic irq_error;
+  input logic sync_flood_req;
+
+
+  typedef struct packed {
+    logic valid;
+    logic [3:0] code;
+    logic [LINE_ADDR_W-1:0] addr;
+  } report_t;
+
+  function automatic bit is_fatal(input logic [3:0] code);
+    return code == ERR_PF_UNCORRECTED || code == ERR_PROBE_TIMEOUT || code == ERR_LINK_DOWN;
+  endfunction
+
+  // this cycle's events, uncorrectable ECC first and corrected ECC last
+  report_t reports[7];
+  always_comb begin
+    reports[0] = '{pf_ecc_uerr, ERR_PF_UNCORRECTED, LINE_ADDR_W'(pf_ecc_lline)};
+    reports[1] = '{trk_err_valid, trk_err_code, trk_err_addr};
+    reports[2] = '{mem_err_valid, mem_err_code, mem_err_addr};
+    reports[3] = '{prb_err_valid, prb_err_code, prb_err_addr};
+    reports[4] = '{bie_err_valid, bie_err_code, bie_err_addr};
+    reports[5] = '{rcfg_err_valid, rcfg_err_code, rcfg_err_addr};
+    reports[6] = '{pf_ecc_cerr, ERR_PF_CORRECTED, LINE_ADDR_W'(pf_ecc_lline)};
+  end
+
+  // reference log
+  logic model_valid;
+  logic model_fatal;
+  logic [3:0] model_code;
+  logic [LINE_ADDR_W-1:0] model_addr;
+  int unsigned model_count;
+  int unsigned model_cerr;
+  logic model_flood;
+  logic started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_valid <= 1'b0;
+      model_fatal <= 1'b0;
+      model_code <= ERR_NONE;
+      model_addr <= '0;
+      model_count <= 0;
+      model_cerr <= 0;
+      model_flood <= 1'b0;
+      started <= 1'b0;
+    end else begin
+      automatic logic valid = model_valid && !reg_err_clear;
+      automatic logic fatal = model_fatal && !reg_err_clear;
+      automatic logic [3:0] code = reg_err_clear ? ERR_NONE : model_code;
+      automatic logic [LINE_ADDR_W-1:0] addr = reg_err_clear ? '0 : model_addr;
+      automatic int unsigned count = reg_err_clear ? 0 : model_count;
+      automatic int unsigned cerr = reg_err_clear ? 0 : model_cerr;
+      started <= 1'b1;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int k = 0; k < 7; k++) begin
+          if (reports[k].valid && (pass == 1 || is_fatal(reports[k].code))) begin
+            if (!valid || (is_fatal(reports[k].code) && !fatal)) begin
+              valid = 1'b1;
+              fatal = is_fatal(reports[k].code);
+              code  = reports[k].code;
+              addr  = reports[k].addr;
+            end
+          end
+        end
+      end
+      for (int k = 0; k < 7; k++) begin
+        if (reports[k].valid) count = count + 1;
+        if (reports[k].valid && is_fatal(reports[k].code) && reg_sync_flood_en) model_flood <= 1'b1;
+      end
+      if (pf_ecc_cerr) cerr = cerr + 1;
+      model_valid <= valid;
+      model_fatal <= fatal;
+      model_code  <= code;
+      model_addr  <= addr;
+      model_count <= (count > 'hffff) ? 'hffff : count;
+      model_cerr  <= (cerr > 'hffff) ? 'hffff : cerr;
+    end
+  end
+
+  // disable iff samples the asynchronous reset, which lint reads as a synchronous use
+  // verilator lint_off SYNCASYNCNET
+
+  a_log_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> ras_log_valid == model_valid && ras_log_fatal == model_fatal &&
+      (!model_valid || (ras_log_code == model_code && ras_log_addr == model_addr)));
+
+  a_counts_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> 32'(ras_log_count) == model_count && 32'(ras_cerr_count) == model_cerr);
+
+  a_flood_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> sync_flood_req == model_flood);
+
+  a_flood_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_flood_req |=> sync_flood_req);
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_error == (ras_log_valid && reg_irq_en));
+
+  a_fatal_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) ras_log_fatal |-> ras_log_valid);
+
+  c_replace :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ras_log_valid && !ras_log_fatal && !reg_err_clear && pf_ecc_uerr);
+  c_many :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    trk_err_valid && mem_err_valid && prb_err_valid && pf_ecc_cerr);
+  c_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_log_count == 16'hffff);
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind vhn_ras vhn_ras_chk u_chk (.*);
