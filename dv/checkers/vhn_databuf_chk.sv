@@ -76,15 +76,15 @@ module vhn_databuf_chk #(
 
   // slots stay inside the tracker
   a_ing_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_dw_valid |-> ing_dw_slot < TRK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) ing_dw_valid |-> int'(ing_dw_slot) < TRK_N);
   a_mem_w_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_dw_valid |-> mem_dw_slot < TRK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) mem_dw_valid |-> int'(mem_dw_slot) < TRK_N);
   a_egr_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_dr_valid |-> egr_dr_slot < TRK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) egr_dr_valid |-> int'(egr_dr_slot) < TRK_N);
   a_mem_r_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_dr_valid |-> mem_dr_slot < TRK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) mem_dr_valid |-> int'(mem_dr_slot) < TRK_N);
   a_aio_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n) aio_dr_valid |-> aio_dr_slot < TRK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) aio_dr_valid |-> int'(aio_dr_slot) < TRK_N);
 
   // read data follows acceptance by exactly the read latency, and only then
   a_egr_lat :
@@ -124,16 +124,16 @@ module vhn_databuf_chk #(
       (aio_dr_valid && !dbuf_aio_rready) [* MAX_WAIT] |=> !aio_dr_valid || dbuf_aio_rready);
 
   // one access per bank and cycle; a dropped memory write takes no bank
-  function automatic logic [3:0] bank_hit(input logic acc, input logic [HTAG_W-1:0] slot);
-    bank_hit = acc ? (4'b0001 << slot[1:0]) : 4'b0000;
+  function automatic logic [3:0] bank_hit(input logic acc, input logic [1:0] bank);
+    bank_hit = acc ? (4'b0001 << bank) : 4'b0000;
   endfunction
 
   logic [3:0] hit_ing, hit_mem_w, hit_egr, hit_mem_r, hit_aio;
-  assign hit_ing   = bank_hit(ing_acc, ing_dw_slot);
-  assign hit_mem_w = bank_hit(mem_w_store, mem_dw_slot);
-  assign hit_egr   = bank_hit(egr_acc, egr_dr_slot);
-  assign hit_mem_r = bank_hit(mem_r_acc, mem_dr_slot);
-  assign hit_aio   = bank_hit(aio_acc, aio_dr_slot);
+  assign hit_ing   = bank_hit(ing_acc, ing_dw_slot[1:0]);
+  assign hit_mem_w = bank_hit(mem_w_store, mem_dw_slot[1:0]);
+  assign hit_egr   = bank_hit(egr_acc, egr_dr_slot[1:0]);
+  assign hit_mem_r = bank_hit(mem_r_acc, mem_dr_slot[1:0]);
+  assign hit_aio   = bank_hit(aio_acc, aio_dr_slot[1:0]);
 
   a_one_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

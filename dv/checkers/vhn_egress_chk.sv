@@ -119,7 +119,7 @@ module vhn_egress_chk (
   logic [PORT_W-1:0] return_port_q[$];
   int prb_count[NUM_PORTS];
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !rcfg_home_ready) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         prb_q[p].delete();

@@ -29,11 +29,11 @@ module vhn_fifo_chk #(
 
   // level bookkeeping
   a_level_range :
-  assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(level) <= DEPTH);
   a_empty_flag :
   assert property (@(posedge clk) disable iff (!rst_n) empty == (level == 0));
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (level == DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) full == (int'(level) == DEPTH));
   a_level_step :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> level == $past(
       level

@@ -72,7 +72,7 @@ module vhn_ingress_chk #(
   wire mw_fire = ing_mw_valid && aio_ing_ready;
 
   function automatic logic merging(input logic [HTAG_W-1:0] tid);
-    merging = (tid < TRK_N) && trk_merge_vec[tid];
+    merging = (int'(tid) < TRK_N) && trk_merge_vec[tid];
   endfunction
 
   // data write handshakes
@@ -155,7 +155,7 @@ module vhn_ingress_chk #(
           req_credit[p] <= req_credit[p] + int'(req_in_credit[p]) - int'(req_in_valid[p]);
           rsp_credit[p] <= rsp_credit[p] + int'(rsp_in_credit[p]) - int'(rsp_in_valid[p]);
           req_held[p] <= req_held[p] + int'(req_in_valid[p])
-              - int'(ing_req_valid_s1 && ing_req_port_s1 == p);
+              - int'(ing_req_valid_s1 && int'(ing_req_port_s1) == p);
           rsp_held[p] <= rsp_held[p] + int'(rsp_in_valid[p]) - int'(ing_rsp_valid[p]);
         end
       end
@@ -186,7 +186,7 @@ module vhn_ingress_chk #(
   logic [REQ_W-1:0] req_q[NUM_PORTS][$];
   rsp_flit_t rsp_q[NUM_PORTS][$];
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !rcfg_home_ready) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         req_q[p].delete();
