@@ -30,9 +30,12 @@ module vhn_bie #(
     bie_err_addr
 );
 
+  // shared definitions, of which this module uses a few
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
   `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -69,5 +72,168 @@ module vhn_bie #(
   output wire bie_err_valid;
   output wire [3:0] bie_err_code;
   output wire [LINE_ADDR_W-1:0] bie_err_addr;
+
+  localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
+  localparam integer EV_DEPTH = 4;
+  localparam integer PTR_W = 2;
+  localparam integer COUNT_W = 3;
+  localparam integer USED_W = $clog2(TRK_N + 1) + 1;
+
+  // eviction queue: victims wait here for the reverse decode and for an eviction entry
+  reg [LOCAL_LINE_W-1:0] slot_lline_q[0:EV_DEPTH-1];
+  reg [LINE_ADDR_W-1:0] slot_sline_q[0:EV_DEPTH-1];
+  reg [PF_WAY_W-1:0] slot_way_q[0:EV_DEPTH-1];
+  reg [HTAG_W-1:0] slot_waiter_q[0:EV_DEPTH-1];
+  reg [EV_DEPTH-1:0] slot_decoded_q;
+  reg [PTR_W-1:0] tail_q;
+  reg [PTR_W-1:0] decode_q;
+  reg [PTR_W-1:0] head_q;
+  reg [COUNT_W-1:0] count_q;
+  reg [COUNT_W-1:0] undecoded_q;
+  reg rev_busy_q;
+  reg [PTR_W-1:0] rev_slot_q;
+  reg ev_ok_q;
+  reg [USED_W-1:0] used_q;
+
+  wire push = pf_ev_valid_p3;
+  wire pop = bie_ev_valid && trk_ev_ready;
+  wire rev_issue = (undecoded_q != {COUNT_W{1'b0}});
+  wire rev_done = rev_busy_q && amap_rev_valid;
+  wire [COUNT_W-1:0] count_next = count_q + {{(COUNT_W - 1) {1'b0}}, push} -
+                                  {{(COUNT_W - 1) {1'b0}}, pop};
+  wire retire;
+  wire [USED_W-1:0] used_next = used_q + {{(USED_W - 1) {1'b0}}, pop} -
+                                {{(USED_W - 1) {1'b0}}, retire};
+  wire [USED_W-1:0] claimed_next = used_next + {{(USED_W - COUNT_W) {1'b0}}, count_next};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= {PTR_W{1'b0}};
+      decode_q <= {PTR_W{1'b0}};
+      head_q <= {PTR_W{1'b0}};
+      count_q <= {COUNT_W{1'b0}};
+      undecoded_q <= {COUNT_W{1'b0}};
+      slot_decoded_q <= {EV_DEPTH{1'b0}};
+      rev_busy_q <= 1'b0;
+      ev_ok_q <= 1'b0;
+      used_q <= {USED_W{1'b0}};
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (rev_issue) begin
+        decode_q <= decode_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+        slot_decoded_q[head_q] <= 1'b0;
+      end
+      if (rev_done) begin
+        slot_decoded_q[rev_slot_q] <= 1'b1;
+      end
+      count_q <= count_next;
+      undecoded_q <= undecoded_q + {{(COUNT_W - 1) {1'b0}}, push} -
+                     {{(COUNT_W - 1) {1'b0}}, rev_issue};
+      rev_busy_q <= rev_issue;
+      used_q <= used_next;
+      // every queued victim already has an eviction entry to go to, so the queue never waits
+      ev_ok_q <= trk_ev_ok && (count_next < EV_DEPTH[COUNT_W-1:0]) &&
+          (claimed_next < TRK_EV_N[USED_W-1:0]);
+    end
+  end
+
+  // a failed reverse decode leaves the local line in the system line field
+  always @(posedge clk) begin
+    if (push) begin
+      slot_lline_q[tail_q]  <= pf_ev_lline_p3;
+      slot_way_q[tail_q]    <= pf_ev_way_p3;
+      slot_waiter_q[tail_q] <= pf_ev_waiter_p3;
+    end
+    if (rev_issue) begin
+      rev_slot_q <= decode_q;
+    end
+    if (rev_done) begin
+      slot_sline_q[rev_slot_q] <= amap_rev_ok ? amap_rev_sline :
+          {{(LINE_ADDR_W - LOCAL_LINE_W) {1'b0}}, slot_lline_q[rev_slot_q]};
+    end
+  end
+
+  assign bie_ev_ok = ev_ok_q;
+
+  // reverse decode, answered one cycle later
+  assign bie_rev_valid = rev_issue;
+  assign bie_rev_lline = slot_lline_q[decode_q];
+
+  // eviction entry request
+  assign bie_ev_valid = slot_decoded_q[head_q];
+  assign bie_ev_lline = slot_lline_q[head_q];
+  assign bie_ev_sline = slot_sline_q[head_q];
+  assign bie_ev_way = slot_way_q[head_q];
+
+  // waiter of each eviction entry
+  reg [TRK_N-1:0] waiter_valid_q;
+  reg [HTAG_W-1:0] waiter_q[0:TRK_N-1];
+  reg release_valid_q;
+  reg [HTAG_W-1:0] release_tid_q;
+
+  wire [TID_W-1:0] alloc_row = trk_ev_tid[TID_W-1:0];
+  wire [TID_W-1:0] retire_row = trk_ev_retire_tid[TID_W-1:0];
+
+  assign retire = trk_ev_retire_valid && waiter_valid_q[retire_row];
+
+  // tids are HTAG_W bits at every size, and only the low bits index the table
+  wire [HTAG_W-1:0] unused_tids = trk_ev_tid ^ trk_ev_retire_tid;
+
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiter_valid_q  <= {TRK_N{1'b0}};
+      release_valid_q <= 1'b0;
+    end else begin
+      for (r = 0; r < TRK_N; r = r + 1) begin
+        if (pop && (alloc_row == r[TID_W-1:0])) begin
+          waiter_valid_q[r] <= 1'b1;
+        end else if (trk_ev_retire_valid && (retire_row == r[TID_W-1:0])) begin
+          waiter_valid_q[r] <= 1'b0;
+        end
+      end
+      release_valid_q <= retire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      waiter_q[alloc_row] <= slot_waiter_q[head_q];
+    end
+    if (trk_ev_retire_valid) begin
+      release_tid_q <= waiter_q[retire_row];
+    end
+  end
+
+  assign bie_release_valid = release_valid_q;
+  assign bie_release_tid   = release_tid_q;
+
+  // failed reverse decode
+  reg err_valid_q;
+  reg [LOCAL_LINE_W-1:0] err_lline_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= rev_done && !amap_rev_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rev_done) begin
+      err_lline_q <= slot_lline_q[rev_slot_q];
+    end
+  end
+
+  assign bie_err_valid = err_valid_q;
+  assign bie_err_code  = ERR_DECODE;
+  assign bie_err_addr  = {{(LINE_ADDR_W - LOCAL_LINE_W) {1'b0}}, err_lline_q};
 
 endmodule

@@ -30,8 +30,11 @@ module vhn_probe #(
     prb_err_addr
 );
 
+  // shared definitions, of which this module uses a few
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -73,5 +76,356 @@ module vhn_probe #(
   output wire prb_err_valid;
   output wire [3:0] prb_err_code;
   output wire [LINE_ADDR_W-1:0] prb_err_addr;
+
+  localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
+  localparam integer SLOTS = 4;
+
+  // socket of each port, and the sockets that have a live port
+  reg [NUM_SOCKETS-1:0] port_socket_hot[0:NUM_PORTS-1];
+  reg [NUM_SOCKETS-1:0] live_sockets;
+  integer p;
+
+  always @* begin
+    live_sockets = {NUM_SOCKETS{1'b0}};
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      port_socket_hot[p] = {NUM_SOCKETS{1'b0}};
+      port_socket_hot[p][reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
+      if (link_up[p]) begin
+        live_sockets = live_sockets | port_socket_hot[p];
+      end
+    end
+  end
+
+  // job acceptance; a flush goes first
+  reg [SLOTS-1:0] slot_valid_q;
+  reg [SLOTS-1:0] slot_free_hot;
+  integer f;
+
+  always @* begin
+    slot_free_hot = {SLOTS{1'b0}};
+    for (f = SLOTS - 1; f >= 0; f = f - 1) begin
+      if (!slot_valid_q[f]) begin
+        slot_free_hot = {SLOTS{1'b0}};
+        slot_free_hot[f] = 1'b1;
+      end
+    end
+  end
+
+  wire slot_free = !(&slot_valid_q);
+  wire take_flush = rcfg_flush_valid && slot_free;
+  wire take_trk = trk_prb_valid && slot_free && !rcfg_flush_valid;
+
+  assign prb_flush_ready = slot_free;
+  assign prb_trk_ready   = slot_free && !rcfg_flush_valid;
+
+  wire [NUM_SOCKETS-1:0] job_targets = rcfg_flush_valid ? rcfg_flush_targets : trk_prb_targets;
+  reg [NUM_PORTS-1:0] job_ports;
+  integer j;
+
+  always @* begin
+    for (j = 0; j < NUM_PORTS; j = j + 1) begin
+      job_ports[j] = link_up[j] && (|(job_targets & port_socket_hot[j]));
+    end
+  end
+
+  wire job_alloc = (take_flush || take_trk) && (|job_ports);
+
+  // issue window: the oldest job with a ready lane sends its flit on every ready lane
+  reg [2:0] slot_opc_q[0:SLOTS-1];
+  reg [HTAG_W-1:0] slot_htag_q[0:SLOTS-1];
+  reg [LINE_ADDR_W-1:0] slot_sline_q[0:SLOTS-1];
+  reg [NUM_PORTS-1:0] slot_ports_q[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_older_q[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_can;
+  reg [SLOTS-1:0] slot_pick;
+  reg [NUM_PORTS-1:0] issue_lanes;
+  reg [PRB_W-1:0] issue_flit;
+  integer s;
+  integer o;
+
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_can[s] = slot_valid_q[s] && (|(slot_ports_q[s] & egr_prb_ready & link_up));
+    end
+    issue_lanes = {NUM_PORTS{1'b0}};
+    issue_flit  = {PRB_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_pick[s] = slot_can[s];
+      for (o = 0; o < SLOTS; o = o + 1) begin
+        if (slot_can[o] && slot_older_q[o][s]) begin
+          slot_pick[s] = 1'b0;
+        end
+      end
+      if (slot_pick[s]) begin
+        issue_lanes = issue_lanes | (slot_ports_q[s] & egr_prb_ready & link_up);
+        issue_flit  = issue_flit | {slot_sline_q[s], slot_htag_q[s], slot_opc_q[s]};
+      end
+    end
+  end
+
+  assign prb_egr_valid = issue_lanes;
+  assign prb_egr_flit  = issue_flit;
+
+  integer a;
+
+  // lanes whose link went down are dropped without a flit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= {SLOTS{1'b0}};
+      for (a = 0; a < SLOTS; a = a + 1) begin
+        slot_ports_q[a] <= {NUM_PORTS{1'b0}};
+        slot_older_q[a] <= {SLOTS{1'b0}};
+      end
+    end else begin
+      for (a = 0; a < SLOTS; a = a + 1) begin
+        if (job_alloc && slot_free_hot[a]) begin
+          slot_valid_q[a] <= 1'b1;
+          slot_ports_q[a] <= job_ports;
+          slot_older_q[a] <= {SLOTS{1'b0}};
+        end else if (slot_valid_q[a]) begin
+          slot_ports_q[a] <= slot_ports_q[a] & link_up & ~(slot_pick[a] ? issue_lanes : {NUM_PORTS{1'b0}});
+          if ((slot_ports_q[a] & link_up & ~(slot_pick[a] ? issue_lanes : {NUM_PORTS{1'b0}})) ==
+              {NUM_PORTS{1'b0}}) begin
+            slot_valid_q[a] <= 1'b0;
+          end
+          if (job_alloc) begin
+            slot_older_q[a] <= slot_older_q[a] | slot_free_hot;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (a = 0; a < SLOTS; a = a + 1) begin
+      if (job_alloc && slot_free_hot[a]) begin
+        slot_opc_q[a]   <= take_flush ? PRB_FLUSH_CACHE : trk_prb_opc;
+        slot_htag_q[a]  <= take_flush ? {HTAG_W{1'b0}} : trk_prb_tid;
+        slot_sline_q[a] <= take_flush ? {LINE_ADDR_W{1'b0}} : trk_prb_sline;
+      end
+    end
+  end
+
+  // acknowledgments: each lane clears the bit of its own port's socket
+  reg [NUM_PORTS-1:0] ack_valid;
+  reg [NUM_PORTS-1:0] ack_data;
+  reg [HTAG_W-1:0] ack_tid[0:NUM_PORTS-1];
+  reg [RSP_STATE_W-1:0] ack_state[0:NUM_PORTS-1];
+  integer l;
+
+  always @* begin
+    for (l = 0; l < NUM_PORTS; l = l + 1) begin
+      ack_tid[l] = ing_rsp_hdr[l*RSP_HDR_W+RSP_HTAG_LSB+:HTAG_W];
+      ack_state[l] = ing_rsp_hdr[l*RSP_HDR_W+RSP_STATE_LSB+:RSP_STATE_W];
+      ack_data[l] = (ing_rsp_hdr[l*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W] == RSP_PRB_ACK_DATA);
+      ack_valid[l] = ing_rsp_valid[l] && (ack_data[l] ||
+          (ing_rsp_hdr[l*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W] == RSP_PRB_ACK));
+    end
+  end
+
+  // per-transaction state
+  reg [TRK_N-1:0] active_q;
+  reg [TRK_N-1:0] done_q;
+  reg [NUM_SOCKETS-1:0] pending_q[0:TRK_N-1];
+  reg [2:0] opc_q[0:TRK_N-1];
+  reg [NUM_SOCKETS-1:0] holders_q[0:TRK_N-1];
+  reg [TRK_N-1:0] owner_valid_q;
+  reg [SOCKET_W-1:0] owner_q[0:TRK_N-1];
+  reg [TRK_N-1:0] dirty_q;
+
+  wire [TID_W-1:0] job_row = trk_prb_tid[TID_W-1:0];
+  wire [NUM_SOCKETS-1:0] job_pending = trk_prb_targets & live_sockets;
+
+  // acks matched against every entry; several lanes can hit one entry in a cycle
+  reg [NUM_PORTS-1:0] ack_expected;
+  reg [NUM_SOCKETS-1:0] ack_clear[0:TRK_N-1];
+  reg [NUM_SOCKETS-1:0] ack_holders[0:TRK_N-1];
+  reg [TRK_N-1:0] ack_owner_valid;
+  reg [SOCKET_W-1:0] ack_owner[0:TRK_N-1];
+  reg [TRK_N-1:0] ack_dirty;
+  reg lane_hit;
+  reg [2:0] probe_opc;
+  reg [RSP_STATE_W-1:0] state;
+  integer e;
+  integer k;
+
+  always @* begin
+    ack_expected = {NUM_PORTS{1'b0}};
+    for (e = 0; e < TRK_N; e = e + 1) begin
+      ack_clear[e] = {NUM_SOCKETS{1'b0}};
+      ack_holders[e] = {NUM_SOCKETS{1'b0}};
+      ack_owner_valid[e] = 1'b0;
+      ack_owner[e] = {SOCKET_W{1'b0}};
+      ack_dirty[e] = 1'b0;
+      probe_opc = opc_q[e];
+      for (k = NUM_PORTS - 1; k >= 0; k = k - 1) begin
+        state = ack_state[k];
+        lane_hit = ack_valid[k] && ({1'b0, ack_tid[k]} == e[HTAG_W:0]) &&
+            (|(pending_q[e] & port_socket_hot[k]));
+        if (lane_hit) begin
+          ack_expected[k] = 1'b1;
+          ack_clear[e] = ack_clear[e] | port_socket_hot[k];
+          ack_dirty[e] = ack_dirty[e] || ack_data[k];
+          if ((state != CST_I) && (probe_opc != PRB_INV)) begin
+            ack_holders[e] = ack_holders[e] | port_socket_hot[k];
+          end
+          if (((probe_opc == PRB_DOWNGRADE) && ((state == CST_M) || (state == CST_O))) ||
+              ((probe_opc == PRB_READ) && ((state == CST_M) || (state == CST_O) || (state == CST_E)))) begin
+            ack_owner_valid[e] = 1'b1;
+            ack_owner[e] = reg_port_socket[k*SOCKET_W+:SOCKET_W];
+          end
+        end
+      end
+    end
+  end
+
+  // completion pick, one per cycle
+  wire [TRK_N-1:0] done_grant;
+  reg [TID_W-1:0] done_row;
+  integer d;
+
+  vhn_rr_arb #(
+      .N(TRK_N)
+  ) u_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(done_q),
+      .advance(1'b1),
+      .grant(done_grant)
+  );
+
+  always @* begin
+    done_row = {TID_W{1'b0}};
+    for (d = 0; d < TRK_N; d = d + 1) begin
+      if (done_grant[d]) begin
+        done_row = done_row | d[TID_W-1:0];
+      end
+    end
+  end
+
+  // a link that goes down answers for its socket; an empty target vector completes at once
+  reg [NUM_SOCKETS-1:0] pending_next[0:TRK_N-1];
+  integer n;
+
+  always @* begin
+    for (n = 0; n < TRK_N; n = n + 1) begin
+      pending_next[n] = pending_q[n] & ~ack_clear[n] & live_sockets;
+    end
+  end
+
+  integer t;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= {TRK_N{1'b0}};
+      done_q   <= {TRK_N{1'b0}};
+      for (t = 0; t < TRK_N; t = t + 1) begin
+        pending_q[t] <= {NUM_SOCKETS{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < TRK_N; t = t + 1) begin
+        if (take_trk && (job_row == t[TID_W-1:0])) begin
+          active_q[t]  <= 1'b1;
+          pending_q[t] <= job_pending;
+        end else begin
+          pending_q[t] <= pending_next[t];
+          if (active_q[t] && (pending_next[t] == {NUM_SOCKETS{1'b0}})) begin
+            active_q[t] <= 1'b0;
+            done_q[t]   <= 1'b1;
+          end else if (done_grant[t]) begin
+            done_q[t] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (t = 0; t < TRK_N; t = t + 1) begin
+      if (take_trk && (job_row == t[TID_W-1:0])) begin
+        opc_q[t] <= trk_prb_opc;
+        holders_q[t] <= {NUM_SOCKETS{1'b0}};
+        owner_valid_q[t] <= 1'b0;
+        dirty_q[t] <= 1'b0;
+      end else begin
+        holders_q[t] <= holders_q[t] | ack_holders[t];
+        if (ack_owner_valid[t]) begin
+          owner_valid_q[t] <= 1'b1;
+          owner_q[t] <= ack_owner[t];
+        end
+        dirty_q[t] <= dirty_q[t] || ack_dirty[t];
+      end
+    end
+  end
+
+  // completion, registered
+  reg done_valid_q;
+  reg [HTAG_W-1:0] done_tid_q;
+  reg done_dirty_q;
+  reg [NUM_SOCKETS-1:0] done_holders_q;
+  reg done_owner_valid_q;
+  reg [SOCKET_W-1:0] done_owner_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= |done_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|done_q) begin
+      done_tid_q <= {{(HTAG_W - TID_W) {1'b0}}, done_row};
+      done_dirty_q <= dirty_q[done_row];
+      done_holders_q <= holders_q[done_row];
+      done_owner_valid_q <= owner_valid_q[done_row];
+      done_owner_q <= owner_q[done_row];
+    end
+  end
+
+  assign prb_done_valid = done_valid_q;
+  assign prb_done_tid = done_tid_q;
+  assign prb_done_dirty = done_dirty_q;
+  assign prb_done_holders = done_holders_q;
+  assign prb_done_owner_valid = done_owner_valid_q;
+  assign prb_done_owner = done_owner_q;
+
+  // unexpected acks are dropped; the lowest such lane is reported
+  reg err_valid_q;
+  reg [PORT_W-1:0] err_port_q;
+  reg [RSP_HDR_W-1:0] err_hdr_q;
+  reg [NUM_PORTS-1:0] unexpected;
+  reg [PORT_W-1:0] unexpected_port;
+  integer u;
+
+  always @* begin
+    unexpected = ack_valid & ~ack_expected;
+    unexpected_port = {PORT_W{1'b0}};
+    for (u = NUM_PORTS - 1; u >= 0; u = u - 1) begin
+      if (unexpected[u]) begin
+        unexpected_port = u[PORT_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= |unexpected;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|unexpected) begin
+      err_port_q <= unexpected_port;
+      err_hdr_q  <= ing_rsp_hdr[unexpected_port*RSP_HDR_W+:RSP_HDR_W];
+    end
+  end
+
+  assign prb_err_valid = err_valid_q;
+  assign prb_err_code  = ERR_UNEXPECTED;
+  assign prb_err_addr  = {{(LINE_ADDR_W - RSP_HDR_W - 6) {1'b0}}, err_hdr_q, 3'b000, err_port_q};
 
 endmodule
