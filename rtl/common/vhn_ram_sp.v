@@ -1,6 +1,6 @@
 module vhn_ram_sp #(
-    parameter integer DEPTH = 2048,
-    parameter integer WIDTH = 39,
+    parameter integer DEPTH  = 2048,
+    parameter integer WIDTH  = 39,
     parameter integer ADDR_W = 11
 ) (
     clk,

@@ -15,7 +15,7 @@ module vhn_rr_arb #(
   output wire [N-1:0] grant;
 
   // the requester after the last winner has the highest priority
-  reg [N-1:0] mask_q;
+  reg  [N-1:0] mask_q;
 
   wire [N-1:0] req_masked = req & mask_q;
   wire [N-1:0] grant_masked = req_masked & (~req_masked + 1'b1);
