@@ -330,7 +330,8 @@ module vhn_reconfig (
           end
         end
 
-        // one cycle of margin covers a pick made as the hold rises
+        // the first hold cycle is skipped, because a request picked just before the hold can still
+        // sit in the ingress s1 register, which amap_busy does not cover
         ST_EPOCH_HOLD: begin
           if (settled && !amap_busy) begin
             epoch_q <= ~epoch_q;
