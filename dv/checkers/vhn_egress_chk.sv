@@ -54,7 +54,11 @@ module vhn_egress_chk (
   localparam integer CREDIT_MAX = 63;
 
   wire rsp_acc = trk_rsp_valid && egr_rsp_ready[trk_rsp_port];
-  wire rsp_acc_data = rsp_acc && trk_rsp_hdr[RSP_DATA_BIT];
+  function automatic logic reads_slot(input logic [RSP_HDR_W-1:0] hdr);
+    reads_slot = hdr[RSP_DATA_BIT] && hdr[RSP_STATUS_LSB+:RSP_STATUS_W] != STS_ERROR;
+  endfunction
+
+  wire rsp_acc_data = rsp_acc && reads_slot(trk_rsp_hdr);
   wire read_acc = egr_dr_valid && dbuf_egr_rready;
 
   // nothing leaves, and nothing is taken, while the home is not ready
@@ -156,7 +160,11 @@ module vhn_egress_chk (
               $error("egress: port %0d response %h, expected %h", p,
                      rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W], rsp_q[p][0]);
             end
-            if (rsp_q[p][0][RSP_DATA_BIT]) begin
+            if (!reads_slot(rsp_q[p][0])) begin
+              if (rsp_out_data[p*LINE_BITS+:LINE_BITS] !== '0) begin
+                $error("egress: port %0d response without a slot read carries nonzero data", p);
+              end
+            end else begin
               if (line_q[p].size() == 0) begin
                 $error("egress: port %0d sent a data response before its line returned", p);
               end else begin

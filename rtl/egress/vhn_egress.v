@@ -155,13 +155,16 @@ module vhn_egress (
   // an entry is reserved when the response is accepted and filled when its slot data returns
   reg [NUM_ENT-1:0] ent_busy_q;
   reg [NUM_ENT-1:0] ent_full_q;
+  reg [NUM_ENT-1:0] ent_line_q;
   reg [RSP_HDR_W-1:0] ent_hdr_q[0:NUM_ENT-1];
   reg [LINE_BITS-1:0] ent_data_q[0:NUM_ENT-1];
   reg [ENT_W-1:0] alloc_ptr_q[0:NUM_PORTS-1];
   reg [ENT_W-1:0] head_ptr_q[0:NUM_PORTS-1];
 
   wire rsp_accept = trk_rsp_valid && egr_rsp_ready[trk_rsp_port];
-  wire rsp_with_data = trk_rsp_hdr[RSP_DATA_BIT];
+  // an error response carries a zero line and reads no slot
+  wire rsp_with_data = trk_rsp_hdr[RSP_DATA_BIT]
+      && (trk_rsp_hdr[RSP_STATUS_LSB+:RSP_STATUS_W] != STS_ERROR);
   wire [TAG_W-1:0] accept_tag = {trk_rsp_port, alloc_ptr_q[trk_rsp_port]};
 
   // slot reads, in acceptance order
@@ -266,8 +269,8 @@ module vhn_egress (
         if (rsp_send[p]) begin
           rsp_out_hdr_q[p] <= ent_hdr_q[head_tag];
         end
-        if (rsp_send[p] && ent_hdr_q[head_tag][RSP_DATA_BIT]) begin
-          rsp_out_data_q[p] <= ent_data_q[head_tag];
+        if (rsp_send[p]) begin
+          rsp_out_data_q[p] <= ent_line_q[head_tag] ? ent_data_q[head_tag] : {LINE_BITS{1'b0}};
         end
       end
 
@@ -317,7 +320,8 @@ module vhn_egress (
 
       always @(posedge clk) begin
         if (alloc) begin
-          ent_hdr_q[k] <= trk_rsp_hdr;
+          ent_hdr_q[k]  <= trk_rsp_hdr;
+          ent_line_q[k] <= rsp_with_data;
         end
         if (fill) begin
           ent_data_q[k] <= dbuf_egr_rdata;
