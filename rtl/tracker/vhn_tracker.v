@@ -2,7 +2,10 @@ module vhn_tracker #(
     parameter integer TRK_N = 128,
     parameter integer TRK_WB_N = 4,
     parameter integer TRK_EV_N = 20,
+    /* verilator lint_off UNUSEDPARAM */
+    // borrowing limit of the way-disable sweep
     parameter integer TRK_SWEEP_N = 32
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -101,10 +104,12 @@ module vhn_tracker #(
     trk_err_code,
     trk_err_addr
 );
-
+  // shared definitions; each module uses a part of them
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
   `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -230,5 +235,801 @@ module vhn_tracker #(
   output wire trk_err_valid;
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
+
+
+  localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
+  localparam integer EV_LO = GEN_N + TRK_WB_N;
+
+  function automatic [TRK_N-1:0] decode;
+    input valid;
+    input [HTAG_W-1:0] tid;
+    integer k;
+    begin
+      for (k = 0; k < TRK_N; k = k + 1) begin
+        decode[k] = valid && (tid == k[HTAG_W-1:0]);
+      end
+    end
+  endfunction
+
+  function automatic [HTAG_W-1:0] encode;
+    input [TRK_N-1:0] vec;
+    integer k;
+    begin
+      encode = {HTAG_W{1'b0}};
+      for (k = 0; k < TRK_N; k = k + 1) begin
+        if (vec[k]) begin
+          encode = encode | k[HTAG_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // entry table
+  wire [TRK_N-1:0] ent_valid;
+  wire [TRK_N-1:0] ent_linked;
+  wire [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
+  wire [TRK_N*SYS_ADDR_W-1:0] ent_addr;
+  wire [TRK_N*4-1:0] ent_opc;
+  wire [TRK_N*PORT_W-1:0] ent_port;
+  wire [TRK_N*SOCKET_W-1:0] ent_socket;
+  wire [TRK_N*RTAG_W-1:0] ent_rtag;
+  wire [TRK_N*REQ_AOP_W-1:0] ent_aop;
+  wire [TRK_N-1:0] ent_asize;
+  wire [TRK_N-1:0] ent_bcast;
+  wire [TRK_N*NUM_SOCKETS-1:0] ent_listed;
+  wire [TRK_N*2-1:0] ent_lst_state;
+  wire [TRK_N*PFE_OWNER_W-1:0] ent_lst_owner;
+  wire [TRK_N*NUM_SOCKETS-1:0] ent_targets;
+  wire [TRK_N-1:0] ent_upg_data;
+  wire [TRK_N*PF_WAY_W-1:0] ent_way;
+  wire [TRK_N*2-1:0] ent_upd_state;
+  wire [TRK_N*PFE_OWNER_W-1:0] ent_upd_owner;
+  wire [TRK_N*PFE_SHARERS_W-1:0] ent_upd_sharers;
+  wire [TRK_N-1:0] ent_mrd_ready;
+  wire [TRK_N-1:0] ent_pf_ready;
+  wire [TRK_N-1:0] ent_pf_update;
+  wire [TRK_N-1:0] ent_prb_ready;
+  wire [TRK_N-1:0] ent_rsp_ready;
+  wire [TRK_N*4-1:0] ent_rsp_opc;
+  wire [TRK_N*3-1:0] ent_rsp_state;
+  wire [TRK_N*2-1:0] ent_rsp_status;
+  wire [TRK_N-1:0] ent_rsp_data;
+  wire [TRK_N-1:0] ent_rsv_ready;
+  wire [TRK_N-1:0] ent_mwr_ready;
+  wire [TRK_N-1:0] ent_mwr_poison;
+  wire [TRK_N-1:0] ent_ack_open;
+  wire [TRK_N-1:0] ent_pull_open;
+  wire [TRK_N-1:0] ent_cancel_ok;
+  wire [TRK_N-1:0] ent_done;
+  wire [TRK_N-1:0] ent_chained;
+  // only eviction entries notify
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_N-1:0] ent_ev_notify;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // kept for posted-write ordering and the epoch fence
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_N-1:0] ent_posted;
+  wire [TRK_N-1:0] ent_relaxed;
+  wire [TRK_N*STREAM_W-1:0] ent_stream;
+  wire [TRK_N-1:0] ent_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // allocation and line match
+  wire req_valid;
+  wire [HTAG_W-1:0] req_tid;
+  wire [TRK_N-1:0] req_vec;
+  wire req_head;
+  wire [HTAG_W-1:0] req_prev;
+  wire [PORT_W-1:0] req_port;
+  wire [SOCKET_W-1:0] req_socket;
+  wire [REQ_W-1:0] req_flit;
+  wire [LOCAL_LINE_W-1:0] req_lline;
+  wire req_epoch;
+  wire req_err;
+  wire req_dec_err;
+  wire [TRK_N-1:0] ev_vec;
+  wire ev_head;
+  wire [HTAG_W-1:0] ev_prev;
+  wire [LOCAL_LINE_W-1:0] ev_lline;
+  wire [LINE_ADDR_W-1:0] ev_sline;
+  wire [PF_WAY_W-1:0] ev_way;
+  reg [2:0] rel_valid_q;
+  reg [3*HTAG_W-1:0] rel_tid_q;
+
+  vhn_trk_alloc #(
+      .TRK_N(TRK_N),
+      .TRK_WB_N(TRK_WB_N),
+      .TRK_EV_N(TRK_EV_N)
+  ) u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rcfg_socket_en(rcfg_socket_en),
+      .reg_port_socket(reg_port_socket),
+      .ing_req_valid_s1(ing_req_valid_s1),
+      .ing_req_flit_s1(ing_req_flit_s1),
+      .trk_gen_ok(trk_gen_ok),
+      .trk_wb_ok(trk_wb_ok),
+      .amap_req_valid_s3(amap_req_valid_s3),
+      .amap_req_port_s3(amap_req_port_s3),
+      .amap_req_flit_s3(amap_req_flit_s3),
+      .amap_req_lline_s3(amap_req_lline_s3),
+      .amap_req_dec_s3(amap_req_dec_s3),
+      .amap_req_epoch_s3(amap_req_epoch_s3),
+      .bie_ev_valid(bie_ev_valid),
+      .bie_ev_lline(bie_ev_lline),
+      .bie_ev_sline(bie_ev_sline),
+      .bie_ev_way(bie_ev_way),
+      .trk_ev_ready(trk_ev_ready),
+      .trk_ev_ok(trk_ev_ok),
+      .trk_ev_tid(trk_ev_tid),
+      .ent_valid(ent_valid),
+      .ent_linked(ent_linked),
+      .ent_lline(ent_lline),
+      .rel_valid(rel_valid_q[1:0]),
+      .rel_tid(rel_tid_q[0+:2*HTAG_W]),
+      .req_valid(req_valid),
+      .req_tid(req_tid),
+      .req_vec(req_vec),
+      .req_head(req_head),
+      .req_prev(req_prev),
+      .req_port(req_port),
+      .req_socket(req_socket),
+      .req_flit(req_flit),
+      .req_lline(req_lline),
+      .req_epoch(req_epoch),
+      .req_err(req_err),
+      .req_dec_err(req_dec_err),
+      .ev_vec(ev_vec),
+      .ev_head(ev_head),
+      .ev_prev(ev_prev),
+      .ev_lline(ev_lline),
+      .ev_sline(ev_sline),
+      .ev_way(ev_way)
+  );
+
+  // eviction entries open no data slot: they take no memory data
+  assign trk_alloc_valid = req_valid;
+  assign trk_alloc_tid   = req_tid;
+
+  // schedulers
+  wire mrd_valid;
+  wire [TRK_N-1:0] mrd_grant;
+  wire [HTAG_W-1:0] mrd_id;
+  wire pf_valid;
+  wire [TRK_N-1:0] pf_grant;
+  wire [HTAG_W-1:0] pf_id;
+  wire prb_valid;
+  wire [TRK_N-1:0] prb_grant;
+  wire [HTAG_W-1:0] prb_id;
+  wire rsp_valid;
+  wire [TRK_N-1:0] rsp_grant;
+  wire [HTAG_W-1:0] rsp_id;
+  wire mwr_valid;
+  wire [TRK_N-1:0] mwr_grant;
+  wire [HTAG_W-1:0] mwr_id;
+  wire rsv_valid;
+  wire [TRK_N-1:0] rsv_grant;
+  wire [HTAG_W-1:0] rsv_id;
+
+  // a response goes only to a port whose queue has room, so it is never held
+  reg [TRK_N-1:0] rsp_cand;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < TRK_N; i = i + 1) begin
+      rsp_cand[i] = ent_rsp_ready[i] && egr_rsp_ready[ent_port[i*PORT_W+:PORT_W]];
+    end
+  end
+
+  vhn_trk_pick #(
+      .N(TRK_N),
+      .ID_W(HTAG_W)
+  ) u_mrd_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ent_mrd_ready),
+      .take(mem_mrd_ready),
+      .valid(mrd_valid),
+      .grant(mrd_grant),
+      .id(mrd_id)
+  );
+
+  vhn_trk_pick #(
+      .N(TRK_N),
+      .ID_W(HTAG_W)
+  ) u_pf_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ent_pf_ready),
+      .take(pf_trk_ready),
+      .valid(pf_valid),
+      .grant(pf_grant),
+      .id(pf_id)
+  );
+
+  vhn_trk_pick #(
+      .N(TRK_N),
+      .ID_W(HTAG_W)
+  ) u_prb_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ent_prb_ready),
+      .take(prb_trk_ready),
+      .valid(prb_valid),
+      .grant(prb_grant),
+      .id(prb_id)
+  );
+
+  vhn_trk_pick #(
+      .N(TRK_N),
+      .ID_W(HTAG_W)
+  ) u_rsp_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rsp_cand),
+      .take(1'b1),
+      .valid(rsp_valid),
+      .grant(rsp_grant),
+      .id(rsp_id)
+  );
+
+  vhn_trk_pick #(
+      .N(TRK_N),
+      .ID_W(HTAG_W)
+  ) u_mwr_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ent_mwr_ready),
+      .take(mem_mwr_ready),
+      .valid(mwr_valid),
+      .grant(mwr_grant),
+      .id(mwr_id)
+  );
+
+  vhn_trk_pick #(
+      .N(TRK_N),
+      .ID_W(HTAG_W)
+  ) u_rsv_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ent_rsv_ready),
+      .take(mem_rsv_ready),
+      .valid(rsv_valid),
+      .grant(rsv_grant),
+      .id(rsv_id)
+  );
+
+  // a lookup offered and not yet taken stays a lookup whatever the mode does meanwhile
+  reg [TRK_N-1:0] pf_held;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_held <= {TRK_N{1'b0}};
+    end else begin
+      pf_held <= pf_trk_ready ? {TRK_N{1'b0}} : pf_grant;
+    end
+  end
+
+  wire [TRK_N-1:0] mrd_take = mem_mrd_ready ? mrd_grant : {TRK_N{1'b0}};
+  wire [TRK_N-1:0] pf_take = pf_trk_ready ? pf_grant : {TRK_N{1'b0}};
+  wire [TRK_N-1:0] prb_take = prb_trk_ready ? prb_grant : {TRK_N{1'b0}};
+  wire [TRK_N-1:0] mwr_take = mem_mwr_ready ? mwr_grant : {TRK_N{1'b0}};
+  wire [TRK_N-1:0] rsv_take = mem_rsv_ready ? rsv_grant : {TRK_N{1'b0}};
+
+  // lookup results and probe completions
+  wire [TRK_N-1:0] r_vec;
+  wire r_replay;
+  wire r_has_way;
+  wire [PF_WAY_W-1:0] r_way;
+  wire r_evict;
+  wire r_ev_miss;
+  wire r_upg_data;
+  wire [NUM_SOCKETS-1:0] r_listed;
+  wire [1:0] r_lst_state;
+  wire [PFE_OWNER_W-1:0] r_lst_owner;
+  wire [NUM_SOCKETS-1:0] r_targets;
+  wire [2:0] r_grant;
+  wire r_mwr_due;
+  wire [1:0] r_upd_state;
+  wire [PFE_OWNER_W-1:0] r_upd_owner;
+  wire [PFE_SHARERS_W-1:0] r_upd_sharers;
+  wire [TRK_N-1:0] q_vec;
+  wire q_dirty;
+  wire q_mwr_due;
+  wire [2:0] q_grant;
+  wire [1:0] q_upd_state;
+  wire [PFE_OWNER_W-1:0] q_upd_owner;
+  wire [PFE_SHARERS_W-1:0] q_upd_sharers;
+
+  vhn_trk_result #(
+      .TRK_N(TRK_N),
+      .TRK_EV_N(TRK_EV_N)
+  ) u_result (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rcfg_socket_en(rcfg_socket_en),
+      .pf_rsp_valid_p3(pf_rsp_valid_p3),
+      .pf_rsp_tid_p3(pf_rsp_tid_p3),
+      .pf_rsp_result_p3(pf_rsp_result_p3),
+      .pf_rsp_way_p3(pf_rsp_way_p3),
+      .pf_rsp_state_p3(pf_rsp_state_p3),
+      .pf_rsp_owner_p3(pf_rsp_owner_p3),
+      .pf_rsp_sharers_p3(pf_rsp_sharers_p3),
+      .pf_rsp_uerr_p3(pf_rsp_uerr_p3),
+      .prb_done_valid(prb_done_valid),
+      .prb_done_tid(prb_done_tid),
+      .prb_done_dirty(prb_done_dirty),
+      .prb_done_holders(prb_done_holders),
+      .prb_done_owner_valid(prb_done_owner_valid),
+      .prb_done_owner(prb_done_owner),
+      .ent_opc(ent_opc),
+      .ent_socket(ent_socket),
+      .ent_bcast(ent_bcast),
+      .ent_upg_data(ent_upg_data),
+      .ent_listed(ent_listed),
+      .ent_lst_state(ent_lst_state),
+      .ent_lst_owner(ent_lst_owner),
+      .ent_targets(ent_targets),
+      .r_vec(r_vec),
+      .r_replay(r_replay),
+      .r_has_way(r_has_way),
+      .r_way(r_way),
+      .r_evict(r_evict),
+      .r_ev_miss(r_ev_miss),
+      .r_upg_data(r_upg_data),
+      .r_listed(r_listed),
+      .r_lst_state(r_lst_state),
+      .r_lst_owner(r_lst_owner),
+      .r_targets(r_targets),
+      .r_grant(r_grant),
+      .r_mwr_due(r_mwr_due),
+      .r_upd_state(r_upd_state),
+      .r_upd_owner(r_upd_owner),
+      .r_upd_sharers(r_upd_sharers),
+      .q_vec(q_vec),
+      .q_dirty(q_dirty),
+      .q_mwr_due(q_mwr_due),
+      .q_grant(q_grant),
+      .q_upd_state(q_upd_state),
+      .q_upd_owner(q_upd_owner),
+      .q_upd_sharers(q_upd_sharers)
+  );
+
+  // socket responses
+  wire [TRK_N-1:0] ack_in;
+  wire [TRK_N-1:0] wr_in;
+  wire [TRK_N-1:0] wr_cancel;
+  wire [TRK_N-1:0] wr_poison;
+  wire [TRK_N-1:0] prb_poison;
+  wire unexp_valid;
+  wire [LINE_ADDR_W-1:0] unexp_addr;
+
+  vhn_trk_lanes #(
+      .TRK_N(TRK_N)
+  ) u_lanes (
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_hdr(ing_rsp_hdr),
+      .ent_valid(ent_valid),
+      .ent_port(ent_port),
+      .ent_ack_open(ent_ack_open),
+      .ent_pull_open(ent_pull_open),
+      .ent_cancel_ok(ent_cancel_ok),
+      .ack_in(ack_in),
+      .wr_in(wr_in),
+      .wr_cancel(wr_cancel),
+      .wr_poison(wr_poison),
+      .prb_poison(prb_poison),
+      .unexp_valid(unexp_valid),
+      .unexp_addr(unexp_addr)
+  );
+
+  // completions addressed by tracker index
+  wire [TRK_N-1:0] mrd_done_vec = decode(mem_mrd_done_valid, mem_mrd_done_tid);
+  wire [TRK_N-1:0] upd_done_vec = decode(pf_upd_done_valid, pf_upd_done_tid);
+  wire [TRK_N-1:0] wr_done_vec = decode(mem_wr_done_valid, mem_wr_done_tid);
+  wire [TRK_N-1:0] aio_done_vec = decode(aio_done_valid, aio_done_tid);
+  wire [TRK_N-1:0] release_vec = decode(bie_release_valid, bie_release_tid);
+
+  // retirement: two request-pool entries and one eviction entry per cycle
+  wire [EV_LO-1:0] done_req = ent_done[0+:EV_LO];
+  wire [TRK_EV_N-1:0] done_ev = ent_done[EV_LO+:TRK_EV_N];
+  reg [EV_LO-1:0] done_rev;
+  reg [EV_LO-1:0] ret_high;
+  wire [EV_LO-1:0] ret_low = done_req & (~done_req + 1'b1);
+  wire [EV_LO-1:0] rev_first = done_rev & (~done_rev + 1'b1);
+  wire [TRK_EV_N-1:0] ret_ev = done_ev & (~done_ev + 1'b1);
+  integer r;
+  always @(*) begin
+    for (r = 0; r < EV_LO; r = r + 1) begin
+      done_rev[r] = done_req[EV_LO-1-r];
+    end
+  end
+
+  integer m;
+  always @(*) begin
+    for (m = 0; m < EV_LO; m = m + 1) begin
+      ret_high[m] = rev_first[EV_LO-1-m];
+    end
+  end
+
+  wire [TRK_N-1:0] retire_vec = {ret_ev, ret_low | ret_high};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= 3'b000;
+      rel_tid_q   <= {3 * HTAG_W{1'b0}};
+    end else begin
+      rel_valid_q[0] <= (ret_low != {EV_LO{1'b0}});
+      rel_valid_q[1] <= (ret_high != {EV_LO{1'b0}}) && (ret_high != ret_low);
+      rel_valid_q[2] <= (ret_ev != {TRK_EV_N{1'b0}});
+      rel_tid_q[0+:HTAG_W] <= encode({{TRK_EV_N{1'b0}}, ret_low});
+      rel_tid_q[HTAG_W+:HTAG_W] <= encode({{TRK_EV_N{1'b0}}, ret_high});
+      rel_tid_q[2*HTAG_W+:HTAG_W] <= encode({ret_ev, {EV_LO{1'b0}}});
+    end
+  end
+
+  // the waiter of an eviction is released once its victim's way is invalid
+  wire [TRK_EV_N-1:0] notify_ev = ent_ev_notify[EV_LO+:TRK_EV_N];
+  wire [TRK_EV_N-1:0] notify_first = notify_ev & (~notify_ev + 1'b1);
+  wire [TRK_N-1:0] notify_take = {notify_first, {EV_LO{1'b0}}};
+  reg notify_valid_q;
+  reg [HTAG_W-1:0] notify_tid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notify_valid_q <= 1'b0;
+      notify_tid_q   <= {HTAG_W{1'b0}};
+    end else begin
+      notify_valid_q <= (notify_ev != {TRK_EV_N{1'b0}});
+      notify_tid_q   <= encode(notify_take);
+    end
+  end
+
+  assign trk_ev_retire_valid = notify_valid_q;
+  assign trk_ev_retire_tid   = notify_tid_q;
+
+  // an update that invalidates a chained eviction's victim way, compared a cycle later
+  reg inval_valid_q;
+  reg [LOCAL_LINE_W-1:0] inval_lline_q;
+  reg [PF_WAY_W-1:0] inval_way_q;
+  reg [TRK_N-1:0] ev_gone;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inval_valid_q <= 1'b0;
+    end else begin
+      inval_valid_q <= trk_pf_valid && pf_trk_ready && (trk_pf_op == PFOP_UPDATE) &&
+          (trk_pf_state == PFS_I);
+    end
+  end
+
+  always @(posedge clk) begin
+    inval_lline_q <= trk_pf_lline;
+    inval_way_q   <= trk_pf_way;
+  end
+
+  integer v;
+  always @(*) begin
+    ev_gone = {TRK_N{1'b0}};
+    for (v = EV_LO; v < TRK_N; v = v + 1) begin
+      ev_gone[v] = inval_valid_q && ent_chained[v] &&
+          (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == inval_lline_q) &&
+          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q);
+    end
+  end
+
+  // entries
+  genvar g;
+  generate
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_ent
+      localparam integer IS_EV = (g >= EV_LO) ? 1 : 0;
+
+      vhn_trk_entry #(
+          .IS_EV(IS_EV)
+      ) u_ent (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rcfg_mode(rcfg_mode),
+          .rcfg_socket_en(rcfg_socket_en),
+          .alloc(req_vec[g] || ev_vec[g]),
+          .alloc_head((IS_EV != 0) ? ev_head : req_head),
+          .alloc_prev((IS_EV != 0) ? ev_prev : req_prev),
+          .alloc_port(req_port),
+          .alloc_socket(req_socket),
+          .alloc_flit(req_flit),
+          .alloc_lline(req_lline),
+          .alloc_epoch(req_epoch),
+          .alloc_err(req_err),
+          .ev_lline(ev_lline),
+          .ev_sline(ev_sline),
+          .ev_way(ev_way),
+          .ev_gone(ev_gone[g]),
+          .ev_notify_take(notify_take[g]),
+          .rel_valid(rel_valid_q),
+          .rel_tid(rel_tid_q),
+          .mrd_take(mrd_take[g]),
+          .mrd_done(mrd_done_vec[g]),
+          .mrd_poison(mem_mrd_done_poison),
+          .pf_take(pf_take[g]),
+          .pf_held(pf_held[g]),
+          .r_hit(r_vec[g]),
+          .r_replay(r_replay),
+          .r_has_way(r_has_way),
+          .r_way(r_way),
+          .r_evict(r_evict),
+          .r_ev_miss(r_ev_miss),
+          .r_upg_data(r_upg_data),
+          .r_listed(r_listed),
+          .r_lst_state(r_lst_state),
+          .r_lst_owner(r_lst_owner),
+          .r_targets(r_targets),
+          .r_grant(r_grant),
+          .r_mwr_due(r_mwr_due),
+          .r_upd_state(r_upd_state),
+          .r_upd_owner(r_upd_owner),
+          .r_upd_sharers(r_upd_sharers),
+          .prb_take(prb_take[g]),
+          .q_hit(q_vec[g]),
+          .q_dirty(q_dirty),
+          .q_mwr_due(q_mwr_due),
+          .q_grant(q_grant),
+          .q_upd_state(q_upd_state),
+          .q_upd_owner(q_upd_owner),
+          .q_upd_sharers(q_upd_sharers),
+          .upd_done(upd_done_vec[g]),
+          .rsp_take(rsp_grant[g]),
+          .rsv_take(rsv_take[g]),
+          .mwr_take(mwr_take[g]),
+          .wr_done(wr_done_vec[g]),
+          .ack_in(ack_in[g]),
+          .wr_in(wr_in[g]),
+          .wr_cancel(wr_cancel[g]),
+          .wr_poison(wr_poison[g]),
+          .prb_poison(prb_poison[g]),
+          .aio_done(aio_done_vec[g]),
+          .ev_release(release_vec[g]),
+          .retire(retire_vec[g]),
+          .valid(ent_valid[g]),
+          .linked(ent_linked[g]),
+          .lline(ent_lline[g*LOCAL_LINE_W+:LOCAL_LINE_W]),
+          .addr(ent_addr[g*SYS_ADDR_W+:SYS_ADDR_W]),
+          .opc(ent_opc[g*4+:4]),
+          .port(ent_port[g*PORT_W+:PORT_W]),
+          .socket(ent_socket[g*SOCKET_W+:SOCKET_W]),
+          .rtag(ent_rtag[g*RTAG_W+:RTAG_W]),
+          .aop(ent_aop[g*REQ_AOP_W+:REQ_AOP_W]),
+          .asize(ent_asize[g]),
+          .posted(ent_posted[g]),
+          .relaxed(ent_relaxed[g]),
+          .stream(ent_stream[g*STREAM_W+:STREAM_W]),
+          .epoch(ent_epoch[g]),
+          .bcast(ent_bcast[g]),
+          .listed(ent_listed[g*NUM_SOCKETS+:NUM_SOCKETS]),
+          .lst_state(ent_lst_state[g*2+:2]),
+          .lst_owner(ent_lst_owner[g*PFE_OWNER_W+:PFE_OWNER_W]),
+          .targets(ent_targets[g*NUM_SOCKETS+:NUM_SOCKETS]),
+          .upg_data(ent_upg_data[g]),
+          .way(ent_way[g*PF_WAY_W+:PF_WAY_W]),
+          .upd_state(ent_upd_state[g*2+:2]),
+          .upd_owner(ent_upd_owner[g*PFE_OWNER_W+:PFE_OWNER_W]),
+          .upd_sharers(ent_upd_sharers[g*PFE_SHARERS_W+:PFE_SHARERS_W]),
+          .mrd_ready(ent_mrd_ready[g]),
+          .pf_ready(ent_pf_ready[g]),
+          .pf_update(ent_pf_update[g]),
+          .prb_ready(ent_prb_ready[g]),
+          .rsp_ready(ent_rsp_ready[g]),
+          .rsp_opc(ent_rsp_opc[g*4+:4]),
+          .rsp_state(ent_rsp_state[g*3+:3]),
+          .rsp_status(ent_rsp_status[g*2+:2]),
+          .rsp_data(ent_rsp_data[g]),
+          .rsv_ready(ent_rsv_ready[g]),
+          .mwr_ready(ent_mwr_ready[g]),
+          .mwr_poison(ent_mwr_poison[g]),
+          .merge(trk_merge_vec[g]),
+          .ack_open(ent_ack_open[g]),
+          .pull_open(ent_pull_open[g]),
+          .cancel_ok(ent_cancel_ok[g]),
+          .chained(ent_chained[g]),
+          .ev_notify(ent_ev_notify[g]),
+          .done(ent_done[g])
+      );
+    end
+  endgenerate
+
+  // scheduler outputs, each a one-hot select of entry fields
+  reg [LOCAL_LINE_W-1:0] mrd_lline;
+  reg [3:0] pf_opc;
+  reg pf_is_update;
+  reg [LOCAL_LINE_W-1:0] pf_lline;
+  reg [PF_WAY_W-1:0] pf_way;
+  reg [1:0] pf_state;
+  reg [PFE_OWNER_W-1:0] pf_owner;
+  reg [PFE_SHARERS_W-1:0] pf_sharers;
+  reg [3:0] prb_opc;
+  reg [SYS_ADDR_W-1:0] prb_addr;
+  reg [NUM_SOCKETS-1:0] prb_targets;
+  reg [PORT_W-1:0] rsp_port;
+  reg [RTAG_W-1:0] rsp_rtag;
+  reg [3:0] rsp_opc;
+  reg [2:0] rsp_state;
+  reg [1:0] rsp_status;
+  reg rsp_data;
+  reg [LOCAL_LINE_W-1:0] mwr_lline;
+  reg mwr_poison;
+  always @(*) begin
+    mrd_lline = {LOCAL_LINE_W{1'b0}};
+    pf_opc = 4'd0;
+    pf_is_update = 1'b0;
+    pf_lline = {LOCAL_LINE_W{1'b0}};
+    pf_way = {PF_WAY_W{1'b0}};
+    pf_state = PFS_I;
+    pf_owner = {PFE_OWNER_W{1'b0}};
+    pf_sharers = {PFE_SHARERS_W{1'b0}};
+    prb_opc = 4'd0;
+    prb_addr = {SYS_ADDR_W{1'b0}};
+    prb_targets = {NUM_SOCKETS{1'b0}};
+    rsp_port = {PORT_W{1'b0}};
+    rsp_rtag = {RTAG_W{1'b0}};
+    rsp_opc = 4'd0;
+    rsp_state = 3'd0;
+    rsp_status = 2'd0;
+    rsp_data = 1'b0;
+    mwr_lline = {LOCAL_LINE_W{1'b0}};
+    mwr_poison = 1'b0;
+    for (i = 0; i < TRK_N; i = i + 1) begin
+      if (mrd_grant[i]) begin
+        mrd_lline = mrd_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
+      end
+      if (pf_grant[i]) begin
+        pf_opc = pf_opc | ent_opc[i*4+:4];
+        pf_is_update = pf_is_update | ent_pf_update[i];
+        pf_lline = pf_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
+        pf_way = pf_way | ent_way[i*PF_WAY_W+:PF_WAY_W];
+        pf_state = pf_state | ent_upd_state[i*2+:2];
+        pf_owner = pf_owner | ent_upd_owner[i*PFE_OWNER_W+:PFE_OWNER_W];
+        pf_sharers = pf_sharers | ent_upd_sharers[i*PFE_SHARERS_W+:PFE_SHARERS_W];
+      end
+      if (prb_grant[i]) begin
+        prb_opc = prb_opc | ent_opc[i*4+:4];
+        prb_addr = prb_addr | ent_addr[i*SYS_ADDR_W+:SYS_ADDR_W];
+        prb_targets = prb_targets | ent_targets[i*NUM_SOCKETS+:NUM_SOCKETS];
+      end
+      if (rsp_grant[i]) begin
+        rsp_port = rsp_port | ent_port[i*PORT_W+:PORT_W];
+        rsp_rtag = rsp_rtag | ent_rtag[i*RTAG_W+:RTAG_W];
+        rsp_opc = rsp_opc | ent_rsp_opc[i*4+:4];
+        rsp_state = rsp_state | ent_rsp_state[i*3+:3];
+        rsp_status = rsp_status | ent_rsp_status[i*2+:2];
+        rsp_data = rsp_data | ent_rsp_data[i];
+      end
+      if (mwr_grant[i]) begin
+        mwr_lline  = mwr_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
+        mwr_poison = mwr_poison | ent_mwr_poison[i];
+      end
+    end
+  end
+
+  // memory reads
+  assign trk_mrd_valid = mrd_valid;
+  assign trk_mrd_tid   = mrd_id;
+  assign trk_mrd_lline = mrd_lline;
+
+  // probe-filter operations; evictions and non-allocating requests look up only
+  wire pf_ev = (pf_id >= EV_LO[HTAG_W-1:0]);
+  wire pf_alloc_op = !pf_ev && ((pf_opc == REQ_RD_SHARED) || (pf_opc == REQ_RD_EXCL) ||
+      (pf_opc == REQ_UPGRADE));
+  assign trk_pf_valid = pf_valid;
+  assign trk_pf_op = pf_is_update ? PFOP_UPDATE : (pf_alloc_op ? PFOP_LOOKUP_ALLOC : PFOP_LOOKUP);
+  assign trk_pf_tid = pf_id;
+  assign trk_pf_lline = pf_lline;
+  assign trk_pf_way = pf_is_update ? pf_way : {PF_WAY_W{1'b0}};
+  assign trk_pf_state = pf_is_update ? pf_state : PFS_I;
+  assign trk_pf_owner = pf_is_update ? pf_owner : {PFE_OWNER_W{1'b0}};
+  assign trk_pf_sharers = pf_is_update ? pf_sharers : {PFE_SHARERS_W{1'b0}};
+
+  // probes
+  wire prb_ev = (prb_id >= EV_LO[HTAG_W-1:0]);
+  assign trk_prb_valid = prb_valid;
+  assign trk_prb_tid = prb_id;
+  assign trk_prb_opc = prb_ev ? PRB_INV : ((prb_opc == REQ_RD_SHARED) ? PRB_DOWNGRADE :
+      ((prb_opc == REQ_NC_READ) ? PRB_READ : PRB_INV));
+  assign trk_prb_sline = prb_addr[SYS_ADDR_W-1:LINE_OFF_W];
+  assign trk_prb_targets = prb_targets;
+
+  // responses
+  reg [RSP_HDR_W-1:0] rsp_hdr;
+  always @(*) begin
+    rsp_hdr = {RSP_HDR_W{1'b0}};
+    rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] = rsp_opc;
+    rsp_hdr[RSP_RTAG_LSB+:RTAG_W] = rsp_rtag;
+    rsp_hdr[RSP_HTAG_LSB+:HTAG_W] = rsp_id;
+    rsp_hdr[RSP_STATE_LSB+:RSP_STATE_W] = rsp_state;
+    rsp_hdr[RSP_STATUS_LSB+:RSP_STATUS_W] = rsp_status;
+    rsp_hdr[RSP_DATA_BIT] = rsp_data;
+  end
+
+  assign trk_rsp_valid = rsp_valid;
+  assign trk_rsp_port = rsp_port;
+  assign trk_rsp_hdr = rsp_hdr;
+
+  // memory writes and write-buffer reservations
+  assign trk_mwr_valid = mwr_valid;
+  assign trk_mwr_tid = mwr_id;
+  assign trk_mwr_lline = mwr_lline;
+  assign trk_mwr_poison = mwr_poison;
+  assign trk_rsv_valid = rsv_valid;
+  assign trk_rsv_tid = rsv_id;
+
+  // entry fields for atomics and I/O
+  reg [LOCAL_LINE_W-1:0] aio_lline;
+  reg [SYS_ADDR_W-1:0] aio_addr;
+  reg [3:0] aio_opc;
+  reg [REQ_AOP_W-1:0] aio_aop;
+  reg aio_asize;
+  wire [TRK_N-1:0] aio_sel = decode(1'b1, aio_query_tid);
+  always @(*) begin
+    aio_lline = {LOCAL_LINE_W{1'b0}};
+    aio_addr  = {SYS_ADDR_W{1'b0}};
+    aio_opc   = 4'd0;
+    aio_aop   = {REQ_AOP_W{1'b0}};
+    aio_asize = 1'b0;
+    for (i = 0; i < TRK_N; i = i + 1) begin
+      if (aio_sel[i]) begin
+        aio_lline = aio_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
+        aio_addr  = aio_addr | ent_addr[i*SYS_ADDR_W+:SYS_ADDR_W];
+        aio_opc   = aio_opc | ent_opc[i*4+:4];
+        aio_aop   = aio_aop | ent_aop[i*REQ_AOP_W+:REQ_AOP_W];
+        aio_asize = aio_asize | ent_asize[i];
+      end
+    end
+  end
+
+  assign trk_aio_lline = aio_lline;
+  assign trk_aio_addr  = aio_addr;
+  assign trk_aio_opc   = aio_opc;
+  assign trk_aio_aop   = aio_aop;
+  assign trk_aio_asize = aio_asize;
+
+  // snapshot of the entries older than a mode change
+  reg [TRK_N-1:0] snap_q;
+  reg snap_empty_q;
+  wire [TRK_N-1:0] snap_d = (rcfg_snap ? (ent_valid | req_vec | ev_vec) : snap_q) & ~retire_vec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_q <= {TRK_N{1'b0}};
+      snap_empty_q <= 1'b1;
+    end else begin
+      snap_q <= snap_d;
+      snap_empty_q <= (snap_d == {TRK_N{1'b0}});
+    end
+  end
+
+  assign trk_snap_empty = snap_empty_q;
+
+  // errors: a decode error at allocation, else the first unexpected response
+  reg err_valid_q;
+  reg [3:0] err_code_q;
+  reg [LINE_ADDR_W-1:0] err_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_code_q  <= ERR_NONE;
+      err_addr_q  <= {LINE_ADDR_W{1'b0}};
+    end else begin
+      err_valid_q <= req_dec_err || unexp_valid;
+      if (req_dec_err) begin
+        err_code_q <= ERR_DECODE;
+        err_addr_q <= req_flit[REQ_ADDR_LSB+LINE_OFF_W+:LINE_ADDR_W];
+      end else if (unexp_valid) begin
+        err_code_q <= ERR_UNEXPECTED;
+        err_addr_q <= unexp_addr;
+      end
+    end
+  end
+
+  assign trk_err_valid = err_valid_q;
+  assign trk_err_code  = err_code_q;
+  assign trk_err_addr  = err_addr_q;
 
 endmodule

@@ -1,0 +1,358 @@
+module vhn_trk_alloc #(
+    parameter integer TRK_N = 128,
+    parameter integer TRK_WB_N = 4,
+    parameter integer TRK_EV_N = 20
+) (
+    clk,
+    rst_n,
+    rcfg_socket_en,
+    reg_port_socket,
+    ing_req_valid_s1,
+    ing_req_flit_s1,
+    trk_gen_ok,
+    trk_wb_ok,
+    amap_req_valid_s3,
+    amap_req_port_s3,
+    amap_req_flit_s3,
+    amap_req_lline_s3,
+    amap_req_dec_s3,
+    amap_req_epoch_s3,
+    bie_ev_valid,
+    bie_ev_lline,
+    bie_ev_sline,
+    bie_ev_way,
+    trk_ev_ready,
+    trk_ev_ok,
+    trk_ev_tid,
+    ent_valid,
+    ent_linked,
+    ent_lline,
+    rel_valid,
+    rel_tid,
+    req_valid,
+    req_tid,
+    req_vec,
+    req_head,
+    req_prev,
+    req_port,
+    req_socket,
+    req_flit,
+    req_lline,
+    req_epoch,
+    req_err,
+    req_dec_err,
+    ev_vec,
+    ev_head,
+    ev_prev,
+    ev_lline,
+    ev_sline,
+    ev_way
+);
+
+  // shared definitions; each module uses a part of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_pf.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
+  localparam integer WB_LO = GEN_N;
+  localparam integer EV_LO = GEN_N + TRK_WB_N;
+  localparam integer ROOM_W = $clog2(TRK_N + 1);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input wire [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
+
+  // picks in cycle 1 reserve pool room
+  input wire ing_req_valid_s1;
+  // only the opcode of a pick matters here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REQ_W-1:0] ing_req_flit_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire trk_gen_ok;
+  output wire trk_wb_ok;
+
+  // decoded request, cycle 3
+  input wire amap_req_valid_s3;
+  input wire [PORT_W-1:0] amap_req_port_s3;
+  input wire [REQ_W-1:0] amap_req_flit_s3;
+  input wire [LOCAL_LINE_W-1:0] amap_req_lline_s3;
+  input wire [1:0] amap_req_dec_s3;
+  input wire amap_req_epoch_s3;
+
+  // eviction entries
+  input wire bie_ev_valid;
+  input wire [LOCAL_LINE_W-1:0] bie_ev_lline;
+  input wire [LINE_ADDR_W-1:0] bie_ev_sline;
+  input wire [PF_WAY_W-1:0] bie_ev_way;
+  output wire trk_ev_ready;
+  output wire trk_ev_ok;
+  output wire [HTAG_W-1:0] trk_ev_tid;
+
+  // entry table
+  input wire [TRK_N-1:0] ent_valid;
+  input wire [TRK_N-1:0] ent_linked;
+  input wire [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
+  input wire [1:0] rel_valid;
+  input wire [2*HTAG_W-1:0] rel_tid;
+
+  // request allocation, cycle 4
+  output wire req_valid;
+  output wire [HTAG_W-1:0] req_tid;
+  output wire [TRK_N-1:0] req_vec;
+  output wire req_head;
+  output reg [HTAG_W-1:0] req_prev;
+  output reg [PORT_W-1:0] req_port;
+  output reg [SOCKET_W-1:0] req_socket;
+  output reg [REQ_W-1:0] req_flit;
+  output reg [LOCAL_LINE_W-1:0] req_lline;
+  output reg req_epoch;
+  output wire req_err;
+  output wire req_dec_err;
+
+  // eviction allocation, the cycle after the handshake
+  output wire [TRK_N-1:0] ev_vec;
+  output wire ev_head;
+  output reg [HTAG_W-1:0] ev_prev;
+  output reg [LOCAL_LINE_W-1:0] ev_lline;
+  output reg [LINE_ADDR_W-1:0] ev_sline;
+  output reg [PF_WAY_W-1:0] ev_way;
+
+  function automatic [HTAG_W-1:0] encode;
+    input [TRK_N-1:0] vec;
+    integer k;
+    begin
+      encode = {HTAG_W{1'b0}};
+      for (k = 0; k < TRK_N; k = k + 1) begin
+        if (vec[k]) begin
+          encode = encode | k[HTAG_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic linked_req;
+    input [3:0] code;
+    input [1:0] dec;
+    input enabled;
+    begin
+      linked_req = enabled && (dec == DEC_OK) && (code != REQ_FLUSH) && (code != REQ_FENCE);
+    end
+  endfunction
+
+  // pool room, counted from the pick so that an allocation never finds its pool empty
+  reg [ROOM_W-1:0] gen_room_q;
+  reg [ROOM_W-1:0] wb_room_q;
+  reg s2_wb_pool_q;
+  reg s3_wb_pool_q;
+
+  wire s1_writeback = (ing_req_flit_s1[REQ_OPC_LSB+:REQ_OPC_W] == REQ_WRITEBACK);
+  wire pick_wb_pool = ing_req_valid_s1 && s1_writeback && (wb_room_q != {ROOM_W{1'b0}});
+  wire pick_gen_pool = ing_req_valid_s1 && !pick_wb_pool;
+
+  localparam [HTAG_W-1:0] WB_FIRST = WB_LO[HTAG_W-1:0];
+  localparam [HTAG_W-1:0] EV_FIRST = EV_LO[HTAG_W-1:0];
+  wire rel_gen0 = rel_valid[0] && (rel_tid[0+:HTAG_W] < WB_FIRST);
+  wire rel_gen1 = rel_valid[1] && (rel_tid[HTAG_W+:HTAG_W] < WB_FIRST);
+  wire rel_wb0 = rel_valid[0] && (rel_tid[0+:HTAG_W] >= WB_FIRST) && (rel_tid[0+:HTAG_W] < EV_FIRST);
+  wire rel_wb1 = rel_valid[1] && (rel_tid[HTAG_W+:HTAG_W] >= WB_FIRST) &&
+      (rel_tid[HTAG_W+:HTAG_W] < EV_FIRST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_room_q <= GEN_N[ROOM_W-1:0];
+      wb_room_q <= TRK_WB_N[ROOM_W-1:0];
+      s2_wb_pool_q <= 1'b0;
+      s3_wb_pool_q <= 1'b0;
+    end else begin
+      gen_room_q <= gen_room_q - {{(ROOM_W - 1) {1'b0}}, pick_gen_pool} +
+          {{(ROOM_W - 1) {1'b0}}, rel_gen0} + {{(ROOM_W - 1) {1'b0}}, rel_gen1};
+      wb_room_q <= wb_room_q - {{(ROOM_W - 1) {1'b0}}, pick_wb_pool} +
+          {{(ROOM_W - 1) {1'b0}}, rel_wb0} + {{(ROOM_W - 1) {1'b0}}, rel_wb1};
+      s2_wb_pool_q <= pick_wb_pool;
+      s3_wb_pool_q <= s2_wb_pool_q;
+    end
+  end
+
+  assign trk_gen_ok = (gen_room_q != {ROOM_W{1'b0}});
+  assign trk_wb_ok  = trk_gen_ok || (wb_room_q != {ROOM_W{1'b0}});
+
+  // request in the allocation stage
+  reg s4_valid_q;
+  reg s4_wb_pool_q;
+  reg s4_linked_q;
+  reg s4_disabled_q;
+  reg [1:0] s4_dec_q;
+  reg [TRK_N-1:0] req_match_q;
+
+  // eviction in the allocation stage
+  reg [TRK_N-1:0] ev_match_q;
+  reg same_line_q;
+
+  // next free entry of each pool, chosen a cycle ahead
+  reg [GEN_N-1:0] gen_free_q;
+  reg [TRK_WB_N-1:0] wb_free_q;
+  reg [TRK_EV_N-1:0] ev_free_q;
+  reg ev_any_q;
+  reg ev_two_q;
+  reg [HTAG_W-1:0] gen_free_tid_q;
+  reg [HTAG_W-1:0] wb_free_tid_q;
+  reg [HTAG_W-1:0] ev_free_tid_q;
+
+  assign req_valid = s4_valid_q;
+  assign req_tid   = s4_wb_pool_q ? wb_free_tid_q : gen_free_tid_q;
+
+  wire [GEN_N-1:0] gen_taken = (s4_valid_q && !s4_wb_pool_q) ? gen_free_q : {GEN_N{1'b0}};
+  wire [TRK_WB_N-1:0] wb_taken = (s4_valid_q && s4_wb_pool_q) ? wb_free_q : {TRK_WB_N{1'b0}};
+  wire ev_take = bie_ev_valid && ev_any_q;
+  wire [TRK_EV_N-1:0] ev_taken = ev_take ? ev_free_q : {TRK_EV_N{1'b0}};
+  reg [TRK_EV_N-1:0] ev_alloc_q;
+  reg ev_valid;
+
+  assign req_vec = s4_valid_q ? {{TRK_EV_N{1'b0}}, wb_taken, gen_taken} : {TRK_N{1'b0}};
+  assign ev_vec  = ev_valid ? {ev_alloc_q, {(GEN_N + TRK_WB_N) {1'b0}}} : {TRK_N{1'b0}};
+
+  wire [GEN_N-1:0] gen_cand = ~ent_valid[0+:GEN_N] & ~gen_taken;
+  wire [TRK_WB_N-1:0] wb_cand = ~ent_valid[WB_LO+:TRK_WB_N] & ~wb_taken;
+  wire [TRK_EV_N-1:0] ev_cand = ~ent_valid[EV_LO+:TRK_EV_N] & ~ev_taken &
+      (ev_valid ? ~ev_alloc_q : {TRK_EV_N{1'b1}});
+  wire [GEN_N-1:0] gen_first = gen_cand & (~gen_cand + 1'b1);
+  wire [TRK_WB_N-1:0] wb_first = wb_cand & (~wb_cand + 1'b1);
+  wire [TRK_EV_N-1:0] ev_first = ev_cand & (~ev_cand + 1'b1);
+  wire [TRK_EV_N-1:0] ev_rest = ev_cand & ~ev_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_free_q <= {GEN_N{1'b0}};
+      wb_free_q <= {TRK_WB_N{1'b0}};
+      ev_free_q <= {TRK_EV_N{1'b0}};
+      ev_any_q <= 1'b0;
+      ev_two_q <= 1'b0;
+      gen_free_tid_q <= {HTAG_W{1'b0}};
+      wb_free_tid_q <= {HTAG_W{1'b0}};
+      ev_free_tid_q <= {HTAG_W{1'b0}};
+    end else begin
+      gen_free_q <= gen_first;
+      wb_free_q <= wb_first;
+      ev_free_q <= ev_first;
+      ev_any_q <= (ev_cand != {TRK_EV_N{1'b0}});
+      ev_two_q <= (ev_rest != {TRK_EV_N{1'b0}});
+      gen_free_tid_q <= encode({{(TRK_N - GEN_N) {1'b0}}, gen_first});
+      wb_free_tid_q <= encode({{TRK_EV_N{1'b0}}, wb_first, {GEN_N{1'b0}}});
+      ev_free_tid_q <= encode({ev_first, {(GEN_N + TRK_WB_N) {1'b0}}});
+    end
+  end
+
+  assign trk_ev_ready = ev_any_q;
+  assign trk_ev_tid = ev_free_tid_q;
+  assign trk_ev_ok = ev_two_q;
+
+  // line match against the table and against this cycle's allocations
+  wire s3_linked = linked_req(
+      amap_req_flit_s3[REQ_OPC_LSB+:REQ_OPC_W],
+      amap_req_dec_s3,
+      rcfg_socket_en[reg_port_socket[amap_req_port_s3*SOCKET_W+:SOCKET_W]]
+  );
+  wire s4_line_s3 = s4_valid_q && s4_linked_q && (req_lline == amap_req_lline_s3);
+  wire ev_line_s3 = ev_valid && (ev_lline == amap_req_lline_s3);
+  wire s4_line_ev = s4_valid_q && s4_linked_q && (req_lline == bie_ev_lline);
+  wire ev_line_ev = ev_valid && (ev_lline == bie_ev_lline);
+
+  reg [TRK_N-1:0] req_match_d;
+  reg [TRK_N-1:0] ev_match_d;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < TRK_N; i = i + 1) begin
+      req_match_d[i] = ent_valid[i] && ent_linked[i] &&
+          (ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W] == amap_req_lline_s3);
+      ev_match_d[i] = ent_valid[i] && ent_linked[i] &&
+          (ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W] == bie_ev_lline);
+    end
+    if (s4_line_s3) begin
+      req_match_d = req_match_d | req_vec;
+    end
+    if (ev_line_s3) begin
+      req_match_d = req_match_d | ev_vec;
+    end
+    if (s4_line_ev) begin
+      ev_match_d = ev_match_d | req_vec;
+    end
+    if (ev_line_ev) begin
+      ev_match_d = ev_match_d | ev_vec;
+    end
+  end
+
+  // the youngest entry of the line is its tail; a new entry waits for it
+  reg [TRK_N-1:0] tail_q;
+  wire [TRK_N-1:0] req_pred = (s4_valid_q && s4_linked_q) ? (req_match_q & tail_q & ent_valid) :
+      {TRK_N{1'b0}};
+  wire ev_behind_req = same_line_q && s4_valid_q && s4_linked_q;
+  wire [TRK_N-1:0] ev_pred = !ev_valid ? {TRK_N{1'b0}} :
+      (ev_behind_req ? req_vec : (ev_match_q & tail_q & ent_valid));
+
+  assign req_head = (req_pred == {TRK_N{1'b0}});
+  assign ev_head  = (ev_pred == {TRK_N{1'b0}});
+
+  always @(*) begin
+    req_prev = encode(req_pred);
+    ev_prev  = encode(ev_pred);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= {TRK_N{1'b0}};
+    end else begin
+      tail_q <= (tail_q & ~req_pred & ~ev_pred & ~req_vec & ~ev_vec) |
+          ((s4_valid_q && s4_linked_q && !ev_behind_req) ? req_vec : {TRK_N{1'b0}}) |
+          ev_vec;
+    end
+  end
+
+  // stage registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+      s4_wb_pool_q <= 1'b0;
+      s4_linked_q <= 1'b0;
+      s4_disabled_q <= 1'b0;
+      s4_dec_q <= DEC_OK;
+      ev_valid <= 1'b0;
+      same_line_q <= 1'b0;
+      ev_alloc_q <= {TRK_EV_N{1'b0}};
+    end else begin
+      s4_valid_q <= amap_req_valid_s3;
+      s4_wb_pool_q <= s3_wb_pool_q;
+      s4_linked_q <= s3_linked;
+      s4_disabled_q <= !rcfg_socket_en[reg_port_socket[amap_req_port_s3*SOCKET_W+:SOCKET_W]];
+      s4_dec_q <= amap_req_dec_s3;
+      ev_valid <= ev_take;
+      same_line_q <= amap_req_valid_s3 && s3_linked && ev_take && (amap_req_lline_s3 == bie_ev_lline);
+      ev_alloc_q <= ev_taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    req_port <= amap_req_port_s3;
+    req_socket <= reg_port_socket[amap_req_port_s3*SOCKET_W+:SOCKET_W];
+    req_flit <= amap_req_flit_s3;
+    req_lline <= amap_req_lline_s3;
+    req_epoch <= amap_req_epoch_s3;
+    req_match_q <= req_match_d;
+    if (ev_take) begin
+      ev_lline <= bie_ev_lline;
+      ev_sline <= bie_ev_sline;
+      ev_way <= bie_ev_way;
+      ev_match_q <= ev_match_d;
+    end
+  end
+
+  // flush and fence carry no address, so only a disabled socket fails them
+  wire s4_no_addr = (req_flit[REQ_OPC_LSB+:REQ_OPC_W] == REQ_FLUSH) ||
+      (req_flit[REQ_OPC_LSB+:REQ_OPC_W] == REQ_FENCE);
+  assign req_dec_err = s4_valid_q && !s4_disabled_q && !s4_no_addr && (s4_dec_q != DEC_OK);
+  assign req_err = s4_disabled_q || (!s4_no_addr && (s4_dec_q != DEC_OK));
+
+endmodule

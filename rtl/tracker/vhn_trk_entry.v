@@ -1,0 +1,875 @@
+module vhn_trk_entry #(
+    parameter integer IS_EV = 0
+) (
+    clk,
+    rst_n,
+    rcfg_mode,
+    rcfg_socket_en,
+    alloc,
+    alloc_head,
+    alloc_prev,
+    alloc_port,
+    alloc_socket,
+    alloc_flit,
+    alloc_lline,
+    alloc_epoch,
+    alloc_err,
+    ev_lline,
+    ev_sline,
+    ev_way,
+    ev_gone,
+    ev_notify_take,
+    rel_valid,
+    rel_tid,
+    mrd_take,
+    mrd_done,
+    mrd_poison,
+    pf_take,
+    pf_held,
+    r_hit,
+    r_replay,
+    r_has_way,
+    r_way,
+    r_evict,
+    r_ev_miss,
+    r_upg_data,
+    r_listed,
+    r_lst_state,
+    r_lst_owner,
+    r_targets,
+    r_grant,
+    r_mwr_due,
+    r_upd_state,
+    r_upd_owner,
+    r_upd_sharers,
+    prb_take,
+    q_hit,
+    q_dirty,
+    q_mwr_due,
+    q_grant,
+    q_upd_state,
+    q_upd_owner,
+    q_upd_sharers,
+    upd_done,
+    rsp_take,
+    rsv_take,
+    mwr_take,
+    wr_done,
+    ack_in,
+    wr_in,
+    wr_cancel,
+    wr_poison,
+    prb_poison,
+    aio_done,
+    ev_release,
+    retire,
+    valid,
+    linked,
+    lline,
+    addr,
+    opc,
+    port,
+    socket,
+    rtag,
+    aop,
+    asize,
+    posted,
+    relaxed,
+    stream,
+    epoch,
+    bcast,
+    listed,
+    lst_state,
+    lst_owner,
+    targets,
+    upg_data,
+    way,
+    upd_state,
+    upd_owner,
+    upd_sharers,
+    mrd_ready,
+    pf_ready,
+    pf_update,
+    prb_ready,
+    rsp_ready,
+    rsp_opc,
+    rsp_state,
+    rsp_status,
+    rsp_data,
+    rsv_ready,
+    mwr_ready,
+    mwr_poison,
+    merge,
+    ack_open,
+    pull_open,
+    cancel_ok,
+    chained,
+    ev_notify,
+    done
+);
+
+  // shared definitions; each module uses a part of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_pf.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] rcfg_mode;
+  input wire [NUM_SOCKETS-1:0] rcfg_socket_en;
+
+  // allocation
+  input wire alloc;
+  input wire alloc_head;
+  input wire [HTAG_W-1:0] alloc_prev;
+  input wire [PORT_W-1:0] alloc_port;
+  input wire [SOCKET_W-1:0] alloc_socket;
+  input wire [REQ_W-1:0] alloc_flit;
+  input wire [LOCAL_LINE_W-1:0] alloc_lline;
+  input wire alloc_epoch;
+  input wire alloc_err;
+  input wire [LOCAL_LINE_W-1:0] ev_lline;
+  input wire [LINE_ADDR_W-1:0] ev_sline;
+  input wire [PF_WAY_W-1:0] ev_way;
+
+  // the victim's way was written invalid by a transaction ahead in the chain
+  input wire ev_gone;
+  input wire ev_notify_take;
+
+  // retirements of the previous cycle, which release chained lines
+  input wire [2:0] rel_valid;
+  input wire [3*HTAG_W-1:0] rel_tid;
+
+  // work taken by the schedulers, and completions
+  input wire mrd_take;
+  input wire mrd_done;
+  input wire mrd_poison;
+  input wire pf_take;
+  input wire pf_held;
+  input wire r_hit;
+  input wire r_replay;
+  input wire r_has_way;
+  input wire [PF_WAY_W-1:0] r_way;
+  input wire r_evict;
+  input wire r_ev_miss;
+  input wire r_upg_data;
+  input wire [NUM_SOCKETS-1:0] r_listed;
+  input wire [1:0] r_lst_state;
+  input wire [PFE_OWNER_W-1:0] r_lst_owner;
+  input wire [NUM_SOCKETS-1:0] r_targets;
+  input wire [2:0] r_grant;
+  input wire r_mwr_due;
+  input wire [1:0] r_upd_state;
+  input wire [PFE_OWNER_W-1:0] r_upd_owner;
+  input wire [PFE_SHARERS_W-1:0] r_upd_sharers;
+  input wire prb_take;
+  input wire q_hit;
+  input wire q_dirty;
+  input wire q_mwr_due;
+  input wire [2:0] q_grant;
+  input wire [1:0] q_upd_state;
+  input wire [PFE_OWNER_W-1:0] q_upd_owner;
+  input wire [PFE_SHARERS_W-1:0] q_upd_sharers;
+  input wire upd_done;
+  input wire rsp_take;
+  input wire rsv_take;
+  input wire mwr_take;
+  input wire wr_done;
+  input wire ack_in;
+  input wire wr_in;
+  input wire wr_cancel;
+  input wire wr_poison;
+  input wire prb_poison;
+  input wire aio_done;
+  input wire ev_release;
+  input wire retire;
+
+  // entry fields
+  output wire valid;
+  output reg linked;
+  output reg [LOCAL_LINE_W-1:0] lline;
+  output reg [SYS_ADDR_W-1:0] addr;
+  output reg [3:0] opc;
+  output reg [PORT_W-1:0] port;
+  output reg [SOCKET_W-1:0] socket;
+  output reg [RTAG_W-1:0] rtag;
+  output reg [REQ_AOP_W-1:0] aop;
+  output reg asize;
+  output reg posted;
+  output reg relaxed;
+  output reg [STREAM_W-1:0] stream;
+  output reg epoch;
+  output reg bcast;
+  output reg [NUM_SOCKETS-1:0] listed;
+  output reg [1:0] lst_state;
+  output reg [PFE_OWNER_W-1:0] lst_owner;
+  output reg [NUM_SOCKETS-1:0] targets;
+  output reg upg_data;
+  output reg [PF_WAY_W-1:0] way;
+  output reg [1:0] upd_state;
+  output reg [PFE_OWNER_W-1:0] upd_owner;
+  output reg [PFE_SHARERS_W-1:0] upd_sharers;
+
+  // scheduler requests
+  output wire mrd_ready;
+  output wire pf_ready;
+  output wire pf_update;
+  output wire prb_ready;
+  output wire rsp_ready;
+  output reg [3:0] rsp_opc;
+  output reg [2:0] rsp_state;
+  output reg [1:0] rsp_status;
+  output reg rsp_data;
+  output wire rsv_ready;
+  output wire mwr_ready;
+  output wire mwr_poison;
+  output wire merge;
+  output wire ack_open;
+  output wire pull_open;
+  output wire cancel_ok;
+  output wire chained;
+  output wire ev_notify;
+  output wire done;
+
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_CHAIN = 5'd1;
+  localparam [4:0] S_ISSUE = 5'd2;
+  localparam [4:0] S_LOOK = 5'd3;
+  localparam [4:0] S_PRB = 5'd4;
+  localparam [4:0] S_PRBW = 5'd5;
+  localparam [4:0] S_DATA = 5'd6;
+  localparam [4:0] S_RSV = 5'd7;
+  localparam [4:0] S_PULL = 5'd8;
+  localparam [4:0] S_PULLW = 5'd9;
+  localparam [4:0] S_MWR = 5'd10;
+  localparam [4:0] S_MWRW = 5'd11;
+  localparam [4:0] S_RSP = 5'd12;
+  localparam [4:0] S_ACK = 5'd13;
+  localparam [4:0] S_EVW = 5'd14;
+  localparam [4:0] S_UPD = 5'd15;
+  localparam [4:0] S_UPDW = 5'd16;
+  localparam [4:0] S_FIN = 5'd17;
+  localparam [4:0] S_DONE = 5'd18;
+
+  // steps of the completion sequence, in order
+  localparam [2:0] STEP_MWR = 3'd0;
+  localparam [2:0] STEP_RSP = 3'd1;
+  localparam [2:0] STEP_ACK = 3'd2;
+  localparam [2:0] STEP_EVW = 3'd3;
+  localparam [2:0] STEP_UPD = 3'd4;
+
+  localparam EV = (IS_EV != 0);
+
+  reg [4:0] st_q;
+  reg [4:0] st_d;
+  reg err_q;
+  reg full_q;
+  reg pfon_q;
+  reg has_way_q;
+  reg evict_q;
+  reg released_q;
+  reg mrd_req_q;
+  reg mrd_busy_q;
+  reg mrd_got_q;
+  reg mem_poison_q;
+  reg sock_poison_q;
+  reg dirty_q;
+  reg mwr_due_q;
+  reg merge_q;
+  reg wr_seen_q;
+  reg [HTAG_W-1:0] prev_q;
+  reg [2:0] grant_q;
+  reg gone_q;
+  reg notify_q;
+
+  // next values of the flags
+  reg linked_d;
+  reg err_d;
+  reg pfon_d;
+  reg bcast_d;
+  reg has_way_d;
+  reg evict_d;
+  reg released_d;
+  reg mrd_req_d;
+  reg mrd_busy_d;
+  reg mrd_got_d;
+  reg mem_poison_d;
+  reg sock_poison_d;
+  reg dirty_d;
+  reg mwr_due_d;
+  reg merge_d;
+  reg wr_seen_d;
+  reg upg_data_d;
+  reg [2:0] grant_d;
+  reg gone_d;
+  reg notify_d;
+  reg take_r;
+
+  // request classes, from the stored opcode or from the allocating flit
+  function automatic [8:0] classes;
+    input [3:0] code;
+    input full_line;
+    begin
+      classes = 9'd0;
+      if (!EV) begin
+        classes[0] = (code == REQ_RD_SHARED);
+        classes[1] = (code == REQ_RD_EXCL);
+        classes[2] = (code == REQ_UPGRADE);
+        classes[3] = (code == REQ_WRITEBACK);
+        classes[4] = (code == REQ_EVICT_CLEAN);
+        classes[5] = (code == REQ_NC_READ);
+        classes[6] = (code == REQ_NC_WRITE) && full_line;
+        classes[7] = ((code == REQ_NC_WRITE) && !full_line) || (code == REQ_ATOMIC);
+        classes[8] = (code == REQ_ATOMIC);
+      end
+    end
+  endfunction
+
+  wire [8:0] cls = classes(opc, full_q);
+  wire [3:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
+  wire alloc_no_line = (alloc_opc == REQ_FLUSH) || (alloc_opc == REQ_FENCE);
+
+  wire op_rd_shared = cls[0];
+  wire op_rd_excl = cls[1];
+  wire op_upgrade = cls[2];
+  wire op_writeback = cls[3];
+  wire op_evict_clean = cls[4];
+  wire op_nc_read = cls[5];
+  wire op_full_write = cls[6];
+  wire op_merge = cls[7];
+  wire op_atomic = cls[8];
+  wire op_coherent = op_rd_shared || op_rd_excl || op_upgrade;
+  wire op_posted = (opc == REQ_NC_WRITE) && posted && !EV;
+
+  // the speculative read goes out with the lookup; an upgrade reads only when its copy cannot be confirmed
+  function automatic read_at_start;
+    input [3:0] code;
+    input full_line;
+    input [1:0] mode;
+    begin
+      read_at_start = !EV && ((code == REQ_RD_SHARED) || (code == REQ_RD_EXCL) ||
+          (code == REQ_NC_READ) || (code == REQ_ATOMIC) || ((code == REQ_NC_WRITE) && !full_line) ||
+          ((code == REQ_UPGRADE) && (mode != MODE_DIRECTED)));
+    end
+  endfunction
+
+  wire rsp_due = !EV && !op_posted;
+  wire ack_due = !EV && (op_coherent || op_nc_read || op_atomic);
+  wire data_rsp = err_q ? (op_coherent || op_nc_read || op_atomic) :
+      (op_rd_shared || op_rd_excl || op_nc_read || op_atomic || (op_upgrade && upg_data));
+
+  // the first step at or after a given one whose work is due
+  function automatic [4:0] step_state;
+    input [2:0] from;
+    input mwr_f;
+    input rsp_f;
+    input ack_f;
+    input evw_f;
+    input upd_f;
+    input fin_busy;
+    begin
+      if ((from <= STEP_MWR) && mwr_f) begin
+        step_state = S_MWR;
+      end else if ((from <= STEP_RSP) && rsp_f) begin
+        step_state = S_RSP;
+      end else if ((from <= STEP_ACK) && ack_f) begin
+        step_state = S_ACK;
+      end else if ((from <= STEP_EVW) && evw_f) begin
+        step_state = S_EVW;
+      end else if ((from <= STEP_UPD) && upd_f) begin
+        step_state = S_UPD;
+      end else if (fin_busy) begin
+        step_state = S_FIN;
+      end else begin
+        step_state = S_DONE;
+      end
+    end
+  endfunction
+
+  // the line may be released by one of up to three retirements of the previous cycle
+  wire pred_gone = (rel_valid[0] && (rel_tid[0*HTAG_W+:HTAG_W] == prev_q)) ||
+      (rel_valid[1] && (rel_tid[1*HTAG_W+:HTAG_W] == prev_q)) ||
+      (rel_valid[2] && (rel_tid[2*HTAG_W+:HTAG_W] == prev_q));
+
+  wire [NUM_SOCKETS-1:0] req_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << socket;
+  wire [NUM_SOCKETS-1:0] bcast_targets = (op_writeback || op_evict_clean) ? {NUM_SOCKETS{1'b0}} :
+      (rcfg_socket_en & ~(op_coherent ? req_oh : {NUM_SOCKETS{1'b0}}));
+  wire lookup_ok = EV || (rcfg_mode != MODE_BROADCAST) || pf_held;
+
+  always @(*) begin
+    st_d = st_q;
+    linked_d = linked;
+    err_d = err_q;
+    pfon_d = pfon_q;
+    bcast_d = bcast;
+    has_way_d = has_way_q;
+    evict_d = evict_q;
+    released_d = released_q || (ev_release && (st_q != S_IDLE));
+    mrd_req_d = mrd_req_q && !mrd_take;
+    mrd_busy_d = (mrd_busy_q && !mrd_done) || mrd_take;
+    mrd_got_d = mrd_got_q || (mrd_done && (st_q != S_IDLE));
+    mem_poison_d = mem_poison_q || (mrd_done && mrd_poison && (st_q != S_IDLE));
+    sock_poison_d = sock_poison_q || (prb_poison && (st_q != S_IDLE));
+    dirty_d = dirty_q;
+    mwr_due_d = mwr_due_q;
+    merge_d = merge_q;
+    wr_seen_d = wr_seen_q;
+    upg_data_d = upg_data;
+    grant_d = grant_q;
+    gone_d = gone_q || (EV && ev_gone && (st_q == S_CHAIN));
+    notify_d = (notify_q && !ev_notify_take) || (EV && ev_gone && !gone_q && (st_q == S_CHAIN));
+    take_r = 1'b0;
+
+    case (st_q)
+      S_IDLE: begin
+        if (alloc) begin
+          pfon_d = 1'b0;
+          bcast_d = 1'b0;
+          has_way_d = 1'b0;
+          evict_d = 1'b0;
+          released_d = 1'b0;
+          mrd_busy_d = 1'b0;
+          mrd_got_d = 1'b0;
+          mem_poison_d = 1'b0;
+          sock_poison_d = 1'b0;
+          dirty_d = 1'b0;
+          mwr_due_d = 1'b0;
+          merge_d = 1'b0;
+          wr_seen_d = 1'b0;
+          grant_d = CST_I;
+          upg_data_d = 1'b0;
+          mrd_req_d = 1'b0;
+          gone_d = 1'b0;
+          notify_d = 1'b0;
+          if (EV) begin
+            err_d = 1'b0;
+            linked_d = 1'b1;
+            st_d = alloc_head ? S_ISSUE : S_CHAIN;
+          end else begin
+            err_d = alloc_err;
+            linked_d = !alloc_err && !alloc_no_line;
+            if (alloc_err && (alloc_opc == REQ_NC_WRITE) && alloc_flit[REQ_POSTED_BIT]) begin
+              st_d = S_DONE;
+            end else if (alloc_err || alloc_no_line) begin
+              st_d = S_RSP;
+            end else if (alloc_head) begin
+              st_d = S_ISSUE;
+              mrd_req_d = read_at_start(alloc_opc, alloc_flit[REQ_FULL_BIT], rcfg_mode);
+              upg_data_d = !EV && (alloc_opc == REQ_UPGRADE) && (rcfg_mode != MODE_DIRECTED);
+            end else begin
+              st_d = S_CHAIN;
+            end
+          end
+        end
+      end
+
+      // an eviction whose victim has gone does nothing at its turn
+      S_CHAIN: begin
+        if (pred_gone && gone_d) begin
+          st_d = S_DONE;
+        end else if (pred_gone) begin
+          st_d = S_ISSUE;
+          mrd_req_d = read_at_start(opc, full_q, rcfg_mode);
+          upg_data_d = op_upgrade && (rcfg_mode != MODE_DIRECTED);
+        end
+      end
+
+      // lookup, or straight to broadcast probes when the mode reads broadcast
+      S_ISSUE: begin
+        if (lookup_ok) begin
+          if (pf_take) begin
+            st_d = S_LOOK;
+            pfon_d = 1'b1;
+            bcast_d = !EV && (rcfg_mode != MODE_DIRECTED);
+          end
+        end else begin
+          pfon_d  = 1'b0;
+          bcast_d = 1'b1;
+          if (op_upgrade && !upg_data) begin
+            mrd_req_d  = 1'b1;
+            upg_data_d = 1'b1;
+          end
+          grant_d = op_rd_shared ? CST_E : ((op_rd_excl || op_upgrade) ? CST_M : CST_I);
+          take_r  = 1'b1;
+        end
+      end
+
+      S_LOOK: begin
+        if (r_hit) begin
+          if (r_replay) begin
+            st_d = S_ISSUE;
+          end else begin
+            has_way_d = r_has_way;
+            evict_d   = r_evict;
+            if (r_upg_data) begin
+              mrd_req_d  = 1'b1;
+              upg_data_d = 1'b1;
+            end
+            grant_d   = r_grant;
+            mwr_due_d = r_mwr_due;
+            if (EV && r_ev_miss) begin
+              st_d = (mrd_req_d || mrd_busy_d) ? S_FIN : S_DONE;
+            end else begin
+              take_r = 1'b1;
+            end
+          end
+        end
+      end
+
+      S_PRB: begin
+        if (prb_take) begin
+          st_d = S_PRBW;
+        end
+      end
+
+      S_PRBW: begin
+        if (q_hit) begin
+          dirty_d   = q_dirty;
+          mwr_due_d = q_mwr_due;
+          grant_d   = q_grant;
+          if (op_rd_shared || op_rd_excl || op_nc_read || op_merge || (op_upgrade && upg_data)) begin
+            st_d = S_DATA;
+          end else if (op_writeback || op_full_write) begin
+            st_d = S_PULL;
+          end else begin
+            st_d = step_state(
+              STEP_MWR,
+              mwr_due_d,
+              rsp_due,
+              ack_due,
+              evict_d && !released_d,
+              pfon_q && has_way_q,
+              mrd_req_d || mrd_busy_d
+            );
+          end
+        end
+      end
+
+      S_DATA: begin
+        if (dirty_q || mrd_got_q || mrd_done) begin
+          if (op_merge) begin
+            st_d = S_RSV;
+          end else begin
+            st_d = step_state(
+              STEP_MWR,
+              mwr_due_q,
+              rsp_due,
+              ack_due,
+              evict_d && !released_d,
+              pfon_q && has_way_q,
+              mrd_req_d || mrd_busy_d
+            );
+          end
+        end
+      end
+
+      S_RSV: begin
+        if (rsv_take) begin
+          st_d = S_PULL;
+          merge_d = 1'b1;
+        end
+      end
+
+      S_PULL: begin
+        if (rsp_take) begin
+          st_d = S_PULLW;
+        end
+      end
+
+      // merged data goes to atomics and I/O; a whole line lands in the slot
+      S_PULLW: begin
+        if (op_merge) begin
+          if (wr_in && !wr_cancel) begin
+            wr_seen_d = 1'b1;
+          end
+          if (aio_done) begin
+            merge_d = 1'b0;
+            st_d = step_state(
+              STEP_RSP,
+              1'b0,
+              rsp_due,
+              ack_due,
+              evict_d && !released_d,
+              pfon_q && has_way_q,
+              mrd_req_d || mrd_busy_d
+            );
+          end
+        end else if (wr_in && (!wr_cancel || op_writeback)) begin
+          mwr_due_d = !wr_cancel;
+          sock_poison_d = !wr_cancel && wr_poison;
+          st_d = step_state(
+            STEP_MWR,
+            mwr_due_d,
+            rsp_due,
+            ack_due,
+            evict_d && !released_d,
+            pfon_q && has_way_q,
+            mrd_req_d || mrd_busy_d
+          );
+        end
+      end
+
+      S_MWR: begin
+        if (mwr_take) begin
+          st_d = S_MWRW;
+        end
+      end
+
+      S_MWRW: begin
+        if (wr_done) begin
+          st_d = step_state(
+            STEP_RSP,
+            1'b0,
+            rsp_due,
+            ack_due,
+            evict_d && !released_d,
+            pfon_q && has_way_q,
+            mrd_req_d || mrd_busy_d
+          );
+        end
+      end
+
+      S_RSP: begin
+        if (rsp_take) begin
+          st_d = step_state(
+            STEP_ACK,
+            1'b0,
+            1'b0,
+            ack_due,
+            evict_d && !released_d,
+            pfon_q && has_way_q,
+            mrd_req_d || mrd_busy_d
+          );
+        end
+      end
+
+      S_ACK: begin
+        if (ack_in) begin
+          st_d = step_state(
+            STEP_EVW,
+            1'b0,
+            1'b0,
+            1'b0,
+            evict_d && !released_d,
+            pfon_q && has_way_q,
+            mrd_req_d || mrd_busy_d
+          );
+        end
+      end
+
+      // the reserved way is written only after the victim's eviction has retired
+      S_EVW: begin
+        if (released_d) begin
+          st_d = step_state(STEP_UPD, 1'b0, 1'b0, 1'b0, 1'b0, pfon_q && has_way_q,
+                            mrd_req_d || mrd_busy_d);
+        end
+      end
+
+      S_UPD: begin
+        if (pf_take) begin
+          st_d = S_UPDW;
+        end
+      end
+
+      S_UPDW: begin
+        if (upd_done) begin
+          st_d = (mrd_req_d || mrd_busy_d) ? S_FIN : S_DONE;
+        end
+      end
+
+      // the read ID is not reused until its data has returned
+      S_FIN: begin
+        if (!mrd_req_d && !mrd_busy_d) begin
+          st_d = S_DONE;
+        end
+      end
+
+      S_DONE: begin
+        if (retire) begin
+          st_d = S_IDLE;
+        end
+      end
+
+      default: begin
+        st_d = S_IDLE;
+      end
+    endcase
+
+    // lookup result or broadcast decision: probe, or continue without one
+    if (take_r) begin
+      if ((st_q == S_ISSUE) ? (bcast_targets != {NUM_SOCKETS{1'b0}}) :
+          (r_targets != {NUM_SOCKETS{1'b0}})) begin
+        st_d = S_PRB;
+      end else if (op_rd_shared || op_rd_excl || op_nc_read || op_merge ||
+                   (op_upgrade && upg_data_d)) begin
+        st_d = S_DATA;
+      end else if (op_writeback || op_full_write) begin
+        st_d = S_PULL;
+      end else begin
+        st_d = step_state(
+          STEP_MWR,
+          mwr_due_d,
+          rsp_due,
+          ack_due,
+          evict_d && !released_d,
+          pfon_d && has_way_d,
+          mrd_req_d || mrd_busy_d
+        );
+      end
+    end
+  end
+
+  // control state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q <= S_IDLE;
+      linked <= 1'b0;
+      err_q <= 1'b0;
+      pfon_q <= 1'b0;
+      bcast <= 1'b0;
+      has_way_q <= 1'b0;
+      evict_q <= 1'b0;
+      released_q <= 1'b0;
+      mrd_req_q <= 1'b0;
+      mrd_busy_q <= 1'b0;
+      mrd_got_q <= 1'b0;
+      mem_poison_q <= 1'b0;
+      sock_poison_q <= 1'b0;
+      dirty_q <= 1'b0;
+      mwr_due_q <= 1'b0;
+      merge_q <= 1'b0;
+      wr_seen_q <= 1'b0;
+      upg_data <= 1'b0;
+      grant_q <= CST_I;
+      gone_q <= 1'b0;
+      notify_q <= 1'b0;
+    end else begin
+      st_q <= st_d;
+      linked <= linked_d && (st_d != S_IDLE);
+      err_q <= err_d;
+      pfon_q <= pfon_d;
+      bcast <= bcast_d;
+      has_way_q <= has_way_d;
+      evict_q <= evict_d;
+      released_q <= released_d && (st_d != S_IDLE);
+      mrd_req_q <= mrd_req_d;
+      mrd_busy_q <= mrd_busy_d;
+      mrd_got_q <= mrd_got_d;
+      mem_poison_q <= mem_poison_d;
+      sock_poison_q <= sock_poison_d;
+      dirty_q <= dirty_d;
+      mwr_due_q <= mwr_due_d;
+      merge_q <= merge_d;
+      wr_seen_q <= wr_seen_d;
+      upg_data <= upg_data_d;
+      grant_q <= grant_d;
+      gone_q <= gone_d && (st_d != S_IDLE);
+      notify_q <= notify_d || (EV && !gone_d && (st_d == S_DONE) && (st_q != S_DONE));
+    end
+  end
+
+  // fields written at allocation and at each result
+  always @(posedge clk) begin
+    if (alloc && (st_q == S_IDLE)) begin
+      prev_q <= alloc_prev;
+      if (EV) begin
+        way <= ev_way;
+        lline <= ev_lline;
+        addr <= {ev_sline, {LINE_OFF_W{1'b0}}};
+        opc <= 4'd0;
+        port <= {PORT_W{1'b0}};
+        socket <= {SOCKET_W{1'b0}};
+        rtag <= {RTAG_W{1'b0}};
+        aop <= {REQ_AOP_W{1'b0}};
+        asize <= 1'b0;
+        posted <= 1'b0;
+        relaxed <= 1'b0;
+        stream <= {STREAM_W{1'b0}};
+        epoch <= 1'b0;
+        full_q <= 1'b0;
+      end else begin
+        lline <= alloc_lline;
+        addr <= alloc_flit[REQ_ADDR_LSB+:SYS_ADDR_W];
+        opc <= alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
+        port <= alloc_port;
+        socket <= alloc_socket;
+        rtag <= alloc_flit[REQ_RTAG_LSB+:RTAG_W];
+        aop <= alloc_flit[REQ_AOP_LSB+:REQ_AOP_W];
+        asize <= alloc_flit[REQ_ASIZE_BIT];
+        posted <= alloc_flit[REQ_POSTED_BIT];
+        relaxed <= alloc_flit[REQ_RELAXED_BIT];
+        stream <= alloc_flit[REQ_STREAM_LSB+:STREAM_W];
+        epoch <= alloc_epoch;
+        full_q <= alloc_flit[REQ_FULL_BIT];
+      end
+    end
+
+    if (take_r && (st_q == S_ISSUE)) begin
+      listed <= {NUM_SOCKETS{1'b0}};
+      lst_state <= PFS_I;
+      lst_owner <= {PFE_OWNER_W{1'b0}};
+      targets <= bcast_targets;
+    end else if (r_hit && (st_q == S_LOOK)) begin
+      way <= r_way;
+      listed <= r_listed;
+      lst_state <= r_lst_state;
+      lst_owner <= r_lst_owner;
+      targets <= r_targets;
+      upd_state <= r_upd_state;
+      upd_owner <= r_upd_owner;
+      upd_sharers <= r_upd_sharers;
+    end
+
+    if (q_hit && (st_q == S_PRBW)) begin
+      upd_state   <= q_upd_state;
+      upd_owner   <= q_upd_owner;
+      upd_sharers <= q_upd_sharers;
+    end
+  end
+
+  // scheduler requests
+  assign valid = (st_q != S_IDLE);
+  assign mrd_ready = mrd_req_q;
+  assign pf_ready = ((st_q == S_ISSUE) && lookup_ok) || (st_q == S_UPD);
+  assign pf_update = (st_q == S_UPD);
+  assign prb_ready = (st_q == S_PRB);
+  assign rsp_ready = (st_q == S_RSP) || (st_q == S_PULL);
+  assign rsv_ready = (st_q == S_RSV);
+  assign mwr_ready = (st_q == S_MWR);
+  assign mwr_poison = sock_poison_q;
+  assign merge = merge_q;
+  assign ack_open = (st_q == S_ACK);
+  assign pull_open = (st_q == S_PULLW) && !wr_seen_q;
+  assign cancel_ok = op_writeback;
+  assign chained = (st_q == S_CHAIN);
+  assign ev_notify = notify_q;
+  assign done = (st_q == S_DONE) && !notify_q;
+
+  // response header fields
+  always @(*) begin
+    rsp_state  = CST_I;
+    rsp_status = STS_OK;
+    rsp_data   = 1'b0;
+    if (st_q == S_PULL) begin
+      rsp_opc = RSP_PULL;
+    end else if (data_rsp) begin
+      rsp_opc  = RSP_DATA;
+      rsp_data = 1'b1;
+      if (err_q) begin
+        rsp_status = STS_ERROR;
+      end else begin
+        rsp_state  = grant_q;
+        rsp_status = (dirty_q ? sock_poison_q : mem_poison_q) ? STS_POISON : STS_OK;
+      end
+    end else if (op_upgrade && !err_q) begin
+      rsp_opc   = RSP_UPG_GRANT;
+      rsp_state = CST_M;
+    end else begin
+      rsp_opc = RSP_DONE;
+      rsp_status = err_q ? STS_ERROR : STS_OK;
+    end
+  end
+
+endmodule
