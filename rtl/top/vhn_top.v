@@ -69,9 +69,12 @@ module vhn_top #(
     reconfig_busy
 );
 
+  // the shared include files define more names than the top uses
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
   `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
