@@ -1,0 +1,443 @@
+module vhn_tracker_chk #(
+    parameter int TRK_N = 128,
+    parameter int TRK_WB_N = 4,
+    parameter int TRK_EV_N = 20
+) (
+    clk,
+    rst_n,
+    rcfg_mode,
+    rcfg_socket_en,
+    reg_port_socket,
+    ing_req_valid_s1,
+    ing_req_flit_s1,
+    trk_gen_ok,
+    trk_wb_ok,
+    trk_alloc_valid,
+    trk_alloc_tid,
+    amap_req_valid_s3,
+    amap_req_port_s3,
+    amap_req_flit_s3,
+    amap_req_lline_s3,
+    amap_req_dec_s3,
+    amap_req_epoch_s3,
+    trk_pf_valid,
+    trk_pf_op,
+    trk_pf_tid,
+    trk_pf_lline,
+    trk_pf_way,
+    trk_pf_state,
+    trk_pf_owner,
+    trk_pf_sharers,
+    pf_trk_ready,
+    pf_rsp_valid_p3,
+    pf_rsp_tid_p3,
+    pf_rsp_result_p3,
+    pf_rsp_way_p3,
+    pf_rsp_state_p3,
+    pf_rsp_owner_p3,
+    pf_rsp_sharers_p3,
+    pf_rsp_uerr_p3,
+    pf_upd_done_valid,
+    pf_upd_done_tid,
+    bie_ev_valid,
+    bie_ev_lline,
+    bie_ev_sline,
+    bie_ev_way,
+    trk_ev_ready,
+    trk_ev_ok,
+    trk_ev_tid,
+    trk_ev_retire_valid,
+    trk_ev_retire_tid,
+    bie_release_valid,
+    bie_release_tid,
+    trk_prb_valid,
+    trk_prb_tid,
+    trk_prb_opc,
+    trk_prb_sline,
+    trk_prb_targets,
+    prb_trk_ready,
+    prb_done_valid,
+    prb_done_tid,
+    prb_done_dirty,
+    prb_done_holders,
+    prb_done_owner_valid,
+    prb_done_owner,
+    ing_rsp_valid,
+    ing_rsp_hdr,
+    trk_merge_vec,
+    trk_mrd_valid,
+    trk_mrd_tid,
+    trk_mrd_lline,
+    mem_mrd_ready,
+    mem_mrd_done_valid,
+    mem_mrd_done_tid,
+    mem_mrd_done_poison,
+    trk_mwr_valid,
+    trk_mwr_tid,
+    trk_mwr_lline,
+    trk_mwr_poison,
+    mem_mwr_ready,
+    trk_rsv_valid,
+    trk_rsv_tid,
+    mem_rsv_ready,
+    mem_wr_done_valid,
+    mem_wr_done_tid,
+    aio_query_tid,
+    trk_aio_lline,
+    trk_aio_addr,
+    trk_aio_opc,
+    trk_aio_aop,
+    trk_aio_asize,
+    aio_done_valid,
+    aio_done_tid,
+    trk_rsp_valid,
+    trk_rsp_port,
+    trk_rsp_hdr,
+    egr_rsp_ready,
+    rcfg_snap,
+    trk_snap_empty,
+    trk_err_valid,
+    trk_err_code,
+    trk_err_addr,
+    ent_valid,
+    ent_linked,
+    ent_chained,
+    ent_done,
+    ent_lline,
+    req_vec,
+    ev_vec,
+    retire_vec,
+    snap_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_pf.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int EV_LO = TRK_N - TRK_EV_N;
+
+  // only a part of the port list is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic clk;
+  input logic rst_n;
+  input logic [1:0] rcfg_mode;
+  input logic [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
+  input logic ing_req_valid_s1;
+  input logic [REQ_W-1:0] ing_req_flit_s1;
+  input logic trk_gen_ok;
+  input logic trk_wb_ok;
+  input logic trk_alloc_valid;
+  input logic [HTAG_W-1:0] trk_alloc_tid;
+  input logic amap_req_valid_s3;
+  input logic [PORT_W-1:0] amap_req_port_s3;
+  input logic [REQ_W-1:0] amap_req_flit_s3;
+  input logic [LOCAL_LINE_W-1:0] amap_req_lline_s3;
+  input logic [1:0] amap_req_dec_s3;
+  input logic amap_req_epoch_s3;
+  input logic trk_pf_valid;
+  input logic [1:0] trk_pf_op;
+  input logic [HTAG_W-1:0] trk_pf_tid;
+  input logic [LOCAL_LINE_W-1:0] trk_pf_lline;
+  input logic [PF_WAY_W-1:0] trk_pf_way;
+  input logic [1:0] trk_pf_state;
+  input logic [PFE_OWNER_W-1:0] trk_pf_owner;
+  input logic [PFE_SHARERS_W-1:0] trk_pf_sharers;
+  input logic pf_trk_ready;
+  input logic pf_rsp_valid_p3;
+  input logic [HTAG_W-1:0] pf_rsp_tid_p3;
+  input logic [1:0] pf_rsp_result_p3;
+  input logic [PF_WAY_W-1:0] pf_rsp_way_p3;
+  input logic [1:0] pf_rsp_state_p3;
+  input logic [PFE_OWNER_W-1:0] pf_rsp_owner_p3;
+  input logic [PFE_SHARERS_W-1:0] pf_rsp_sharers_p3;
+  input logic pf_rsp_uerr_p3;
+  input logic pf_upd_done_valid;
+  input logic [HTAG_W-1:0] pf_upd_done_tid;
+  input logic bie_ev_valid;
+  input logic [LOCAL_LINE_W-1:0] bie_ev_lline;
+  input logic [LINE_ADDR_W-1:0] bie_ev_sline;
+  input logic [PF_WAY_W-1:0] bie_ev_way;
+  input logic trk_ev_ready;
+  input logic trk_ev_ok;
+  input logic [HTAG_W-1:0] trk_ev_tid;
+  input logic trk_ev_retire_valid;
+  input logic [HTAG_W-1:0] trk_ev_retire_tid;
+  input logic bie_release_valid;
+  input logic [HTAG_W-1:0] bie_release_tid;
+  input logic trk_prb_valid;
+  input logic [HTAG_W-1:0] trk_prb_tid;
+  input logic [2:0] trk_prb_opc;
+  input logic [LINE_ADDR_W-1:0] trk_prb_sline;
+  input logic [NUM_SOCKETS-1:0] trk_prb_targets;
+  input logic prb_trk_ready;
+  input logic prb_done_valid;
+  input logic [HTAG_W-1:0] prb_done_tid;
+  input logic prb_done_dirty;
+  input logic [NUM_SOCKETS-1:0] prb_done_holders;
+  input logic prb_done_owner_valid;
+  input logic [SOCKET_W-1:0] prb_done_owner;
+  input logic [NUM_PORTS-1:0] ing_rsp_valid;
+  input logic [NUM_PORTS*RSP_HDR_W-1:0] ing_rsp_hdr;
+  input logic [TRK_N-1:0] trk_merge_vec;
+  input logic trk_mrd_valid;
+  input logic [HTAG_W-1:0] trk_mrd_tid;
+  input logic [LOCAL_LINE_W-1:0] trk_mrd_lline;
+  input logic mem_mrd_ready;
+  input logic mem_mrd_done_valid;
+  input logic [HTAG_W-1:0] mem_mrd_done_tid;
+  input logic mem_mrd_done_poison;
+  input logic trk_mwr_valid;
+  input logic [HTAG_W-1:0] trk_mwr_tid;
+  input logic [LOCAL_LINE_W-1:0] trk_mwr_lline;
+  input logic trk_mwr_poison;
+  input logic mem_mwr_ready;
+  input logic trk_rsv_valid;
+  input logic [HTAG_W-1:0] trk_rsv_tid;
+  input logic mem_rsv_ready;
+  input logic mem_wr_done_valid;
+  input logic [HTAG_W-1:0] mem_wr_done_tid;
+  input logic [HTAG_W-1:0] aio_query_tid;
+  input logic [LOCAL_LINE_W-1:0] trk_aio_lline;
+  input logic [SYS_ADDR_W-1:0] trk_aio_addr;
+  input logic [3:0] trk_aio_opc;
+  input logic [REQ_AOP_W-1:0] trk_aio_aop;
+  input logic trk_aio_asize;
+  input logic aio_done_valid;
+  input logic [HTAG_W-1:0] aio_done_tid;
+  input logic trk_rsp_valid;
+  input logic [PORT_W-1:0] trk_rsp_port;
+  input logic [RSP_HDR_W-1:0] trk_rsp_hdr;
+  input logic [NUM_PORTS-1:0] egr_rsp_ready;
+  input logic rcfg_snap;
+  input logic trk_snap_empty;
+  input logic trk_err_valid;
+  input logic [3:0] trk_err_code;
+  input logic [LINE_ADDR_W-1:0] trk_err_addr;
+
+  // entry table inside the tracker
+  input logic [TRK_N-1:0] ent_valid;
+  input logic [TRK_N-1:0] ent_linked;
+  input logic [TRK_N-1:0] ent_chained;
+  input logic [TRK_N-1:0] ent_done;
+  input logic [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
+  input logic [TRK_N-1:0] req_vec;
+  input logic [TRK_N-1:0] ev_vec;
+  input logic [TRK_N-1:0] retire_vec;
+  input logic [TRK_N-1:0] snap_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int TID_W = $clog2(TRK_N);
+
+  wire [3:0] s1_opc = ing_req_flit_s1[REQ_OPC_LSB+:REQ_OPC_W];
+  wire pf_take = trk_pf_valid && pf_trk_ready;
+  wire pf_lookup_take = pf_take && (trk_pf_op != PFOP_UPDATE);
+  wire pf_update_take = pf_take && (trk_pf_op == PFOP_UPDATE);
+  wire mrd_take = trk_mrd_valid && mem_mrd_ready;
+  wire ev_take = bie_ev_valid && trk_ev_ready;
+
+  // entries that hold their line
+  logic [TRK_N-1:0] active_q;
+  wire [TRK_N-1:0] active = ent_valid & ent_linked & ~ent_chained;
+  wire [TRK_N-1:0] started = active & ~active_q;
+
+  // work outstanding per entry, rebuilt from the ports
+  logic [TRK_N-1:0] read_open;
+  logic [TRK_N-1:0] lookup_open;
+  logic [TRK_N-1:0] update_open;
+  logic [TRK_N-1:0] evict_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open <= '0;
+      lookup_open <= '0;
+      update_open <= '0;
+      evict_open <= '0;
+      active_q <= '0;
+    end else begin
+      if (mrd_take) read_open[trk_mrd_tid[TID_W-1:0]] <= 1'b1;
+      if (mem_mrd_done_valid) read_open[mem_mrd_done_tid[TID_W-1:0]] <= 1'b0;
+      if (pf_lookup_take) lookup_open[trk_pf_tid[TID_W-1:0]] <= 1'b1;
+      if (pf_rsp_valid_p3) lookup_open[pf_rsp_tid_p3[TID_W-1:0]] <= 1'b0;
+      if (pf_update_take) update_open[trk_pf_tid[TID_W-1:0]] <= 1'b1;
+      if (pf_upd_done_valid) update_open[pf_upd_done_tid[TID_W-1:0]] <= 1'b0;
+      if (ev_take) evict_open[trk_ev_tid[TID_W-1:0]] <= 1'b1;
+      if (trk_ev_retire_valid) evict_open[trk_ev_retire_tid[TID_W-1:0]] <= 1'b0;
+      active_q <= active;
+    end
+  end
+
+  logic line_shared;
+
+  always_comb begin
+    line_shared = 1'b0;
+    for (int i = 0; i < TRK_N; i++) begin
+      if (started[i]) begin
+        for (int j = 0; j < TRK_N; j++) begin
+          if ((j != i) && active[j] &&
+              (ent_lline[j*LOCAL_LINE_W+:LOCAL_LINE_W] == ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W])) begin
+            line_shared = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_line_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_shared)
+  else $error("two transactions active on one line");
+
+  // reservations and allocation
+  a_pick_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_req_valid_s1 |-> ((s1_opc == REQ_WRITEBACK) ? trk_wb_ok : trk_gen_ok))
+  else $error("request picked without pool room");
+
+  a_decode_stages :
+  assert property (@(posedge clk) disable iff (!rst_n) amap_req_valid_s3 == $past(
+      ing_req_valid_s1, 2
+  ))
+  else $error("decode stages are not two cycles");
+
+  a_alloc_every :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_alloc_valid == $past(amap_req_valid_s3))
+  else $error("decoded request not allocated in the next cycle");
+
+  a_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_alloc_valid |-> !ent_valid[trk_alloc_tid[TID_W-1:0]] && (int'(trk_alloc_tid) < EV_LO) &&
+        (req_vec == (TRK_N'(1) << trk_alloc_tid)))
+  else $error("allocation into a busy entry or outside the request pools");
+
+  a_alloc_vec :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_vec & ev_vec) == '0 && $onehot0(ev_vec))
+  else $error("two allocations into one entry");
+
+  a_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_alloc_valid && ($past(
+      amap_req_flit_s3[REQ_OPC_LSB+:REQ_OPC_W]
+  ) != REQ_WRITEBACK) |-> (int'(trk_alloc_tid) < EV_LO - TRK_WB_N))
+  else $error("request other than a write-back in the write-back pool");
+
+  a_ev_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_take |-> (int'(trk_ev_tid) >= EV_LO) && (int'(trk_ev_tid) < TRK_N) &&
+        !ent_valid[trk_ev_tid[TID_W-1:0]] && !evict_open[trk_ev_tid[TID_W-1:0]])
+  else $error("eviction accepted into a busy entry");
+
+  a_ev_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_ev_ok |-> trk_ev_ready)
+  else $error("eviction room announced without a free entry");
+
+  a_ev_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bie_ev_valid && !trk_ev_ready |=> bie_ev_valid && $stable(
+      {bie_ev_lline, bie_ev_sline, bie_ev_way}
+  ))
+  else $error("eviction request dropped or changed while waiting");
+
+  a_ev_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ev_retire_valid |-> evict_open[trk_ev_retire_tid[TID_W-1:0]])
+  else $error("eviction released twice or never accepted");
+
+  // valid held until ready, payload stable
+  a_pf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_pf_valid && !pf_trk_ready |=> trk_pf_valid && $stable(
+      {trk_pf_op, trk_pf_tid, trk_pf_lline, trk_pf_way, trk_pf_state, trk_pf_owner, trk_pf_sharers}
+  ))
+  else $error("probe-filter operation dropped or changed while waiting");
+
+  a_prb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_prb_valid && !prb_trk_ready |=> trk_prb_valid && $stable(
+      {trk_prb_tid, trk_prb_opc, trk_prb_sline, trk_prb_targets}
+  ))
+  else $error("probe job dropped or changed while waiting");
+
+  a_mrd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mrd_valid && !mem_mrd_ready |=> trk_mrd_valid && $stable(
+      {trk_mrd_tid, trk_mrd_lline}
+  ))
+  else $error("memory read dropped or changed while waiting");
+
+  a_mwr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mwr_valid && !mem_mwr_ready |=> trk_mwr_valid && $stable(
+      {trk_mwr_tid, trk_mwr_lline, trk_mwr_poison}
+  ))
+  else $error("memory write dropped or changed while waiting");
+
+  a_rsv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_rsv_valid && !mem_rsv_ready |=> trk_rsv_valid && $stable(
+      trk_rsv_tid
+  ))
+  else $error("write-buffer reservation dropped or changed while waiting");
+
+  a_rsp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_rsp_valid |-> egr_rsp_ready[trk_rsp_port] &&
+        ent_valid[trk_rsp_hdr[RSP_HTAG_LSB+:TID_W]])
+  else $error("response to a full port or from an idle entry");
+
+  a_rsp_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_rsp_valid |-> trk_rsp_hdr[RSP_DATA_BIT] == (trk_rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_DATA))
+  else $error("data bit disagrees with the response opcode");
+
+  // one read per tracker index on AXI, one lookup and one update per entry at a time
+  a_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mrd_take |-> !read_open[trk_mrd_tid[TID_W-1:0]] && ent_valid[trk_mrd_tid[TID_W-1:0]])
+  else $error("second memory read with an index already on AXI");
+
+  a_read_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_mrd_done_valid |-> read_open[mem_mrd_done_tid[TID_W-1:0]])
+  else $error("read completion with no read outstanding");
+
+  a_lookup_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pf_take |-> !lookup_open[trk_pf_tid[TID_W-1:0]] && !update_open[trk_pf_tid[TID_W-1:0]])
+  else $error("probe-filter operation while the entry has one outstanding");
+
+  // an entry retires only after its read has returned and its update has passed P1
+  a_retire_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (retire_vec & (read_open | lookup_open | update_open | ~ent_done)) == '0)
+  else $error("entry retired with work outstanding");
+
+  a_retire_evict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (retire_vec & evict_open & ~(trk_ev_retire_valid ? (TRK_N'(1) << trk_ev_retire_tid) : '0)) == '0)
+  else $error("eviction retired before its waiter was released");
+
+  a_merge_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_merge_vec & ~ent_valid) == '0)
+  else $error("merge routing for an idle entry");
+
+  a_snap_subset :
+  assert property (@(posedge clk) disable iff (!rst_n) (snap_q & ~ent_valid) == '0)
+  else $error("snapshot holds an idle entry");
+
+  a_snap_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_snap_empty == (snap_q == '0))
+  else $error("snapshot empty flag disagrees with the snapshot");
+
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_err_valid |-> (trk_err_code == ERR_DECODE) || (trk_err_code == ERR_UNEXPECTED))
+  else $error("tracker error with an unknown code");
+
+endmodule
+
+bind vhn_tracker vhn_tracker_chk #(
+    .TRK_N(TRK_N),
+    .TRK_WB_N(TRK_WB_N),
+    .TRK_EV_N(TRK_EV_N)
+) u_chk (.*);
