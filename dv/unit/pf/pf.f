@@ -1,0 +1,21 @@
++incdir+rtl/include
++incdir+dv/unit/pf
+-y rtl/addr_map
+-y rtl/atomic_io
+-y rtl/bie
+-y rtl/common
+-y rtl/databuf
+-y rtl/egress
+-y rtl/ingress
+-y rtl/mem
+-y rtl/pf
+-y rtl/probe
+-y rtl/ras
+-y rtl/reconfig
+-y rtl/regs
+-y rtl/top
+-y rtl/tracker
++libext+.v
+rtl/pf/vhn_pf.v
+dv/unit/pf/pf_ram_inject.sv
+dv/unit/pf/tb_pf.sv
