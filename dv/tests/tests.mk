@@ -1,5 +1,6 @@
 # top-level tests: make test runs them all, make perf the latency and throughput measurements
-# each test sets NAME_TEST (the +TEST name), NAME_SEED, and optionally NAME_ARGS and NAME_PARAMS
+# each test sets NAME_TEST (the +TEST name), NAME_SEED, and optionally NAME_ARGS and NAME_PARAMS;
+# a unit test also sets NAME_FILES and NAME_TOP in place of the top-level testbench
 
 TEST_DIR := build/test
 TB_F := dv/tb/tb.f
@@ -16,6 +17,8 @@ $(1)_TEST := $(2)
 $(1)_SEED := $(3)
 $(1)_ARGS := $(4)
 $(1)_PARAMS := $(5)
+$(1)_FILES := $(6)
+$(1)_TOP := $(7)
 endef
 
 $(eval $(call add_test,apb,apb,1,,$(SMALL)))
@@ -42,6 +45,21 @@ $(eval $(call add_test,random_full_1,random,3,+MODE=mixed +CYCLES=10000,))
 $(eval $(call add_test,perf_latency,perf_latency,1,,))
 $(eval $(call add_test,perf_throughput,perf_throughput,1,+WATCHDOG=100000,))
 
+# unit testbenches of the probe filter and the tracker
+PF_UNIT := -f dv/unit/pf/pf.f
+PF_SMALL := -GPF_SETS=16 -GTRK_N=16
+
+$(eval $(call add_test,pf_basic,basic,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_evict,evict,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_clear,clear,1,,-GPF_SETS=32 -GTRK_N=16,$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_order,order,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_throughput,throughput,1,,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_ecc,ecc,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_reset,reset,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_random_1,random,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_random_2,random,2,+WAYS=0ff7,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_random_3,random,3,+LINES=40 +OPS=100,-GPF_SETS=16 -GTRK_N=32,$(PF_UNIT),tb_pf))
+
 PERF_TESTS := perf_latency perf_throughput
 
 .PHONY: test perf $(addprefix run-,$(TESTS))
@@ -50,7 +68,7 @@ $(addprefix run-,$(TESTS)): run-%:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/$*.log $(TEST_DIR)/$*.rc
 	@echo "run $*"
-	@$(SIM_RUN) -f $(RTL_F) -f $(TB_F) $(CHECKERS) --top tb --seed $($*_SEED) \
+	@$(SIM_RUN) $(or $($*_FILES),-f $(RTL_F) -f $(TB_F)) $(CHECKERS) --top $(or $($*_TOP),tb) --seed $($*_SEED) \
 	  +SEED=$($*_SEED) +TEST=$($*_TEST) $($*_ARGS) $($*_PARAMS) >$(TEST_DIR)/$*.log 2>&1; \
 	  echo $$? >$(TEST_DIR)/$*.rc
 
