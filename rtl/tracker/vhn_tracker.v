@@ -104,7 +104,7 @@ module vhn_tracker #(
     trk_err_code,
     trk_err_addr
 );
-  // shared definitions; each module uses a part of them
+  // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
@@ -913,7 +913,7 @@ module vhn_tracker #(
   assign trk_mrd_tid   = mrd_id;
   assign trk_mrd_lline = mrd_lline;
 
-  // probe-filter operations; evictions and non-allocating requests look up only
+  // only a cache read that misses reserves a way
   wire pf_ev = (pf_id >= EV_LO[HTAG_W-1:0]);
   wire pf_alloc_op = !pf_ev && ((pf_opc == REQ_RD_SHARED) || (pf_opc == REQ_RD_EXCL) ||
       (pf_opc == REQ_UPGRADE));
@@ -1006,7 +1006,7 @@ module vhn_tracker #(
 
   assign trk_snap_empty = snap_empty_q;
 
-  // errors: a decode error at allocation, else the first unexpected response
+  // a decode error at allocation wins over an unexpected response
   reg err_valid_q;
   reg [3:0] err_code_q;
   reg [LINE_ADDR_W-1:0] err_addr_q;

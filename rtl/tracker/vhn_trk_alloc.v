@@ -49,7 +49,7 @@ module vhn_trk_alloc #(
     ev_way
 );
 
-  // shared definitions; each module uses a part of them
+  // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
@@ -285,7 +285,7 @@ module vhn_trk_alloc #(
     end
   end
 
-  // the youngest entry of the line is its tail; a new entry waits for it
+  // a new entry waits for the youngest entry of its line, the tail
   reg [TRK_N-1:0] tail_q;
   wire [TRK_N-1:0] req_pred = (s4_valid_q && s4_linked_q) ? (req_match_q & tail_q & ent_valid) :
       {TRK_N{1'b0}};

@@ -108,7 +108,7 @@ module vhn_trk_entry #(
     done
 );
 
-  // shared definitions; each module uses a part of them
+  // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
@@ -343,7 +343,7 @@ module vhn_trk_entry #(
   wire op_coherent = op_rd_shared || op_rd_excl || op_upgrade;
   wire op_posted = (opc == REQ_NC_WRITE) && posted && !EV;
 
-  // the speculative read goes out with the lookup; an upgrade reads only when its copy cannot be confirmed
+  // an upgrade reads memory only when its copy cannot be confirmed
   function automatic read_at_start;
     input [3:0] code;
     input full_line;
@@ -578,7 +578,7 @@ module vhn_trk_entry #(
         end
       end
 
-      // merged data goes to atomics and I/O; a whole line lands in the slot
+      // merged data goes to atomics and I/O, a whole line to the slot
       S_PULLW: begin
         if (op_merge) begin
           if (wr_in && !wr_cancel) begin
@@ -659,7 +659,7 @@ module vhn_trk_entry #(
         end
       end
 
-      // the reserved way is written only after the victim's eviction has retired
+      // the reserved way is written only once the victim's eviction has released it
       S_EVW: begin
         if (released_d) begin
           st_d = step_state(STEP_UPD, 1'b0, 1'b0, 1'b0, 1'b0, pfon_q && has_way_q,

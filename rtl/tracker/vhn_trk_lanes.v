@@ -17,7 +17,7 @@ module vhn_trk_lanes #(
     unexp_addr
 );
 
-  // shared definitions; each module uses a part of them
+  // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   /* verilator lint_on UNUSEDPARAM */

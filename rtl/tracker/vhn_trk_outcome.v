@@ -18,7 +18,7 @@ module vhn_trk_outcome (
     mwr_due
 );
 
-  // shared definitions; each module uses a part of them
+  // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
@@ -78,7 +78,7 @@ module vhn_trk_outcome (
   wire [NUM_SOCKETS-1:0] probe_owner = own_oh & probed_vec & ~req_mask;
   wire [NUM_SOCKETS-1:0] probe_sharers = holders & probed_vec & ~req_mask & ~probe_owner;
 
-  // a read probe leaves the owner in its listed role; a downgrade leaves it in O
+  // a read probe leaves the owner in its listed role, a downgrade leaves it in O
   wire owner_was_listed = |(lst_own_oh & probe_owner);
   wire probe_owner_em = op_nc_read && (owner_was_listed ? (lst_state == PFS_EM) :
       ((probe_sharers | keep_sharers | keep_owner) == {NUM_SOCKETS{1'b0}}));

@@ -52,7 +52,7 @@ module vhn_trk_result #(
     q_upd_sharers
 );
 
-  // shared definitions; each module uses a part of them
+  // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
@@ -220,7 +220,9 @@ module vhn_trk_result #(
   wire [NUM_SOCKETS-1:0] r_req_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << r_socket;
 
   assign r_replay = (r_result_q == PFR_REPLAY);
-  assign r_has_way = r_hit || (r_alloc_op && ((r_result_q == PFR_MISS) || (r_result_q == PFR_EVICT)));
+  // after an uncorrectable error only an allocating lookup writes, to free its reserved way
+  assign r_has_way = (r_hit && (r_alloc_op || !r_uerr_q)) ||
+      (r_alloc_op && ((r_result_q == PFR_MISS) || (r_result_q == PFR_EVICT)));
   assign r_way = r_way_q;
   assign r_evict = (r_result_q == PFR_EVICT);
   assign r_ev_miss = r_is_ev && !r_hit && !r_uerr_q;
