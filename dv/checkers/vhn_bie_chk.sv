@@ -30,7 +30,7 @@ module vhn_bie_chk #(
     bie_err_addr,
     count_q,
     undecoded_q,
-    used_q,
+    claimed_q,
     waiter_valid_q
 );
 
@@ -41,7 +41,7 @@ module vhn_bie_chk #(
 
   localparam int TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
   localparam int EV_DEPTH = 4;
-  localparam int USED_W = $clog2(TRK_N + 1) + 1;
+  localparam int CLAIMED_W = $clog2(TRK_N + 1) + 1;
 
   input logic clk;
   input logic rst_n;
@@ -71,7 +71,7 @@ module vhn_bie_chk #(
   input logic [LINE_ADDR_W-1:0] bie_err_addr;
   input logic [2:0] count_q;
   input logic [2:0] undecoded_q;
-  input logic [USED_W-1:0] used_q;
+  input logic [CLAIMED_W-1:0] claimed_q;
   input logic [TRK_N-1:0] waiter_valid_q;
 
   // victims are taken only when room was promised
@@ -96,7 +96,7 @@ module vhn_bie_chk #(
   // eviction entries never outrun the pool
   a_pool_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    used_q + (USED_W)'(count_q) <= (USED_W)'(TRK_EV_N))
+    (claimed_q >= (CLAIMED_W)'(count_q)) && (claimed_q <= (CLAIMED_W)'(TRK_EV_N)))
   else $error("more evictions than eviction entries");
 
   // reverse decode answered one cycle later

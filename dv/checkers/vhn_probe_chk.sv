@@ -133,7 +133,7 @@ module vhn_probe_chk #(
 
   // completions
   a_done_source :
-  assert property (@(posedge clk) disable iff (!rst_n) prb_done_valid |-> $past(|done_q))
+  assert property (@(posedge clk) disable iff (!rst_n) prb_done_valid |-> $past(|done_q, 2))
   else $error("completion with nothing done");
 
   a_done_cleared :

@@ -77,7 +77,7 @@ module vhn_bie #(
   localparam integer EV_DEPTH = 4;
   localparam integer PTR_W = 2;
   localparam integer COUNT_W = 3;
-  localparam integer USED_W = $clog2(TRK_N + 1) + 1;
+  localparam integer CLAIMED_W = $clog2(TRK_N + 1) + 1;
 
   // eviction queue: victims wait here for the reverse decode and for an eviction entry
   reg [LOCAL_LINE_W-1:0] slot_lline_q[0:EV_DEPTH-1];
@@ -93,7 +93,7 @@ module vhn_bie #(
   reg rev_busy_q;
   reg [PTR_W-1:0] rev_slot_q;
   reg ev_ok_q;
-  reg [USED_W-1:0] used_q;
+  reg [CLAIMED_W-1:0] claimed_q;
 
   wire push = pf_ev_valid_p3;
   wire pop = bie_ev_valid && trk_ev_ready;
@@ -101,10 +101,12 @@ module vhn_bie #(
   wire rev_done = rev_busy_q && amap_rev_valid;
   wire [COUNT_W-1:0] count_next = count_q + {{(COUNT_W - 1) {1'b0}}, push} -
                                   {{(COUNT_W - 1) {1'b0}}, pop};
-  wire retire;
-  wire [USED_W-1:0] used_next = used_q + {{(USED_W - 1) {1'b0}}, pop} -
-                                {{(USED_W - 1) {1'b0}}, retire};
-  wire [USED_W-1:0] claimed_next = used_next + {{(USED_W - COUNT_W) {1'b0}}, count_next};
+  reg release_valid_q;
+
+  // victims queued or holding an eviction entry; an entry is counted free a cycle after it retires
+  wire [CLAIMED_W-1:0] claimed_next = claimed_q + {{(CLAIMED_W - 1) {1'b0}}, push} -
+                                   {{(CLAIMED_W - 1) {1'b0}}, release_valid_q};
+  wire [COUNT_W-1:0] count_push = count_q + {{(COUNT_W - 1) {1'b0}}, push};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,7 +118,7 @@ module vhn_bie #(
       slot_decoded_q <= {EV_DEPTH{1'b0}};
       rev_busy_q <= 1'b0;
       ev_ok_q <= 1'b0;
-      used_q <= {USED_W{1'b0}};
+      claimed_q <= {CLAIMED_W{1'b0}};
     end else begin
       if (push) begin
         tail_q <= tail_q + 1'b1;
@@ -135,10 +137,10 @@ module vhn_bie #(
       undecoded_q <= undecoded_q + {{(COUNT_W - 1) {1'b0}}, push} -
                      {{(COUNT_W - 1) {1'b0}}, rev_issue};
       rev_busy_q <= rev_issue;
-      used_q <= used_next;
+      claimed_q <= claimed_next;
       // every queued victim already has an eviction entry to go to, so the queue never waits
-      ev_ok_q <= trk_ev_ok && (count_next < EV_DEPTH[COUNT_W-1:0]) &&
-          (claimed_next < TRK_EV_N[USED_W-1:0]);
+      ev_ok_q <= trk_ev_ok && (count_push < EV_DEPTH[COUNT_W-1:0]) &&
+          (claimed_next < TRK_EV_N[CLAIMED_W-1:0]);
     end
   end
 
@@ -173,13 +175,10 @@ module vhn_bie #(
   // waiter of each eviction entry
   reg [TRK_N-1:0] waiter_valid_q;
   reg [HTAG_W-1:0] waiter_q[0:TRK_N-1];
-  reg release_valid_q;
   reg [HTAG_W-1:0] release_tid_q;
 
   wire [TID_W-1:0] alloc_row = trk_ev_tid[TID_W-1:0];
   wire [TID_W-1:0] retire_row = trk_ev_retire_tid[TID_W-1:0];
-
-  assign retire = trk_ev_retire_valid && waiter_valid_q[retire_row];
 
   // tids are HTAG_W bits at every size, and only the low bits index the table
   wire [HTAG_W-1:0] unused_tids = trk_ev_tid ^ trk_ev_retire_tid;
@@ -198,7 +197,7 @@ module vhn_bie #(
           waiter_valid_q[r] <= 1'b0;
         end
       end
-      release_valid_q <= retire;
+      release_valid_q <= trk_ev_retire_valid && waiter_valid_q[retire_row];
     end
   end
 

@@ -1,7 +1,6 @@
 module vhn_bie_victim (
     way_valid,
-    way_state,
-    way_sharers,
+    way_count,
     way_usable,
     victim_found,
     victim_free,
@@ -17,28 +16,19 @@ module vhn_bie_victim (
   localparam integer KEY_W = COUNT_W + 1;
 
   input wire [PF_WAYS-1:0] way_valid;
-  input wire [PF_WAYS*PFE_STATE_W-1:0] way_state;
-  input wire [PF_WAYS*PFE_SHARERS_W-1:0] way_sharers;
+  input wire [PF_WAYS*COUNT_W-1:0] way_count;
   input wire [PF_WAYS-1:0] way_usable;
   output wire victim_found;
   output wire victim_free;
   output reg [PF_WAY_W-1:0] victim_way;
 
-  // holder count: sharers plus the owner in EM and O
+  // invalid ways first, then the fewest holders
   reg [KEY_W-1:0] key[0:PF_WAYS-1];
-  reg [COUNT_W-1:0] count;
-  reg [PFE_STATE_W-1:0] state;
   integer w;
-  integer s;
 
   always @* begin
     for (w = 0; w < PF_WAYS; w = w + 1) begin
-      state = way_state[w*PFE_STATE_W+:PFE_STATE_W];
-      count = {{(COUNT_W - 1) {1'b0}}, (state == PFS_EM) || (state == PFS_O)};
-      for (s = 0; s < PFE_SHARERS_W; s = s + 1) begin
-        count = count + {{(COUNT_W - 1) {1'b0}}, way_sharers[w*PFE_SHARERS_W+s]};
-      end
-      key[w] = way_valid[w] ? {1'b1, count} : {KEY_W{1'b0}};
+      key[w] = way_valid[w] ? {1'b1, way_count[w*COUNT_W+:COUNT_W]} : {KEY_W{1'b0}};
     end
   end
 

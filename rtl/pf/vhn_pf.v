@@ -95,6 +95,7 @@ module vhn_pf #(
   localparam integer CODE_W = ENTRY_W + PFE_ECC_W;
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_LEVEL_W = 3;
+  localparam integer HOLDER_COUNT_W = 4;
 
   // queued op: {op, tid, line, way, state, owner, sharers}
   localparam integer OPF_SHARERS_LSB = 0;
@@ -342,6 +343,7 @@ module vhn_pf #(
   wire [PF_WAYS-1:0] p2_cerr;
   wire [PF_WAYS-1:0] p2_uerr;
   wire [PF_WAYS-1:0] p2_reserved;
+  wire [PF_WAYS*HOLDER_COUNT_W-1:0] p2_count;
 
   generate
     for (w = 0; w < PF_WAYS; w = w + 1) begin : g_correct
@@ -367,6 +369,21 @@ module vhn_pf #(
           .cerr(p2_cerr[w]),
           .uerr(p2_uerr[w])
       );
+
+      // holders for victim choice: sharers plus the owner in EM and O
+      reg [HOLDER_COUNT_W-1:0] count;
+      reg [PFE_STATE_W-1:0] state;
+      integer c;
+
+      always @* begin
+        state = p2_entry[w*ENTRY_W+PFE_STATE_LSB+:PFE_STATE_W];
+        count = {{(HOLDER_COUNT_W - 1) {1'b0}}, (state == PFS_EM) || (state == PFS_O)};
+        for (c = 0; c < PFE_SHARERS_W; c = c + 1) begin
+          count = count + {{(HOLDER_COUNT_W - 1) {1'b0}}, p2_entry[w*ENTRY_W+PFE_SHARERS_LSB+c]};
+        end
+      end
+
+      assign p2_count[w*HOLDER_COUNT_W+:HOLDER_COUNT_W] = count;
     end
   endgenerate
 
@@ -395,6 +412,7 @@ module vhn_pf #(
   reg p3_cerr_q;
   reg [PF_WAYS-1:0] p3_uerr_q;
   reg [PF_WAYS-1:0] p3_reserved_q;
+  reg [PF_WAYS*HOLDER_COUNT_W-1:0] p3_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,27 +431,23 @@ module vhn_pf #(
       p3_cerr_q <= |p2_cerr;
       p3_uerr_q <= p2_uerr;
       p3_reserved_q <= p2_reserved;
+      p3_count_q <= p2_count;
     end
   end
 
   // P3: tag match over every valid way, reserved ones included
-  wire [TAG_W-1:0] p3_tag = p3_lline_q[LOCAL_LINE_W-1:SET_W];
-  wire [SET_W-1:0] p3_set = p3_lline_q[SET_W-1:0];
+  wire [  TAG_W-1:0] p3_tag = p3_lline_q[LOCAL_LINE_W-1:SET_W];
+  wire [  SET_W-1:0] p3_set = p3_lline_q[SET_W-1:0];
   wire [PF_WAYS-1:0] way_valid;
   wire [PF_WAYS-1:0] way_hit;
-  wire [PF_WAYS*PFE_STATE_W-1:0] way_state;
-  wire [PF_WAYS*PFE_SHARERS_W-1:0] way_sharers;
 
   generate
     for (w = 0; w < PF_WAYS; w = w + 1) begin : g_match
       wire [PFE_STATE_W-1:0] state = p3_entry_q[w*ENTRY_W+PFE_STATE_LSB+:PFE_STATE_W];
       wire [TAG_W-1:0] tag = p3_entry_q[w*ENTRY_W+PFE_TAG_LSB+:TAG_W];
 
-      assign way_state[w*PFE_STATE_W+:PFE_STATE_W] = state;
-      assign way_sharers[w*PFE_SHARERS_W+:PFE_SHARERS_W] =
-          p3_entry_q[w*ENTRY_W+PFE_SHARERS_LSB+:PFE_SHARERS_W];
       assign way_valid[w] = (state != PFS_I) && !p3_uerr_q[w];
-      assign way_hit[w] = way_valid[w] && (tag == p3_tag);
+      assign way_hit[w]   = way_valid[w] && (tag == p3_tag);
     end
   endgenerate
 
@@ -457,8 +471,7 @@ module vhn_pf #(
 
   vhn_bie_victim u_victim (
       .way_valid(way_valid),
-      .way_state(way_state),
-      .way_sharers(way_sharers),
+      .way_count(p3_count_q),
       .way_usable(way_usable),
       .victim_found(victim_found),
       .victim_free(victim_free),

@@ -279,20 +279,52 @@ module vhn_probe #(
     end
   end
 
-  // completion pick, one per cycle
+  // completion pick, one per cycle: round robin over groups of entries, then within the group
+  localparam integer GROUP_N = (TRK_N >= 16) ? 16 : TRK_N;
+  localparam integer GROUPS = TRK_N / GROUP_N;
+
+  wire [GROUPS-1:0] group_req;
+  wire [GROUPS-1:0] group_grant;
+  wire [TRK_N-1:0] member_grant;
   wire [TRK_N-1:0] done_grant;
   reg [TID_W-1:0] done_row;
   integer d;
 
-  vhn_rr_arb #(
-      .N(TRK_N)
-  ) u_done_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(done_q),
-      .advance(1'b1),
-      .grant(done_grant)
-  );
+  genvar gi;
+  generate
+    for (gi = 0; gi < GROUPS; gi = gi + 1) begin : g_done_group
+      assign group_req[gi] = |done_q[gi*GROUP_N+:GROUP_N];
+
+      vhn_rr_arb #(
+          .N(GROUP_N)
+      ) u_member_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req(done_q[gi*GROUP_N+:GROUP_N]),
+          .advance(group_grant[gi]),
+          .grant(member_grant[gi*GROUP_N+:GROUP_N])
+      );
+
+      assign done_grant[gi*GROUP_N+:GROUP_N] =
+          group_grant[gi] ? member_grant[gi*GROUP_N+:GROUP_N] : {GROUP_N{1'b0}};
+    end
+  endgenerate
+
+  generate
+    if (GROUPS > 1) begin : g_group_arb
+      vhn_rr_arb #(
+          .N(GROUPS)
+      ) u_group_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req(group_req),
+          .advance(1'b1),
+          .grant(group_grant)
+      );
+    end else begin : g_one_group
+      assign group_grant = group_req;
+    end
+  endgenerate
 
   always @* begin
     done_row = {TID_W{1'b0}};
@@ -358,7 +390,9 @@ module vhn_probe #(
     end
   end
 
-  // completion, registered
+  // completion: the pick is registered, then its results are read
+  reg pick_valid_q;
+  reg [TID_W-1:0] pick_row_q;
   reg done_valid_q;
   reg [HTAG_W-1:0] done_tid_q;
   reg done_dirty_q;
@@ -368,19 +402,24 @@ module vhn_probe #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_valid_q <= 1'b0;
       done_valid_q <= 1'b0;
     end else begin
-      done_valid_q <= |done_q;
+      pick_valid_q <= |done_q;
+      done_valid_q <= pick_valid_q;
     end
   end
 
   always @(posedge clk) begin
     if (|done_q) begin
-      done_tid_q <= {{(HTAG_W - TID_W) {1'b0}}, done_row};
-      done_dirty_q <= dirty_q[done_row];
-      done_holders_q <= holders_q[done_row];
-      done_owner_valid_q <= owner_valid_q[done_row];
-      done_owner_q <= owner_q[done_row];
+      pick_row_q <= done_row;
+    end
+    if (pick_valid_q) begin
+      done_tid_q <= {{(HTAG_W - TID_W) {1'b0}}, pick_row_q};
+      done_dirty_q <= dirty_q[pick_row_q];
+      done_holders_q <= holders_q[pick_row_q];
+      done_owner_valid_q <= owner_valid_q[pick_row_q];
+      done_owner_q <= owner_q[pick_row_q];
     end
   end
 
