@@ -292,7 +292,11 @@ module vhn_tracker_chk #(
   // reservations and allocation
   a_pick_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_req_valid_s1 |-> ((s1_opc == REQ_WRITEBACK) ? trk_wb_ok : trk_gen_ok))
+    ing_req_valid_s1 |-> ((s1_opc == REQ_WRITEBACK) ? $past(
+      trk_wb_ok
+  ) : $past(
+      trk_gen_ok
+  )))
   else $error("request picked without pool room");
 
   a_decode_stages :

@@ -177,8 +177,9 @@ module vhn_trk_alloc #(
     end
   end
 
-  assign trk_gen_ok = (gen_room_q != {ROOM_W{1'b0}});
-  assign trk_wb_ok  = trk_gen_ok || (wb_room_q != {ROOM_W{1'b0}});
+  // ingress registers its pick, so the room it sees must already exclude the pick shown in s1
+  assign trk_gen_ok = (gen_room_q > {{(ROOM_W - 1) {1'b0}}, pick_gen_pool});
+  assign trk_wb_ok  = trk_gen_ok || (wb_room_q > {{(ROOM_W - 1) {1'b0}}, pick_wb_pool});
 
   // request in the allocation stage
   reg s4_valid_q;
