@@ -103,7 +103,8 @@ module vhn_bie #(
                                   {{(COUNT_W - 1) {1'b0}}, pop};
   reg release_valid_q;
 
-  // victims queued or holding an eviction entry; an entry is counted free a cycle after it retires
+  // victims queued or holding an eviction entry, freed a cycle after retirement to keep the table
+  // read off this path
   wire [CLAIMED_W-1:0] claimed_next = claimed_q + {{(CLAIMED_W - 1) {1'b0}}, push} -
                                    {{(CLAIMED_W - 1) {1'b0}}, release_valid_q};
   wire [COUNT_W-1:0] count_push = count_q + {{(COUNT_W - 1) {1'b0}}, push};

@@ -107,8 +107,9 @@ module vhn_pf #(
   localparam integer OPF_OP_LSB = OPF_TID_LSB + HTAG_W;
   localparam integer OP_W = OPF_OP_LSB + 2;
 
-  // clear sweep; ops are refused until the first sweep after reset has run
+  // clear sweep
   reg clear_busy_q;
+  // ops are refused until the first sweep after reset, because the RAM content is unknown before it
   reg cleared_q;
   reg [ROW_W-1:0] clear_row_q;
 

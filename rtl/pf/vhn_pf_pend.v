@@ -51,7 +51,7 @@ module vhn_pf_pend #(
 
   integer r;
 
-  // valid bits; a tid enters only while it has no update in flight, so both never meet on one row
+  // a tid enters only while it has no update in flight, so enter and leave never meet on one row
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_valid_q <= {TRK_N{1'b0}};

@@ -138,6 +138,7 @@ module vhn_probe #(
   reg [SLOTS-1:0] slot_older_q[0:SLOTS-1];
   reg [SLOTS-1:0] slot_can;
   reg [SLOTS-1:0] slot_pick;
+  reg [NUM_PORTS-1:0] slot_left[0:SLOTS-1];
   reg [NUM_PORTS-1:0] issue_lanes;
   reg [PRB_W-1:0] issue_flit;
   integer s;
@@ -161,6 +162,11 @@ module vhn_probe #(
         issue_flit  = issue_flit | {slot_sline_q[s], slot_htag_q[s], slot_opc_q[s]};
       end
     end
+
+    // lanes whose link went down are dropped without a flit
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_left[s] = slot_ports_q[s] & link_up & ~(slot_pick[s] ? egr_prb_ready : {NUM_PORTS{1'b0}});
+    end
   end
 
   assign prb_egr_valid = issue_lanes;
@@ -168,7 +174,6 @@ module vhn_probe #(
 
   integer a;
 
-  // lanes whose link went down are dropped without a flit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= {SLOTS{1'b0}};
@@ -183,9 +188,8 @@ module vhn_probe #(
           slot_ports_q[a] <= job_ports;
           slot_older_q[a] <= {SLOTS{1'b0}};
         end else if (slot_valid_q[a]) begin
-          slot_ports_q[a] <= slot_ports_q[a] & link_up & ~(slot_pick[a] ? issue_lanes : {NUM_PORTS{1'b0}});
-          if ((slot_ports_q[a] & link_up & ~(slot_pick[a] ? issue_lanes : {NUM_PORTS{1'b0}})) ==
-              {NUM_PORTS{1'b0}}) begin
+          slot_ports_q[a] <= slot_left[a];
+          if (slot_left[a] == {NUM_PORTS{1'b0}}) begin
             slot_valid_q[a] <= 1'b0;
           end
           if (job_alloc) begin
@@ -335,7 +339,7 @@ module vhn_probe #(
     end
   end
 
-  // a link that goes down answers for its socket; an empty target vector completes at once
+  // a link that goes down answers for its socket, and an empty target vector completes at once
   reg [NUM_SOCKETS-1:0] pending_next[0:TRK_N-1];
   integer n;
 
@@ -430,7 +434,7 @@ module vhn_probe #(
   assign prb_done_owner_valid = done_owner_valid_q;
   assign prb_done_owner = done_owner_q;
 
-  // unexpected acks are dropped; the lowest such lane is reported
+  // unexpected acks are dropped, and only the lowest such lane of a cycle is reported
   reg err_valid_q;
   reg [PORT_W-1:0] err_port_q;
   reg [RSP_HDR_W-1:0] err_hdr_q;
