@@ -106,9 +106,11 @@ module vhn_top_port_chk (
   input logic home_ready;
 
   // nothing moves on a port while the logic behind it is in reset
-  a_no_out_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(|prb_out_valid) && !(|rsp_out_valid) && !m_axi_arvalid &&
-                   !m_axi_awvalid && !m_axi_wvalid && !(|req_in_credit) && !(|rsp_in_credit));
+  a_no_probe_in_reset : assert property (@(posedge clk) !rst_n |-> !(|prb_out_valid));
+  a_no_rsp_in_reset : assert property (@(posedge clk) !rst_n |-> !(|rsp_out_valid));
+  a_no_credit_in_reset : assert property (@(posedge clk) !rst_n |-> !(|req_in_credit) && !(|rsp_in_credit));
+  a_no_axi_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
   a_not_ready_in_reset : assert property (@(posedge clk) !rst_n |-> !home_ready);
 
   // the home drives no valid and returns no credit until it is ready

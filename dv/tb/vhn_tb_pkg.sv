@@ -67,7 +67,7 @@ package vhn_tb_pkg;
   } sock_op_e;
 
   typedef struct {
-    sock_op_e op;
+    int op;
     sysaddr_t addr;
     line_t data;
     mask_t mask;
