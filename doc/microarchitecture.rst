@@ -164,8 +164,10 @@ Line chains
 Every line has at most one active entry, the head of its chain. An entry
 allocated on a line that already has a valid entry becomes the tail and
 records its predecessor. When the head retires, or releases the line on its
-``RSP_COMP_ACK``, its successor becomes the head and starts its memory read
-and lookup. Evictions are chained in the same way on the victim line.
+``RSP_COMP_ACK`` once its probe-filter update has passed P1, its successor
+becomes the head and starts its memory read and lookup. The successor's
+lookup must see the update, or in directed mode it could miss a line that the
+predecessor's requester now holds. Evictions are chained in the same way on the victim line.
 ``FLUSH`` and ``FENCE`` are not chained.
 
 Phases
@@ -175,7 +177,8 @@ An entry passes through the phases its request needs, in this order:
 
 1. lookup (directed and warm-up modes), with replay on ``PFR_REPLAY``,
 2. eviction wait, when the lookup returned ``PFR_EVICT``, until the
-   back-invalidation engine releases it,
+   back-invalidation engine releases it, which gates only the probe-filter
+   update of phase 9,
 3. probes, until the probe engine reports all acknowledgments,
 4. order wait, for a posted write held behind an earlier posted write or a
    fence,
@@ -188,7 +191,11 @@ An entry passes through the phases its request needs, in this order:
    established,
 10. retirement.
 
-Phases 3 and 5 overlap. A posted write in the order wait has already done its
+Phases 3 and 5 overlap, and phase 2 runs beside phases 3 to 8. The
+response may therefore reach the requester before the victim's holders are
+invalidated. This is safe because the new line keeps its reserved way and its
+chain until its own update has been written, so no later request on it can
+look it up first. A posted write in the order wait has already done its
 lookup, probes and, if it invalidated all holders, its probe-filter update,
 so a chained eviction on its line is released early (see `Deadlock
 freedom`_). Its reservation and pull wait for the order.
