@@ -1,5 +1,8 @@
 module vhn_atomic_io #(
+    // merge entries carry their own tid, so the tracker size does not matter here
+    /* verilator lint_off UNUSEDPARAM */
     parameter integer TRK_N = 128
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -29,7 +32,10 @@ module vhn_atomic_io #(
     aio_done_tid
 );
 
+  // the shared definitions cover every unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -66,5 +72,238 @@ module vhn_atomic_io #(
 
   output wire aio_done_valid;
   output wire [HTAG_W-1:0] aio_done_tid;
+
+  localparam integer ENTRIES = 5;
+  localparam integer ENT_W = 3;
+  localparam integer WORD_W = 4;
+  localparam integer WORD_LSB = 2;
+  localparam [ENT_W-1:0] ENT_LAST = ENTRIES[ENT_W-1:0] - 1'b1;
+  localparam [ENT_W-1:0] ENT_COUNT = ENTRIES[ENT_W-1:0];
+
+  integer i;
+  integer j;
+
+  // lane of an aligned 4- or 8-byte operand, zero-extended
+  function automatic [63:0] lane_of;
+    input [LINE_BITS-1:0] line;
+    input [WORD_W-1:0] word;
+    input wide;
+    begin
+      if (wide) begin
+        lane_of = line[64*word[WORD_W-1:1]+:64];
+      end else begin
+        lane_of = {32'd0, line[32*word+:32]};
+      end
+    end
+  endfunction
+
+  function automatic [ENT_W-1:0] next_ent;
+    input [ENT_W-1:0] ptr;
+    begin
+      next_ent = (ptr == ENT_LAST) ? {ENT_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
+
+  reg live_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // merge entries, allocated on arrival of the pulled data and freed into the output stage
+  reg [HTAG_W-1:0] ent_tid_q[0:ENTRIES-1];
+  reg [LINE_BITS-1:0] ent_line_q[0:ENTRIES-1];
+  reg [LINE_BYTES-1:0] ent_mask_q[0:ENTRIES-1];
+  reg [LOCAL_LINE_W-1:0] ent_lline_q[0:ENTRIES-1];
+  reg [WORD_W-1:0] ent_word_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] ent_wide_q;
+  reg [ENTRIES-1:0] ent_atomic_q;
+  reg [REQ_AOP_W-1:0] ent_aop_q[0:ENTRIES-1];
+  reg [63:0] ent_old_q[0:ENTRIES-1];
+  reg [63:0] ent_operand_q[0:ENTRIES-1];
+  reg [63:0] ent_swap_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] ent_ready_q;
+
+  reg [ENT_W-1:0] alloc_ptr_q;
+  reg [ENT_W-1:0] issue_ptr_q;
+  reg [ENT_W-1:0] head_ptr_q;
+  reg [ENT_W-1:0] used_q;
+  reg [ENT_W-1:0] unissued_q;
+
+  assign aio_ing_ready = live_q && (used_q != ENT_COUNT);
+  wire ing_go = ing_mw_valid && aio_ing_ready;
+
+  // old line read, with the entry's fields from the tracker
+  assign aio_dr_valid  = (unissued_q != {ENT_W{1'b0}});
+  assign aio_dr_slot   = ent_tid_q[issue_ptr_q];
+  assign aio_query_tid = ent_tid_q[issue_ptr_q];
+  wire dr_go = aio_dr_valid && dbuf_aio_rready;
+
+  reg [DBUF_RD_LAT-1:0] arr_valid_q;
+  reg [ENT_W-1:0] arr_ent_q[0:DBUF_RD_LAT-1];
+  wire arr_go = arr_valid_q[DBUF_RD_LAT-1];
+  wire [ENT_W-1:0] arr_ent = arr_ent_q[DBUF_RD_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_valid_q <= {DBUF_RD_LAT{1'b0}};
+    end else begin
+      arr_valid_q <= {arr_valid_q[DBUF_RD_LAT-2:0], dr_go};
+    end
+  end
+
+  always @(posedge clk) begin
+    arr_ent_q[0] <= issue_ptr_q;
+    for (i = 1; i < DBUF_RD_LAT; i = i + 1) begin
+      arr_ent_q[i] <= arr_ent_q[i-1];
+    end
+  end
+
+  // byte merge of a partial write, operand capture of an atomic
+  wire [LINE_BITS-1:0] arr_new = ent_line_q[arr_ent];
+  wire [LINE_BYTES-1:0] arr_mask = ent_mask_q[arr_ent];
+  wire [WORD_W-1:0] arr_word = ent_word_q[arr_ent];
+  wire arr_wide = ent_wide_q[arr_ent];
+  reg [LINE_BITS-1:0] arr_merged;
+  always @(*) begin
+    for (j = 0; j < LINE_BYTES; j = j + 1) begin
+      arr_merged[8*j+:8] = arr_mask[j] ? arr_new[8*j+:8] : dbuf_aio_rdata[8*j+:8];
+    end
+  end
+
+  // the compare-and-swap value sits 8 bytes away from the compare value
+  wire [WORD_W-1:0] arr_swap_word = arr_word ^ 4'b0010;
+
+  // result
+  wire [ENT_W-1:0] head = head_ptr_q;
+  wire [63:0] head_old = ent_old_q[head];
+  wire [63:0] head_operand = ent_operand_q[head];
+  wire [WORD_W-1:0] head_word = ent_word_q[head];
+  wire head_wide = ent_wide_q[head];
+  reg [63:0] alu_result;
+  always @(*) begin
+    case (ent_aop_q[head])
+      AOP_ADD:  alu_result = head_old + head_operand;
+      AOP_AND:  alu_result = head_old & head_operand;
+      AOP_OR:   alu_result = head_old | head_operand;
+      AOP_XOR:  alu_result = head_old ^ head_operand;
+      AOP_SWAP: alu_result = head_operand;
+      AOP_CAS:  alu_result = (head_old == head_operand) ? ent_swap_q[head] : head_old;
+      default:  alu_result = head_old;
+    endcase
+  end
+
+  reg [LINE_BITS-1:0] head_line;
+  always @(*) begin
+    for (j = 0; j < LINE_BYTES; j = j + 1) begin
+      if (ent_atomic_q[head] && (head_wide ? (j[5:3] == head_word[WORD_W-1:1]) : (j[5:2] == head_word))) begin
+        head_line[8*j+:8] = head_wide ? alu_result[8*(j%8)+:8] : alu_result[8*(j%4)+:8];
+      end else begin
+        head_line[8*j+:8] = ent_line_q[head][8*j+:8];
+      end
+    end
+  end
+
+  // merged line into the write buffer
+  reg out_valid_q;
+  reg [HTAG_W-1:0] out_tid_q;
+  reg [LOCAL_LINE_W-1:0] out_lline_q;
+  reg [LINE_BITS-1:0] out_line_q;
+
+  wire out_go = aio_mwr_valid && mem_aio_ready;
+  wire head_go = ent_ready_q[head] && (!out_valid_q || mem_aio_ready);
+
+  assign aio_mwr_valid = out_valid_q;
+  assign aio_mwr_tid = out_tid_q;
+  assign aio_mwr_lline = out_lline_q;
+  assign aio_mwr_data = out_line_q;
+  assign aio_mwr_poison = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q <= {ENT_W{1'b0}};
+      issue_ptr_q <= {ENT_W{1'b0}};
+      head_ptr_q <= {ENT_W{1'b0}};
+      used_q <= {ENT_W{1'b0}};
+      unissued_q <= {ENT_W{1'b0}};
+      ent_ready_q <= {ENTRIES{1'b0}};
+      out_valid_q <= 1'b0;
+    end else begin
+      if (ing_go) begin
+        alloc_ptr_q <= next_ent(alloc_ptr_q);
+      end
+      if (dr_go) begin
+        issue_ptr_q <= next_ent(issue_ptr_q);
+      end
+      if (head_go) begin
+        head_ptr_q <= next_ent(head_ptr_q);
+      end
+      used_q <= used_q + {{(ENT_W - 1) {1'b0}}, ing_go} - {{(ENT_W - 1) {1'b0}}, head_go};
+      unissued_q <= unissued_q + {{(ENT_W - 1) {1'b0}}, ing_go} - {{(ENT_W - 1) {1'b0}}, dr_go};
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
+          ent_ready_q[i] <= 1'b1;
+        end else if (head_go && (head == i[ENT_W-1:0])) begin
+          ent_ready_q[i] <= 1'b0;
+        end
+      end
+      if (head_go) begin
+        out_valid_q <= 1'b1;
+      end else if (out_go) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (ing_go && (alloc_ptr_q == i[ENT_W-1:0])) begin
+        ent_tid_q[i]  <= ing_mw_tid;
+        ent_line_q[i] <= ing_mw_data;
+        ent_mask_q[i] <= ing_mw_mask;
+      end
+      if (dr_go && (issue_ptr_q == i[ENT_W-1:0])) begin
+        ent_lline_q[i] <= trk_aio_lline;
+        ent_word_q[i] <= trk_aio_addr[LINE_OFF_W-1:WORD_LSB];
+        ent_wide_q[i] <= trk_aio_asize;
+        ent_atomic_q[i] <= (trk_aio_opc == REQ_ATOMIC);
+        ent_aop_q[i] <= trk_aio_aop;
+      end
+      if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
+        ent_line_q[i] <= ent_atomic_q[i] ? dbuf_aio_rdata : arr_merged;
+        ent_old_q[i] <= lane_of(dbuf_aio_rdata, arr_word, arr_wide);
+        ent_operand_q[i] <= lane_of(arr_new, arr_word, arr_wide);
+        ent_swap_q[i] <= lane_of(arr_new, arr_swap_word, arr_wide);
+      end
+    end
+    if (head_go) begin
+      out_tid_q   <= ent_tid_q[head];
+      out_lline_q <= ent_lline_q[head];
+      out_line_q  <= head_line;
+    end
+  end
+
+  // completion follows the accepted line
+  reg done_q;
+  reg [HTAG_W-1:0] done_tid_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+      done_tid_q <= {HTAG_W{1'b0}};
+    end else begin
+      done_q <= out_go;
+      if (out_go) begin
+        done_tid_q <= out_tid_q;
+      end
+    end
+  end
+  assign aio_done_valid = done_q;
+  assign aio_done_tid   = done_tid_q;
+
+  // the line is rebuilt from the slot, so only the byte offset of the address is used
+  wire unused_aio = &{1'b0, trk_aio_addr[SYS_ADDR_W-1:LINE_OFF_W], trk_aio_addr[WORD_LSB-1:0], dbuf_aio_rvalid};
 
 endmodule
