@@ -333,6 +333,7 @@ module tb #(
   task automatic enter_directed();
     logic [1:0] mode;
     mode_uncertain = 1;
+    mode_epoch++;
     expect_command(CMD_DIRECTED, 16'd0);
     read_mode(mode);
     if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up, expected directed", mode));
@@ -343,6 +344,7 @@ module tb #(
   task automatic enter_broadcast();
     logic [1:0] mode;
     mode_uncertain = 1;
+    mode_epoch++;
     expect_command(CMD_BROADCAST, 16'd0);
     read_mode(mode);
     if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d, expected broadcast", mode));

@@ -10,7 +10,7 @@ package vhn_ref_pkg;
 
   // serialization-order value of every line touched
   line_t golden[longint];
-  bit golden_unknown[longint];
+  mask_t unknown_bytes[longint];
 
   // socket caches, write-back buffers and outstanding requests
   cline_t caches[NUM_PORTS][longint];
@@ -28,6 +28,7 @@ package vhn_ref_pkg;
   // probe mode as the testbench knows it
   logic [1:0] ref_mode = MODE_BROADCAST;
   bit mode_uncertain = 0;
+  int mode_epoch = 0;
   bit map_valid = 0;
 
   // statistics
@@ -111,13 +112,50 @@ package vhn_ref_pkg;
     return line_init(sys_to_local(line));
   endfunction
 
-  function automatic bit is_unknown(lineaddr_t line);
-    return golden_unknown.exists(line) && golden_unknown[line];
+  // bytes whose value a reset of the home left undefined
+  function automatic mask_t unknown_of(lineaddr_t line);
+    if (unknown_bytes.exists(line)) return unknown_bytes[line];
+    return '0;
   endfunction
 
-  function automatic void golden_set(lineaddr_t line, line_t value);
+  function automatic bit is_unknown(lineaddr_t line);
+    return unknown_of(line) != '0;
+  endfunction
+
+  function automatic bit same_known(lineaddr_t line, line_t a, line_t b);
+    mask_t u;
+    u = unknown_of(line);
+    if (u == '0) return a === b;
+    for (int k = 0; k < LINE_BYTES; k++) if (!u[k] && a[k*8+:8] !== b[k*8+:8]) return 0;
+    return 1;
+  endfunction
+
+  // recent values of each line, for reads that do not stop a holder from writing
+  typedef struct {
+    longint at;
+    line_t value;
+  } hist_t;
+  hist_t history[longint][$];
+
+  function automatic void golden_set(lineaddr_t line, line_t value, mask_t written = '1);
+    hist_t h;
+    h.at = cycle;
+    h.value = golden_get(line);
+    history[line].push_back(h);
+    if (history[line].size() > 16) void'(history[line].pop_front());
     golden[line] = value;
-    golden_unknown[line] = 0;
+    if (unknown_bytes.exists(line)) begin
+      unknown_bytes[line] &= ~written;
+      if (unknown_bytes[line] == '0) unknown_bytes.delete(line);
+    end
+  endfunction
+
+  // the value was the line's value at some time since the given cycle
+  function automatic bit held_since(lineaddr_t line, line_t value, longint since);
+    if (value === golden_get(line)) return 1;
+    if (!history.exists(line)) return 0;
+    foreach (history[line][i]) if (history[line][i].at >= since && history[line][i].value === value) return 1;
+    return 0;
   endfunction
 
   function automatic logic [2:0] cache_state(int p, lineaddr_t line);
@@ -149,10 +187,10 @@ package vhn_ref_pkg;
     if (writers > 1 || (writers == 1 && owners + readers > 0) || owners > 1)
       tb_error($sformatf("%s: line %h held by %0d E/M, %0d O, %0d S", where, line, writers, owners,
                          readers));
-    if (is_unknown(line)) return;
+    if (unknown_of(line) == '1) return;
     value = golden_get(line);
     for (int p = 0; p < NUM_PORTS; p++)
-      if (holds(p, line) && caches[p][line].data !== value)
+      if (holds(p, line) && !same_known(line, caches[p][line].data, value))
         tb_error($sformatf("%s: port %0d holds stale data for line %h in %s", where, p, line,
                            cst_name(cache_state(p, line))));
   endfunction
@@ -181,6 +219,8 @@ package vhn_ref_pkg;
       tb_error($sformatf("store by port %0d to line %h without M", p, line));
       return;
     end
+    // the only copy defines a line whose value a reset left undefined
+    if (is_unknown(line)) golden_set(line, caches[p][line].data);
     value = merge_line(caches[p][line].data, data, mask);
     trace(line, $sformatf("port %0d stores", p));
     caches[p][line].data = value;
@@ -193,14 +233,15 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
-  // the home may still list a socket whose clean eviction it has not yet served
+  // the home may still count a socket whose eviction or write-back it has not yet served
   function automatic bit other_evicting(int p, lineaddr_t line);
     int keys[$];
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p) continue;
       outst_keys(q, keys);
       foreach (keys[k])
-        if (outst[q][keys[k]].line == line && outst[q][keys[k]].req.opc == REQ_EVICT_CLEAN) return 1;
+        if (outst[q][keys[k]].line == line && outst[q][keys[k]].req.opc inside {REQ_EVICT_CLEAN, REQ_WRITEBACK})
+          return 1;
     end
     return 0;
   endfunction
@@ -271,6 +312,7 @@ package vhn_ref_pkg;
     string where;
     line_t expect_data;
     logic [2:0] own;
+    bit strict_mode;
     m = unpack_rsp(hdr);
     stat_rsp_out++;
     if (!outst[p].exists(int'(m.rtag))) begin
@@ -280,6 +322,8 @@ package vhn_ref_pkg;
     end
     o = outst[p][int'(m.rtag)];
     where = where_of(p, m, o);
+    // a request that overlapped a mode change may be served under either mode
+    strict_mode = !mode_uncertain && o.mode_epoch == mode_epoch;
     trace(o.line, $sformatf("home sends %s", where));
     own = cache_state(p, o.line);
 
@@ -319,7 +363,7 @@ package vhn_ref_pkg;
               if (m.state != CST_S)
                 tb_error($sformatf("%s: granted %s while another socket holds the line", where,
                                    cst_name(m.state)));
-            end else if (!other_evicting(p, o.line) && !mode_uncertain) begin
+            end else if (!other_evicting(p, o.line) && strict_mode) begin
               if (m.state != CST_E)
                 tb_error($sformatf("%s: granted %s, expected E (no other holder)", where, cst_name(m.state)));
             end else if (!(m.state inside {CST_S, CST_E}))
@@ -332,21 +376,23 @@ package vhn_ref_pkg;
         endcase
 
         // upgrade of a copy still held in directed mode
-        if (o.req.opc == REQ_UPGRADE && own != CST_I && ref_mode == MODE_DIRECTED && !mode_uncertain)
+        if (o.req.opc == REQ_UPGRADE && own != CST_I && ref_mode == MODE_DIRECTED && strict_mode)
           tb_error($sformatf("%s: DATA for an upgrade whose copy is still held, expected UPG_GRANT", where));
 
         // data in the line's serialization order
         if (o.req.opc == REQ_ATOMIC) expect_data = o.old_line;
         else expect_data = golden_get(o.line);
         if (m.status == STS_POISON) begin
-          golden_unknown[o.line] = 1;
+          unknown_bytes[o.line] = '1;
         end else if (o.req.opc == REQ_UPGRADE && own != CST_I) begin
           // the requester keeps its own copy, so the payload is not used
-        end else if (o.req.opc == REQ_ATOMIC ? !o.old_valid : is_unknown(o.line)) begin
+        end else if (o.req.opc == REQ_ATOMIC ? !o.old_valid : unknown_of(o.line) == '1) begin
           // the line lost its value in a reset of the home; it is known again once written
         end else begin
           stat_reads_checked++;
-          if (data !== expect_data) begin
+          // an E or M holder keeps writing through a non-coherent read of its line
+          if (o.req.opc == REQ_NC_READ && held_since(o.line, data, o.issued)) begin
+          end else if (!same_known(o.line, data, expect_data)) begin
             tb_error($sformatf("%s: data differs from the last value written", where));
             $display("  expected %h", expect_data);
             $display("  seen     %h", data);
@@ -358,7 +404,7 @@ package vhn_ref_pkg;
         if (o.req.opc != REQ_UPGRADE) tb_error($sformatf("%s: UPG_GRANT not expected", where));
         else if (own == CST_I)
           tb_error($sformatf("%s: UPG_GRANT to a socket whose copy was invalidated", where));
-        else if (ref_mode != MODE_DIRECTED && !mode_uncertain)
+        else if (ref_mode != MODE_DIRECTED && strict_mode)
           tb_error($sformatf("%s: UPG_GRANT outside directed mode", where));
         if (m.status != STS_OK) tb_error($sformatf("%s: status %0d", where, m.status));
       end
@@ -406,14 +452,14 @@ package vhn_ref_pkg;
     outst[p][r].wrote = 1;
     case (o.req.opc)
       REQ_WRITEBACK:
-        if (!m.cancel && !is_unknown(o.line) && data !== golden_get(o.line))
+        if (!m.cancel && !same_known(o.line, data, golden_get(o.line)))
           tb_error($sformatf("port %0d: write-back of line %h is not the line's last value", p, o.line));
       REQ_NC_WRITE:
-        golden_set(o.line, merge_line(golden_get(o.line), data, o.req.full ? '1 : mask));
+        golden_set(o.line, merge_line(golden_get(o.line), data, o.req.full ? '1 : mask), o.req.full ? '1 : mask);
       REQ_ATOMIC: begin
         outst[p][r].old_line = golden_get(o.line);
         outst[p][r].old_valid = !is_unknown(o.line);
-        golden_set(o.line, atomic_apply(golden_get(o.line), data, o.req.addr, o.req.aop, o.req.asize));
+        golden_set(o.line, atomic_apply(golden_get(o.line), data, o.req.addr, o.req.aop, o.req.asize), '0);
       end
       default: ;
     endcase
@@ -441,7 +487,7 @@ package vhn_ref_pkg;
     foreach (golden[l]) if (!dirty_in_socket(l) && mem_read(sys_to_local(l)) !== golden[l]) lost[l] = 1;
     foreach (lost[l])
       if (!dirty_in_socket(l)) begin
-        golden_unknown[l] = 1;
+        unknown_bytes[l] = '1;
         trace(lineaddr_t'(l), "value lost in the reset");
       end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -463,9 +509,9 @@ package vhn_ref_pkg;
       dirty_held = 0;
       for (int p = 0; p < NUM_PORTS; p++)
         if (cache_state(p, l) inside {CST_M, CST_O} || wbbuf[p].exists(l)) dirty_held = 1;
-      if (dirty_held || is_unknown(l)) continue;
+      if (dirty_held || unknown_of(l) == '1) continue;
       checked++;
-      if (mem_read(sys_to_local(l)) !== golden[l]) begin
+      if (!same_known(l, mem_read(sys_to_local(l)), golden[l])) begin
         bad++;
         tb_error($sformatf("memory holds a stale value for line %h", l));
       end
@@ -476,7 +522,8 @@ package vhn_ref_pkg;
 
   function automatic void reset_model();
     golden.delete();
-    golden_unknown.delete();
+    unknown_bytes.delete();
+    history.delete();
     mem_store.delete();
     mem_poison.delete();
     mem_rresp.delete();

@@ -155,6 +155,7 @@ package vhn_tb_pkg;
     bit expect_poison;
     bit flush_member;
     longint issued;
+    int mode_epoch;
   } outst_t;
 
   // cycle count and run state
