@@ -105,7 +105,7 @@ module vhn_socket_bfm #(
     o.expect_poison = mem_rresp.exists(sys_to_local(line_of(addr))) ||
         mem_poison.exists(sys_to_local(line_of(addr)));
     o.issued = cycle;
-    o.mode_epoch = mode_epoch;
+    o.mode_epoch = mode_uncertain ? -1 : mode_epoch;
     outst[PORT][t] = o;
     trace(o.line, $sformatf("port %0d sends %s rtag %0d", PORT, req_name(opc), t));
     if (busy) line_busy[o.line] = 1;

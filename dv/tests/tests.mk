@@ -36,14 +36,18 @@ $(eval $(call add_test,upgrade_chain,upgrade_chain,1,,$(SMALL)))
 $(eval $(call add_test,wb_cross,wb_cross,1,,$(SMALL)))
 $(eval $(call add_test,axi_reorder,axi_reorder,1,,$(SMALL)))
 $(eval $(call add_test,reset_mid,reset_mid,1,,$(SMALL)))
+$(eval $(call add_test,flush_order,flush_order,1,,$(SMALL)))
 $(eval $(call add_test,random_broadcast_1,random,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,random_broadcast_2,random,2,+MODE=broadcast +LINES=24,$(SMALL)))
 $(eval $(call add_test,random_directed_1,random,1,+MODE=directed,$(SMALL)))
 $(eval $(call add_test,random_directed_2,random,2,+MODE=directed +LINES=200,-GPF_SETS=16))
 $(eval $(call add_test,random_mixed_1,random,1,+MODE=mixed,$(SMALL)))
+$(eval $(call add_test,random_mixed_2,random,2,+MODE=mixed +LINES=16,$(SMALL)))
+$(eval $(call add_test,random_directed_3,random,3,+MODE=directed +LINES=400 +CYCLES=30000,-GPF_SETS=8))
 $(eval $(call add_test,random_full_1,random,3,+MODE=mixed +CYCLES=10000,))
 $(eval $(call add_test,perf_latency,perf_latency,1,,))
 $(eval $(call add_test,perf_throughput,perf_throughput,1,+WATCHDOG=100000,))
+$(eval $(call add_test,perf_probe,perf_probe,1,,))
 
 # unit testbenches of the probe filter and the tracker
 PF_UNIT := -f dv/unit/pf/pf.f
@@ -75,7 +79,7 @@ $(eval $(call add_test,trk_random_3,random,3,+EVICT=0,$(TRK_SMALL),$(TRK_UNIT),t
 $(eval $(call add_test,trk_random_4,random,4,+EVICT=0,-GTRK_N=16 -GTRK_WB_N=2 -GTRK_EV_N=2 -GTRK_SWEEP_N=2,$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_evict_wait,random,5,+EVICT=30,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 
-PERF_TESTS := perf_latency perf_throughput
+PERF_TESTS := perf_latency perf_throughput perf_probe
 
 .PHONY: test perf $(addprefix run-,$(TESTS))
 
@@ -93,5 +97,5 @@ test:
 
 perf:
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(PERF_TESTS))
-	@grep -h -E '^(latency|throughput)' $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(PERF_TESTS))) || true
+	@grep -h -E '^(latency|throughput|probe traffic)' $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(PERF_TESTS))) || true
 	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(PERF_TESTS)

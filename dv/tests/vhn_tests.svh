@@ -123,7 +123,35 @@ task automatic t_coherent_warmup();
   if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up", mode));
   ref_mode = MODE_DIRECTED;
   mode_uncertain = 0;
+  // the lines held before warm-up were flushed to memory
+  step(3, OP_LOAD, L(500));
+  step(4, OP_LOAD, L(501));
   flow_suite(0, NUM_PORTS, 256);
+endtask
+
+// a flush whose write-backs wait for request credits: flush done must still follow them
+task automatic t_flush_order();
+  bit ok;
+  logic [1:0] mode;
+  configure_map();
+  for (int i = 0; i < 6; i++) step_store(2, L(600 + i), 1700 + i);
+  step(5, OP_LOAD, L(610));
+  link_cfg[2].req_hold = 1;
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  wait_cycles(PF_SETS / PF_BANKS + 600);
+  read_mode(mode);
+  if (mode == MODE_DIRECTED) tb_error("directed mode entered while a flushed write-back was held");
+  link_cfg[2].req_hold = 0;
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  read_mode(mode);
+  if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up", mode));
+  ref_mode = MODE_DIRECTED;
+  mode_uncertain = 0;
+  for (int i = 0; i < 6; i++) step(3 + i % 4, OP_LOAD, L(600 + i));
+  step(6, OP_LOAD, L(610));
+  step_store(1, L(610), 1710);
 endtask
 
 // write-backs from M and from O, clean evictions, in both modes
@@ -634,6 +662,41 @@ task automatic t_perf_throughput();
   if (rate < 0.9) tb_error($sformatf("throughput %.3f requests per cycle is below 0.9", rate));
 endtask
 
+// probe flits on a mix of 80% private lines, broadcast against directed
+task automatic probe_mix(longint base, int ops);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int i = 0; i < ops; i++) begin
+      lineaddr_t x;
+      int pick;
+      pick = (i * 7 + p * 3) % 10;
+      if (pick < 8) x = L(base + p * 64 + (i * 5) % 24);
+      else x = L(base + 1024 + (i * 3 + p) % 12);
+      if ((i + p) % 5 < 2) do_store(p, x, pattern(i));
+      else if ((i + p) % 11 == 0) do_op(p, OP_EVICT, x);
+      else do_op(p, OP_LOAD, x);
+    end
+  end
+  wait_idle(200000);
+endtask
+
+task automatic t_perf_probe();
+  longint start_count;
+  longint bcast;
+  longint directed;
+  real ratio;
+  configure_map();
+  start_count = stat_prb_out;
+  probe_mix(0, 300);
+  bcast = stat_prb_out - start_count;
+  enter_directed();
+  start_count = stat_prb_out;
+  probe_mix(4096, 300);
+  directed = stat_prb_out - start_count;
+  ratio = real'(directed) / real'(bcast);
+  $display("probe traffic: %0d probes broadcast, %0d directed, ratio %.3f (target 0.10)", bcast, directed, ratio);
+  if (ratio > 0.10) tb_error($sformatf("directed mode sends %.3f of the broadcast probes, above 0.10", ratio));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": t_smoke();
@@ -654,6 +717,8 @@ task automatic run_test(string name);
     "random": t_random();
     "perf_latency": t_perf_latency();
     "perf_throughput": t_perf_throughput();
+    "perf_probe": t_perf_probe();
+    "flush_order": t_flush_order();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
