@@ -4,13 +4,29 @@
 SIM_RUN = poppy sim --check on
 SIM_LINT = poppy sim --lint-only
 
-# synthesis elaboration check
-ELAB_CHECK = gatesyn lint --rules chip --no-latches
+# synthesis elaboration check; the RAM macros are declared by their ports alone
+ELAB_CHECK = gatesyn lint --rules chip --no-latches --ours syn/fakeram_ports.v --empty-blackboxes
 SYNTH = gatesyn
 
-# router and equivalence
+# synthesis at the slow corner: $(SYNTH_RUN) out=DIR [stages=DIR] [param=NAME=VALUE ..]
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_SLOW_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
+ASAP7_RAM_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib)
+SYNTH_RUN = gatesyn $(CURDIR)/tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(CURDIR)/syn/constraints.sdc \
+  platform=$(ASAP7_DIR) reset=rst_n threads=$(shell nproc)
+
+# reference of the RTL for the equivalence check: $(SYNTH_REF) -o FILE [-GNAME=VALUE ..]
+SYNTH_REF = gatesyn ref --top $(TOP) -f $(RTL_F) $(addprefix --lib ,$(ASAP7_RAM_LIBS))
+
+# router under the layout flow: $(PNR_FLOW) DESIGN_CONFIG=FILE WORK_HOME=DIR [targets]
 PNR_EXE = laypnr
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
+  NUM_CORES=$(shell nproc)
+
+# equivalence of a netlist to the reference: $(EQ_RUN) WORK NETLIST REFERENCE STAGES $(EQ_LIBS)
 EQ_CHECK = eqcheck
+EQ_RUN = $(CURDIR)/tools/equiv.sh $(TOP)
+EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_RAM_LIBS)
 
 # tools that the ci targets call
 .PHONY: check-tools
