@@ -25,6 +25,36 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_CHECK) --top $(TOP) -f $(RTL_F) --lists $(BUILD)/elab/
 
+# synth: full size at the slow corner
+SYNTH_DIR := $(BUILD)/synth
+
+synth:
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_RUN) out=$(SYNTH_DIR) >$(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	grep -h "FLOW-04[06]" $(SYNTH_DIR)/synth.log
+	cat $(SYNTH_DIR)/results.txt
+
+# pnr: reduced build through synthesis, the layout flow and the equivalence check
+PNR_DIR := $(CURDIR)/$(BUILD)/pnr
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/vhn/base
+
+pnr:
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)/synth $(PNR_RESULTS)
+# the netlist and the reference of the equivalence check must read the same copy of the RTL
+	cp -r rtl $(PNR_DIR)/rtl
+	cd $(PNR_DIR) && $(SYNTH_RUN) out=synth stages=synth/stages $(PNR_PARAMS:-G%=param=%) \
+	  >synth/synth.log 2>&1 || { tail -20 synth/synth.log; exit 1; }
+	cd $(PNR_DIR) && $(SYNTH_REF) $(PNR_PARAMS) -o synth/ref.v >synth/ref.log 2>&1
+	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)/flow \
+	  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+	$(EQ_RUN) $(PNR_DIR)/equiv $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/stages \
+	  $(EQ_LIBS)
+
 clean:
 	rm -rf $(BUILD)
 
