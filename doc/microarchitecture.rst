@@ -163,12 +163,14 @@ Line chains
 
 Every line has at most one active entry, the head of its chain. An entry
 allocated on a line that already has a valid entry becomes the tail and
-records its predecessor. When the head retires, or releases the line on its
-``RSP_COMP_ACK`` once its probe-filter update has passed P1, its successor
+records its predecessor. An eviction whose handshake falls in the cycle in
+which a request of the same line is decoded is allocated first, and the
+request is chained behind it. When the head retires, or releases the line on
+its ``RSP_COMP_ACK`` once its probe-filter update has passed P1, its successor
 becomes the head and starts its memory read and lookup. The successor's
 lookup must see the update, or in directed mode it could miss a line that the
-predecessor's requester now holds. Evictions are chained in the same way on the victim line.
-``FLUSH`` and ``FENCE`` are not chained.
+predecessor's requester now holds. Evictions are chained in the same way on
+the victim line. ``FLUSH`` and ``FENCE`` are not chained.
 
 Phases
 ~~~~~~

@@ -286,13 +286,13 @@ module vhn_trk_alloc #(
     end
   end
 
-  // a new entry waits for the youngest entry of its line, the tail
+  // a new entry waits for the youngest entry of its line, the tail; an eviction whose handshake
+  // came with the request's decode was allocated first, so the request waits behind it
   reg [TRK_N-1:0] tail_q;
-  wire [TRK_N-1:0] req_pred = (s4_valid_q && s4_linked_q) ? (req_match_q & tail_q & ent_valid) :
-      {TRK_N{1'b0}};
-  wire ev_behind_req = same_line_q && s4_valid_q && s4_linked_q;
-  wire [TRK_N-1:0] ev_pred = !ev_valid ? {TRK_N{1'b0}} :
-      (ev_behind_req ? req_vec : (ev_match_q & tail_q & ent_valid));
+  wire req_behind_ev = same_line_q && ev_valid && s4_valid_q && s4_linked_q;
+  wire [TRK_N-1:0] req_pred = !(s4_valid_q && s4_linked_q) ? {TRK_N{1'b0}} :
+      (req_behind_ev ? ev_vec : (req_match_q & tail_q & ent_valid));
+  wire [TRK_N-1:0] ev_pred = ev_valid ? (ev_match_q & tail_q & ent_valid) : {TRK_N{1'b0}};
 
   assign req_head = (req_pred == {TRK_N{1'b0}});
   assign ev_head  = (ev_pred == {TRK_N{1'b0}});
@@ -307,8 +307,8 @@ module vhn_trk_alloc #(
       tail_q <= {TRK_N{1'b0}};
     end else begin
       tail_q <= (tail_q & ~req_pred & ~ev_pred & ~req_vec & ~ev_vec) |
-          ((s4_valid_q && s4_linked_q && !ev_behind_req) ? req_vec : {TRK_N{1'b0}}) |
-          ev_vec;
+          ((s4_valid_q && s4_linked_q) ? req_vec : {TRK_N{1'b0}}) |
+          (req_behind_ev ? {TRK_N{1'b0}} : ev_vec);
     end
   end
 
