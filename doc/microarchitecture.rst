@@ -205,10 +205,12 @@ freedom`_). Its reservation and pull wait for the order.
 Schedulers
 ~~~~~~~~~~
 
-Separate round-robin schedulers pick, each cycle, one entry for probe-filter
-work, one for a memory read, one for a memory write or reservation, one for
-probe issue and one for a response. Each picks among entries whose phase asks
-for that work, so no unit waits on another unit's queue.
+Separate round-robin schedulers pick, each cycle, one entry for a
+probe-filter lookup, one for a probe-filter update, one for a memory read, one
+for a memory write or reservation, one for probe issue and one for a response.
+Each picks among entries whose phase asks for that work, so no unit waits on
+another unit's queue. A directed-mode read needs a lookup and an update, and
+the two probe-filter schedulers let one of each leave per cycle.
 
 Ordering
 ~~~~~~~~
@@ -270,6 +272,12 @@ P3     tag match over all valid ways, free-way or victim choice, result
        to the tracker, and a new allocation enters the pending table
 =====  ================================================================
 
+The filter takes lookups on ``trk_pf_*`` and updates on ``trk_pf_upd_*``, one
+of each per cycle. Each op enters the queue of its bank, which keeps the ops of
+both ports in acceptance order. An update accepted in the same cycle as a
+lookup of the same bank is queued first, so the lookup sees it. Both ports are
+ready while every bank queue has room for two ops.
+
 Each bank performs one access per cycle. Issue in P1 takes at most one lookup
 and one update per cycle, from different banks, which carries one request per
 cycle and its completion write. A lookup waits in its queue while an older
@@ -277,17 +285,20 @@ lookup of the same set is in P2 or P3. That is the only stall, and there is
 no bypass. Lines with an active transaction are not looked up by another one,
 because the chain holds the later transaction back.
 
-=====================  ======================================================
-op                     behaviour
-=====================  ======================================================
-``PFOP_LOOKUP``        returns hit or miss, allocates nothing
-``PFOP_LOOKUP_ALLOC``  on a miss, reserves a free way, or a victim when
-                       ``bie_ev_ok`` is high, or returns ``PFR_REPLAY``
-``PFOP_UPDATE``        writes one way with the given state, owner and
-                       sharers and clears the entry's pending row, with
-                       ``pf_upd_done`` when the write has passed P1
-``PFOP_SWEEP``         reads a set for a way-disable or removal sweep
-=====================  ======================================================
+=====================  ===========  ==========================================
+op                     port         behaviour
+=====================  ===========  ==========================================
+``PFOP_LOOKUP``        lookup       returns hit or miss, allocates nothing
+``PFOP_LOOKUP_ALLOC``  lookup       on a miss, reserves a free way, or a
+                                    victim when ``bie_ev_ok`` is high, or
+                                    returns ``PFR_REPLAY``
+``PFOP_SWEEP``         lookup       reads a set for a way-disable or removal
+                                    sweep
+update                 update       writes one way with the given state,
+                                    owner and sharers and clears the entry's
+                                    pending row, with ``pf_upd_done`` when
+                                    the write has passed P1
+=====================  ===========  ==========================================
 
 Free way and victim
 ~~~~~~~~~~~~~~~~~~~

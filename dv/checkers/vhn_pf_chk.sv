@@ -16,6 +16,14 @@ module vhn_pf_chk #(
     trk_pf_owner,
     trk_pf_sharers,
     pf_trk_ready,
+    trk_pf_upd_valid,
+    trk_pf_upd_tid,
+    trk_pf_upd_lline,
+    trk_pf_upd_way,
+    trk_pf_upd_state,
+    trk_pf_upd_owner,
+    trk_pf_upd_sharers,
+    pf_trk_upd_ready,
     pf_rsp_valid_p3,
     pf_rsp_tid_p3,
     pf_rsp_result_p3,
@@ -34,10 +42,11 @@ module vhn_pf_chk #(
     pf_ecc_cerr,
     pf_ecc_uerr,
     pf_ecc_lline,
-    queue_push,
+    queue_push_lookup,
+    queue_push_update,
     queue_pop,
     queue_empty,
-    queue_full,
+    queue_room,
     lookup_grant,
     update_grant,
     update_issue,
@@ -74,6 +83,14 @@ module vhn_pf_chk #(
   input logic [PFE_OWNER_W-1:0] trk_pf_owner;
   input logic [PFE_SHARERS_W-1:0] trk_pf_sharers;
   input logic pf_trk_ready;
+  input logic trk_pf_upd_valid;
+  input logic [HTAG_W-1:0] trk_pf_upd_tid;
+  input logic [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  input logic [PF_WAY_W-1:0] trk_pf_upd_way;
+  input logic [1:0] trk_pf_upd_state;
+  input logic [PFE_OWNER_W-1:0] trk_pf_upd_owner;
+  input logic [PFE_SHARERS_W-1:0] trk_pf_upd_sharers;
+  input logic pf_trk_upd_ready;
   input logic pf_rsp_valid_p3;
   input logic [HTAG_W-1:0] pf_rsp_tid_p3;
   input logic [1:0] pf_rsp_result_p3;
@@ -92,10 +109,11 @@ module vhn_pf_chk #(
   input logic pf_ecc_cerr;
   input logic pf_ecc_uerr;
   input logic [LOCAL_LINE_W-1:0] pf_ecc_lline;
-  input logic [PF_BANKS-1:0] queue_push;
+  input logic [PF_BANKS-1:0] queue_push_lookup;
+  input logic [PF_BANKS-1:0] queue_push_update;
   input logic [PF_BANKS-1:0] queue_pop;
   input logic [PF_BANKS-1:0] queue_empty;
-  input logic [PF_BANKS-1:0] queue_full;
+  input logic [PF_BANKS-1:0] queue_room;
   input logic [PF_BANKS-1:0] lookup_grant;
   input logic [PF_BANKS-1:0] update_grant;
   input logic update_issue;
@@ -109,7 +127,7 @@ module vhn_pf_chk #(
   input logic [1:0] p3_op_q;
   input logic [PF_WAYS-1:0] p3_reserved_q;
 
-  // op port, P0
+  // lookup port, P0
   a_op_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     trk_pf_valid && !pf_trk_ready |=> trk_pf_valid)
@@ -121,22 +139,52 @@ module vhn_pf_chk #(
   ))
   else $error("trk_pf payload changed while waiting");
 
+  a_op_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_pf_valid |-> trk_pf_op != PFOP_UPDATE)
+  else $error("update on the lookup port");
+
+  // update port, P0
+  a_upd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_pf_upd_valid && !pf_trk_upd_ready |=> trk_pf_upd_valid)
+  else $error("trk_pf_upd_valid dropped before pf_trk_upd_ready");
+
+  a_upd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_pf_upd_valid && !pf_trk_upd_ready |=> $stable(
+      {
+        trk_pf_upd_tid,
+        trk_pf_upd_lline,
+        trk_pf_upd_way,
+        trk_pf_upd_state,
+        trk_pf_upd_owner,
+        trk_pf_upd_sharers
+      }
+  ))
+  else $error("trk_pf_upd payload changed while waiting");
+
   a_no_op_in_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_trk_ready |-> !pf_clear_busy)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pf_trk_ready || pf_trk_upd_ready |-> !pf_clear_busy)
   else $error("op accepted during the clear sweep");
 
   // bank queues
-  a_queue_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & queue_full) == '0)
-  else $error("push into a full bank queue");
+  a_queue_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((queue_push_lookup | queue_push_update) & ~queue_room) == '0)
+  else $error("push into a bank queue without room for two ops");
 
   a_queue_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & queue_empty) == '0)
   else $error("pop from an empty bank queue");
 
-  a_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_push))
-  else $error("op pushed into two bank queues");
+  a_one_push_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_push_lookup))
+  else $error("lookup pushed into two bank queues");
+
+  a_one_push_update :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_push_update))
+  else $error("update pushed into two bank queues");
 
   // P1: one lookup and one update per cycle, never both on one bank
   a_issue_lookup :

@@ -29,6 +29,14 @@ module vhn_tracker_chk #(
     trk_pf_owner,
     trk_pf_sharers,
     pf_trk_ready,
+    trk_pf_upd_valid,
+    trk_pf_upd_tid,
+    trk_pf_upd_lline,
+    trk_pf_upd_way,
+    trk_pf_upd_state,
+    trk_pf_upd_owner,
+    trk_pf_upd_sharers,
+    pf_trk_upd_ready,
     pf_rsp_valid_p3,
     pf_rsp_tid_p3,
     pf_rsp_result_p3,
@@ -146,6 +154,14 @@ module vhn_tracker_chk #(
   input logic [PFE_OWNER_W-1:0] trk_pf_owner;
   input logic [PFE_SHARERS_W-1:0] trk_pf_sharers;
   input logic pf_trk_ready;
+  input logic trk_pf_upd_valid;
+  input logic [HTAG_W-1:0] trk_pf_upd_tid;
+  input logic [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  input logic [PF_WAY_W-1:0] trk_pf_upd_way;
+  input logic [1:0] trk_pf_upd_state;
+  input logic [PFE_OWNER_W-1:0] trk_pf_upd_owner;
+  input logic [PFE_SHARERS_W-1:0] trk_pf_upd_sharers;
+  input logic pf_trk_upd_ready;
   input logic pf_rsp_valid_p3;
   input logic [HTAG_W-1:0] pf_rsp_tid_p3;
   input logic [1:0] pf_rsp_result_p3;
@@ -232,9 +248,8 @@ module vhn_tracker_chk #(
   localparam int TID_W = $clog2(TRK_N);
 
   wire [3:0] s1_opc = ing_req_flit_s1[REQ_OPC_LSB+:REQ_OPC_W];
-  wire pf_take = trk_pf_valid && pf_trk_ready;
-  wire pf_lookup_take = pf_take && (trk_pf_op != PFOP_UPDATE);
-  wire pf_update_take = pf_take && (trk_pf_op == PFOP_UPDATE);
+  wire pf_lookup_take = trk_pf_valid && pf_trk_ready;
+  wire pf_update_take = trk_pf_upd_valid && pf_trk_upd_ready;
   wire mrd_take = trk_mrd_valid && mem_mrd_ready;
   wire ev_take = bie_ev_valid && trk_ev_ready;
 
@@ -261,7 +276,7 @@ module vhn_tracker_chk #(
       if (mem_mrd_done_valid) read_open[mem_mrd_done_tid[TID_W-1:0]] <= 1'b0;
       if (pf_lookup_take) lookup_open[trk_pf_tid[TID_W-1:0]] <= 1'b1;
       if (pf_rsp_valid_p3) lookup_open[pf_rsp_tid_p3[TID_W-1:0]] <= 1'b0;
-      if (pf_update_take) update_open[trk_pf_tid[TID_W-1:0]] <= 1'b1;
+      if (pf_update_take) update_open[trk_pf_upd_tid[TID_W-1:0]] <= 1'b1;
       if (pf_upd_done_valid) update_open[pf_upd_done_tid[TID_W-1:0]] <= 1'b0;
       if (ev_take) evict_open[trk_ev_tid[TID_W-1:0]] <= 1'b1;
       if (trk_ev_retire_valid) evict_open[trk_ev_retire_tid[TID_W-1:0]] <= 1'b0;
@@ -351,9 +366,28 @@ module vhn_tracker_chk #(
   a_pf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     trk_pf_valid && !pf_trk_ready |=> trk_pf_valid && $stable(
-      {trk_pf_op, trk_pf_tid, trk_pf_lline, trk_pf_way, trk_pf_state, trk_pf_owner, trk_pf_sharers}
+      {trk_pf_op, trk_pf_tid, trk_pf_lline}
   ))
-  else $error("probe-filter operation dropped or changed while waiting");
+  else $error("probe-filter lookup dropped or changed while waiting");
+
+  a_pf_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_pf_valid |-> (trk_pf_op == PFOP_LOOKUP) || (trk_pf_op == PFOP_LOOKUP_ALLOC))
+  else $error("lookup port carries another operation");
+
+  a_upd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_pf_upd_valid && !pf_trk_upd_ready |=> trk_pf_upd_valid && $stable(
+      {
+        trk_pf_upd_tid,
+        trk_pf_upd_lline,
+        trk_pf_upd_way,
+        trk_pf_upd_state,
+        trk_pf_upd_owner,
+        trk_pf_upd_sharers
+      }
+  ))
+  else $error("probe-filter update dropped or changed while waiting");
 
   a_prb_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -407,8 +441,15 @@ module vhn_tracker_chk #(
 
   a_lookup_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pf_take |-> !lookup_open[trk_pf_tid[TID_W-1:0]] && !update_open[trk_pf_tid[TID_W-1:0]])
-  else $error("probe-filter operation while the entry has one outstanding");
+    pf_lookup_take |-> !lookup_open[trk_pf_tid[TID_W-1:0]] && !update_open[trk_pf_tid[TID_W-1:0]])
+  else $error("probe-filter lookup while the entry has an operation outstanding");
+
+  a_update_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pf_update_take |-> !lookup_open[trk_pf_upd_tid[TID_W-1:0]] &&
+        !update_open[trk_pf_upd_tid[TID_W-1:0]] &&
+        !(pf_lookup_take && (trk_pf_tid == trk_pf_upd_tid)))
+  else $error("probe-filter update while the entry has an operation outstanding");
 
   // an entry retires only after its read has returned and its update has passed P1
   a_retire_clean :

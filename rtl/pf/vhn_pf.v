@@ -16,6 +16,14 @@ module vhn_pf #(
     trk_pf_owner,
     trk_pf_sharers,
     pf_trk_ready,
+    trk_pf_upd_valid,
+    trk_pf_upd_tid,
+    trk_pf_upd_lline,
+    trk_pf_upd_way,
+    trk_pf_upd_state,
+    trk_pf_upd_owner,
+    trk_pf_upd_sharers,
+    pf_trk_upd_ready,
     pf_rsp_valid_p3,
     pf_rsp_tid_p3,
     pf_rsp_result_p3,
@@ -50,16 +58,28 @@ module vhn_pf #(
   input wire rcfg_pf_clear;
   output wire pf_clear_busy;
 
-  // lookups and updates, P0
+  // lookups, P0; the entry fields of this port are not used since updates have their own port
   input wire trk_pf_valid;
   input wire [1:0] trk_pf_op;
   input wire [HTAG_W-1:0] trk_pf_tid;
   input wire [LOCAL_LINE_W-1:0] trk_pf_lline;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PF_WAY_W-1:0] trk_pf_way;
   input wire [1:0] trk_pf_state;
   input wire [PFE_OWNER_W-1:0] trk_pf_owner;
   input wire [PFE_SHARERS_W-1:0] trk_pf_sharers;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire pf_trk_ready;
+
+  // updates, P0
+  input wire trk_pf_upd_valid;
+  input wire [HTAG_W-1:0] trk_pf_upd_tid;
+  input wire [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  input wire [PF_WAY_W-1:0] trk_pf_upd_way;
+  input wire [1:0] trk_pf_upd_state;
+  input wire [PFE_OWNER_W-1:0] trk_pf_upd_owner;
+  input wire [PFE_SHARERS_W-1:0] trk_pf_upd_sharers;
+  output wire pf_trk_upd_ready;
 
   // lookup results, P3
   output wire pf_rsp_valid_p3;
@@ -94,7 +114,9 @@ module vhn_pf #(
   localparam integer ENTRY_W = PFE_TAG_LSB + TAG_W;
   localparam integer CODE_W = ENTRY_W + PFE_ECC_W;
   localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam integer QUEUE_LEVEL_W = 3;
+  localparam integer QUEUE_ROOM_MAX = QUEUE_DEPTH - 2;
   localparam integer HOLDER_COUNT_W = 4;
 
   // queued op: {op, tid, line, way, state, owner, sharers}
@@ -132,43 +154,86 @@ module vhn_pf #(
 
   assign pf_clear_busy = clear_busy_q;
 
-  // P0: bank queues
-  wire [PF_BANKS-1:0] queue_push;
+  // P0: bank queues, each taking one lookup and one update per cycle
+  wire [PF_BANKS-1:0] queue_push_lookup;
+  wire [PF_BANKS-1:0] queue_push_update;
   wire [PF_BANKS-1:0] queue_pop;
   wire [PF_BANKS-1:0] queue_empty;
-  wire [PF_BANKS-1:0] queue_full;
+  wire [PF_BANKS-1:0] queue_room;
   wire [PF_BANKS*OP_W-1:0] queue_head;
 
-  wire [OP_W-1:0] op_in = {
-    trk_pf_op, trk_pf_tid, trk_pf_lline, trk_pf_way, trk_pf_state, trk_pf_owner, trk_pf_sharers
+  wire [OP_W-1:0] lookup_in = {
+    trk_pf_op,
+    trk_pf_tid,
+    trk_pf_lline,
+    {PF_WAY_W{1'b0}},
+    PFS_I,
+    {PFE_OWNER_W{1'b0}},
+    {PFE_SHARERS_W{1'b0}}
   };
-  wire accept = trk_pf_valid && pf_trk_ready;
-  wire [PF_BANK_W-1:0] accept_bank = trk_pf_lline[PF_BANK_W-1:0];
+  wire [OP_W-1:0] update_in = {
+    PFOP_UPDATE,
+    trk_pf_upd_tid,
+    trk_pf_upd_lline,
+    trk_pf_upd_way,
+    trk_pf_upd_state,
+    trk_pf_upd_owner,
+    trk_pf_upd_sharers
+  };
+  wire lookup_accept = trk_pf_valid && pf_trk_ready;
+  wire update_accept = trk_pf_upd_valid && pf_trk_upd_ready;
+  wire [PF_BANK_W-1:0] lookup_bank = trk_pf_lline[PF_BANK_W-1:0];
+  wire [PF_BANK_W-1:0] update_bank = trk_pf_upd_lline[PF_BANK_W-1:0];
 
-  assign pf_trk_ready = cleared_q && !clear_busy_q && !rcfg_pf_clear && !(|queue_full);
+  // both ports see the same room, so neither ready depends on the other port's op
+  wire accept_ok = cleared_q && !clear_busy_q && !rcfg_pf_clear && (&queue_room);
+  assign pf_trk_ready = accept_ok;
+  assign pf_trk_upd_ready = accept_ok;
 
   genvar b;
   generate
     for (b = 0; b < PF_BANKS; b = b + 1) begin : g_queue
-      wire [QUEUE_LEVEL_W-1:0] unused_level;
+      reg [OP_W-1:0] slot_q[0:QUEUE_DEPTH-1];
+      reg [QUEUE_PTR_W-1:0] wr_ptr_q;
+      reg [QUEUE_PTR_W-1:0] rd_ptr_q;
+      reg [QUEUE_LEVEL_W-1:0] level_q;
 
-      assign queue_push[b] = accept && (accept_bank == b);
+      wire push_update = queue_push_update[b];
+      wire push_lookup = queue_push_lookup[b];
+      wire [QUEUE_PTR_W-1:0] lookup_slot = wr_ptr_q + {{(QUEUE_PTR_W - 1) {1'b0}}, push_update};
+      wire [QUEUE_LEVEL_W-1:0] pushes = {{(QUEUE_LEVEL_W - 1) {1'b0}}, push_update} +
+          {{(QUEUE_LEVEL_W - 1) {1'b0}}, push_lookup};
 
-      vhn_fifo #(
-          .WIDTH  (OP_W),
-          .DEPTH  (QUEUE_DEPTH),
-          .LEVEL_W(QUEUE_LEVEL_W)
-      ) u_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push(queue_push[b]),
-          .push_data(op_in),
-          .pop(queue_pop[b]),
-          .pop_data(queue_head[b*OP_W+:OP_W]),
-          .empty(queue_empty[b]),
-          .full(queue_full[b]),
-          .level(unused_level)
-      );
+      assign queue_push_update[b] = update_accept && (update_bank == b);
+      assign queue_push_lookup[b] = lookup_accept && (lookup_bank == b);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_ptr_q <= {QUEUE_PTR_W{1'b0}};
+          rd_ptr_q <= {QUEUE_PTR_W{1'b0}};
+          level_q  <= {QUEUE_LEVEL_W{1'b0}};
+        end else begin
+          wr_ptr_q <= wr_ptr_q + pushes[QUEUE_PTR_W-1:0];
+          if (queue_pop[b]) begin
+            rd_ptr_q <= rd_ptr_q + 1'b1;
+          end
+          level_q <= level_q + pushes - {{(QUEUE_LEVEL_W - 1) {1'b0}}, queue_pop[b]};
+        end
+      end
+
+      // an update accepted with a lookup of the same bank goes first, so the lookup sees it
+      always @(posedge clk) begin
+        if (push_update) begin
+          slot_q[wr_ptr_q] <= update_in;
+        end
+        if (push_lookup) begin
+          slot_q[lookup_slot] <= lookup_in;
+        end
+      end
+
+      assign queue_head[b*OP_W+:OP_W] = slot_q[rd_ptr_q];
+      assign queue_empty[b] = (level_q == {QUEUE_LEVEL_W{1'b0}});
+      assign queue_room[b] = (level_q <= QUEUE_ROOM_MAX[QUEUE_LEVEL_W-1:0]);
     end
   endgenerate
 

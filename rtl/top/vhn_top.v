@@ -179,6 +179,13 @@ module vhn_top #(
   wire [1:0] trk_pf_state;
   wire [PFE_OWNER_W-1:0] trk_pf_owner;
   wire [PFE_SHARERS_W-1:0] trk_pf_sharers;
+  wire trk_pf_upd_valid;
+  wire [HTAG_W-1:0] trk_pf_upd_tid;
+  wire [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  wire [PF_WAY_W-1:0] trk_pf_upd_way;
+  wire [1:0] trk_pf_upd_state;
+  wire [PFE_OWNER_W-1:0] trk_pf_upd_owner;
+  wire [PFE_SHARERS_W-1:0] trk_pf_upd_sharers;
   wire trk_ev_ready;
   wire trk_ev_ok;
   wire [HTAG_W-1:0] trk_ev_tid;
@@ -215,6 +222,7 @@ module vhn_top #(
   // pf
   wire pf_clear_busy;
   wire pf_trk_ready;
+  wire pf_trk_upd_ready;
   wire pf_rsp_valid_p3;
   wire [HTAG_W-1:0] pf_rsp_tid_p3;
   wire [1:0] pf_rsp_result_p3;
@@ -446,6 +454,14 @@ module vhn_top #(
       .trk_pf_owner(trk_pf_owner),
       .trk_pf_sharers(trk_pf_sharers),
       .pf_trk_ready(pf_trk_ready),
+      .trk_pf_upd_valid(trk_pf_upd_valid),
+      .trk_pf_upd_tid(trk_pf_upd_tid),
+      .trk_pf_upd_lline(trk_pf_upd_lline),
+      .trk_pf_upd_way(trk_pf_upd_way),
+      .trk_pf_upd_state(trk_pf_upd_state),
+      .trk_pf_upd_owner(trk_pf_upd_owner),
+      .trk_pf_upd_sharers(trk_pf_upd_sharers),
+      .pf_trk_upd_ready(pf_trk_upd_ready),
       .pf_rsp_valid_p3(pf_rsp_valid_p3),
       .pf_rsp_tid_p3(pf_rsp_tid_p3),
       .pf_rsp_result_p3(pf_rsp_result_p3),
@@ -520,7 +536,7 @@ module vhn_top #(
 
   vhn_pf #(
       .PF_SETS(PF_SETS),
-      .TRK_N(TRK_N)
+      .TRK_N  (TRK_N)
   ) u_pf (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -536,6 +552,14 @@ module vhn_top #(
       .trk_pf_owner(trk_pf_owner),
       .trk_pf_sharers(trk_pf_sharers),
       .pf_trk_ready(pf_trk_ready),
+      .trk_pf_upd_valid(trk_pf_upd_valid),
+      .trk_pf_upd_tid(trk_pf_upd_tid),
+      .trk_pf_upd_lline(trk_pf_upd_lline),
+      .trk_pf_upd_way(trk_pf_upd_way),
+      .trk_pf_upd_state(trk_pf_upd_state),
+      .trk_pf_upd_owner(trk_pf_upd_owner),
+      .trk_pf_upd_sharers(trk_pf_upd_sharers),
+      .pf_trk_upd_ready(pf_trk_upd_ready),
       .pf_rsp_valid_p3(pf_rsp_valid_p3),
       .pf_rsp_tid_p3(pf_rsp_tid_p3),
       .pf_rsp_result_p3(pf_rsp_result_p3),

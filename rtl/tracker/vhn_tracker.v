@@ -33,6 +33,14 @@ module vhn_tracker #(
     trk_pf_owner,
     trk_pf_sharers,
     pf_trk_ready,
+    trk_pf_upd_valid,
+    trk_pf_upd_tid,
+    trk_pf_upd_lline,
+    trk_pf_upd_way,
+    trk_pf_upd_state,
+    trk_pf_upd_owner,
+    trk_pf_upd_sharers,
+    pf_trk_upd_ready,
     pf_rsp_valid_p3,
     pf_rsp_tid_p3,
     pf_rsp_result_p3,
@@ -135,7 +143,7 @@ module vhn_tracker #(
   input wire [1:0] amap_req_dec_s3;
   input wire amap_req_epoch_s3;
 
-  // probe-filter lookups and updates
+  // probe-filter lookups; the entry fields are zero, because updates have their own port
   output wire trk_pf_valid;
   output wire [1:0] trk_pf_op;
   output wire [HTAG_W-1:0] trk_pf_tid;
@@ -145,6 +153,16 @@ module vhn_tracker #(
   output wire [PFE_OWNER_W-1:0] trk_pf_owner;
   output wire [PFE_SHARERS_W-1:0] trk_pf_sharers;
   input wire pf_trk_ready;
+
+  // probe-filter updates
+  output wire trk_pf_upd_valid;
+  output wire [HTAG_W-1:0] trk_pf_upd_tid;
+  output wire [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  output wire [PF_WAY_W-1:0] trk_pf_upd_way;
+  output wire [1:0] trk_pf_upd_state;
+  output wire [PFE_OWNER_W-1:0] trk_pf_upd_owner;
+  output wire [PFE_SHARERS_W-1:0] trk_pf_upd_sharers;
+  input wire pf_trk_upd_ready;
 
   // probe-filter results, P3
   input wire pf_rsp_valid_p3;
@@ -399,6 +417,9 @@ module vhn_tracker #(
   wire pf_valid;
   wire [TRK_N-1:0] pf_grant;
   wire [HTAG_W-1:0] pf_id;
+  wire upd_valid;
+  wire [TRK_N-1:0] upd_grant;
+  wire [HTAG_W-1:0] upd_id;
   wire prb_valid;
   wire [TRK_N-1:0] prb_grant;
   wire [HTAG_W-1:0] prb_id;
@@ -445,6 +466,19 @@ module vhn_tracker #(
       .valid(pf_valid),
       .grant(pf_grant),
       .id(pf_id)
+  );
+
+  vhn_trk_pick #(
+      .N(TRK_N),
+      .ID_W(HTAG_W)
+  ) u_upd_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ent_pf_update),
+      .take(pf_trk_upd_ready),
+      .valid(upd_valid),
+      .grant(upd_grant),
+      .id(upd_id)
   );
 
   vhn_trk_pick #(
@@ -511,6 +545,7 @@ module vhn_tracker #(
 
   wire [TRK_N-1:0] mrd_take = mem_mrd_ready ? mrd_grant : {TRK_N{1'b0}};
   wire [TRK_N-1:0] pf_take = pf_trk_ready ? pf_grant : {TRK_N{1'b0}};
+  wire [TRK_N-1:0] upd_take = pf_trk_upd_ready ? upd_grant : {TRK_N{1'b0}};
   wire [TRK_N-1:0] prb_take = prb_trk_ready ? prb_grant : {TRK_N{1'b0}};
   wire [TRK_N-1:0] mwr_take = mem_mwr_ready ? mwr_grant : {TRK_N{1'b0}};
   wire [TRK_N-1:0] rsv_take = mem_rsv_ready ? rsv_grant : {TRK_N{1'b0}};
@@ -697,14 +732,13 @@ module vhn_tracker #(
     if (!rst_n) begin
       inval_valid_q <= 1'b0;
     end else begin
-      inval_valid_q <= trk_pf_valid && pf_trk_ready && (trk_pf_op == PFOP_UPDATE) &&
-          (trk_pf_state == PFS_I);
+      inval_valid_q <= trk_pf_upd_valid && pf_trk_upd_ready && (trk_pf_upd_state == PFS_I);
     end
   end
 
   always @(posedge clk) begin
-    inval_lline_q <= trk_pf_lline;
-    inval_way_q   <= trk_pf_way;
+    inval_lline_q <= trk_pf_upd_lline;
+    inval_way_q   <= trk_pf_upd_way;
   end
 
   integer v;
@@ -751,6 +785,7 @@ module vhn_tracker #(
           .mrd_poison(mem_mrd_done_poison),
           .pf_take(pf_take[g]),
           .pf_held(pf_held[g]),
+          .upd_take(upd_take[g]),
           .r_hit(r_vec[g]),
           .r_replay(r_replay),
           .r_has_way(r_has_way),
@@ -838,12 +873,12 @@ module vhn_tracker #(
   // scheduler outputs, each a one-hot select of entry fields
   reg [LOCAL_LINE_W-1:0] mrd_lline;
   reg [3:0] pf_opc;
-  reg pf_is_update;
   reg [LOCAL_LINE_W-1:0] pf_lline;
-  reg [PF_WAY_W-1:0] pf_way;
-  reg [1:0] pf_state;
-  reg [PFE_OWNER_W-1:0] pf_owner;
-  reg [PFE_SHARERS_W-1:0] pf_sharers;
+  reg [LOCAL_LINE_W-1:0] upd_lline;
+  reg [PF_WAY_W-1:0] upd_way;
+  reg [1:0] upd_state;
+  reg [PFE_OWNER_W-1:0] upd_owner;
+  reg [PFE_SHARERS_W-1:0] upd_sharers;
   reg [3:0] prb_opc;
   reg [SYS_ADDR_W-1:0] prb_addr;
   reg [NUM_SOCKETS-1:0] prb_targets;
@@ -858,12 +893,12 @@ module vhn_tracker #(
   always @(*) begin
     mrd_lline = {LOCAL_LINE_W{1'b0}};
     pf_opc = 4'd0;
-    pf_is_update = 1'b0;
     pf_lline = {LOCAL_LINE_W{1'b0}};
-    pf_way = {PF_WAY_W{1'b0}};
-    pf_state = PFS_I;
-    pf_owner = {PFE_OWNER_W{1'b0}};
-    pf_sharers = {PFE_SHARERS_W{1'b0}};
+    upd_lline = {LOCAL_LINE_W{1'b0}};
+    upd_way = {PF_WAY_W{1'b0}};
+    upd_state = PFS_I;
+    upd_owner = {PFE_OWNER_W{1'b0}};
+    upd_sharers = {PFE_SHARERS_W{1'b0}};
     prb_opc = 4'd0;
     prb_addr = {SYS_ADDR_W{1'b0}};
     prb_targets = {NUM_SOCKETS{1'b0}};
@@ -880,13 +915,15 @@ module vhn_tracker #(
         mrd_lline = mrd_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
       end
       if (pf_grant[i]) begin
-        pf_opc = pf_opc | ent_opc[i*4+:4];
-        pf_is_update = pf_is_update | ent_pf_update[i];
+        pf_opc   = pf_opc | ent_opc[i*4+:4];
         pf_lline = pf_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
-        pf_way = pf_way | ent_way[i*PF_WAY_W+:PF_WAY_W];
-        pf_state = pf_state | ent_upd_state[i*2+:2];
-        pf_owner = pf_owner | ent_upd_owner[i*PFE_OWNER_W+:PFE_OWNER_W];
-        pf_sharers = pf_sharers | ent_upd_sharers[i*PFE_SHARERS_W+:PFE_SHARERS_W];
+      end
+      if (upd_grant[i]) begin
+        upd_lline = upd_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
+        upd_way = upd_way | ent_way[i*PF_WAY_W+:PF_WAY_W];
+        upd_state = upd_state | ent_upd_state[i*2+:2];
+        upd_owner = upd_owner | ent_upd_owner[i*PFE_OWNER_W+:PFE_OWNER_W];
+        upd_sharers = upd_sharers | ent_upd_sharers[i*PFE_SHARERS_W+:PFE_SHARERS_W];
       end
       if (prb_grant[i]) begin
         prb_opc = prb_opc | ent_opc[i*4+:4];
@@ -918,13 +955,21 @@ module vhn_tracker #(
   wire pf_alloc_op = !pf_ev && ((pf_opc == REQ_RD_SHARED) || (pf_opc == REQ_RD_EXCL) ||
       (pf_opc == REQ_UPGRADE));
   assign trk_pf_valid = pf_valid;
-  assign trk_pf_op = pf_is_update ? PFOP_UPDATE : (pf_alloc_op ? PFOP_LOOKUP_ALLOC : PFOP_LOOKUP);
+  assign trk_pf_op = pf_alloc_op ? PFOP_LOOKUP_ALLOC : PFOP_LOOKUP;
   assign trk_pf_tid = pf_id;
   assign trk_pf_lline = pf_lline;
-  assign trk_pf_way = pf_is_update ? pf_way : {PF_WAY_W{1'b0}};
-  assign trk_pf_state = pf_is_update ? pf_state : PFS_I;
-  assign trk_pf_owner = pf_is_update ? pf_owner : {PFE_OWNER_W{1'b0}};
-  assign trk_pf_sharers = pf_is_update ? pf_sharers : {PFE_SHARERS_W{1'b0}};
+  assign trk_pf_way = {PF_WAY_W{1'b0}};
+  assign trk_pf_state = PFS_I;
+  assign trk_pf_owner = {PFE_OWNER_W{1'b0}};
+  assign trk_pf_sharers = {PFE_SHARERS_W{1'b0}};
+
+  assign trk_pf_upd_valid = upd_valid;
+  assign trk_pf_upd_tid = upd_id;
+  assign trk_pf_upd_lline = upd_lline;
+  assign trk_pf_upd_way = upd_way;
+  assign trk_pf_upd_state = upd_state;
+  assign trk_pf_upd_owner = upd_owner;
+  assign trk_pf_upd_sharers = upd_sharers;
 
   // probes
   wire prb_ev = (prb_id >= EV_LO[HTAG_W-1:0]);

@@ -26,6 +26,7 @@ module vhn_trk_entry #(
     mrd_poison,
     pf_take,
     pf_held,
+    upd_take,
     r_hit,
     r_replay,
     r_has_way,
@@ -148,6 +149,7 @@ module vhn_trk_entry #(
   input wire mrd_poison;
   input wire pf_take;
   input wire pf_held;
+  input wire upd_take;
   input wire r_hit;
   input wire r_replay;
   input wire r_has_way;
@@ -668,7 +670,7 @@ module vhn_trk_entry #(
       end
 
       S_UPD: begin
-        if (pf_take) begin
+        if (upd_take) begin
           st_d = S_UPDW;
         end
       end
@@ -832,7 +834,7 @@ module vhn_trk_entry #(
   // scheduler requests
   assign valid = (st_q != S_IDLE);
   assign mrd_ready = mrd_req_q;
-  assign pf_ready = ((st_q == S_ISSUE) && lookup_ok) || (st_q == S_UPD);
+  assign pf_ready = (st_q == S_ISSUE) && lookup_ok;
   assign pf_update = (st_q == S_UPD);
   assign prb_ready = (st_q == S_PRB);
   assign rsp_ready = (st_q == S_RSP) || (st_q == S_PULL);

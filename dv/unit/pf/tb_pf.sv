@@ -66,6 +66,7 @@ module tb_pf #(
   logic [PFE_OWNER_W-1:0] trk_pf_owner = '0;
   logic [PFE_SHARERS_W-1:0] trk_pf_sharers = '0;
   wire pf_trk_ready;
+  wire pf_trk_upd_ready;
   wire pf_rsp_valid_p3;
   wire [HTAG_W-1:0] pf_rsp_tid_p3;
   wire [1:0] pf_rsp_result_p3;
@@ -85,6 +86,12 @@ module tb_pf #(
   wire pf_ecc_uerr;
   wire [LOCAL_LINE_W-1:0] pf_ecc_lline;
 
+  // the presented op goes to the lookup port or, for an update, to the update port
+  wire op_is_update = (trk_pf_op == PFOP_UPDATE);
+  wire lookup_valid = trk_pf_valid && !op_is_update;
+  wire update_valid = trk_pf_valid && op_is_update;
+  wire op_taken = (lookup_valid && pf_trk_ready) || (update_valid && pf_trk_upd_ready);
+
   vhn_pf #(
       .PF_SETS(PF_SETS),
       .TRK_N  (TRK_N)
@@ -94,7 +101,7 @@ module tb_pf #(
       .rcfg_way_en(rcfg_way_en),
       .rcfg_pf_clear(rcfg_pf_clear),
       .pf_clear_busy(pf_clear_busy),
-      .trk_pf_valid(trk_pf_valid),
+      .trk_pf_valid(lookup_valid),
       .trk_pf_op(trk_pf_op),
       .trk_pf_tid(trk_pf_tid),
       .trk_pf_lline(trk_pf_lline),
@@ -103,6 +110,14 @@ module tb_pf #(
       .trk_pf_owner(trk_pf_owner),
       .trk_pf_sharers(trk_pf_sharers),
       .pf_trk_ready(pf_trk_ready),
+      .trk_pf_upd_valid(update_valid),
+      .trk_pf_upd_tid(trk_pf_tid),
+      .trk_pf_upd_lline(trk_pf_lline),
+      .trk_pf_upd_way(trk_pf_way),
+      .trk_pf_upd_state(trk_pf_state),
+      .trk_pf_upd_owner(trk_pf_owner),
+      .trk_pf_upd_sharers(trk_pf_sharers),
+      .pf_trk_upd_ready(pf_trk_upd_ready),
       .pf_rsp_valid_p3(pf_rsp_valid_p3),
       .pf_rsp_tid_p3(pf_rsp_tid_p3),
       .pf_rsp_result_p3(pf_rsp_result_p3),
@@ -410,7 +425,8 @@ module tb_pf #(
   // results before update completions, because a write in the cycle before a result cannot reach it
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (pf_trk_ready || pf_rsp_valid_p3 || pf_upd_done_valid || pf_ev_valid_p3 || pf_ecc_cerr || pf_ecc_uerr)
+      if (pf_trk_ready || pf_trk_upd_ready || pf_rsp_valid_p3 || pf_upd_done_valid || pf_ev_valid_p3 ||
+          pf_ecc_cerr || pf_ecc_uerr)
         tb_error("unit active in reset");
     end else begin
       if (pf_rsp_valid_p3) check_result(cycle);
@@ -418,7 +434,7 @@ module tb_pf #(
       if (pf_upd_done_valid) check_done();
 
       // clear sweep length and no acceptance meanwhile
-      if (pf_clear_busy && trk_pf_valid && pf_trk_ready) tb_error("op accepted during the clear");
+      if (pf_clear_busy && op_taken) tb_error("op accepted during the clear");
       case (clear_state)
         0: if (rcfg_pf_clear) clear_state = 1;
         1: begin
@@ -437,7 +453,7 @@ module tb_pf #(
         end
       endcase
 
-      if (trk_pf_valid && pf_trk_ready) begin
+      if (op_taken) begin
         op_t o;
         o = send_q.pop_front();
         o.cycle = cycle;
@@ -449,7 +465,7 @@ module tb_pf #(
     // present the next op; a presented op stays until taken or reset
     if (!rst_n) begin
       trk_pf_valid <= 1'b0;
-    end else if (!(trk_pf_valid && !pf_trk_ready)) begin
+    end else if (!(trk_pf_valid && !op_taken)) begin
       if ((send_q.size() > 0) && rst_n && ($urandom_range(99) >= gap_pct)) begin
         trk_pf_valid   <= 1'b1;
         trk_pf_op      <= send_q[0].op;

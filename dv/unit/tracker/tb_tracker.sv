@@ -101,6 +101,14 @@ module tb_tracker #(
   wire [PFE_OWNER_W-1:0] trk_pf_owner;
   wire [PFE_SHARERS_W-1:0] trk_pf_sharers;
   logic pf_trk_ready = 1'b0;
+  wire trk_pf_upd_valid;
+  wire [HTAG_W-1:0] trk_pf_upd_tid;
+  wire [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  wire [PF_WAY_W-1:0] trk_pf_upd_way;
+  wire [1:0] trk_pf_upd_state;
+  wire [PFE_OWNER_W-1:0] trk_pf_upd_owner;
+  wire [PFE_SHARERS_W-1:0] trk_pf_upd_sharers;
+  logic pf_trk_upd_ready = 1'b0;
   logic pf_rsp_valid_p3 = 1'b0;
   logic [HTAG_W-1:0] pf_rsp_tid_p3 = '0;
   logic [1:0] pf_rsp_result_p3 = '0;
@@ -208,6 +216,14 @@ module tb_tracker #(
       .trk_pf_owner(trk_pf_owner),
       .trk_pf_sharers(trk_pf_sharers),
       .pf_trk_ready(pf_trk_ready),
+      .trk_pf_upd_valid(trk_pf_upd_valid),
+      .trk_pf_upd_tid(trk_pf_upd_tid),
+      .trk_pf_upd_lline(trk_pf_upd_lline),
+      .trk_pf_upd_way(trk_pf_upd_way),
+      .trk_pf_upd_state(trk_pf_upd_state),
+      .trk_pf_upd_owner(trk_pf_upd_owner),
+      .trk_pf_upd_sharers(trk_pf_upd_sharers),
+      .pf_trk_upd_ready(pf_trk_upd_ready),
       .pf_rsp_valid_p3(pf_rsp_valid_p3),
       .pf_rsp_tid_p3(pf_rsp_tid_p3),
       .pf_rsp_result_p3(pf_rsp_result_p3),

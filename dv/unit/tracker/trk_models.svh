@@ -322,43 +322,47 @@ task automatic on_alloc(int t, req_t r, int port);
   last_alloc = cycle;
 endtask
 
-task automatic on_pf_op();
+task automatic on_pf_update();
   int t;
   entry_t want;
   lline_t l;
-  t = int'(trk_pf_tid);
-  l = trk_pf_lline;
-  if (trace) $display("%0d pf op %0d from %0d line %h state %0d", cycle, trk_pf_op, t, l, trk_pf_state);
-  if (trk_pf_op == PFOP_UPDATE) begin
-    if (!ent[t].live || !ent[t].looked_up) begin
-      tb_error($sformatf("update from entry %0d without a lookup", t));
-      return;
-    end
-    if (l != ent[t].lline) tb_error($sformatf("update of entry %0d on line %h, expected %h", t, l, ent[t].lline));
-    if (needs_ack(ent[t].opc) && !ent[t].is_ev && !ent[t].acked && !ent[t].error_case && ent[t].responded)
-      tb_error($sformatf("entry %0d updated the probe filter before its completion ack", t));
-    if (ent[t].ev_wait && !ent[t].released_by_bie)
-      tb_error($sformatf("entry %0d wrote its reserved way before its eviction finished", t));
-    want = expected_entry(t);
-    if ((int'(trk_pf_way) != ent[t].pf_way) || (trk_pf_state != want.state) ||
-        ((want.state inside {PFS_EM, PFS_O}) && (trk_pf_owner != want.owner)) ||
-        ((want.state inside {PFS_O, PFS_S}) && (trk_pf_sharers != want.sharers))) begin
-      tb_error($sformatf("entry %0d (opc %0d, socket %0d) wrote way %0d state %0d owner %0d sharers %02h, expected way %0d state %0d owner %0d sharers %02h",
-                         t, ent[t].opc, ent[t].socket, trk_pf_way, trk_pf_state, trk_pf_owner, trk_pf_sharers,
-                         ent[t].pf_way, want.state, want.owner, want.sharers));
-    end
-    for (int i = 0; i < chain[l].size(); i++) begin
-      if ((chain[l][i] != t) && ent[chain[l][i]].looked_up && (ent[chain[l][i]].alloc_cycle > ent[t].alloc_cycle))
-        tb_error($sformatf("entry %0d updated line %h after a later entry had looked it up", t, l));
-    end
-    ent[t].upd_sent = 1'b1;
-    if (trk_pf_state == PFS_I) dir.delete(l);
-    else dir[l] = '{trk_pf_state, trk_pf_owner, trk_pf_sharers, int'(trk_pf_way)};
-    pf_done_q.push_back('{cycle + 2, t, 0, 0});
-    n_upd++;
+  t = int'(trk_pf_upd_tid);
+  l = trk_pf_upd_lline;
+  if (trace) $display("%0d pf update from %0d line %h state %0d", cycle, t, l, trk_pf_upd_state);
+  if (!ent[t].live || !ent[t].looked_up) begin
+    tb_error($sformatf("update from entry %0d without a lookup", t));
     return;
   end
+  if (l != ent[t].lline) tb_error($sformatf("update of entry %0d on line %h, expected %h", t, l, ent[t].lline));
+  if (needs_ack(ent[t].opc) && !ent[t].is_ev && !ent[t].acked && !ent[t].error_case && ent[t].responded)
+    tb_error($sformatf("entry %0d updated the probe filter before its completion ack", t));
+  if (ent[t].ev_wait && !ent[t].released_by_bie)
+    tb_error($sformatf("entry %0d wrote its reserved way before its eviction finished", t));
+  want = expected_entry(t);
+  if ((int'(trk_pf_upd_way) != ent[t].pf_way) || (trk_pf_upd_state != want.state) ||
+      ((want.state inside {PFS_EM, PFS_O}) && (trk_pf_upd_owner != want.owner)) ||
+      ((want.state inside {PFS_O, PFS_S}) && (trk_pf_upd_sharers != want.sharers))) begin
+    tb_error($sformatf("entry %0d (opc %0d, socket %0d) wrote way %0d state %0d owner %0d sharers %02h, expected way %0d state %0d owner %0d sharers %02h",
+                       t, ent[t].opc, ent[t].socket, trk_pf_upd_way, trk_pf_upd_state, trk_pf_upd_owner, trk_pf_upd_sharers,
+                       ent[t].pf_way, want.state, want.owner, want.sharers));
+  end
+  for (int i = 0; i < chain[l].size(); i++) begin
+    if ((chain[l][i] != t) && ent[chain[l][i]].looked_up && (ent[chain[l][i]].alloc_cycle > ent[t].alloc_cycle))
+      tb_error($sformatf("entry %0d updated line %h after a later entry had looked it up", t, l));
+  end
+  ent[t].upd_sent = 1'b1;
+  if (trk_pf_upd_state == PFS_I) dir.delete(l);
+  else dir[l] = '{trk_pf_upd_state, trk_pf_upd_owner, trk_pf_upd_sharers, int'(trk_pf_upd_way)};
+  pf_done_q.push_back('{cycle + 2, t, 0, 0});
+  n_upd++;
+endtask
 
+task automatic on_pf_op();
+  int t;
+  lline_t l;
+  t = int'(trk_pf_tid);
+  l = trk_pf_lline;
+  if (trace) $display("%0d pf op %0d from %0d line %h", cycle, trk_pf_op, t, l);
   check_head(t, "probe-filter lookup");
   if (ent[t].mode == MODE_BROADCAST) tb_error($sformatf("entry %0d looked up in broadcast mode", t));
   if (ent[t].is_ev || !is_cache_read(ent[t].opc)) begin
@@ -652,6 +656,7 @@ always @(posedge clk) begin
       tb_error($sformatf("decoded request from port %0d not allocated", pipe_last_port));
     end
 
+    if (trk_pf_upd_valid && pf_trk_upd_ready) on_pf_update();
     if (trk_pf_valid && pf_trk_ready) on_pf_op();
 
     if (trk_prb_valid && prb_trk_ready) on_probe();
@@ -727,6 +732,7 @@ always @(posedge clk) begin
     pf_done_q.delete(i);
   end
   pf_trk_ready <= ($urandom_range(99) < pf_ready_pct);
+  pf_trk_upd_ready <= ($urandom_range(99) < pf_ready_pct);
 
   // probe engine model
   prb_done_valid <= 1'b0;
