@@ -267,6 +267,7 @@ module tb #(
     @(negedge clk) rst_n = 0;
     home_reset();
     map_valid = 0;
+    for (int p = 0; p < NUM_PORTS; p++) socket_enabled[p] = 1;
     ref_mode = MODE_BROADCAST;
     mode_uncertain = 0;
     repeat (hold) @(posedge clk);

@@ -335,7 +335,7 @@ package vhn_ref_pkg;
       if (m.opc == RSP_DATA && m.state != CST_I) tb_error($sformatf("%s: error response grants %s", where, cst_name(m.state)));
       if (m.opc == RSP_DATA && !(o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_READ, REQ_ATOMIC}))
         tb_error($sformatf("%s: DATA not expected", where));
-      if (m.opc == RSP_DONE && !(o.req.opc inside {REQ_WRITEBACK, REQ_EVICT_CLEAN, REQ_NC_WRITE}))
+      if (m.opc == RSP_DONE && !(o.req.opc inside {REQ_WRITEBACK, REQ_EVICT_CLEAN, REQ_NC_WRITE, REQ_FLUSH, REQ_FENCE}))
         tb_error($sformatf("%s: DONE not expected", where));
       if (m.opc == RSP_DONE && o.req.opc == REQ_NC_WRITE && o.req.posted)
         tb_error($sformatf("%s: response to a posted write with a decode error", where));
@@ -533,7 +533,7 @@ package vhn_ref_pkg;
       outst[p].delete();
       pull_map[p].delete();
       port_socket[p] = p;
-      socket_enabled[p] = 0;
+      socket_enabled[p] = 1;
       stat_req_in_port[p] = 0;
       stat_prb_port[p] = 0;
     end

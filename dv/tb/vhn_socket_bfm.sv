@@ -101,7 +101,7 @@ module vhn_socket_bfm #(
     o.data = c.data;
     o.mask = c.full ? '1 : c.mask;
     o.prior_state = cache_state(PORT, line_of(addr));
-    o.expect_error = !addr_mapped(addr) && !(opc inside {REQ_FLUSH, REQ_FENCE});
+    o.expect_error = (!addr_mapped(addr) && !(opc inside {REQ_FLUSH, REQ_FENCE})) || !socket_enabled[PORT];
     o.expect_poison = mem_rresp.exists(sys_to_local(line_of(addr))) ||
         mem_poison.exists(sys_to_local(line_of(addr)));
     o.issued = cycle;

@@ -593,6 +593,47 @@ task automatic t_apb();
   step(0, OP_LOAD, L(0));
 endtask
 
+// a socket that holds no line loses its link under traffic
+task automatic t_link_down();
+  logic [31:0] v;
+  bit ok;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  random_knobs(40, 0);
+  sock_cfg[7].random_en = 0;
+  wait_cycles(1500);
+  link_down[7] = 1;
+  wait_cycles(1500);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[1:0] != 2'b11) tb_error($sformatf("ERR_STATUS %h after a link went down, expected a fatal error", v));
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] != ERR_LINK_DOWN) tb_error($sformatf("error code %0d, expected ERR_LINK_DOWN", v[3:0]));
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (v[2:0] != 3'd7) tb_error($sformatf("error address %h, expected socket 7", v));
+  apb.poll(REG_SOCKET_EN, 32'hff, 32'h7f, 1000, ok);
+  if (!ok) begin
+    apb.read_ok(REG_SOCKET_EN, v);
+    tb_error($sformatf("SOCKET_EN %h after socket 7 was lost, expected 7f", v));
+  end
+  socket_enabled[7] = !ok;
+  apb.read_ok(REG_STATUS, v);
+  if (v[STATUS_SYNC_FLOOD_BIT] || sync_flood_req) tb_error("sync flood raised while it is not enabled");
+  stop_random();
+  idle_mask = 8'h7f;
+  wait_idle();
+  // a disabled socket's requests are answered with errors
+  link_down[7] = 0;
+  wait_cycles(50);
+  if (ok) begin
+    step(7, OP_LOAD, L(3));
+    step(7, OP_NC_READ, L(3));
+    do_nc_write(7, L(3), pattern(5), '1, 0, 1);
+    wait_ports(8'h80);
+    step(2, OP_LOAD, L(3));
+  end
+  idle_mask = '1;
+endtask
+
 // idle-miss latency, request flit to ARVALID
 task automatic measure_latency(string label);
   longint worst;
@@ -719,6 +760,7 @@ task automatic run_test(string name);
     "perf_throughput": t_perf_throughput();
     "perf_probe": t_perf_probe();
     "flush_order": t_flush_order();
+    "link_down": t_link_down();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
