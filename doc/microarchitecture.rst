@@ -165,12 +165,19 @@ Every line has at most one active entry, the head of its chain. An entry
 allocated on a line that already has a valid entry becomes the tail and
 records its predecessor. An eviction whose handshake falls in the cycle in
 which a request of the same line is decoded is allocated first, and the
-request is chained behind it. When the head retires, or releases the line on
-its ``RSP_COMP_ACK`` once its probe-filter update has passed P1, its successor
-becomes the head and starts its memory read and lookup. The successor's
-lookup must see the update, or in directed mode it could miss a line that the
-predecessor's requester now holds. Evictions are chained in the same way on
-the victim line. ``FLUSH`` and ``FENCE`` are not chained.
+request is chained behind it. Evictions are chained in the same way on the
+victim line. ``FLUSH`` and ``FENCE`` are not chained.
+
+The head hands its line to its successor only when all its work on the line
+is done: its response, its ``RSP_COMP_ACK`` and its probe-filter update, which
+must have passed P1 (``pf_upd_done``). Usually this is when it retires. An
+entry whose speculative read is still outstanding at that point hands the line
+on at once and retires when the read returns. One such hand-off is made per
+cycle. The successor then becomes the head and starts its memory read and
+lookup, and the lookup sees the predecessor's update. Without this rule a
+successor in directed mode could miss a line that the predecessor's requester
+now holds and grant a second exclusive copy. A request answered before its
+eviction is released keeps its line until its own update has passed P1.
 
 Phases
 ~~~~~~

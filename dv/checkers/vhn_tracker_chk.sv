@@ -112,9 +112,11 @@ module vhn_tracker_chk #(
     ent_chained,
     ent_done,
     ent_lline,
+    ent_upd_owed,
     req_vec,
     ev_vec,
     retire_vec,
+    handoff_take,
     snap_q
 );
 
@@ -239,9 +241,11 @@ module vhn_tracker_chk #(
   input logic [TRK_N-1:0] ent_chained;
   input logic [TRK_N-1:0] ent_done;
   input logic [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
+  input logic [TRK_N-1:0] ent_upd_owed;
   input logic [TRK_N-1:0] req_vec;
   input logic [TRK_N-1:0] ev_vec;
   input logic [TRK_N-1:0] retire_vec;
+  input logic [TRK_N-1:0] handoff_take;
   input logic [TRK_N-1:0] snap_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -303,6 +307,29 @@ module vhn_tracker_chk #(
   a_line_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !line_shared)
   else $error("two transactions active on one line");
+
+  // a lookup sees every update of its line by an earlier transaction
+  logic update_behind;
+
+  always_comb begin
+    update_behind = 1'b0;
+    for (int j = 0; j < TRK_N; j++) begin
+      if ((j != int'(trk_pf_tid)) && ent_valid[j] && (ent_upd_owed[j] || update_open[j]) &&
+          (ent_lline[j*LOCAL_LINE_W+:LOCAL_LINE_W] == trk_pf_lline)) begin
+        update_behind = 1'b1;
+      end
+    end
+  end
+
+  a_lookup_after_update :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_lookup_take |-> !update_behind)
+  else $error("lookup of a line whose earlier update has not passed P1");
+
+  a_handoff_after_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (handoff_take & (ent_upd_owed | update_open | ~ent_linked)) == '0)
+  else $error("line handed on before its update passed P1");
+
 
   // reservations and allocation
   a_pick_room :

@@ -320,9 +320,15 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_cancel_ok;
   wire [TRK_N-1:0] ent_done;
   wire [TRK_N-1:0] ent_chained;
-  // only eviction entries notify
+  // only eviction entries notify, and only request entries hand a line on
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_N-1:0] ent_ev_notify;
+  wire [TRK_N-1:0] ent_handoff;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_N-1:0] ent_upd_owed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // kept for posted-write ordering and the epoch fence
@@ -722,6 +728,23 @@ module vhn_tracker #(
   assign trk_ev_retire_valid = notify_valid_q;
   assign trk_ev_retire_tid   = notify_tid_q;
 
+  // one line hand-off per cycle, announced with the retirements
+  wire [EV_LO-1:0] handoff_req = ent_handoff[0+:EV_LO];
+  wire [EV_LO-1:0] handoff_first = handoff_req & (~handoff_req + 1'b1);
+  wire [TRK_N-1:0] handoff_take = {{TRK_EV_N{1'b0}}, handoff_first};
+  reg handoff_valid_q;
+  reg [HTAG_W-1:0] handoff_tid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_valid_q <= 1'b0;
+      handoff_tid_q   <= {HTAG_W{1'b0}};
+    end else begin
+      handoff_valid_q <= (handoff_req != {EV_LO{1'b0}});
+      handoff_tid_q   <= encode(handoff_take);
+    end
+  end
+
   // an update that invalidates a chained eviction's victim way, compared a cycle later
   reg inval_valid_q;
   reg [LOCAL_LINE_W-1:0] inval_lline_q;
@@ -780,6 +803,9 @@ module vhn_tracker #(
           .ev_notify_take(notify_take[g]),
           .rel_valid(rel_valid_q),
           .rel_tid(rel_tid_q),
+          .handoff_valid(handoff_valid_q),
+          .handoff_tid(handoff_tid_q),
+          .handoff_take(handoff_take[g]),
           .mrd_take(mrd_take[g]),
           .mrd_done(mrd_done_vec[g]),
           .mrd_poison(mem_mrd_done_poison),
@@ -865,6 +891,8 @@ module vhn_tracker #(
           .cancel_ok(ent_cancel_ok[g]),
           .chained(ent_chained[g]),
           .ev_notify(ent_ev_notify[g]),
+          .handoff(ent_handoff[g]),
+          .upd_owed(ent_upd_owed[g]),
           .done(ent_done[g])
       );
     end

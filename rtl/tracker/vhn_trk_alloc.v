@@ -286,13 +286,15 @@ module vhn_trk_alloc #(
     end
   end
 
-  // a new entry waits for the youngest entry of its line, the tail; an eviction whose handshake
-  // came with the request's decode was allocated first, so the request waits behind it
+  // a new entry waits for the youngest entry of its line, the tail, unless the tail has just
+  // retired or handed its line on; an eviction whose handshake came with the request's decode
+  // was allocated first, so the request waits behind it
   reg [TRK_N-1:0] tail_q;
+  wire [TRK_N-1:0] on_line = ent_valid & ent_linked;
   wire req_behind_ev = same_line_q && ev_valid && s4_valid_q && s4_linked_q;
   wire [TRK_N-1:0] req_pred = !(s4_valid_q && s4_linked_q) ? {TRK_N{1'b0}} :
-      (req_behind_ev ? ev_vec : (req_match_q & tail_q & ent_valid));
-  wire [TRK_N-1:0] ev_pred = ev_valid ? (ev_match_q & tail_q & ent_valid) : {TRK_N{1'b0}};
+      (req_behind_ev ? ev_vec : (req_match_q & tail_q & on_line));
+  wire [TRK_N-1:0] ev_pred = ev_valid ? (ev_match_q & tail_q & on_line) : {TRK_N{1'b0}};
 
   assign req_head = (req_pred == {TRK_N{1'b0}});
   assign ev_head  = (ev_pred == {TRK_N{1'b0}});

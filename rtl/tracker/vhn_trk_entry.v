@@ -21,6 +21,9 @@ module vhn_trk_entry #(
     ev_notify_take,
     rel_valid,
     rel_tid,
+    handoff_valid,
+    handoff_tid,
+    handoff_take,
     mrd_take,
     mrd_done,
     mrd_poison,
@@ -106,6 +109,8 @@ module vhn_trk_entry #(
     cancel_ok,
     chained,
     ev_notify,
+    handoff,
+    upd_owed,
     done
 );
 
@@ -139,9 +144,12 @@ module vhn_trk_entry #(
   input wire ev_gone;
   input wire ev_notify_take;
 
-  // retirements of the previous cycle, which release chained lines
+  // retirements and line hand-offs of the previous cycle, which release chained lines
   input wire [2:0] rel_valid;
   input wire [3*HTAG_W-1:0] rel_tid;
+  input wire handoff_valid;
+  input wire [HTAG_W-1:0] handoff_tid;
+  input wire handoff_take;
 
   // work taken by the schedulers, and completions
   input wire mrd_take;
@@ -233,6 +241,8 @@ module vhn_trk_entry #(
   output wire cancel_ok;
   output wire chained;
   output wire ev_notify;
+  output wire handoff;
+  output wire upd_owed;
   output wire done;
 
   localparam [4:0] S_IDLE = 5'd0;
@@ -285,6 +295,7 @@ module vhn_trk_entry #(
   reg [2:0] grant_q;
   reg gone_q;
   reg notify_q;
+  reg handoff_q;
 
   // next values of the flags
   reg linked_d;
@@ -390,10 +401,11 @@ module vhn_trk_entry #(
     end
   endfunction
 
-  // the line may be released by one of up to three retirements of the previous cycle
+  // the line may be released by one of up to three retirements or a hand-off of the previous cycle
   wire pred_gone = (rel_valid[0] && (rel_tid[0*HTAG_W+:HTAG_W] == prev_q)) ||
       (rel_valid[1] && (rel_tid[1*HTAG_W+:HTAG_W] == prev_q)) ||
-      (rel_valid[2] && (rel_tid[2*HTAG_W+:HTAG_W] == prev_q));
+      (rel_valid[2] && (rel_tid[2*HTAG_W+:HTAG_W] == prev_q)) ||
+      (handoff_valid && (handoff_tid == prev_q));
 
   wire [NUM_SOCKETS-1:0] req_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << socket;
   wire [NUM_SOCKETS-1:0] bcast_targets = (op_writeback || op_evict_clean) ? {NUM_SOCKETS{1'b0}} :
@@ -747,9 +759,10 @@ module vhn_trk_entry #(
       grant_q <= CST_I;
       gone_q <= 1'b0;
       notify_q <= 1'b0;
+      handoff_q <= 1'b0;
     end else begin
       st_q <= st_d;
-      linked <= linked_d && (st_d != S_IDLE);
+      linked <= linked_d && (st_d != S_IDLE) && !handoff_take;
       err_q <= err_d;
       pfon_q <= pfon_d;
       bcast <= bcast_d;
@@ -769,6 +782,9 @@ module vhn_trk_entry #(
       grant_q <= grant_d;
       gone_q <= gone_d && (st_d != S_IDLE);
       notify_q <= notify_d || (EV && !gone_d && (st_d == S_DONE) && (st_q != S_DONE));
+      // an entry that only waits for its speculative read hands its line on before retiring
+      handoff_q <= (handoff_q && !handoff_take) ||
+          (linked && (st_d == S_FIN) && (st_q != S_FIN) && (st_q != S_IDLE));
     end
   end
 
@@ -847,7 +863,9 @@ module vhn_trk_entry #(
   assign cancel_ok = op_writeback;
   assign chained = (st_q == S_CHAIN);
   assign ev_notify = notify_q;
-  assign done = (st_q == S_DONE) && !notify_q;
+  assign handoff = handoff_q;
+  assign upd_owed = pfon_q && has_way_q && (st_q != S_IDLE) && (st_q != S_FIN) && (st_q != S_DONE);
+  assign done = (st_q == S_DONE) && !notify_q && !handoff_q;
 
   // response header fields
   always @(*) begin
