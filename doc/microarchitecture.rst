@@ -433,8 +433,12 @@ waiting entry, which may then complete and write its reserved way.
 An eviction is also released early, when a transaction ahead of it on the
 victim line writes the victim's entry invalid. The tracker then reports the
 eviction as retired to the engine, and the eviction entry completes without
-probing when it reaches the head of its chain. A reverse decode that fails
-writes the entry invalid without probes and logs ``ERR_DECODE``.
+probing when it reaches the head of its chain.
+
+A reverse decode that fails is logged as ``ERR_DECODE``, and the eviction is
+handed to the tracker with ``bie_ev_noprobe`` set, because the victim's system
+address is unknown. At its turn the eviction entry looks the victim up and
+writes the way invalid without sending probes.
 
 
 Memory path

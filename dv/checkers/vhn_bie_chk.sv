@@ -18,6 +18,7 @@ module vhn_bie_chk #(
     bie_ev_lline,
     bie_ev_sline,
     bie_ev_way,
+    bie_ev_noprobe,
     trk_ev_ready,
     trk_ev_ok,
     trk_ev_tid,
@@ -59,6 +60,7 @@ module vhn_bie_chk #(
   input logic [LOCAL_LINE_W-1:0] bie_ev_lline;
   input logic [LINE_ADDR_W-1:0] bie_ev_sline;
   input logic [PF_WAY_W-1:0] bie_ev_way;
+  input logic bie_ev_noprobe;
   input logic trk_ev_ready;
   input logic trk_ev_ok;
   input logic [HTAG_W-1:0] trk_ev_tid;
@@ -116,9 +118,15 @@ module vhn_bie_chk #(
 
   a_ev_stable :
   assert property (@(posedge clk) disable iff (!rst_n) bie_ev_valid && !trk_ev_ready |=> $stable(
-      {bie_ev_lline, bie_ev_sline, bie_ev_way}
+      {bie_ev_lline, bie_ev_sline, bie_ev_way, bie_ev_noprobe}
   ))
   else $error("eviction payload changed while waiting");
+
+  // a victim with no system address carries its local line in place of one
+  a_ev_noprobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bie_ev_valid && bie_ev_noprobe |-> bie_ev_sline == (LINE_ADDR_W)'(bie_ev_lline))
+  else $error("eviction without probes carries a system address");
 
   a_ev_tid_free :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -51,6 +51,7 @@ module vhn_tracker_chk #(
     bie_ev_lline,
     bie_ev_sline,
     bie_ev_way,
+    bie_ev_noprobe,
     trk_ev_ready,
     trk_ev_ok,
     trk_ev_tid,
@@ -178,6 +179,7 @@ module vhn_tracker_chk #(
   input logic [LOCAL_LINE_W-1:0] bie_ev_lline;
   input logic [LINE_ADDR_W-1:0] bie_ev_sline;
   input logic [PF_WAY_W-1:0] bie_ev_way;
+  input logic bie_ev_noprobe;
   input logic trk_ev_ready;
   input logic trk_ev_ok;
   input logic [HTAG_W-1:0] trk_ev_tid;
@@ -254,6 +256,7 @@ module vhn_tracker_chk #(
   wire [3:0] s1_opc = ing_req_flit_s1[REQ_OPC_LSB+:REQ_OPC_W];
   wire pf_lookup_take = trk_pf_valid && pf_trk_ready;
   wire pf_update_take = trk_pf_upd_valid && pf_trk_upd_ready;
+  wire prb_take = trk_prb_valid && prb_trk_ready;
   wire mrd_take = trk_mrd_valid && mem_mrd_ready;
   wire ev_take = bie_ev_valid && trk_ev_ready;
 
@@ -267,6 +270,7 @@ module vhn_tracker_chk #(
   logic [TRK_N-1:0] lookup_open;
   logic [TRK_N-1:0] update_open;
   logic [TRK_N-1:0] evict_open;
+  logic [TRK_N-1:0] noprobe_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,6 +278,7 @@ module vhn_tracker_chk #(
       lookup_open <= '0;
       update_open <= '0;
       evict_open <= '0;
+      noprobe_open <= '0;
       active_q <= '0;
     end else begin
       if (mrd_take) read_open[trk_mrd_tid[TID_W-1:0]] <= 1'b1;
@@ -284,6 +289,7 @@ module vhn_tracker_chk #(
       if (pf_upd_done_valid) update_open[pf_upd_done_tid[TID_W-1:0]] <= 1'b0;
       if (ev_take) evict_open[trk_ev_tid[TID_W-1:0]] <= 1'b1;
       if (trk_ev_retire_valid) evict_open[trk_ev_retire_tid[TID_W-1:0]] <= 1'b0;
+      if (ev_take) noprobe_open[trk_ev_tid[TID_W-1:0]] <= bie_ev_noprobe;
       active_q <= active;
     end
   end
@@ -330,6 +336,11 @@ module vhn_tracker_chk #(
     (handoff_take & (ent_upd_owed | update_open | ~ent_linked)) == '0)
   else $error("line handed on before its update passed P1");
 
+  // an eviction of a line without a system address sends no probe
+  a_noprobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prb_take |-> !noprobe_open[trk_prb_tid[TID_W-1:0]])
+  else $error("probe from an eviction that has no system address");
 
   // reservations and allocation
   a_pick_room :

@@ -18,6 +18,7 @@ module vhn_bie #(
     bie_ev_lline,
     bie_ev_sline,
     bie_ev_way,
+    bie_ev_noprobe,
     trk_ev_ready,
     trk_ev_ok,
     trk_ev_tid,
@@ -59,6 +60,7 @@ module vhn_bie #(
   output wire [LOCAL_LINE_W-1:0] bie_ev_lline;
   output wire [LINE_ADDR_W-1:0] bie_ev_sline;
   output wire [PF_WAY_W-1:0] bie_ev_way;
+  output wire bie_ev_noprobe;
   input wire trk_ev_ready;
   input wire trk_ev_ok;
   input wire [HTAG_W-1:0] trk_ev_tid;
@@ -85,6 +87,7 @@ module vhn_bie #(
   reg [PF_WAY_W-1:0] slot_way_q[0:EV_DEPTH-1];
   reg [HTAG_W-1:0] slot_waiter_q[0:EV_DEPTH-1];
   reg [EV_DEPTH-1:0] slot_decoded_q;
+  reg [EV_DEPTH-1:0] slot_noprobe_q;
   reg [PTR_W-1:0] tail_q;
   reg [PTR_W-1:0] decode_q;
   reg [PTR_W-1:0] head_q;
@@ -145,7 +148,8 @@ module vhn_bie #(
     end
   end
 
-  // a failed reverse decode leaves the local line in the system line field
+  // a failed reverse decode leaves the local line in the system line field, and the eviction
+  // then writes its way invalid without probes
   always @(posedge clk) begin
     if (push) begin
       slot_lline_q[tail_q]  <= pf_ev_lline_p3;
@@ -158,6 +162,7 @@ module vhn_bie #(
     if (rev_done) begin
       slot_sline_q[rev_slot_q] <= amap_rev_ok ? amap_rev_sline :
           {{(LINE_ADDR_W - LOCAL_LINE_W) {1'b0}}, slot_lline_q[rev_slot_q]};
+      slot_noprobe_q[rev_slot_q] <= !amap_rev_ok;
     end
   end
 
@@ -172,6 +177,7 @@ module vhn_bie #(
   assign bie_ev_lline = slot_lline_q[head_q];
   assign bie_ev_sline = slot_sline_q[head_q];
   assign bie_ev_way = slot_way_q[head_q];
+  assign bie_ev_noprobe = slot_noprobe_q[head_q];
 
   // waiter of each eviction entry
   reg [TRK_N-1:0] waiter_valid_q;

@@ -249,6 +249,7 @@ module vhn_top #(
   wire [LOCAL_LINE_W-1:0] bie_ev_lline;
   wire [LINE_ADDR_W-1:0] bie_ev_sline;
   wire [PF_WAY_W-1:0] bie_ev_way;
+  wire bie_ev_noprobe;
   wire bie_release_valid;
   wire [HTAG_W-1:0] bie_release_tid;
   wire bie_err_valid;
@@ -476,6 +477,7 @@ module vhn_top #(
       .bie_ev_lline(bie_ev_lline),
       .bie_ev_sline(bie_ev_sline),
       .bie_ev_way(bie_ev_way),
+      .bie_ev_noprobe(bie_ev_noprobe),
       .trk_ev_ready(trk_ev_ready),
       .trk_ev_ok(trk_ev_ok),
       .trk_ev_tid(trk_ev_tid),
@@ -600,6 +602,7 @@ module vhn_top #(
       .bie_ev_lline(bie_ev_lline),
       .bie_ev_sline(bie_ev_sline),
       .bie_ev_way(bie_ev_way),
+      .bie_ev_noprobe(bie_ev_noprobe),
       .trk_ev_ready(trk_ev_ready),
       .trk_ev_ok(trk_ev_ok),
       .trk_ev_tid(trk_ev_tid),

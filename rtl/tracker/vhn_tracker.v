@@ -55,6 +55,7 @@ module vhn_tracker #(
     bie_ev_lline,
     bie_ev_sline,
     bie_ev_way,
+    bie_ev_noprobe,
     trk_ev_ready,
     trk_ev_ok,
     trk_ev_tid,
@@ -181,6 +182,7 @@ module vhn_tracker #(
   input wire [LOCAL_LINE_W-1:0] bie_ev_lline;
   input wire [LINE_ADDR_W-1:0] bie_ev_sline;
   input wire [PF_WAY_W-1:0] bie_ev_way;
+  input wire bie_ev_noprobe;
   output wire trk_ev_ready;
   output wire trk_ev_ok;
   output wire [HTAG_W-1:0] trk_ev_tid;
@@ -358,6 +360,7 @@ module vhn_tracker #(
   wire [LOCAL_LINE_W-1:0] ev_lline;
   wire [LINE_ADDR_W-1:0] ev_sline;
   wire [PF_WAY_W-1:0] ev_way;
+  wire ev_noprobe;
   reg [2:0] rel_valid_q;
   reg [3*HTAG_W-1:0] rel_tid_q;
 
@@ -384,6 +387,7 @@ module vhn_tracker #(
       .bie_ev_lline(bie_ev_lline),
       .bie_ev_sline(bie_ev_sline),
       .bie_ev_way(bie_ev_way),
+      .bie_ev_noprobe(bie_ev_noprobe),
       .trk_ev_ready(trk_ev_ready),
       .trk_ev_ok(trk_ev_ok),
       .trk_ev_tid(trk_ev_tid),
@@ -409,7 +413,8 @@ module vhn_tracker #(
       .ev_prev(ev_prev),
       .ev_lline(ev_lline),
       .ev_sline(ev_sline),
-      .ev_way(ev_way)
+      .ev_way(ev_way),
+      .ev_noprobe(ev_noprobe)
   );
 
   // eviction entries open no data slot: they take no memory data
@@ -796,6 +801,7 @@ module vhn_tracker #(
           .alloc_lline(req_lline),
           .alloc_epoch(req_epoch),
           .alloc_err(req_err),
+          .alloc_noprobe(ev_noprobe),
           .ev_lline(ev_lline),
           .ev_sline(ev_sline),
           .ev_way(ev_way),

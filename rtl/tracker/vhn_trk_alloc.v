@@ -21,6 +21,7 @@ module vhn_trk_alloc #(
     bie_ev_lline,
     bie_ev_sline,
     bie_ev_way,
+    bie_ev_noprobe,
     trk_ev_ready,
     trk_ev_ok,
     trk_ev_tid,
@@ -46,7 +47,8 @@ module vhn_trk_alloc #(
     ev_prev,
     ev_lline,
     ev_sline,
-    ev_way
+    ev_way,
+    ev_noprobe
 );
 
   // each module uses only part of the shared definitions
@@ -88,6 +90,7 @@ module vhn_trk_alloc #(
   input wire [LOCAL_LINE_W-1:0] bie_ev_lline;
   input wire [LINE_ADDR_W-1:0] bie_ev_sline;
   input wire [PF_WAY_W-1:0] bie_ev_way;
+  input wire bie_ev_noprobe;
   output wire trk_ev_ready;
   output wire trk_ev_ok;
   output wire [HTAG_W-1:0] trk_ev_tid;
@@ -120,6 +123,7 @@ module vhn_trk_alloc #(
   output reg [LOCAL_LINE_W-1:0] ev_lline;
   output reg [LINE_ADDR_W-1:0] ev_sline;
   output reg [PF_WAY_W-1:0] ev_way;
+  output reg ev_noprobe;
 
   function automatic [HTAG_W-1:0] encode;
     input [TRK_N-1:0] vec;
@@ -348,6 +352,7 @@ module vhn_trk_alloc #(
       ev_lline <= bie_ev_lline;
       ev_sline <= bie_ev_sline;
       ev_way <= bie_ev_way;
+      ev_noprobe <= bie_ev_noprobe;
       ev_match_q <= ev_match_d;
     end
   end

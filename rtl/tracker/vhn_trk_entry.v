@@ -14,6 +14,7 @@ module vhn_trk_entry #(
     alloc_lline,
     alloc_epoch,
     alloc_err,
+    alloc_noprobe,
     ev_lline,
     ev_sline,
     ev_way,
@@ -136,6 +137,7 @@ module vhn_trk_entry #(
   input wire [LOCAL_LINE_W-1:0] alloc_lline;
   input wire alloc_epoch;
   input wire alloc_err;
+  input wire alloc_noprobe;
   input wire [LOCAL_LINE_W-1:0] ev_lline;
   input wire [LINE_ADDR_W-1:0] ev_sline;
   input wire [PF_WAY_W-1:0] ev_way;
@@ -296,6 +298,7 @@ module vhn_trk_entry #(
   reg gone_q;
   reg notify_q;
   reg handoff_q;
+  reg noprobe_q;
 
   // next values of the flags
   reg linked_d;
@@ -411,6 +414,9 @@ module vhn_trk_entry #(
   wire [NUM_SOCKETS-1:0] bcast_targets = (op_writeback || op_evict_clean) ? {NUM_SOCKETS{1'b0}} :
       (rcfg_socket_en & ~(op_coherent ? req_oh : {NUM_SOCKETS{1'b0}}));
   wire lookup_ok = EV || (rcfg_mode != MODE_BROADCAST) || pf_held;
+
+  // an eviction whose system address is unknown writes its way invalid without probes
+  wire [NUM_SOCKETS-1:0] look_targets = (EV && noprobe_q) ? {NUM_SOCKETS{1'b0}} : r_targets;
 
   always @(*) begin
     st_d = st_q;
@@ -714,7 +720,7 @@ module vhn_trk_entry #(
     // lookup result or broadcast decision: probe, or continue without one
     if (take_r) begin
       if ((st_q == S_ISSUE) ? (bcast_targets != {NUM_SOCKETS{1'b0}}) :
-          (r_targets != {NUM_SOCKETS{1'b0}})) begin
+          (look_targets != {NUM_SOCKETS{1'b0}})) begin
         st_d = S_PRB;
       end else if (op_rd_shared || op_rd_excl || op_nc_read || op_merge ||
                    (op_upgrade && upg_data_d)) begin
@@ -760,6 +766,7 @@ module vhn_trk_entry #(
       gone_q <= 1'b0;
       notify_q <= 1'b0;
       handoff_q <= 1'b0;
+      noprobe_q <= 1'b0;
     end else begin
       st_q <= st_d;
       linked <= linked_d && (st_d != S_IDLE) && !handoff_take;
@@ -785,6 +792,9 @@ module vhn_trk_entry #(
       // an entry that only waits for its speculative read hands its line on before retiring
       handoff_q <= (handoff_q && !handoff_take) ||
           (linked && (st_d == S_FIN) && (st_q != S_FIN) && (st_q != S_IDLE));
+      if (alloc && (st_q == S_IDLE)) begin
+        noprobe_q <= EV && alloc_noprobe;
+      end
     end
   end
 
@@ -834,8 +844,8 @@ module vhn_trk_entry #(
       listed <= r_listed;
       lst_state <= r_lst_state;
       lst_owner <= r_lst_owner;
-      targets <= r_targets;
-      upd_state <= r_upd_state;
+      targets <= look_targets;
+      upd_state <= EV ? PFS_I : r_upd_state;
       upd_owner <= r_upd_owner;
       upd_sharers <= r_upd_sharers;
     end

@@ -123,6 +123,7 @@ module tb_tracker #(
   lline_t bie_ev_lline = '0;
   logic [LINE_ADDR_W-1:0] bie_ev_sline = '0;
   logic [PF_WAY_W-1:0] bie_ev_way = '0;
+  logic bie_ev_noprobe = 1'b0;
   wire trk_ev_ready;
   wire trk_ev_ok;
   wire [HTAG_W-1:0] trk_ev_tid;
@@ -238,6 +239,7 @@ module tb_tracker #(
       .bie_ev_lline(bie_ev_lline),
       .bie_ev_sline(bie_ev_sline),
       .bie_ev_way(bie_ev_way),
+      .bie_ev_noprobe(bie_ev_noprobe),
       .trk_ev_ready(trk_ev_ready),
       .trk_ev_ok(trk_ev_ok),
       .trk_ev_tid(trk_ev_tid),
