@@ -200,7 +200,9 @@ An entry passes through the phases its request needs, in this order:
    established,
 10. retirement.
 
-Phases 3 and 5 overlap, and phase 2 runs beside phases 3 to 8. The
+Phases 3 and 5 overlap, and phase 2 runs beside phases 3 to 8. A response
+from dirty probe data waits until the entry's memory read has been issued, so
+that the read never follows the hand-off of the line. The
 response may therefore reach the requester before the victim's holders are
 invalidated. This is safe because the new line keeps its reserved way and its
 chain until its own update has been written, so no later request on it can

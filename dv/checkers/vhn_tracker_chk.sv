@@ -113,6 +113,7 @@ module vhn_tracker_chk #(
     ent_chained,
     ent_done,
     ent_lline,
+    ent_mrd_ready,
     ent_upd_owed,
     req_vec,
     ev_vec,
@@ -243,6 +244,7 @@ module vhn_tracker_chk #(
   input logic [TRK_N-1:0] ent_chained;
   input logic [TRK_N-1:0] ent_done;
   input logic [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
+  input logic [TRK_N-1:0] ent_mrd_ready;
   input logic [TRK_N-1:0] ent_upd_owed;
   input logic [TRK_N-1:0] req_vec;
   input logic [TRK_N-1:0] ev_vec;
@@ -335,6 +337,18 @@ module vhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (handoff_take & (ent_upd_owed | update_open | ~ent_linked)) == '0)
   else $error("line handed on before its update passed P1");
+
+  // the memory read leaves before the answer, the hand-off and the retirement
+  a_read_before_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_rsp_valid && (trk_rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] != RSP_PULL) |->
+        !ent_mrd_ready[trk_rsp_hdr[RSP_HTAG_LSB+:TID_W]])
+  else $error("answer sent while the memory read waits to be issued");
+
+  a_read_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((retire_vec | handoff_take) & ent_mrd_ready) == '0)
+  else $error("line released while the memory read waits to be issued");
 
   // an eviction of a line without a system address sends no probe
   a_noprobe :

@@ -567,8 +567,9 @@ module vhn_trk_entry #(
         end
       end
 
+      // probe data may arrive before the read leaves, and the read must not follow the answer
       S_DATA: begin
-        if (dirty_q || mrd_got_q || mrd_done) begin
+        if ((dirty_q && !mrd_req_q) || mrd_got_q || mrd_done) begin
           if (op_merge) begin
             st_d = S_RSV;
           end else begin
