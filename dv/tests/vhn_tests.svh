@@ -593,6 +593,41 @@ task automatic t_apb();
   step(0, OP_LOAD, L(0));
 endtask
 
+// longest run of cycles with requests waiting and no REQ credit returned on any port
+int gap_now;
+int gap_max;
+bit gap_on;
+always @(posedge clk)
+  if (gap_on) begin
+    bit waiting;
+    waiting = 0;
+    for (int p = 0; p < NUM_PORTS; p++) if (req_txq[p].size() > 0) waiting = 1;
+    if (waiting && req_in_credit == 0) gap_now++;
+    else gap_now = 0;
+    if (gap_now > gap_max) gap_max = gap_now;
+  end
+
+// epoch switches under traffic with posted writes and fences; both copies map the same range
+task automatic t_epoch_switch();
+  configure_map();
+  random_knobs(40, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].w_fence = 4;
+    sock_cfg[p].w_nc_write = 20;
+  end
+  gap_now = 0;
+  gap_max = 0;
+  gap_on = 1;
+  for (int k = 0; k < 4; k++) begin
+    wait_cycles(1500);
+    configure_map();
+  end
+  wait_cycles(1500);
+  gap_on = 0;
+  $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", gap_max);
+  if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
+endtask
+
 // a socket that holds no line loses its link under traffic
 task automatic t_link_down();
   logic [31:0] v;
@@ -761,6 +796,7 @@ task automatic run_test(string name);
     "perf_probe": t_perf_probe();
     "flush_order": t_flush_order();
     "link_down": t_link_down();
+    "epoch_switch": t_epoch_switch();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
