@@ -502,7 +502,7 @@ module vhn_trk_entry #(
           if (pf_take) begin
             st_d = S_LOOK;
             pfon_d = 1'b1;
-            bcast_d = !EV && (rcfg_mode != MODE_DIRECTED);
+            bcast_d = (rcfg_mode != MODE_DIRECTED);
           end
         end else begin
           pfon_d  = 1'b0;

@@ -230,8 +230,9 @@ module vhn_trk_result #(
   assign r_lst_state = r_known ? r_state_q : PFS_I;
   assign r_lst_owner = r_owner_q;
 
-  // an uncorrectable error in the set makes this transaction broadcast
-  wire r_use_bcast = (r_bcast && !r_is_ev) || r_uerr_q;
+  // a mode other than directed at the lookup, or an uncorrectable error in the set, makes this
+  // transaction broadcast, evictions included
+  wire r_use_bcast = r_bcast || r_uerr_q;
   wire [NUM_SOCKETS-1:0] r_owner_known = r_known ? r_owner_oh : {NUM_SOCKETS{1'b0}};
 
   always @(*) begin
