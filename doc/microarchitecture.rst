@@ -200,13 +200,13 @@ An entry passes through the phases its request needs, in this order:
    established,
 10. retirement.
 
-Phases 3 and 5 overlap, and phase 2 runs beside phases 3 to 8. A response
-from dirty probe data waits until the entry's memory read has been issued, so
-that the read never follows the hand-off of the line. The
+Phases 3 and 5 overlap, and phase 2 runs beside phases 3 to 8. The
 response may therefore reach the requester before the victim's holders are
 invalidated. This is safe because the new line keeps its reserved way and its
 chain until its own update has been written, so no later request on it can
-look it up first. A posted write in the order wait has already done its
+look it up first. A response from dirty probe data waits until the entry's
+memory read has been issued, so that the read never follows the hand-off of
+the line. A posted write in the order wait has already done its
 lookup, probes and, if it invalidated all holders, its probe-filter update,
 so a chained eviction on its line is released early (see `Deadlock
 freedom`_). Its reservation and pull wait for the order.
