@@ -83,7 +83,13 @@ $(eval $(call add_test,trk_evict_wait,random,5,+EVICT=30,$(TRK_SMALL),$(TRK_UNIT
 
 PERF_TESTS := perf_latency perf_throughput perf_probe
 
-.PHONY: test perf $(addprefix run-,$(TESTS))
+.PHONY: test perf tb-verilator $(addprefix run-,$(TESTS))
+
+# the same testbench compiled by Verilator, for coverage; run with +TEST=NAME
+VL_TB_DIR := build/tb_vl
+tb-verilator:
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	  -f $(RTL_F) -f $(TB_F) $(CHECKERS) --top-module tb $(SMALL) -Mdir $(VL_TB_DIR) -j $(TEST_JOBS)
 
 $(addprefix run-,$(TESTS)): run-%:
 	@mkdir -p $(TEST_DIR)
