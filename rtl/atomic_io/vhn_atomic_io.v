@@ -73,6 +73,7 @@ module vhn_atomic_io #(
   output wire aio_done_valid;
   output wire [HTAG_W-1:0] aio_done_tid;
 
+  // an entry lives from the pulled data to the result stage, five cycles at one merge per cycle
   localparam integer ENTRIES = 5;
   localparam integer ENT_W = 3;
   localparam integer WORD_W = 4;
@@ -137,9 +138,7 @@ module vhn_atomic_io #(
   wire ing_go = ing_mw_valid && aio_ing_ready;
 
   // old line read, with the entry's fields from the tracker
-  assign aio_dr_valid  = (unissued_q != {ENT_W{1'b0}});
-  assign aio_dr_slot   = ent_tid_q[issue_ptr_q];
-  assign aio_query_tid = ent_tid_q[issue_ptr_q];
+  assign aio_dr_valid = (unissued_q != {ENT_W{1'b0}});
   wire dr_go = aio_dr_valid && dbuf_aio_rready;
 
   reg [DBUF_RD_LAT-1:0] arr_valid_q;
@@ -162,11 +161,76 @@ module vhn_atomic_io #(
     end
   end
 
+  // entry reads at issue, arrival and head
+  reg [HTAG_W-1:0] issue_tid;
+  reg [LINE_BITS-1:0] arr_new;
+  reg [LINE_BYTES-1:0] arr_mask;
+  reg [WORD_W-1:0] arr_word;
+  reg arr_wide;
+  reg arr_atomic;
+  reg [HTAG_W-1:0] head_tid;
+  reg [LOCAL_LINE_W-1:0] head_lline;
+  reg [LINE_BITS-1:0] head_stored;
+  reg [63:0] head_old;
+  reg [63:0] head_operand;
+  reg [63:0] head_swap;
+  reg [WORD_W-1:0] head_word;
+  reg [REQ_AOP_W-1:0] head_aop;
+  reg head_wide;
+  reg head_atomic;
+  reg head_ready;
+  always @(*) begin
+    issue_tid = {HTAG_W{1'b0}};
+    arr_new = {LINE_BITS{1'b0}};
+    arr_mask = {LINE_BYTES{1'b0}};
+    arr_word = {WORD_W{1'b0}};
+    arr_wide = 1'b0;
+    arr_atomic = 1'b0;
+    head_tid = {HTAG_W{1'b0}};
+    head_lline = {LOCAL_LINE_W{1'b0}};
+    head_stored = {LINE_BITS{1'b0}};
+    head_old = 64'd0;
+    head_operand = 64'd0;
+    head_swap = 64'd0;
+    head_word = {WORD_W{1'b0}};
+    head_aop = {REQ_AOP_W{1'b0}};
+    head_wide = 1'b0;
+    head_atomic = 1'b0;
+    head_ready = 1'b0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (issue_ptr_q == i[ENT_W-1:0]) begin
+        issue_tid = ent_tid_q[i];
+      end
+      if (arr_ent == i[ENT_W-1:0]) begin
+        arr_new = ent_line_q[i];
+        arr_mask = ent_mask_q[i];
+        arr_word = ent_word_q[i];
+        arr_wide = ent_wide_q[i];
+        arr_atomic = ent_atomic_q[i];
+      end
+      if (head_ptr_q == i[ENT_W-1:0]) begin
+        head_tid = ent_tid_q[i];
+        head_lline = ent_lline_q[i];
+        head_stored = ent_line_q[i];
+        head_old = ent_old_q[i];
+        head_operand = ent_operand_q[i];
+        head_swap = ent_swap_q[i];
+        head_word = ent_word_q[i];
+        head_aop = ent_aop_q[i];
+        head_wide = ent_wide_q[i];
+        head_atomic = ent_atomic_q[i];
+        head_ready = ent_ready_q[i];
+      end
+    end
+  end
+
+  assign aio_dr_slot   = issue_tid;
+  assign aio_query_tid = issue_tid;
+
+  assign aio_dr_slot   = issue_tid;
+  assign aio_query_tid = issue_tid;
+
   // byte merge of a partial write, operand capture of an atomic
-  wire [LINE_BITS-1:0] arr_new = ent_line_q[arr_ent];
-  wire [LINE_BYTES-1:0] arr_mask = ent_mask_q[arr_ent];
-  wire [WORD_W-1:0] arr_word = ent_word_q[arr_ent];
-  wire arr_wide = ent_wide_q[arr_ent];
   reg [LINE_BITS-1:0] arr_merged;
   always @(*) begin
     for (j = 0; j < LINE_BYTES; j = j + 1) begin
@@ -178,20 +242,15 @@ module vhn_atomic_io #(
   wire [WORD_W-1:0] arr_swap_word = arr_word ^ 4'b0010;
 
   // result
-  wire [ENT_W-1:0] head = head_ptr_q;
-  wire [63:0] head_old = ent_old_q[head];
-  wire [63:0] head_operand = ent_operand_q[head];
-  wire [WORD_W-1:0] head_word = ent_word_q[head];
-  wire head_wide = ent_wide_q[head];
   reg [63:0] alu_result;
   always @(*) begin
-    case (ent_aop_q[head])
+    case (head_aop)
       AOP_ADD:  alu_result = head_old + head_operand;
       AOP_AND:  alu_result = head_old & head_operand;
       AOP_OR:   alu_result = head_old | head_operand;
       AOP_XOR:  alu_result = head_old ^ head_operand;
       AOP_SWAP: alu_result = head_operand;
-      AOP_CAS:  alu_result = (head_old == head_operand) ? ent_swap_q[head] : head_old;
+      AOP_CAS:  alu_result = (head_old == head_operand) ? head_swap : head_old;
       default:  alu_result = head_old;
     endcase
   end
@@ -199,10 +258,10 @@ module vhn_atomic_io #(
   reg [LINE_BITS-1:0] head_line;
   always @(*) begin
     for (j = 0; j < LINE_BYTES; j = j + 1) begin
-      if (ent_atomic_q[head] && (head_wide ? (j[5:3] == head_word[WORD_W-1:1]) : (j[5:2] == head_word))) begin
+      if (head_atomic && (head_wide ? (j[5:3] == head_word[WORD_W-1:1]) : (j[5:2] == head_word))) begin
         head_line[8*j+:8] = head_wide ? alu_result[8*(j%8)+:8] : alu_result[8*(j%4)+:8];
       end else begin
-        head_line[8*j+:8] = ent_line_q[head][8*j+:8];
+        head_line[8*j+:8] = head_stored[8*j+:8];
       end
     end
   end
@@ -214,7 +273,7 @@ module vhn_atomic_io #(
   reg [LINE_BITS-1:0] out_line_q;
 
   wire out_go = aio_mwr_valid && mem_aio_ready;
-  wire head_go = ent_ready_q[head] && (!out_valid_q || mem_aio_ready);
+  wire head_go = head_ready && (!out_valid_q || mem_aio_ready);
 
   assign aio_mwr_valid = out_valid_q;
   assign aio_mwr_tid = out_tid_q;
@@ -246,7 +305,7 @@ module vhn_atomic_io #(
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
           ent_ready_q[i] <= 1'b1;
-        end else if (head_go && (head == i[ENT_W-1:0])) begin
+        end else if (head_go && (head_ptr_q == i[ENT_W-1:0])) begin
           ent_ready_q[i] <= 1'b0;
         end
       end
@@ -273,15 +332,15 @@ module vhn_atomic_io #(
         ent_aop_q[i] <= trk_aio_aop;
       end
       if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
-        ent_line_q[i] <= ent_atomic_q[i] ? dbuf_aio_rdata : arr_merged;
+        ent_line_q[i] <= arr_atomic ? dbuf_aio_rdata : arr_merged;
         ent_old_q[i] <= lane_of(dbuf_aio_rdata, arr_word, arr_wide);
         ent_operand_q[i] <= lane_of(arr_new, arr_word, arr_wide);
         ent_swap_q[i] <= lane_of(arr_new, arr_swap_word, arr_wide);
       end
     end
     if (head_go) begin
-      out_tid_q   <= ent_tid_q[head];
-      out_lline_q <= ent_lline_q[head];
+      out_tid_q   <= head_tid;
+      out_lline_q <= head_lline;
       out_line_q  <= head_line;
     end
   end

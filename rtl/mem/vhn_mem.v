@@ -164,6 +164,7 @@ module vhn_mem #(
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
   localparam integer AR_DEPTH = 4;
   localparam integer AR_PTR_W = 2;
+  // every read holds a forwarding credit in cycle 6, so back-to-back forwards run at one in three
   localparam integer FWD_DEPTH = 2;
   localparam integer RBUF_DEPTH = 2;
   localparam integer REQ_DEPTH = 2;
@@ -207,7 +208,7 @@ module vhn_mem #(
 
   wire [2:0] fwd_inflight = {2'b00, rd_valid_s6_q} + {2'b00, fwd_valid_s7_q} +
       {2'b00, fwd_valid_s8_q} + {1'b0, fwd_level};
-  assign mem_mrd_ready = live_q && ({ar_level} + {2'b00, rd_valid_s6_q} < AR_DEPTH[2:0]) &&
+  assign mem_mrd_ready = live_q && (ar_level + {2'b00, rd_valid_s6_q} < AR_DEPTH[2:0]) &&
       (fwd_inflight < FWD_DEPTH[2:0]);
 
   wire mrd_go = trk_mrd_valid && mem_mrd_ready;
@@ -478,17 +479,18 @@ module vhn_mem #(
   wire [HTAG_W-1:0] fill_tid = fill_head[HTAG_W+LOCAL_LINE_W+LINE_BITS:LOCAL_LINE_W+LINE_BITS+1];
   wire [LOCAL_LINE_W-1:0] fill_lline = fill_head[LOCAL_LINE_W+LINE_BITS:LINE_BITS+1];
   // a read still waiting for its AR handshake keeps writes of its line out of the buffer
+  wire [LOCAL_LINE_W-1:0] merge_lline;
   reg fill_hold;
-  reg aio_hold;
+  reg merge_hold;
   always @(*) begin
-    fill_hold = rd_valid_s6_q && (rd_lline_s6_q == fill_lline);
-    aio_hold  = rd_valid_s6_q && (rd_lline_s6_q == aio_mwr_lline);
+    fill_hold  = rd_valid_s6_q && (rd_lline_s6_q == fill_lline);
+    merge_hold = rd_valid_s6_q && (rd_lline_s6_q == merge_lline);
     for (i = 0; i < AR_DEPTH; i = i + 1) begin
       if (ar_valid_q[i] && (ar_lline_q[i] == fill_lline)) begin
         fill_hold = 1'b1;
       end
-      if (ar_valid_q[i] && (ar_lline_q[i] == aio_mwr_lline)) begin
-        aio_hold = 1'b1;
+      if (ar_valid_q[i] && (ar_lline_q[i] == merge_lline)) begin
+        merge_hold = 1'b1;
       end
     end
   end
@@ -525,8 +527,9 @@ module vhn_mem #(
       .aio_lline(aio_mwr_lline),
       .aio_data(aio_mwr_data),
       .aio_poison(aio_mwr_poison),
-      .aio_hold(aio_hold),
       .aio_ready(mem_aio_ready),
+      .merge_lline(merge_lline),
+      .merge_hold(merge_hold),
       .wr_done_valid(mem_wr_done_valid),
       .wr_done_tid(mem_wr_done_tid),
       .m_axi_awvalid(m_axi_awvalid),

@@ -26,8 +26,9 @@ module vhn_mem_wbuf #(
     aio_lline,
     aio_data,
     aio_poison,
-    aio_hold,
     aio_ready,
+    merge_lline,
+    merge_hold,
     wr_done_valid,
     wr_done_tid,
     m_axi_awvalid,
@@ -58,7 +59,7 @@ module vhn_mem_wbuf #(
   localparam integer LINE_W = $clog2(WB_LINES);
   localparam integer ROW_W = (BANK_LINES > 1) ? $clog2(BANK_LINES) : 1;
   localparam integer AW_DEPTH = 2;
-  localparam integer W_DEPTH = 3;
+  localparam integer W_DEPTH = 4;
 
   input wire clk;
   input wire rst_n;
@@ -91,8 +92,9 @@ module vhn_mem_wbuf #(
   input wire [LOCAL_LINE_W-1:0] aio_lline;
   input wire [LINE_BITS-1:0] aio_data;
   input wire aio_poison;
-  input wire aio_hold;
   output wire aio_ready;
+  output wire [LOCAL_LINE_W-1:0] merge_lline;
+  input wire merge_hold;
 
   output wire wr_done_valid;
   output wire [HTAG_W-1:0] wr_done_tid;
@@ -213,144 +215,26 @@ module vhn_mem_wbuf #(
   wire [ROW_W-1:0] fwd_row = row_of(fwd_line_s7);
   wire [BANKS-1:0] fwd_bank_oh = fwd_valid_s7 ? (4'b0001 << fwd_bank) : 4'b0000;
 
-  // reservation takes the last free row of a bank
-  wire rsv_go = rsv_valid && rsv_ready;
-  wire [BANKS-1:0] rsv_bank_grant;
-  vhn_rr_arb #(
-      .N(BANKS)
-  ) u_rsv_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(has_free),
-      .advance(rsv_go),
-      .grant(rsv_bank_grant)
-  );
-
-  reg [BANK_W-1:0] rsv_bank;
-  always @(*) begin
-    rsv_bank = {BANK_W{1'b0}};
-    for (b = 0; b < BANKS; b = b + 1) begin
-      if (rsv_bank_grant[b]) begin
-        rsv_bank = rsv_bank | b[BANK_W-1:0];
-      end
-    end
-  end
-  wire [ ROW_W-1:0] rsv_row = last_free_row[rsv_bank];
-  wire [LINE_W-1:0] rsv_line = line_of(rsv_row, rsv_bank);
-
-  assign rsv_ready = wb_live && (|has_free);
-
-  // merged line into its reservation
-  reg [WB_LINES-1:0] aio_match;
-  always @(*) begin
-    for (i = 0; i < WB_LINES; i = i + 1) begin
-      aio_match[i] = rsv_q[i] && (tid_q[i] == aio_tid);
-    end
-  end
-
-  reg [LINE_W-1:0] aio_line;
-  reg [ BANKS-1:0] aio_bank_oh;
-  always @(*) begin
-    aio_line = {LINE_W{1'b0}};
-    aio_bank_oh = {BANKS{1'b0}};
-    for (i = 0; i < WB_LINES; i = i + 1) begin
-      if (aio_match[i]) begin
-        aio_line = aio_line | i[LINE_W-1:0];
-        aio_bank_oh[i%BANKS] = 1'b1;
-      end
-    end
-  end
-
-  // one write per cycle, fill and merge take turns when both wait
-  reg aio_turn_q;
-  wire fill_first = fill_valid && !aio_turn_q;
-  wire aio_can = wb_live && aio_valid && !aio_hold && (|aio_match) && !(|(aio_bank_oh & fwd_bank_oh));
-  wire aio_go = aio_can && !fill_first;
-  assign aio_ready = aio_go;
-
-  wire [BANKS-1:0] rsv_bank_oh = rsv_go ? (4'b0001 << rsv_bank) : 4'b0000;
-  wire [BANKS-1:0] fill_allowed = has_free & ~fwd_bank_oh & (has_two_free | ~rsv_bank_oh);
-  wire fill_go = wb_live && fill_valid && !fill_hold && (|fill_allowed) && !aio_go;
-  assign fill_take = fill_go;
-
-  wire [BANKS-1:0] fill_bank_grant;
-  vhn_rr_arb #(
-      .N(BANKS)
-  ) u_fill_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(fill_allowed),
-      .advance(fill_go),
-      .grant(fill_bank_grant)
-  );
-
-  reg [BANK_W-1:0] fill_bank;
-  always @(*) begin
-    fill_bank = {BANK_W{1'b0}};
-    for (b = 0; b < BANKS; b = b + 1) begin
-      if (fill_bank_grant[b]) begin
-        fill_bank = fill_bank | b[BANK_W-1:0];
-      end
-    end
-  end
-  wire [ROW_W-1:0] fill_row = first_free_row[fill_bank];
-  wire [LINE_W-1:0] fill_line = line_of(fill_row, fill_bank);
-
-  // the line being written, and older copies of it
-  wire wr_go = aio_go || fill_go;
-  wire [LINE_W-1:0] wr_line = aio_go ? aio_line : fill_line;
-  wire [BANK_W-1:0] wr_bank = wr_line[BANK_W-1:0];
-  wire [ROW_W-1:0] wr_row = row_of(wr_line);
-  wire [BANKS-1:0] wr_bank_oh = wr_go ? (4'b0001 << wr_bank) : 4'b0000;
-  wire [LOCAL_LINE_W-1:0] wr_lline = aio_go ? aio_lline : fill_lline;
-  wire wr_poison = aio_go ? aio_poison : fill_poison;
-  wire [HTAG_W-1:0] wr_tid = aio_go ? aio_tid : fill_tid;
-  wire [LINE_BITS-1:0] wr_data = aio_go ? aio_data : fill_data;
-
-  wire b_fire = m_axi_bvalid && m_axi_bready;
-  wire [LINE_W-1:0] b_line = m_axi_bid[LINE_W-1:0];
-  wire [WB_LINES-1:0] b_oh = b_fire ? ({{(WB_LINES - 1) {1'b0}}, 1'b1} << b_line) : {WB_LINES{1'b0}};
-
-  reg [WB_LINES-1:0] wr_match;
-  always @(*) begin
-    for (i = 0; i < WB_LINES; i = i + 1) begin
-      wr_match[i] = wr_go && held[i] && (tag_q[i] == wr_lline);
-    end
-  end
-
-  // an unsent copy is superseded; a copy on AXI holds the new line back until its B
-  wire [WB_LINES-1:0] superseded = wr_match & filled_q;
-  wire [WB_LINES-1:0] wait_on = wr_match & sent_q & ~b_oh;
-  reg  [  LINE_W-1:0] wait_line;
-  always @(*) begin
-    wait_line = {LINE_W{1'b0}};
-    for (i = 0; i < WB_LINES; i = i + 1) begin
-      if (wait_on[i]) begin
-        wait_line = wait_line | i[LINE_W-1:0];
-      end
-    end
-  end
-
-  // AW/W issue: one candidate per bank, then a bank the other accesses leave free
+  // AW/W issue, decided from flops first: one candidate per bank, then a bank that forwarding
+  // and a waiting merge leave free
+  reg [BANKS-1:0] merge_wait_q;
   wire [WB_LINES-1:0] send_ok = filled_q & ~blocked_q;
   wire aw_full;
   wire aw_empty;
   wire [1:0] aw_level;
   wire w_full;
   wire w_empty;
-  wire [1:0] w_level;
+  wire [2:0] w_level;
   reg w_read_q;
   reg [BANK_W-1:0] w_bank_q;
   reg w_poison_q;
-  wire w_room = !aw_full && ({1'b0, w_level} + {2'b00, w_read_q} < W_DEPTH[2:0]);
+  wire w_room = !aw_full && (w_level + {2'b00, w_read_q} < W_DEPTH[2:0]);
 
   reg [BANK_LINES-1:0] send_row[0:BANKS-1];
-  reg [BANK_LINES-1:0] super_row[0:BANKS-1];
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
       for (r = 0; r < BANK_LINES; r = r + 1) begin
-        send_row[b][r]  = send_ok[r*BANKS+b];
-        super_row[b][r] = superseded[r*BANKS+b];
+        send_row[b][r] = send_ok[r*BANKS+b];
       end
     end
   end
@@ -378,8 +262,7 @@ module vhn_mem_wbuf #(
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      send_bank_ok[b] = wb_live && w_room && (|send_row[b]) && !fwd_bank_oh[b] && !wr_bank_oh[b] &&
-          !(|(cand_grant[b] & super_row[b]));
+      send_bank_ok[b] = wb_live && w_room && (|send_row[b]) && !fwd_bank_oh[b] && !merge_wait_q[b];
       bank_advance[b] = send_bank_grant[b];
     end
   end
@@ -412,6 +295,156 @@ module vhn_mem_wbuf #(
   end
   wire [LINE_W-1:0] send_line = line_of(send_row_sel, send_bank);
   wire [WB_LINES-1:0] send_oh = send_go ? ({{(WB_LINES - 1) {1'b0}}, 1'b1} << send_line) : {WB_LINES{1'b0}};
+  wire [BANKS-1:0] send_bank_oh = send_go ? send_bank_grant : {BANKS{1'b0}};
+
+  // reservation takes the last free row of a bank
+  wire rsv_go = rsv_valid && rsv_ready;
+  wire [BANKS-1:0] rsv_bank_grant;
+  vhn_rr_arb #(
+      .N(BANKS)
+  ) u_rsv_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(has_free),
+      .advance(rsv_go),
+      .grant(rsv_bank_grant)
+  );
+
+  reg [BANK_W-1:0] rsv_bank;
+  always @(*) begin
+    rsv_bank = {BANK_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (rsv_bank_grant[b]) begin
+        rsv_bank = rsv_bank | b[BANK_W-1:0];
+      end
+    end
+  end
+  wire [ ROW_W-1:0] rsv_row = last_free_row[rsv_bank];
+  wire [LINE_W-1:0] rsv_line = line_of(rsv_row, rsv_bank);
+
+  assign rsv_ready = wb_live && (|has_free);
+
+  // merged line into its reservation; the line is registered first so that the lookup starts
+  // from flops
+  reg merge_valid_q;
+  reg [HTAG_W-1:0] merge_tid_q;
+  reg [LOCAL_LINE_W-1:0] merge_lline_q;
+  reg [LINE_BITS-1:0] merge_data_q;
+  reg merge_poison_q;
+  wire aio_go;
+  assign aio_ready = wb_live && (!merge_valid_q || aio_go);
+  wire aio_take = aio_valid && aio_ready;
+  assign merge_lline = merge_lline_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_valid_q <= 1'b0;
+    end else if (aio_take) begin
+      merge_valid_q <= 1'b1;
+    end else if (aio_go) begin
+      merge_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aio_take) begin
+      merge_tid_q <= aio_tid;
+      merge_lline_q <= aio_lline;
+      merge_data_q <= aio_data;
+      merge_poison_q <= aio_poison;
+    end
+  end
+
+  reg [WB_LINES-1:0] aio_match;
+  always @(*) begin
+    for (i = 0; i < WB_LINES; i = i + 1) begin
+      aio_match[i] = rsv_q[i] && (tid_q[i] == merge_tid_q);
+    end
+  end
+
+  reg [LINE_W-1:0] aio_line;
+  reg [ BANKS-1:0] aio_bank_oh;
+  always @(*) begin
+    aio_line = {LINE_W{1'b0}};
+    aio_bank_oh = {BANKS{1'b0}};
+    for (i = 0; i < WB_LINES; i = i + 1) begin
+      if (aio_match[i]) begin
+        aio_line = aio_line | i[LINE_W-1:0];
+        aio_bank_oh[i%BANKS] = 1'b1;
+      end
+    end
+  end
+
+  // one write per cycle into a bank the reads leave free; fill and merge take turns
+  reg aio_turn_q;
+  wire fill_first = fill_valid && !aio_turn_q;
+  wire aio_can = wb_live && merge_valid_q && !merge_hold && (|aio_match) &&
+      !(|(aio_bank_oh & (fwd_bank_oh | send_bank_oh)));
+  assign aio_go = aio_can && !fill_first;
+
+  wire [BANKS-1:0] rsv_bank_oh = rsv_go ? (4'b0001 << rsv_bank) : 4'b0000;
+  wire [BANKS-1:0] fill_allowed = has_free & ~fwd_bank_oh & ~send_bank_oh & (has_two_free | ~rsv_bank_oh);
+  wire fill_go = wb_live && fill_valid && !fill_hold && (|fill_allowed) && !aio_go;
+  assign fill_take = fill_go;
+
+  wire [BANKS-1:0] fill_bank_grant;
+  vhn_rr_arb #(
+      .N(BANKS)
+  ) u_fill_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(fill_allowed),
+      .advance(fill_go),
+      .grant(fill_bank_grant)
+  );
+
+  reg [BANK_W-1:0] fill_bank;
+  always @(*) begin
+    fill_bank = {BANK_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (fill_bank_grant[b]) begin
+        fill_bank = fill_bank | b[BANK_W-1:0];
+      end
+    end
+  end
+  wire [ROW_W-1:0] fill_row = first_free_row[fill_bank];
+  wire [LINE_W-1:0] fill_line = line_of(fill_row, fill_bank);
+
+  // the line being written, and older copies of it
+  wire wr_go = aio_go || fill_go;
+  wire [LINE_W-1:0] wr_line = aio_go ? aio_line : fill_line;
+  wire [BANK_W-1:0] wr_bank = wr_line[BANK_W-1:0];
+  wire [ROW_W-1:0] wr_row = row_of(wr_line);
+  wire [BANKS-1:0] wr_bank_oh = wr_go ? (4'b0001 << wr_bank) : 4'b0000;
+  wire [LOCAL_LINE_W-1:0] wr_lline = aio_go ? merge_lline_q : fill_lline;
+  wire wr_poison = aio_go ? merge_poison_q : fill_poison;
+  wire [HTAG_W-1:0] wr_tid = aio_go ? merge_tid_q : fill_tid;
+  wire [LINE_BITS-1:0] wr_data = aio_go ? merge_data_q : fill_data;
+
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+  wire [LINE_W-1:0] b_line = m_axi_bid[LINE_W-1:0];
+  wire [WB_LINES-1:0] b_oh = b_fire ? ({{(WB_LINES - 1) {1'b0}}, 1'b1} << b_line) : {WB_LINES{1'b0}};
+
+  reg [WB_LINES-1:0] wr_match;
+  always @(*) begin
+    for (i = 0; i < WB_LINES; i = i + 1) begin
+      wr_match[i] = wr_go && held[i] && (tag_q[i] == wr_lline);
+    end
+  end
+
+  // an unsent copy is superseded; a copy on AXI, or leaving for it now, holds the new line
+  // back until its B
+  wire [WB_LINES-1:0] superseded = wr_match & filled_q & ~send_oh;
+  wire [WB_LINES-1:0] wait_on = wr_match & (sent_q | send_oh) & ~b_oh;
+  reg  [  LINE_W-1:0] wait_line;
+  always @(*) begin
+    wait_line = {LINE_W{1'b0}};
+    for (i = 0; i < WB_LINES; i = i + 1) begin
+      if (wait_on[i]) begin
+        wait_line = wait_line | i[LINE_W-1:0];
+      end
+    end
+  end
 
   // banks: one access each per cycle
   wire [LINE_BITS-1:0] bank_rdata[0:BANKS-1];
@@ -419,7 +452,7 @@ module vhn_mem_wbuf #(
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       wire fwd_here = fwd_bank_oh[gb];
       wire wr_here = wr_bank_oh[gb];
-      wire send_here = send_bank_grant[gb] && send_go;
+      wire send_here = send_bank_oh[gb];
       wire [ROW_W-1:0] addr = fwd_here ? fwd_row : (wr_here ? wr_row : send_row_sel);
       vhn_ram_sp #(
           .DEPTH (BANK_LINES),
@@ -463,14 +496,16 @@ module vhn_mem_wbuf #(
       sent_q <= {WB_LINES{1'b0}};
       blocked_q <= {WB_LINES{1'b0}};
       aio_turn_q <= 1'b0;
+      merge_wait_q <= {BANKS{1'b0}};
     end else begin
       rsv_q <= (rsv_q & ~wr_oh) | rsv_oh;
       filled_q <= (filled_q & ~send_oh & ~superseded) | wr_oh;
       sent_q <= (sent_q & ~b_oh) | send_oh;
       blocked_q <= (blocked_q & ~unblock & ~superseded & ~wr_oh) | (wr_oh & {WB_LINES{|wait_on}});
-      if (aio_valid && fill_valid) begin
+      if (merge_valid_q && fill_valid) begin
         aio_turn_q <= !aio_go;
       end
+      merge_wait_q <= (merge_valid_q && !aio_go) ? aio_bank_oh : {BANKS{1'b0}};
     end
   end
 
@@ -546,7 +581,7 @@ module vhn_mem_wbuf #(
   vhn_fifo #(
       .WIDTH  (LINE_BITS + 1),
       .DEPTH  (W_DEPTH),
-      .LEVEL_W(2)
+      .LEVEL_W(3)
   ) u_w_fifo (
       .clk(clk),
       .rst_n(rst_n),
