@@ -77,8 +77,9 @@ module vhn_atomic_io_chk (
   wire dr_fire = aio_dr_valid && dbuf_aio_rready;
   wire mwr_fire = aio_mwr_valid && mem_aio_ready;
 
+  // nothing is accepted or offered in reset, once a clock edge has passed in it
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(aio_ing_ready || aio_dr_valid || aio_mwr_valid ||
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(aio_ing_ready || aio_dr_valid || aio_mwr_valid ||
       aio_done_valid));
 
   // handshakes

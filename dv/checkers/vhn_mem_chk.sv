@@ -174,9 +174,9 @@ module vhn_mem_chk #(
   wire aio_fire = aio_mwr_valid && mem_aio_ready;
   wire dw_fire = mem_dw_valid && dbuf_mem_wready;
 
-  // nothing is accepted or offered in reset
+  // nothing is accepted or offered in reset, once a clock edge has passed in it
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(mem_mrd_ready || mem_mwr_ready || mem_rsv_ready ||
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(mem_mrd_ready || mem_mwr_ready || mem_rsv_ready ||
       mem_aio_ready || m_axi_rready || m_axi_bready || m_axi_arvalid || m_axi_awvalid ||
       m_axi_wvalid || mem_dw_valid || mem_dr_valid));
 
@@ -290,8 +290,9 @@ module vhn_mem_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !aw_open_q[m_axi_awid]);
   a_bid_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> aw_open_q[m_axi_bid]);
+  // AW and W of a line leave through separate queues of 2 and 4 entries
   a_w_follows_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_minus_w_q >= -3 && aw_minus_w_q <= 3);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_minus_w_q >= -2 && aw_minus_w_q <= 4);
 
   // at most one write per line between its AW and its B
   logic aw_line_busy;

@@ -8,6 +8,8 @@ module vhn_mem_wbuf_chk #(
     rsv_ready,
     aio_valid,
     aio_ready,
+    merge_valid_q,
+    aio_go,
     fill_take,
     rsv_q,
     filled_q,
@@ -36,6 +38,8 @@ module vhn_mem_wbuf_chk #(
   input logic rsv_ready;
   input logic aio_valid;
   input logic aio_ready;
+  input logic merge_valid_q;
+  input logic aio_go;
   input logic fill_take;
   input logic [WB_LINES-1:0] rsv_q;
   input logic [WB_LINES-1:0] filled_q;
@@ -77,11 +81,11 @@ module vhn_mem_wbuf_chk #(
       wr_oh
   ));
   a_merge_target :
-  assert property (@(posedge clk) disable iff (!rst_n) aio_ready |-> (wr_oh & rsv_q) != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) aio_go |-> (wr_oh & rsv_q) != '0);
   a_fill_target :
   assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> (wr_oh & free) != '0);
   a_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fill_take && aio_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_take && aio_go));
   a_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n) (rsv_oh & ~free) == '0 &&
       (rsv_oh & wr_oh) == '0 && $onehot0(
@@ -103,7 +107,7 @@ module vhn_mem_wbuf_chk #(
   a_wait_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       wait_on
-  ) && (wait_on & ~sent_q) == '0);
+  ) && (wait_on & ~(sent_q | send_oh)) == '0);
 
   // lookups find at most one line
   a_read_single :
@@ -111,9 +115,9 @@ module vhn_mem_wbuf_chk #(
   a_reservation_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aio_match));
   a_merge_has_reservation :
-  assert property (@(posedge clk) disable iff (!rst_n) aio_valid |-> aio_match != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid_q |-> aio_match != '0);
 
-  wire unused_chk = rsv_valid;
+  wire unused_chk = ^{rsv_valid, aio_valid, aio_ready};
 
 endmodule
 
