@@ -19,9 +19,10 @@ SYNTH_RUN = gatesyn $(CURDIR)/tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(CU
 SYNTH_REF = gatesyn ref --top $(TOP) -f $(RTL_F) $(addprefix --lib ,$(ASAP7_RAM_LIBS))
 
 # router under the layout flow: $(PNR_FLOW) DESIGN_CONFIG=FILE WORK_HOME=DIR [targets]
+# port delays count from a virtual clock that the router keeps aligned with the clock tree
 PNR_EXE = laypnr
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
-  NUM_CORES=$(shell nproc)
+  NUM_CORES=$(shell nproc) PNR_ALIGN_VIRTUAL_CLOCKS=1
 
 # equivalence of a netlist to the reference: $(EQ_RUN) WORK NETLIST REFERENCE STAGES $(EQ_LIBS)
 EQ_CHECK = eqcheck
