@@ -1,2 +1,2 @@
 # the reset net is buffered by now, so recovery and removal are timed from here on
-unset_path_exceptions -to [all_registers -async_pins]
+unset_path_exceptions -from [all_registers -clock clk] -to [all_registers -async_pins]
