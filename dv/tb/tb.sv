@@ -353,6 +353,15 @@ module tb #(
     mode_uncertain = 0;
   endtask
 
+  // socket ID of each port, 3 bits per port
+  task automatic set_port_socket(int socket_of_port[NUM_PORTS]);
+    logic [31:0] v;
+    v = '0;
+    for (int p = 0; p < NUM_PORTS; p++) v[3*p+:3] = 3'(socket_of_port[p]);
+    apb.write_ok(REG_PORT_SOCKET, v);
+    for (int p = 0; p < NUM_PORTS; p++) port_socket[p] = socket_of_port[p];
+  endtask
+
   task automatic add_socket(int socket);
     expect_command(CMD_ADD_SOCKET, 16'(socket));
   endtask

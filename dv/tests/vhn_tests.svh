@@ -588,6 +588,17 @@ task automatic t_apb();
     run_command(CMD_DIRECTED, 16'd0, refused);
     if (!refused) tb_error("warm-up accepted with no way enabled");
     expect_command(CMD_SET_WAYS, 16'hffff);
+    // adding an enabled socket changes nothing
+    add_socket(3);
+    apb.read_ok(REG_SOCKET_EN, v);
+    if (v != 32'hff) tb_error($sformatf("SOCKET_EN %h after adding an enabled socket", v));
+  end
+  begin
+    int identity[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) identity[p] = p;
+    set_port_socket(identity);
+    apb.read_ok(REG_PORT_SOCKET, v);
+    if (v != 32'h00fa_c688) tb_error($sformatf("PORT_SOCKET reads %h", v));
   end
   configure_map();
   step(0, OP_LOAD, L(0));
