@@ -27,3 +27,4 @@ export PLACE_DENSITY = 0.55
 
 # hooks
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_slack.tcl
