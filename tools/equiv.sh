@@ -42,6 +42,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: 3000
+threads: $(nproc)
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
