@@ -639,6 +639,44 @@ task automatic t_epoch_switch();
   if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
 endtask
 
+// one enabled way: every miss in a set evicts, with write-backs, posted writes and fences on the same lines
+task automatic t_one_way();
+  logic [31:0] v;
+  int cycles;
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 15000;
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  apb.read_ok(REG_WAY_EN, v);
+  if (v != 32'h1) tb_error($sformatf("WAY_EN %h after setting one way", v));
+  enter_directed();
+  random_knobs(24, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].w_fence = 3;
+    sock_cfg[p].w_nc_write = 15;
+    sock_cfg[p].w_evict = 15;
+  end
+  wait_cycles(cycles);
+endtask
+
+// ways disabled in directed mode under traffic: the sweep evicts their entries
+task automatic t_way_disable();
+  logic [31:0] v;
+  configure_map();
+  enter_directed();
+  random_knobs(200, 0);
+  wait_cycles(4000);
+  gap_now = 0;
+  gap_max = 0;
+  gap_on = 1;
+  expect_command(CMD_SET_WAYS, 16'h00ff);
+  apb.read_ok(REG_WAY_EN, v);
+  if (v != 32'hff) tb_error($sformatf("WAY_EN %h after disabling ways 8 to 15", v));
+  wait_cycles(4000);
+  gap_on = 0;
+  $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", gap_max);
+  if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
+endtask
+
 // a socket that holds no line loses its link under traffic
 task automatic t_link_down();
   logic [31:0] v;
@@ -808,6 +846,8 @@ task automatic run_test(string name);
     "flush_order": t_flush_order();
     "link_down": t_link_down();
     "epoch_switch": t_epoch_switch();
+    "one_way": t_one_way();
+    "way_disable": t_way_disable();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
