@@ -8,7 +8,6 @@ module vhn_mem_wbuf_chk #(
     rsv_ready,
     aio_valid,
     aio_ready,
-    merge_valid_q,
     aio_go,
     fill_take,
     rsv_q,
@@ -38,7 +37,6 @@ module vhn_mem_wbuf_chk #(
   input logic rsv_ready;
   input logic aio_valid;
   input logic aio_ready;
-  input logic merge_valid_q;
   input logic aio_go;
   input logic fill_take;
   input logic [WB_LINES-1:0] rsv_q;
@@ -115,9 +113,9 @@ module vhn_mem_wbuf_chk #(
   a_reservation_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aio_match));
   a_merge_has_reservation :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_valid_q |-> aio_match != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) aio_valid |-> aio_match != '0);
 
-  wire unused_chk = ^{rsv_valid, aio_valid, aio_ready};
+  wire unused_chk = ^{rsv_valid, aio_ready};
 
 endmodule
 

@@ -479,17 +479,16 @@ module vhn_mem #(
   wire [HTAG_W-1:0] fill_tid = fill_head[HTAG_W+LOCAL_LINE_W+LINE_BITS:LOCAL_LINE_W+LINE_BITS+1];
   wire [LOCAL_LINE_W-1:0] fill_lline = fill_head[LOCAL_LINE_W+LINE_BITS:LINE_BITS+1];
   // a read still waiting for its AR handshake keeps writes of its line out of the buffer
-  wire [LOCAL_LINE_W-1:0] merge_lline;
   reg fill_hold;
   reg merge_hold;
   always @(*) begin
     fill_hold  = rd_valid_s6_q && (rd_lline_s6_q == fill_lline);
-    merge_hold = rd_valid_s6_q && (rd_lline_s6_q == merge_lline);
+    merge_hold = rd_valid_s6_q && (rd_lline_s6_q == aio_mwr_lline);
     for (i = 0; i < AR_DEPTH; i = i + 1) begin
       if (ar_valid_q[i] && (ar_lline_q[i] == fill_lline)) begin
         fill_hold = 1'b1;
       end
-      if (ar_valid_q[i] && (ar_lline_q[i] == merge_lline)) begin
+      if (ar_valid_q[i] && (ar_lline_q[i] == aio_mwr_lline)) begin
         merge_hold = 1'b1;
       end
     end
@@ -528,7 +527,6 @@ module vhn_mem #(
       .aio_data(aio_mwr_data),
       .aio_poison(aio_mwr_poison),
       .aio_ready(mem_aio_ready),
-      .merge_lline(merge_lline),
       .merge_hold(merge_hold),
       .wr_done_valid(mem_wr_done_valid),
       .wr_done_tid(mem_wr_done_tid),

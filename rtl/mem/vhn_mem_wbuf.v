@@ -27,7 +27,6 @@ module vhn_mem_wbuf #(
     aio_data,
     aio_poison,
     aio_ready,
-    merge_lline,
     merge_hold,
     wr_done_valid,
     wr_done_tid,
@@ -93,7 +92,6 @@ module vhn_mem_wbuf #(
   input wire [LINE_BITS-1:0] aio_data;
   input wire aio_poison;
   output wire aio_ready;
-  output wire [LOCAL_LINE_W-1:0] merge_lline;
   input wire merge_hold;
 
   output wire wr_done_valid;
@@ -324,41 +322,15 @@ module vhn_mem_wbuf #(
 
   assign rsv_ready = wb_live && (|has_free);
 
-  // merged line into its reservation; the line is registered first so that the lookup starts
-  // from flops
-  reg merge_valid_q;
-  reg [HTAG_W-1:0] merge_tid_q;
-  reg [LOCAL_LINE_W-1:0] merge_lline_q;
-  reg [LINE_BITS-1:0] merge_data_q;
-  reg merge_poison_q;
+  // merged line into its reservation, written in the cycle it is accepted because the merge
+  // is complete for the tracker one cycle later
   wire aio_go;
-  assign aio_ready = wb_live && (!merge_valid_q || aio_go);
-  wire aio_take = aio_valid && aio_ready;
-  assign merge_lline = merge_lline_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_valid_q <= 1'b0;
-    end else if (aio_take) begin
-      merge_valid_q <= 1'b1;
-    end else if (aio_go) begin
-      merge_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aio_take) begin
-      merge_tid_q <= aio_tid;
-      merge_lline_q <= aio_lline;
-      merge_data_q <= aio_data;
-      merge_poison_q <= aio_poison;
-    end
-  end
+  assign aio_ready = aio_go;
 
   reg [WB_LINES-1:0] aio_match;
   always @(*) begin
     for (i = 0; i < WB_LINES; i = i + 1) begin
-      aio_match[i] = rsv_q[i] && (tid_q[i] == merge_tid_q);
+      aio_match[i] = rsv_q[i] && (tid_q[i] == aio_tid);
     end
   end
 
@@ -378,7 +350,7 @@ module vhn_mem_wbuf #(
   // one write per cycle into a bank the reads leave free; fill and merge take turns
   reg aio_turn_q;
   wire fill_first = fill_valid && !aio_turn_q;
-  wire aio_can = wb_live && merge_valid_q && !merge_hold && (|aio_match) &&
+  wire aio_can = wb_live && aio_valid && !merge_hold && (|aio_match) &&
       !(|(aio_bank_oh & (fwd_bank_oh | send_bank_oh)));
   assign aio_go = aio_can && !fill_first;
 
@@ -416,10 +388,10 @@ module vhn_mem_wbuf #(
   wire [BANK_W-1:0] wr_bank = wr_line[BANK_W-1:0];
   wire [ROW_W-1:0] wr_row = row_of(wr_line);
   wire [BANKS-1:0] wr_bank_oh = wr_go ? (4'b0001 << wr_bank) : 4'b0000;
-  wire [LOCAL_LINE_W-1:0] wr_lline = aio_go ? merge_lline_q : fill_lline;
-  wire wr_poison = aio_go ? merge_poison_q : fill_poison;
-  wire [HTAG_W-1:0] wr_tid = aio_go ? merge_tid_q : fill_tid;
-  wire [LINE_BITS-1:0] wr_data = aio_go ? merge_data_q : fill_data;
+  wire [LOCAL_LINE_W-1:0] wr_lline = aio_go ? aio_lline : fill_lline;
+  wire wr_poison = aio_go ? aio_poison : fill_poison;
+  wire [HTAG_W-1:0] wr_tid = aio_go ? aio_tid : fill_tid;
+  wire [LINE_BITS-1:0] wr_data = aio_go ? aio_data : fill_data;
 
   wire b_fire = m_axi_bvalid && m_axi_bready;
   wire [LINE_W-1:0] b_line = m_axi_bid[LINE_W-1:0];
@@ -502,10 +474,10 @@ module vhn_mem_wbuf #(
       filled_q <= (filled_q & ~send_oh & ~superseded) | wr_oh;
       sent_q <= (sent_q & ~b_oh) | send_oh;
       blocked_q <= (blocked_q & ~unblock & ~superseded & ~wr_oh) | (wr_oh & {WB_LINES{|wait_on}});
-      if (merge_valid_q && fill_valid) begin
+      if (aio_valid && fill_valid) begin
         aio_turn_q <= !aio_go;
       end
-      merge_wait_q <= (merge_valid_q && !aio_go) ? aio_bank_oh : {BANKS{1'b0}};
+      merge_wait_q <= (aio_valid && !aio_go) ? aio_bank_oh : {BANKS{1'b0}};
     end
   end
 
