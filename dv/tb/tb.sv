@@ -160,10 +160,9 @@ module tb #(
   // one socket and link per port
   genvar gp;
   for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_port
-    vhn_link_bfm #(
-        .PORT(gp)
-    ) link (
+    vhn_link_bfm link (
         .clk(clk),
+        .port(gp),
         .home_ready(home_ready),
         .req_in_valid(req_in_valid[gp]),
         .req_in_flit(req_in_flit[gp*REQ_W+:REQ_W]),
@@ -183,10 +182,9 @@ module tb #(
         .link_up(link_up[gp])
     );
 
-    vhn_socket_bfm #(
-        .PORT(gp)
-    ) sock (
-        .clk(clk)
+    vhn_socket_bfm sock (
+        .clk (clk),
+        .port(gp)
     );
   end
 

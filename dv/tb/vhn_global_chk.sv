@@ -41,6 +41,8 @@ module vhn_global_chk (
     end
   endfunction
 
+  always @(negedge clk) check_touched();
+
   always @(posedge clk) begin
     if (sweep_period > 0 && cycle % sweep_period == 0) sweep();
     if (cycle % 256 == 0) ages();

@@ -1,7 +1,6 @@
-module vhn_link_bfm #(
-    parameter integer PORT = 0
-) (
+module vhn_link_bfm (
     input  logic                                    clk,
+    input  int                                      port,
     input  logic                                    home_ready,
     output logic                                    req_in_valid,
     output logic [       vhn_tb_pkg::REQ_W-1:0]     req_in_flit,
@@ -51,7 +50,7 @@ module vhn_link_bfm #(
   end
 
   function automatic bit throttle_ok();
-    return int'($urandom % 100) < link_cfg[PORT].credit_pct;
+    return int'($urandom % 100) < link_cfg[port].credit_pct;
   endfunction
 
   always @(posedge clk) begin
@@ -63,17 +62,17 @@ module vhn_link_bfm #(
     rsp_in_valid <= 1'b0;
     prb_out_credit <= 1'b0;
     rsp_out_credit <= 1'b0;
-    link_up <= !link_down[PORT];
+    link_up <= !link_down[port];
 
     // restart: a home that left ready forgets every credit and message
     if (!home_ready) begin
-      if (was_ready) port_restart(PORT);
+      if (was_ready) port_restart(port);
       was_ready = 0;
       req_credits = 0;
       rsp_credits = 0;
       prb_home_credits = 0;
       rsp_home_credits = 0;
-      if (prb_out_valid || rsp_out_valid) tb_error($sformatf("port %0d: home sent a flit while not ready", PORT));
+      if (prb_out_valid || rsp_out_valid) tb_error($sformatf("port %0d: home sent a flit while not ready", port));
     end else begin
       was_ready = 1;
 
@@ -81,68 +80,68 @@ module vhn_link_bfm #(
       if (req_in_credit) req_credits++;
       if (rsp_in_credit) rsp_credits++;
       if (req_credits > REQ_BUF_DEPTH)
-        tb_error($sformatf("port %0d: home returned %0d request credits, buffer holds %0d", PORT,
+        tb_error($sformatf("port %0d: home returned %0d request credits, buffer holds %0d", port,
                            req_credits, REQ_BUF_DEPTH));
       if (rsp_credits > RSP_BUF_DEPTH)
-        tb_error($sformatf("port %0d: home returned %0d response credits, buffer holds %0d", PORT,
+        tb_error($sformatf("port %0d: home returned %0d response credits, buffer holds %0d", port,
                            rsp_credits, RSP_BUF_DEPTH));
 
       // flits from the home
       if (prb_out_valid) begin
-        if (prb_home_credits == 0) tb_error($sformatf("port %0d: probe sent without a credit", PORT));
+        if (prb_home_credits == 0) tb_error($sformatf("port %0d: probe sent without a credit", port));
         else prb_home_credits--;
-        if (!link_down[PORT]) home_prb_out(PORT, prb_out_flit);
+        if (!link_down[port]) home_prb_out(port, prb_out_flit);
         f = '{default: '0};
         f.prb = prb_out_flit;
-        f.due = cycle + urange(link_cfg[PORT].lat_min, link_cfg[PORT].lat_max);
-        f.epoch = port_epoch[PORT];
+        f.due = cycle + urange(link_cfg[port].lat_min, link_cfg[port].lat_max);
+        f.epoch = port_epoch[port];
         // a link that is down still returns credits, and drops what the home sends
-        if (!link_down[PORT]) prb_rxq[PORT].push_back(f);
+        if (!link_down[port]) prb_rxq[port].push_back(f);
       end
       if (rsp_out_valid) begin
-        if (rsp_home_credits == 0) tb_error($sformatf("port %0d: response sent without a credit", PORT));
+        if (rsp_home_credits == 0) tb_error($sformatf("port %0d: response sent without a credit", port));
         else rsp_home_credits--;
-        if (!link_down[PORT]) home_rsp_out(PORT, rsp_out_hdr, rsp_out_data);
+        if (!link_down[port]) home_rsp_out(port, rsp_out_hdr, rsp_out_data);
         f = '{default: '0};
         f.hdr = rsp_out_hdr;
         f.data = rsp_out_data;
-        f.due = cycle + urange(link_cfg[PORT].lat_min, link_cfg[PORT].lat_max);
-        f.epoch = port_epoch[PORT];
-        if (!link_down[PORT]) rsp_rxq[PORT].push_back(f);
+        f.due = cycle + urange(link_cfg[port].lat_min, link_cfg[port].lat_max);
+        f.epoch = port_epoch[port];
+        if (!link_down[port]) rsp_rxq[port].push_back(f);
       end
 
       // requests toward the home
       sent_req = 0;
-      if (!tx_stop && !link_down[PORT] && !link_cfg[PORT].req_hold && req_credits > 0 && req_txq[PORT].size() > 0 && throttle_ok())
-        if (req_txq[PORT][0].due <= cycle) begin
-          f = req_txq[PORT].pop_front();
+      if (!tx_stop && !link_down[port] && !link_cfg[port].req_hold && req_credits > 0 && req_txq[port].size() > 0 && throttle_ok())
+        if (req_txq[port][0].due <= cycle) begin
+          f = req_txq[port].pop_front();
           req_in_valid <= 1'b1;
           req_in_flit <= f.req;
           req_credits--;
-          home_req_in(PORT, f.req);
+          home_req_in(port, f.req);
           sent_req = 1;
         end
 
       // responses toward the home
       sent_rsp = 0;
-      if (!tx_stop && !link_down[PORT] && !link_cfg[PORT].rsp_hold && rsp_credits > 0 && rsp_txq[PORT].size() > 0 && throttle_ok())
-        if (rsp_txq[PORT][0].due <= cycle) begin
-          f = rsp_txq[PORT].pop_front();
+      if (!tx_stop && !link_down[port] && !link_cfg[port].rsp_hold && rsp_credits > 0 && rsp_txq[port].size() > 0 && throttle_ok())
+        if (rsp_txq[port][0].due <= cycle) begin
+          f = rsp_txq[port].pop_front();
           rsp_in_valid <= 1'b1;
           rsp_in_hdr <= f.hdr;
           rsp_in_data <= f.data;
           rsp_in_mask <= f.mask;
           rsp_credits--;
-          home_rsp_in(PORT, f.hdr, f.data, f.mask);
+          home_rsp_in(port, f.hdr, f.data, f.mask);
           sent_rsp = 1;
         end
 
       // credits toward the home for our own buffers
-      if (prb_home_credits + prb_rxq[PORT].size() < link_cfg[PORT].prb_depth && throttle_ok()) begin
+      if (prb_home_credits + prb_rxq[port].size() < link_cfg[port].prb_depth && throttle_ok()) begin
         prb_out_credit <= 1'b1;
         prb_home_credits++;
       end
-      if (rsp_home_credits + rsp_rxq[PORT].size() < link_cfg[PORT].rsp_depth && throttle_ok()) begin
+      if (rsp_home_credits + rsp_rxq[port].size() < link_cfg[port].rsp_depth && throttle_ok()) begin
         rsp_out_credit <= 1'b1;
         rsp_home_credits++;
       end

@@ -195,6 +195,19 @@ package vhn_ref_pkg;
                            cst_name(cache_state(p, line))));
   endfunction
 
+  // lines changed in this cycle, checked by the global checker at the end of the cycle
+  lineaddr_t touched[$];
+  string touched_where[$];
+
+  function automatic void touch(lineaddr_t line, string where);
+    touched.push_back(line);
+    touched_where.push_back(where);
+  endfunction
+
+  function automatic void check_touched();
+    while (touched.size() > 0) check_line(touched.pop_front(), touched_where.pop_front());
+  endfunction
+
   // cache updates from the socket models
   function automatic void cache_install(int p, lineaddr_t line, logic [2:0] state, line_t data);
     cline_t c;
@@ -202,7 +215,7 @@ package vhn_ref_pkg;
     c.data = data;
     caches[p][line] = c;
     trace(line, $sformatf("port %0d installs %s", p, cst_name(state)));
-    check_line(line, $sformatf("install on port %0d", p));
+    touch(line, $sformatf("install on port %0d", p));
   endfunction
 
   function automatic void cache_set_state(int p, lineaddr_t line, logic [2:0] state);
@@ -210,7 +223,7 @@ package vhn_ref_pkg;
     if (state == CST_I) begin
       if (caches[p].exists(line)) caches[p].delete(line);
     end else caches[p][line].state = state;
-    check_line(line, $sformatf("state change on port %0d", p));
+    touch(line, $sformatf("state change on port %0d", p));
   endfunction
 
   function automatic void cache_store(int p, lineaddr_t line, line_t data, mask_t mask);
@@ -225,7 +238,7 @@ package vhn_ref_pkg;
     trace(line, $sformatf("port %0d stores", p));
     caches[p][line].data = value;
     golden_set(line, value);
-    check_line(line, $sformatf("store on port %0d", p));
+    touch(line, $sformatf("store on port %0d", p));
   endfunction
 
   function automatic bit other_holder(int p, lineaddr_t line);
@@ -463,7 +476,7 @@ package vhn_ref_pkg;
       end
       default: ;
     endcase
-    if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC}) check_line(o.line, "home write");
+    if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC}) touch(o.line, "home write");
   endfunction
 
   // a reset of the home alone: lines whose data was inside the home become unknown

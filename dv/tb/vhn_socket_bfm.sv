@@ -1,7 +1,7 @@
-module vhn_socket_bfm #(
-    parameter integer PORT = 0
-) (
-    input logic clk
+// the port number is an input rather than a parameter, so that all eight sockets share one compiled module
+module vhn_socket_bfm (
+    input logic clk,
+    input int   port
 );
 
   import vhn_tb_pkg::*;
@@ -41,9 +41,9 @@ module vhn_socket_bfm #(
     flit_t f;
     f = '{default: '0};
     f.req = pack_req(m);
-    f.due = cycle + urange(link_cfg[PORT].lat_min, link_cfg[PORT].lat_max);
-    f.epoch = port_epoch[PORT];
-    req_txq[PORT].push_back(f);
+    f.due = cycle + urange(link_cfg[port].lat_min, link_cfg[port].lat_max);
+    f.epoch = port_epoch[port];
+    req_txq[port].push_back(f);
   endfunction
 
   function automatic void send_rsp(logic [3:0] opc, logic [HTAG_W-1:0] htag, logic [2:0] state,
@@ -60,9 +60,9 @@ module vhn_socket_bfm #(
     f.hdr = pack_rsp(m);
     f.data = with_data ? data : '0;
     f.mask = with_data ? mask : '0;
-    f.due = cycle + urange(link_cfg[PORT].lat_min, link_cfg[PORT].lat_max);
-    f.epoch = port_epoch[PORT];
-    rsp_txq[PORT].push_back(f);
+    f.due = cycle + urange(link_cfg[port].lat_min, link_cfg[port].lat_max);
+    f.epoch = port_epoch[port];
+    rsp_txq[port].push_back(f);
   endfunction
 
   function automatic int alloc_rtag();
@@ -100,14 +100,14 @@ module vhn_socket_bfm #(
     o.line = line_of(addr);
     o.data = c.data;
     o.mask = c.full ? '1 : c.mask;
-    o.prior_state = cache_state(PORT, line_of(addr));
-    o.expect_error = (!addr_mapped(addr) && !(opc inside {REQ_FLUSH, REQ_FENCE})) || !socket_enabled[PORT];
+    o.prior_state = cache_state(port, line_of(addr));
+    o.expect_error = (!addr_mapped(addr) && !(opc inside {REQ_FLUSH, REQ_FENCE})) || !socket_enabled[port];
     o.expect_poison = mem_rresp.exists(sys_to_local(line_of(addr))) ||
         mem_poison.exists(sys_to_local(line_of(addr)));
     o.issued = cycle;
     o.mode_epoch = mode_uncertain ? -1 : mode_epoch;
-    outst[PORT][t] = o;
-    trace(o.line, $sformatf("port %0d sends %s rtag %0d", PORT, req_name(opc), t));
+    outst[port][t] = o;
+    trace(o.line, $sformatf("port %0d sends %s rtag %0d", port, req_name(opc), t));
     if (busy) line_busy[o.line] = 1;
     n_outst++;
     send_req(m);
@@ -118,26 +118,26 @@ module vhn_socket_bfm #(
 
   function automatic void retire(int t);
     outst_t o;
-    o = outst[PORT][t];
+    o = outst[port][t];
     if (o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_WRITEBACK, REQ_EVICT_CLEAN,
                           REQ_NC_READ, REQ_NC_WRITE, REQ_ATOMIC})
       if (line_busy.exists(o.line)) line_busy.delete(o.line);
     if (fill_pending.exists(o.line)) fill_pending.delete(o.line);
-    outst[PORT].delete(t);
+    outst[port].delete(t);
     rtag_used[t] = 0;
     n_outst--;
   endfunction
 
   // capacity
   function automatic int set_of(lineaddr_t line);
-    return int'(line % sock_cfg[PORT].cache_sets);
+    return int'(line % sock_cfg[port].cache_sets);
   endfunction
 
   function automatic int set_fill(int set);
     int n;
     n = 0;
-    foreach (caches[PORT][l]) if (set_of(l) == set) n++;
-    foreach (fill_pending[l]) if (set_of(l) == set && !holds(PORT, l)) n++;
+    foreach (caches[port][l]) if (set_of(l) == set) n++;
+    foreach (fill_pending[l]) if (set_of(l) == set && !holds(port, l)) n++;
     return n;
   endfunction
 
@@ -145,19 +145,19 @@ module vhn_socket_bfm #(
     sock_cmd_t c;
     logic [2:0] s;
     wbent_t w;
-    s = cache_state(PORT, line);
+    s = cache_state(port, line);
     c = '{default: '0};
     if (s == CST_I) return 1;
     if (s inside {CST_M, CST_O}) begin
-      w.data = caches[PORT][line].data;
+      w.data = caches[port][line].data;
       w.given = 0;
       w.sent = 1;
       if (issue_req(REQ_WRITEBACK, addr_of(line), c, 1) < 0) return 0;
-      wbbuf[PORT][line] = w;
+      wbbuf[port][line] = w;
     end else begin
       if (issue_req(REQ_EVICT_CLEAN, addr_of(line), c, 1) < 0) return 0;
     end
-    cache_set_state(PORT, line, CST_I);
+    cache_set_state(port, line, CST_I);
     return 1;
   endfunction
 
@@ -165,11 +165,11 @@ module vhn_socket_bfm #(
   function automatic bit make_room(lineaddr_t line);
     int set;
     lineaddr_t victims[$];
-    if (sock_cfg[PORT].unlimited) return 1;
+    if (sock_cfg[port].unlimited) return 1;
     set = set_of(line);
-    if (set_fill(set) < sock_cfg[PORT].cache_ways) return 1;
-    foreach (caches[PORT][l])
-      if (set_of(l) == set && !line_busy.exists(l) && !wbbuf[PORT].exists(l)) victims.push_back(l);
+    if (set_fill(set) < sock_cfg[port].cache_ways) return 1;
+    foreach (caches[port][l])
+      if (set_of(l) == set && !line_busy.exists(l) && !wbbuf[port].exists(l)) victims.push_back(l);
     if (victims.size() == 0) return 0;
     void'(start_evict(victims[$urandom % victims.size()]));
     return 0;
@@ -183,9 +183,9 @@ module vhn_socket_bfm #(
     t = issue_req(opc, {line, 6'd0}, c, 1);
     if (t < 0) return 0;
     fill_pending[line] = 1;
-    outst[PORT][t].store_after = store_after;
-    outst[PORT][t].store_data = c.data;
-    outst[PORT][t].store_mask = c.mask;
+    outst[port][t].store_after = store_after;
+    outst[port][t].store_data = c.data;
+    outst[port][t].store_mask = c.mask;
     return 1;
   endfunction
 
@@ -196,12 +196,12 @@ module vhn_socket_bfm #(
     int t;
     line = line_of(c.addr);
     if (c.op inside {OP_FLUSH, OP_FENCE}) begin
-      if (n_outst >= sock_cfg[PORT].max_outst) return 0;
+      if (n_outst >= sock_cfg[port].max_outst) return 0;
       return issue_req(c.op == OP_FLUSH ? REQ_FLUSH : REQ_FENCE, c.addr, c, 0) >= 0;
     end
-    if (line_busy.exists(line) || wbbuf[PORT].exists(line)) return 0;
-    if (n_outst >= sock_cfg[PORT].max_outst) return 0;
-    s = cache_state(PORT, line);
+    if (line_busy.exists(line) || wbbuf[port].exists(line)) return 0;
+    if (n_outst >= sock_cfg[port].max_outst) return 0;
+    s = cache_state(port, line);
     case (c.op)
       OP_LOAD: begin
         if (s != CST_I) return 1;
@@ -210,20 +210,20 @@ module vhn_socket_bfm #(
       OP_STORE: begin
         case (s)
           CST_M: begin
-            cache_store(PORT, line, c.data, c.mask);
+            cache_store(port, line, c.data, c.mask);
             return 1;
           end
           CST_E: begin
-            cache_set_state(PORT, line, CST_M);
-            cache_store(PORT, line, c.data, c.mask);
+            cache_set_state(port, line, CST_M);
+            cache_store(port, line, c.data, c.mask);
             return 1;
           end
           CST_S, CST_O: begin
             t = issue_req(REQ_UPGRADE, {line, 6'd0}, c, 1);
             if (t < 0) return 0;
-            outst[PORT][t].store_after = 1;
-            outst[PORT][t].store_data = c.data;
-            outst[PORT][t].store_mask = c.mask;
+            outst[port][t].store_after = 1;
+            outst[port][t].store_data = c.data;
+            outst[port][t].store_mask = c.mask;
             return 1;
           end
           default: return start_fill(REQ_RD_EXCL, c, 1);
@@ -252,13 +252,13 @@ module vhn_socket_bfm #(
   // random stimulus
   function automatic lineaddr_t pick_line();
     longint n;
-    if (sock_cfg[PORT].fresh_lines) begin
+    if (sock_cfg[port].fresh_lines) begin
       // an odd multiplier spreads fresh lines over every set without repeating one
-      n = (fresh_count * NUM_PORTS + PORT) * 64'd2654435761;
+      n = (fresh_count * NUM_PORTS + port) * 64'd2654435761;
       fresh_count++;
-      return lineaddr_t'(sock_cfg[PORT].pool_base + (n % sock_cfg[PORT].pool_lines));
+      return lineaddr_t'(sock_cfg[port].pool_base + (n % sock_cfg[port].pool_lines));
     end
-    return lineaddr_t'(sock_cfg[PORT].pool_base + ($urandom % sock_cfg[PORT].pool_lines));
+    return lineaddr_t'(sock_cfg[port].pool_base + ($urandom % sock_cfg[port].pool_lines));
   endfunction
 
   function automatic sock_cmd_t random_cmd();
@@ -266,7 +266,7 @@ module vhn_socket_bfm #(
     int total;
     int pick;
     sock_cfg_t k;
-    k = sock_cfg[PORT];
+    k = sock_cfg[port];
     c = '{default: '0};
     c.addr = addr_of(pick_line());
     c.data = random_line();
@@ -280,9 +280,9 @@ module vhn_socket_bfm #(
     else if ((pick -= k.w_nc_write) < 0) c.op = OP_NC_WRITE;
     else if ((pick -= k.w_atomic) < 0) c.op = OP_ATOMIC;
     else c.op = OP_FENCE;
-    if (c.op == OP_EVICT && caches[PORT].size() > 0) begin
+    if (c.op == OP_EVICT && caches[port].size() > 0) begin
       lineaddr_t held[$];
-      foreach (caches[PORT][l]) held.push_back(l);
+      foreach (caches[port][l]) held.push_back(l);
       c.addr = addr_of(held[$urandom % held.size()]);
     end
     c.posted = $urandom % 2;
@@ -314,51 +314,51 @@ module vhn_socket_bfm #(
     prb_msg_t m;
     logic [2:0] s;
     line_t d;
-    if (prb_rxq[PORT].size() == 0 || prb_rxq[PORT][0].due > cycle) return;
+    if (prb_rxq[port].size() == 0 || prb_rxq[port][0].due > cycle) return;
     if (probe_stall > 0) begin
       probe_stall--;
       return;
     end
-    probe_stall = urange(0, sock_cfg[PORT].probe_delay_max);
-    f = prb_rxq[PORT].pop_front();
+    probe_stall = urange(0, sock_cfg[port].probe_delay_max);
+    f = prb_rxq[port].pop_front();
     m = unpack_prb(f.prb);
-    trace(m.line, $sformatf("port %0d takes probe %0d, wb %0d", PORT, m.opc, wbbuf[PORT].exists(m.line)));
+    trace(m.line, $sformatf("port %0d takes probe %0d, wb %0d", port, m.opc, wbbuf[port].exists(m.line)));
 
     if (m.opc == PRB_FLUSH_CACHE) begin
-      if (flush_active) tb_error($sformatf("port %0d: flush-cache probe while a flush runs", PORT));
+      if (flush_active) tb_error($sformatf("port %0d: flush-cache probe while a flush runs", port));
       flush_active = 1;
       flush_htag = m.htag;
       return;
     end
 
     // a pending write-back gives its data to the first probe only
-    if (wbbuf[PORT].exists(m.line)) begin
-      if (!wbbuf[PORT][m.line].given) begin
-        wbbuf[PORT][m.line].given = 1;
-        send_rsp(RSP_PRB_ACK_DATA, m.htag, CST_I, 0, 1, wbbuf[PORT][m.line].data, '1);
+    if (wbbuf[port].exists(m.line)) begin
+      if (!wbbuf[port][m.line].given) begin
+        wbbuf[port][m.line].given = 1;
+        send_rsp(RSP_PRB_ACK_DATA, m.htag, CST_I, 0, 1, wbbuf[port][m.line].data, '1);
       end else send_rsp(RSP_PRB_ACK, m.htag, CST_I, 0, 0, '0, '0);
       return;
     end
 
-    s = cache_state(PORT, m.line);
-    d = (s == CST_I) ? '0 : caches[PORT][m.line].data;
+    s = cache_state(port, m.line);
+    d = (s == CST_I) ? '0 : caches[port][m.line].data;
     case (m.opc)
       PRB_INV: begin
         if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
         else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
-        if (s != CST_I) cache_set_state(PORT, m.line, CST_I);
+        if (s != CST_I) cache_set_state(port, m.line, CST_I);
       end
       PRB_DOWNGRADE: begin
         if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
         else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
-        if (s == CST_M) cache_set_state(PORT, m.line, CST_O);
-        if (s == CST_E) cache_set_state(PORT, m.line, CST_S);
+        if (s == CST_M) cache_set_state(port, m.line, CST_O);
+        if (s == CST_E) cache_set_state(port, m.line, CST_S);
       end
       PRB_READ: begin
         if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
         else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
       end
-      default: tb_error($sformatf("port %0d: probe opcode %0d", PORT, m.opc));
+      default: tb_error($sformatf("port %0d: probe opcode %0d", port, m.opc));
     endcase
   endfunction
 
@@ -369,13 +369,13 @@ module vhn_socket_bfm #(
     outst_t o;
     int t;
     logic [2:0] own;
-    if (rsp_rxq[PORT].size() == 0 || rsp_rxq[PORT][0].due > cycle) return;
-    f = rsp_rxq[PORT].pop_front();
+    if (rsp_rxq[port].size() == 0 || rsp_rxq[port][0].due > cycle) return;
+    f = rsp_rxq[port].pop_front();
     m = unpack_rsp(f.hdr);
     t = int'(m.rtag);
-    if (!outst[PORT].exists(t)) return;
-    o = outst[PORT][t];
-    own = cache_state(PORT, o.line);
+    if (!outst[port].exists(t)) return;
+    o = outst[port][t];
+    own = cache_state(port, o.line);
 
     case (m.opc)
       RSP_DATA: begin
@@ -385,32 +385,32 @@ module vhn_socket_bfm #(
           return;
         end
         case (o.req.opc)
-          REQ_RD_SHARED: cache_install(PORT, o.line, m.state, f.data);
-          REQ_RD_EXCL: cache_install(PORT, o.line, CST_M, f.data);
+          REQ_RD_SHARED: cache_install(port, o.line, m.state, f.data);
+          REQ_RD_EXCL: cache_install(port, o.line, CST_M, f.data);
           REQ_UPGRADE:
-            if (own != CST_I) cache_set_state(PORT, o.line, CST_M);
-            else cache_install(PORT, o.line, CST_M, f.data);
+            if (own != CST_I) cache_set_state(port, o.line, CST_M);
+            else cache_install(port, o.line, CST_M, f.data);
           default: ;
         endcase
-        if (o.store_after && holds(PORT, o.line)) cache_store(PORT, o.line, o.store_data, o.store_mask);
+        if (o.store_after && holds(port, o.line)) cache_store(port, o.line, o.store_data, o.store_mask);
         retire(t);
       end
       RSP_UPG_GRANT: begin
         send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
         if (own != CST_I) begin
-          cache_set_state(PORT, o.line, CST_M);
-          if (o.store_after) cache_store(PORT, o.line, o.store_data, o.store_mask);
+          cache_set_state(port, o.line, CST_M);
+          if (o.store_after) cache_store(port, o.line, o.store_data, o.store_mask);
         end
         retire(t);
       end
       RSP_PULL: begin
         case (o.req.opc)
           REQ_WRITEBACK:
-            if (!wbbuf[PORT].exists(o.line) || wbbuf[PORT][o.line].given)
+            if (!wbbuf[port].exists(o.line) || wbbuf[port][o.line].given)
               send_rsp(RSP_WR_DATA, m.htag, CST_I, 1, 0, '0, '0);
             else begin
-              wbbuf[PORT][o.line].given = 1;
-              send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, wbbuf[PORT][o.line].data, '1);
+              wbbuf[port][o.line].given = 1;
+              send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, wbbuf[port][o.line].data, '1);
             end
           REQ_NC_WRITE: send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
           REQ_ATOMIC: send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
@@ -418,7 +418,7 @@ module vhn_socket_bfm #(
         endcase
       end
       RSP_DONE: begin
-        if (o.req.opc == REQ_WRITEBACK && wbbuf[PORT].exists(o.line)) wbbuf[PORT].delete(o.line);
+        if (o.req.opc == REQ_WRITEBACK && wbbuf[port].exists(o.line)) wbbuf[port].delete(o.line);
         retire(t);
       end
       default: ;
@@ -429,29 +429,29 @@ module vhn_socket_bfm #(
   function automatic void flush_progress();
     lineaddr_t held[$];
     if (!flush_active) return;
-    if (caches[PORT].size() > 0) begin
-      foreach (caches[PORT][l]) if (!line_busy.exists(l)) held.push_back(l);
+    if (caches[port].size() > 0) begin
+      foreach (caches[port][l]) if (!line_busy.exists(l)) held.push_back(l);
       foreach (held[i]) begin
         if (n_outst >= 200) break;
         void'(start_evict(held[i]));
       end
       return;
     end
-    if (n_outst > 0 || wbbuf[PORT].size() > 0 || sock_cfg[PORT].flush_hold) return;
+    if (n_outst > 0 || wbbuf[port].size() > 0 || sock_cfg[port].flush_hold) return;
     send_rsp(RSP_FLUSH_DONE, flush_htag, CST_I, 0, 0, '0, '0);
     flush_active = 0;
   endfunction
 
   // after a restart: the home forgot everything, so resend write-backs still holding data
   function automatic void restart();
-    epoch_seen = port_epoch[PORT];
+    epoch_seen = port_epoch[port];
     line_busy.delete();
     fill_pending.delete();
     for (int i = 0; i < 256; i++) rtag_used[i] = 0;
     n_outst = 0;
     flush_active = 0;
     probe_stall = 0;
-    foreach (wbbuf[PORT][l]) wbbuf[PORT][l].sent = 0;
+    foreach (wbbuf[port][l]) wbbuf[port][l].sent = 0;
   endfunction
 
   // held until the map is programmed again, or the home would answer them with a decode error
@@ -459,10 +459,10 @@ module vhn_socket_bfm #(
     sock_cmd_t c;
     c = '{default: '0};
     if (!map_valid) return;
-    foreach (wbbuf[PORT][l])
-      if (!wbbuf[PORT][l].sent && !line_busy.exists(l)) begin
+    foreach (wbbuf[port][l])
+      if (!wbbuf[port][l].sent && !line_busy.exists(l)) begin
         if (issue_req(REQ_WRITEBACK, addr_of(l), c, 1) < 0) return;
-        wbbuf[PORT][l].sent = 1;
+        wbbuf[port][l].sent = 1;
       end
   endfunction
 
@@ -470,8 +470,8 @@ module vhn_socket_bfm #(
     sock_cmd_t c;
     if (flush_active) return;
     resend_writebacks();
-    if (!cmd_active && cmd_q[PORT].size() > 0) begin
-      cmd = cmd_q[PORT].pop_front();
+    if (!cmd_active && cmd_q[port].size() > 0) begin
+      cmd = cmd_q[port].pop_front();
       cmd_active = 1;
       wait_left = cmd.cycles;
     end
@@ -481,13 +481,13 @@ module vhn_socket_bfm #(
           if (wait_left > 0) wait_left--;
           else cmd_active = 0;
         end
-        OP_QUIET: if (n_outst == 0 && wbbuf[PORT].size() == 0) cmd_active = 0;
+        OP_QUIET: if (n_outst == 0 && wbbuf[port].size() == 0) cmd_active = 0;
         default: if (start_op(cmd)) cmd_active = 0;
       endcase
       return;
     end
-    if (sock_cfg[PORT].random_en && n_outst < sock_cfg[PORT].max_outst &&
-        int'($urandom % 100) < sock_cfg[PORT].issue_pct) begin
+    if (sock_cfg[port].random_en && n_outst < sock_cfg[port].max_outst &&
+        int'($urandom % 100) < sock_cfg[port].issue_pct) begin
       c = random_cmd();
       void'(start_op(c));
     end
@@ -496,25 +496,25 @@ module vhn_socket_bfm #(
   // a posted write retires once its data has reached the home
   function automatic void retire_posted();
     int keys[$];
-    outst_keys(PORT, keys);
+    outst_keys(port, keys);
     foreach (keys[k])
-      if (outst[PORT][keys[k]].req.opc == REQ_NC_WRITE && outst[PORT][keys[k]].req.posted &&
-          outst[PORT][keys[k]].wrote)
+      if (outst[port][keys[k]].req.opc == REQ_NC_WRITE && outst[port][keys[k]].req.posted &&
+          outst[port][keys[k]].wrote)
         retire(keys[k]);
   endfunction
 
   always @(posedge clk) begin
-    if (port_epoch[PORT] != epoch_seen) restart();
+    if (port_epoch[port] != epoch_seen) restart();
     retire_posted();
-    if (port_active[PORT] && !tx_stop) begin
+    if (port_active[port] && !tx_stop) begin
       handle_probe();
       handle_response();
       flush_progress();
       issue();
     end
-    sock_pending[PORT] = n_outst + wbbuf[PORT].size();
-    sock_busy[PORT] = cmd_active || cmd_q[PORT].size() > 0 || n_outst > 0 || flush_active ||
-        wbbuf[PORT].size() > 0;
+    sock_pending[port] = n_outst + wbbuf[port].size();
+    sock_busy[port] = cmd_active || cmd_q[port].size() > 0 || n_outst > 0 || flush_active ||
+        wbbuf[port].size() > 0;
   end
 
 endmodule
