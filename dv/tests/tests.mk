@@ -90,7 +90,7 @@ PERF_TESTS := perf_latency perf_throughput perf_probe
 # the same testbench compiled by Verilator, for coverage; run with +TEST=NAME
 VL_TB_DIR := build/tb_vl
 tb-verilator:
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(TB_F) $(CHECKERS) --top-module tb $(SMALL) -Mdir $(VL_TB_DIR) -j $(TEST_JOBS)
 
 $(addprefix run-,$(TESTS)): run-%:
