@@ -523,6 +523,134 @@ task automatic test_reset();
   expect_rsp(0, PFR_HIT, 0, "line written after reset");
 endtask
 
+// lookup and update offered in one cycle
+task automatic pair(int lookup_tid, lline_t lookup_line, bit alloc, int update_tid, lline_t update_line, int way,
+                    logic [1:0] state, logic [PFE_OWNER_W-1:0] owner, logic [PFE_SHARERS_W-1:0] sharers);
+  longint pairs_before;
+  while (trk_pf_valid || upd_valid || (send_q.size() > 0) || (upd_send_q.size() > 0)) @(posedge clk);
+  pairs_before = pairs_same_bank + pairs_other_bank;
+  send(alloc ? PFOP_LOOKUP_ALLOC : PFOP_LOOKUP, lookup_tid, lookup_line);
+  send_update(update_tid, update_line, way, state, owner, sharers);
+  wait_rsp(lookup_tid);
+  wait_done(update_tid);
+  if (pairs_same_bank + pairs_other_bank != pairs_before + 1) begin
+    tb_error($sformatf("lookup of %h and update of %h were not taken in one cycle", lookup_line, update_line));
+  end
+endtask
+
+// both ports at once
+task automatic test_dual();
+  int w;
+  int set;
+  int ways[PF_WAYS];
+  int rounds;
+  int batch;
+  longint first;
+  longint n0;
+  lline_t l;
+  logic [1:0] st;
+  logic [PFE_OWNER_W-1:0] ow;
+  logic [PFE_SHARERS_W-1:0] sh;
+  ev_ok_pct = -1;
+  bie_ev_ok <= 1'b1;
+  gap_pct = 0;
+  upd_gap_pct = 0;
+
+  // same line: the lookup sees the update taken with it
+  set = 1;
+  for (int i = 0; i < 4; i++) begin
+    install(i, make_line(set, 100 + i), PFS_EM, i[2:0], '0, ways[i]);
+    check_way(ways[i], i, "fill of the same-line set");
+  end
+  for (int r = 0; r < 12; r++) begin
+    random_entry(st, ow, sh);
+    if (r % 3 == 2) st = PFS_I;
+    l = make_line(set, 100 + (r % 4));
+    pair(8, l, 1'b0, r % 4, l, ways[r%4], st, ow, sh);
+    if (st == PFS_I) begin
+      expect_rsp(8, PFR_MISS, -1, "lookup taken with an update that invalidates its line");
+      update(r % 4, l, ways[r%4], PFS_EM, 3'd1, '0);
+    end else begin
+      expect_rsp(8, PFR_HIT, ways[r%4], "lookup taken with an update of its line");
+      if ((rsp_got[8].state != st) || (rsp_got[8].owner != ow) && (st != PFS_S))
+        tb_error("model did not apply the same-cycle update first");
+    end
+  end
+
+  // a line installed by the update is found by the lookup taken with it
+  for (int r = 0; r < 4; r++) begin
+    l = make_line(set, 200 + r);
+    lookup(9, l, 1'b1);
+    expect_rsp(9, PFR_MISS, 4 + r, "reservation for a same-cycle install");
+    pair(10, l, 1'b0, 9, l, 4 + r, PFS_S, '0, 8'h21);
+    expect_rsp(10, PFR_HIT, 4 + r, "lookup taken with the update that installs its line");
+  end
+
+  // full set: a way freed by the update is the one the allocation takes
+  set = 2;
+  for (int i = 0; i < PF_WAYS; i++) begin
+    random_entry(st, ow, sh);
+    install(i % 8, make_line(set, 300 + i), st, ow, sh, ways[i]);
+    check_way(ways[i], i, "fill of a full set");
+  end
+  for (int r = 0; r < 6; r++) begin
+    w = (r * 5 + 3) % PF_WAYS;
+    l = make_line(set, 400 + r);
+    pair(9, l, 1'b1, 10, make_line(set, 300 + w), w, PFS_I, '0, '0);
+    expect_rsp(9, PFR_MISS, w, "allocation taken with an update that frees a way of a full set");
+    update(9, l, rsp_got[9].way, PFS_S, '0, 8'h03);
+  end
+
+  // same bank other set, and other banks
+  for (int r = 0; r < 16; r++) begin
+    int other;
+    other = (r % 2) ? (set + PF_BANKS) % PF_SETS : (set + 1 + (r % 3)) % PF_SETS;
+    random_entry(st, ow, sh);
+    pair(11, make_line(other, 500 + (r % 3)), 1'b0, 10, make_line(set, 300 + 1), 1, st, ow, sh);
+  end
+  if (pairs_same_bank == 0 || pairs_other_bank == 0)
+    tb_error($sformatf("pairs taken in one cycle: %0d on one bank, %0d on two", pairs_same_bank, pairs_other_bank));
+
+  // full rate: a lookup and an update each cycle, always on different banks
+  drain();
+  for (int round = 0; round < 4; round++) begin
+    batch = TRK_N / 2 - 2;
+    n0 = accepted;
+    while (trk_pf_valid || upd_valid) @(posedge clk);
+    for (int i = 0; i < batch; i++) begin
+      send(PFOP_LOOKUP, batch + i, make_line((i + round) % PF_SETS, 600 + i));
+      send_update(i, make_line((i + round + 2) % PF_SETS, 700 + round), PF_WAYS - 1, PFS_EM, i[2:0], '0);
+    end
+    while (accepted == n0) @(posedge clk);
+    first = cycle;
+    while (accepted < n0 + 2 * batch) @(posedge clk);
+    if (cycle - first > batch + 2) begin
+      tb_error($sformatf("round %0d: %0d lookups and %0d updates took %0d cycles to accept", round, batch, batch,
+                         cycle - first));
+    end
+    drain();
+  end
+
+  // random streams on both ports, with one way per line so that no tag is held twice
+  gap_pct = 30;
+  upd_gap_pct = 30;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+  for (int round = 0; round < rounds; round++) begin
+    batch = 1 + $urandom_range(TRK_N / 2 - 3);
+    for (int i = 0; i < batch; i++) begin
+      int line_index;
+      line_index = $urandom_range(PF_WAYS - 1);
+      send(PFOP_LOOKUP, batch + i, make_line($urandom_range(7), 800 + $urandom_range(PF_WAYS - 1)));
+      random_entry(st, ow, sh);
+      if ($urandom_range(3) == 0) st = PFS_I;
+      send_update(i, make_line($urandom_range(7), 800 + line_index), line_index, st, ow, sh);
+    end
+    drain();
+  end
+  $display("lookup and update taken in one cycle: %0d on one bank, %0d on different banks", pairs_same_bank,
+           pairs_other_bank);
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -533,6 +661,7 @@ task automatic run_test();
     "ecc": test_ecc();
     "random": test_random();
     "reset": test_reset();
+    "dual": test_dual();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -89,8 +89,25 @@ module tb_pf #(
   // the presented op goes to the lookup port or, for an update, to the update port
   wire op_is_update = (trk_pf_op == PFOP_UPDATE);
   wire lookup_valid = trk_pf_valid && !op_is_update;
-  wire update_valid = trk_pf_valid && op_is_update;
-  wire op_taken = (lookup_valid && pf_trk_ready) || (update_valid && pf_trk_upd_ready);
+  wire op_taken = (lookup_valid && pf_trk_ready) || (trk_pf_valid && op_is_update && pf_trk_upd_ready);
+
+  // second presenter, which drives the update port alongside the lookups
+  logic upd_valid = 1'b0;
+  logic [HTAG_W-1:0] upd_tid = '0;
+  lline_t upd_lline = '0;
+  logic [PF_WAY_W-1:0] upd_way = '0;
+  logic [1:0] upd_state = '0;
+  logic [PFE_OWNER_W-1:0] upd_owner = '0;
+  logic [PFE_SHARERS_W-1:0] upd_sharers = '0;
+  wire upd_taken = upd_valid && pf_trk_upd_ready;
+
+  wire update_valid = (trk_pf_valid && op_is_update) || upd_valid;
+  wire [HTAG_W-1:0] update_tid = upd_valid ? upd_tid : trk_pf_tid;
+  wire [LOCAL_LINE_W-1:0] update_lline = upd_valid ? upd_lline : trk_pf_lline;
+  wire [PF_WAY_W-1:0] update_way = upd_valid ? upd_way : trk_pf_way;
+  wire [1:0] update_state = upd_valid ? upd_state : trk_pf_state;
+  wire [PFE_OWNER_W-1:0] update_owner = upd_valid ? upd_owner : trk_pf_owner;
+  wire [PFE_SHARERS_W-1:0] update_sharers = upd_valid ? upd_sharers : trk_pf_sharers;
 
   vhn_pf #(
       .PF_SETS(PF_SETS),
@@ -111,12 +128,12 @@ module tb_pf #(
       .trk_pf_sharers(trk_pf_sharers),
       .pf_trk_ready(pf_trk_ready),
       .trk_pf_upd_valid(update_valid),
-      .trk_pf_upd_tid(trk_pf_tid),
-      .trk_pf_upd_lline(trk_pf_lline),
-      .trk_pf_upd_way(trk_pf_way),
-      .trk_pf_upd_state(trk_pf_state),
-      .trk_pf_upd_owner(trk_pf_owner),
-      .trk_pf_upd_sharers(trk_pf_sharers),
+      .trk_pf_upd_tid(update_tid),
+      .trk_pf_upd_lline(update_lline),
+      .trk_pf_upd_way(update_way),
+      .trk_pf_upd_state(update_state),
+      .trk_pf_upd_owner(update_owner),
+      .trk_pf_upd_sharers(update_sharers),
       .pf_trk_upd_ready(pf_trk_upd_ready),
       .pf_rsp_valid_p3(pf_rsp_valid_p3),
       .pf_rsp_tid_p3(pf_rsp_tid_p3),
@@ -263,7 +280,9 @@ module tb_pf #(
   // ops in flight per bank, in acceptance order
   op_t bank_q[PF_BANKS][$];
   op_t send_q[$];
+  op_t upd_send_q[$];
   int gap_pct = 0;
+  int upd_gap_pct = 0;
   int ev_ok_pct = 100;
   int ev_free = EV_TIDS;
   int ev_tid_q[$];
@@ -275,6 +294,8 @@ module tb_pf #(
   bit done_seen[TRK_N];
   longint last_set_rsp[PF_SETS];
   longint accepted = 0;
+  longint pairs_same_bank = 0;
+  longint pairs_other_bank = 0;
   longint results = 0;
   longint updates_done = 0;
   longint evicts = 0;
@@ -434,7 +455,7 @@ module tb_pf #(
       if (pf_upd_done_valid) check_done();
 
       // clear sweep length and no acceptance meanwhile
-      if (pf_clear_busy && op_taken) tb_error("op accepted during the clear");
+      if (pf_clear_busy && (op_taken || upd_taken)) tb_error("op accepted during the clear");
       case (clear_state)
         0: if (rcfg_pf_clear) clear_state = 1;
         1: begin
@@ -453,6 +474,19 @@ module tb_pf #(
         end
       endcase
 
+      // an update taken with a lookup of the same bank is queued ahead of it
+      if (upd_taken && trk_pf_valid && op_is_update) tb_error("both presenters drove the update port");
+      if (upd_taken) begin
+        op_t o;
+        o = upd_send_q.pop_front();
+        o.cycle = cycle;
+        bank_q[bank_of(o.lline)].push_back(o);
+        accepted++;
+        if (op_taken && !op_is_update) begin
+          if (bank_of(o.lline) == bank_of(trk_pf_lline)) pairs_same_bank++;
+          else pairs_other_bank++;
+        end
+      end
       if (op_taken) begin
         op_t o;
         o = send_q.pop_front();
@@ -479,6 +513,21 @@ module tb_pf #(
         trk_pf_valid <= 1'b0;
       end
     end
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+    end else if (!(upd_valid && !upd_taken)) begin
+      if ((upd_send_q.size() > 0) && ($urandom_range(99) >= upd_gap_pct)) begin
+        upd_valid   <= 1'b1;
+        upd_tid     <= upd_send_q[0].tid[HTAG_W-1:0];
+        upd_lline   <= upd_send_q[0].lline;
+        upd_way     <= upd_send_q[0].way[PF_WAY_W-1:0];
+        upd_state   <= upd_send_q[0].state;
+        upd_owner   <= upd_send_q[0].owner;
+        upd_sharers <= upd_send_q[0].sharers;
+      end else begin
+        upd_valid <= 1'b0;
+      end
+    end
     if (ev_ok_pct >= 0) bie_ev_ok <= (ev_free > 0) && ($urandom_range(99) < ev_ok_pct);
   end
 
@@ -490,6 +539,15 @@ module tb_pf #(
     if (op == PFOP_UPDATE) done_seen[tid] = 1'b0;
     else rsp_seen[tid] = 1'b0;
     send_q.push_back(o);
+  endtask
+
+  // an update on its own port, which may be taken in the same cycle as a lookup
+  task automatic send_update(int tid, lline_t lline, int way, logic [1:0] state, logic [PFE_OWNER_W-1:0] owner,
+                             logic [PFE_SHARERS_W-1:0] sharers);
+    op_t o;
+    o = '{PFOP_UPDATE, tid, lline, way, state, owner, sharers, 0};
+    done_seen[tid] = 1'b0;
+    upd_send_q.push_back(o);
   endtask
 
   bit stop_agents = 1'b0;
@@ -519,7 +577,7 @@ module tb_pf #(
 
   function automatic int in_flight();
     int n;
-    n = send_q.size();
+    n = send_q.size() + upd_send_q.size();
     for (int b = 0; b < PF_BANKS; b++) n += bank_q[b].size();
     return n;
   endfunction
@@ -567,6 +625,7 @@ module tb_pf #(
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     send_q.delete();
+    upd_send_q.delete();
     for (int b = 0; b < PF_BANKS; b++) bank_q[b].delete();
     for (int t = 0; t < TRK_N; t++) pend_valid[t] = 1'b0;
     for (int s = 0; s < PF_SETS; s++) last_set_rsp[s] = -1;
