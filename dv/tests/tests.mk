@@ -67,6 +67,8 @@ $(eval $(call add_test,pf_reset,reset,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_random_1,random,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_random_2,random,2,+WAYS=0ff7,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_random_3,random,3,+LINES=40 +OPS=100,-GPF_SETS=16 -GTRK_N=32,$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_dual_1,dual,1,,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_dual_2,dual,2,+ROUNDS=150,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
 
 TRK_UNIT := -f dv/unit/tracker/tracker.f
 TRK_SMALL := -GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=4 -GTRK_SWEEP_N=8
@@ -77,11 +79,16 @@ $(eval $(call add_test,trk_errors,errors,1,,$(TRK_SMALL),$(TRK_UNIT),tb_tracker)
 $(eval $(call add_test,trk_pools,pools,1,,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_throughput_broadcast,throughput,1,+MODE=broadcast,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_throughput_directed,throughput,1,+MODE=directed,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
-$(eval $(call add_test,trk_random_1,random,1,+RESPONSE_BEFORE_EVICTION +COUNT=3000,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_random_1,random,1,+COUNT=3000,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_random_2,random,2,+MODE=broadcast,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_random_3,random,3,+EVICT=0,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_random_4,random,4,+EVICT=0,-GTRK_N=16 -GTRK_WB_N=2 -GTRK_EV_N=2 -GTRK_SWEEP_N=2,$(TRK_UNIT),tb_tracker))
-$(eval $(call add_test,trk_evict_wait,random,5,+EVICT=30,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_evict_wait,random,5,+EVICT=30 +WAITER_SUCCESSORS=5,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_evict_noprobe,evict_noprobe,1,,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_evict_broadcast,evict_modes,1,+MODE=broadcast,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_evict_warmup,evict_modes,1,+MODE=warmup,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_random_warmup,random,6,+MODE=warmup +EVICT=30 +NOPROBE=20,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_random_noprobe,random,7,+EVICT=40 +NOPROBE=50 +WAITER_SUCCESSORS=5,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 
 PERF_TESTS := perf_latency perf_throughput perf_probe
 

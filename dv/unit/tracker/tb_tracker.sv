@@ -27,6 +27,8 @@ module tb_tracker #(
   typedef struct {
     bit live;
     bit is_ev;
+    bit noprobe;
+    longint seq;
     int port;
     int socket;
     logic [3:0] opc;
@@ -66,6 +68,7 @@ module tb_tracker #(
     bit acked;
     bit upd_sent;
     bit upd_done;
+    bit successor_checked;
     bit line_free;
   } trk_t;
 
@@ -331,7 +334,6 @@ module tb_tracker #(
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 100000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
-    if ($test$plusargs("RESPONSE_BEFORE_EVICTION")) strict_evict_wait = 1'b0;
     void'($urandom(seed));
     reset_models();
     repeat (3) @(posedge clk);
@@ -343,6 +345,9 @@ module tb_tracker #(
     $display("allocated %0d, responses %0d, probes %0d, reads %0d, writes %0d, updates %0d, evictions %0d",
              n_alloc, n_rsp, n_prb, n_mrd, n_mwr, n_upd, n_ev);
     if (n_early_rsp > 0) $display("%0d responses went out before their eviction finished", n_early_rsp);
+    if (n_waiter_successors > 0) $display("%0d waiters had a successor look their line up", n_waiter_successors);
+    if (n_ev_noprobe > 0) $display("%0d evictions retired without probes", n_ev_noprobe);
+    if (n_ev_wide > 0) $display("%0d evictions probed every enabled socket", n_ev_wide);
     if (errors == 0) $display("PASS %s", test_name);
     else begin
       $display("FAIL %s: %0d errors", test_name, errors);

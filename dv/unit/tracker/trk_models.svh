@@ -33,8 +33,10 @@ int prb_lat = 4;
 int mem_lat = 6;
 int sock_lat = 2;
 int evict_pct = 0;
+int noprobe_pct = 0;
 int replay_pct = 0;
 bit hold_egress = 1'b0;
+bit hold_bie = 1'b0;
 
 req_t req_q[NUM_PORTS][$];
 bit pipe_valid[1:3];
@@ -58,6 +60,7 @@ typedef struct {
   lline_t lline;
   int way;
   int waiter;
+  bit noprobe;
 } victim_t;
 victim_t bie_q[$];
 
@@ -70,7 +73,12 @@ longint n_upd = 0;
 longint n_ev = 0;
 longint n_err = 0;
 longint n_early_rsp = 0;
-bit strict_evict_wait = 1'b1;
+longint n_waiter_successors = 0;
+longint n_ev_noprobe = 0;
+longint n_noprobe_invalidated = 0;
+longint n_ev_wide = 0;
+longint alloc_seq = 0;
+longint line_lookup_seq[lline_t];
 longint first_alloc = -1;
 longint last_alloc = -1;
 int next_way = 0;
@@ -140,7 +148,7 @@ endfunction
 // sockets holding the line after the transaction, by the entry rule
 function automatic void holders_after(int t, output cst_t post[NUM_SOCKETS]);
   roles_of(ent[t].prior, post);
-  if (ent[t].mode != MODE_DIRECTED) begin
+  if (ent[t].mode == MODE_BROADCAST) begin
     for (int s = 0; s < NUM_SOCKETS; s++) post[s] = CST_I;
   end
   for (int s = 0; s < NUM_SOCKETS; s++) begin
@@ -191,7 +199,7 @@ function automatic logic [NUM_SOCKETS-1:0] expected_targets(int t);
   int r;
   r = ent[t].socket;
   v = '0;
-  if (!chained_kind(t)) return '0;
+  if (!chained_kind(t) || ent[t].noprobe) return '0;
   if (ent[t].mode != MODE_DIRECTED) begin
     v = rcfg_socket_en;
     if (!ent[t].is_ev && is_cache_read(ent[t].opc)) v[r] = 1'b0;
@@ -263,6 +271,8 @@ function automatic string obligations(int t);
   if (ent[t].mrd && !ent[t].mrd_done) s = {s, " memory read"};
   if (ent[t].probed && !ent[t].probe_done) s = {s, " probes"};
   if (ent[t].is_ev && !ent[t].line_free) s = {s, " eviction retirement"};
+  if (ent[t].is_ev && ent[t].looked_up && (ent[t].pf_result == PFR_HIT) && !ent[t].upd_sent)
+    s = {s, " victim way never written invalid"};
   if (!ent[t].error_case && !ent[t].is_ev && (ent[t].mode != MODE_BROADCAST) && is_cache_read(ent[t].opc) &&
       !ent[t].upd_sent)
     s = {s, " probe-filter update never sent"};
@@ -308,6 +318,7 @@ task automatic on_alloc(int t, req_t r, int port);
   ent[t].posted = r.flit[REQ_POSTED_BIT];
   ent[t].full = r.flit[REQ_FULL_BIT];
   ent[t].alloc_cycle = cycle;
+  ent[t].seq = alloc_seq++;
   ent[t].mode = rcfg_mode;
   ent[t].pf_way = -1;
   ent[t].waiter = -1;
@@ -346,11 +357,10 @@ task automatic on_pf_update();
                        t, ent[t].opc, ent[t].socket, trk_pf_upd_way, trk_pf_upd_state, trk_pf_upd_owner, trk_pf_upd_sharers,
                        ent[t].pf_way, want.state, want.owner, want.sharers));
   end
-  for (int i = 0; i < chain[l].size(); i++) begin
-    if ((chain[l][i] != t) && ent[chain[l][i]].looked_up && (ent[chain[l][i]].alloc_cycle > ent[t].alloc_cycle))
-      tb_error($sformatf("entry %0d updated line %h after a later entry had looked it up", t, l));
-  end
+  if (line_lookup_seq.exists(l) && (line_lookup_seq[l] > ent[t].seq))
+    tb_error($sformatf("entry %0d updated line %h after a later entry had looked it up", t, l));
   ent[t].upd_sent = 1'b1;
+  if (ent[t].noprobe) n_noprobe_invalidated++;
   if (trk_pf_upd_state == PFS_I) dir.delete(l);
   else dir[l] = '{trk_pf_upd_state, trk_pf_upd_owner, trk_pf_upd_sharers, int'(trk_pf_upd_way)};
   pf_done_q.push_back('{cycle + 2, t, 0, 0});
@@ -364,7 +374,21 @@ task automatic on_pf_op();
   l = trk_pf_lline;
   if (trace) $display("%0d pf op %0d from %0d line %h", cycle, trk_pf_op, t, l);
   check_head(t, "probe-filter lookup");
-  if (ent[t].mode == MODE_BROADCAST) tb_error($sformatf("entry %0d looked up in broadcast mode", t));
+  if (ent[t].is_ev) ent[t].mode = rcfg_mode;
+  else if (ent[t].mode == MODE_BROADCAST) tb_error($sformatf("entry %0d looked up in broadcast mode", t));
+
+  // every earlier entry of the line has had its update pass P1
+  for (int u = 0; u < TRK_N; u++) begin
+    if ((u == t) || !ent[u].live || !chained_kind(u) || (ent[u].lline != l) || (ent[u].seq > ent[t].seq)) continue;
+    if (ent[u].upd_sent && !ent[u].upd_done) begin
+      tb_error($sformatf("entry %0d looked up line %h before the update of entry %0d had passed P1%s", t, l, u,
+                         ent[u].ev_wait ? " (an eviction waiter)" : ""));
+    end else if (ent[u].ev_wait && ent[u].upd_done && !ent[u].successor_checked) begin
+      ent[u].successor_checked = 1'b1;
+      n_waiter_successors++;
+    end
+  end
+  if (!line_lookup_seq.exists(l) || (line_lookup_seq[l] < ent[t].seq)) line_lookup_seq[l] = ent[t].seq;
   if (ent[t].is_ev || !is_cache_read(ent[t].opc)) begin
     if (trk_pf_op != PFOP_LOOKUP) tb_error($sformatf("entry %0d (opc %0d) used lookup op %0d", t, ent[t].opc, trk_pf_op));
   end else if (trk_pf_op != PFOP_LOOKUP_ALLOC) begin
@@ -420,9 +444,11 @@ task automatic pf_result(int t, int op);
       if (found) begin
         ent[t].pf_result = PFR_EVICT;
         ent[t].ev_wait = 1'b1;
+        ent[t].pf_way = dir[v].way;
         pf_rsp_result_p3 <= PFR_EVICT;
+        pf_rsp_way_p3 <= ent[t].pf_way[PF_WAY_W-1:0];
         line_ev_pending[v] = 1'b1;
-        bie_q.push_back('{v, ent[t].pf_way, t});
+        bie_q.push_back('{v, ent[t].pf_way, t, $urandom_range(99) < noprobe_pct});
       end
     end
   end
@@ -438,8 +464,10 @@ task automatic on_probe();
   t = int'(trk_prb_tid);
   if (trace) $display("%0d probe %0d from %0d targets %02h", cycle, trk_prb_opc, t, trk_prb_targets);
   check_head(t, "probe");
-  if (ent[t].ev_wait && !ent[t].released_by_bie) tb_error($sformatf("entry %0d probed before its eviction finished", t));
-  if ((ent[t].mode != MODE_BROADCAST) && !ent[t].looked_up) tb_error($sformatf("entry %0d probed before its lookup", t));
+  if (((ent[t].mode != MODE_BROADCAST) || ent[t].is_ev) && !ent[t].looked_up)
+    tb_error($sformatf("entry %0d probed before its lookup", t));
+  if (ent[t].noprobe) tb_error($sformatf("eviction %0d probed a victim whose reverse decode failed", t));
+  if (ent[t].is_ev && (ent[t].mode != MODE_DIRECTED)) n_ev_wide++;
   if (ent[t].probed) tb_error($sformatf("entry %0d probed twice", t));
   l = ent[t].lline;
   want = expected_targets(t);
@@ -584,10 +612,7 @@ task automatic on_rsp();
       default: want_opc = RSP_DONE;
     endcase
     if (chained_kind(t)) check_head(t, "response");
-    if (ent[t].ev_wait && !ent[t].released_by_bie) begin
-      n_early_rsp++;
-      if (strict_evict_wait) tb_error($sformatf("entry %0d answered before its eviction finished", t));
-    end
+    if (ent[t].ev_wait && !ent[t].released_by_bie) n_early_rsp++;
     if ((expected_targets(t) != '0) && !ent[t].probe_done)
       tb_error($sformatf("entry %0d (opc %0d, mode %0d) answered before its probes (issued %0d, expected targets %02h)", t,
                          ent[t].opc, ent[t].mode, ent[t].probed, expected_targets(t)));
@@ -693,11 +718,14 @@ always @(posedge clk) begin
       ent[t].is_ev = 1'b1;
       ent[t].lline = v.lline;
       ent[t].waiter = v.waiter;
+      ent[t].noprobe = v.noprobe;
       ent[t].mode = rcfg_mode;
       ent[t].alloc_cycle = cycle;
+      ent[t].seq = alloc_seq++;
       ent[t].pf_way = v.way;
       chain[v.lline].push_back(t);
-      if (trace) $display("%0d eviction %0d of line %h for %0d", cycle, t, v.lline, v.waiter);
+      if (trace)
+        $display("%0d eviction %0d of line %h for %0d%s", cycle, t, v.lline, v.waiter, v.noprobe ? ", no probes" : "");
       n_ev++;
     end
     if (trk_ev_retire_valid) begin
@@ -709,6 +737,12 @@ always @(posedge clk) begin
         if (ent[t].probed && !ent[t].probe_done) tb_error($sformatf("eviction %0d retired before its probes", t));
         if (ent[t].upd_sent && !ent[t].upd_done) tb_error($sformatf("eviction %0d retired before its update", t));
         if (ent[t].dirty && !ent[t].mwr) tb_error($sformatf("eviction %0d dropped dirty data", t));
+        if (ent[t].looked_up && (ent[t].pf_result == PFR_HIT) && !ent[t].upd_sent)
+          tb_error($sformatf("eviction %0d retired without writing way %0d invalid", t, ent[t].pf_way));
+        if (ent[t].noprobe) begin
+          if (ent[t].mwr) tb_error($sformatf("eviction %0d without probes wrote memory", t));
+          n_ev_noprobe++;
+        end
         free_line(t);
         line_ev_pending.delete(ent[t].lline);
         if (ent[t].waiter >= 0) release_q.push_back(ent[t].waiter);
@@ -814,13 +848,15 @@ always @(posedge clk) begin
     bie_release_tid <= w[HTAG_W-1:0];
     ent[w].released_by_bie = 1'b1;
   end
-  if (bie_q.size() > 0) begin
+  if ((bie_q.size() > 0) && !hold_bie) begin
     bie_ev_valid <= 1'b1;
     bie_ev_lline <= bie_q[0].lline;
-    bie_ev_sline <= sline_of(bie_q[0].lline);
+    bie_ev_sline <= bie_q[0].noprobe ? '0 : sline_of(bie_q[0].lline);
     bie_ev_way <= bie_q[0].way[PF_WAY_W-1:0];
+    bie_ev_noprobe <= bie_q[0].noprobe;
   end else begin
     bie_ev_valid <= 1'b0;
+    bie_ev_noprobe <= 1'b0;
   end
 
   // egress

@@ -244,7 +244,7 @@ task automatic test_pools();
   prb_ready_pct = 0;
   for (int k = 0; k < TRK_EV_N + 2; k++) begin
     preload(line_of(950 + k), PFS_S, 0, 8'h03);
-    bie_q.push_back('{line_of(950 + k), k, -1});
+    bie_q.push_back('{line_of(950 + k), k, -1, 1'b0});
   end
   repeat (60) @(posedge clk);
   if (n_ev - n0 != TRK_EV_N) tb_error($sformatf("%0d evictions allocated, expected %0d", n_ev - n0, TRK_EV_N));
@@ -330,20 +330,28 @@ always @(posedge clk) begin
   end
 end
 
+function automatic logic [1:0] mode_of(string mode);
+  if (mode == "broadcast") return MODE_BROADCAST;
+  if (mode == "warmup") return MODE_WARMUP;
+  return MODE_DIRECTED;
+endfunction
+
 task automatic test_random();
   int count;
   int lines_count;
+  int successors_wanted;
   string mode;
   if (!$value$plusargs("COUNT=%d", count)) count = 1500;
   if (!$value$plusargs("LINES=%d", lines_count)) lines_count = 24;
   if (!$value$plusargs("MODE=%s", mode)) mode = "directed";
-  rcfg_mode <= (mode == "broadcast") ? MODE_BROADCAST : MODE_DIRECTED;
+  rcfg_mode <= mode_of(mode);
   pf_ready_pct = 80;
   prb_ready_pct = 70;
   mrd_ready_pct = 80;
   mwr_ready_pct = 80;
   egr_ready_pct = 70;
   if (!$value$plusargs("EVICT=%d", evict_pct)) evict_pct = (mode == "broadcast") ? 0 : 15;
+  if (!$value$plusargs("NOPROBE=%d", noprobe_pct)) noprobe_pct = 0;
   replay_pct = (mode == "broadcast") ? 0 : 10;
   @(posedge clk);
   for (int k = 0; k < count; k++) begin
@@ -353,6 +361,92 @@ task automatic test_random();
             req_q[5].size() + req_q[6].size() + req_q[7].size()) > 16)
       @(posedge clk);
   end
+
+  // the eviction checks must have had work
+  drain();
+  if ((evict_pct > 0) && (mode != "broadcast") && (n_ev == 0)) tb_error("no eviction in a test that asks for them");
+  if ($value$plusargs("WAITER_SUCCESSORS=%d", successors_wanted) && (n_waiter_successors < successors_wanted))
+    tb_error($sformatf("%0d eviction waiters had a successor on their line, expected at least %0d",
+                       n_waiter_successors, successors_wanted));
+  if ((noprobe_pct > 0) && (n_ev_noprobe == 0)) tb_error("no eviction without probes retired");
+endtask
+
+// victims whose reverse decode failed
+task automatic test_evict_noprobe();
+  int rounds;
+  logic [1:0] states[3];
+  rounds = 8;
+  states = '{PFS_EM, PFS_O, PFS_S};
+  rcfg_mode <= MODE_DIRECTED;
+  evict_pct = 100;
+  noprobe_pct = 100;
+  @(posedge clk);
+  for (int round = 0; round < rounds; round++) begin
+    preload(line_of(4000 + round), states[round % 3], (round + 1) % NUM_SOCKETS, 8'h42, round % 2);
+    issue(round % NUM_PORTS, (round % 2) ? REQ_RD_EXCL : REQ_RD_SHARED, line_of(4100 + round));
+    if (round % 4 == 3) begin
+      // a second miss right behind, while the first eviction may still be queued
+      issue((round + 3) % NUM_PORTS, REQ_RD_SHARED, line_of(4200 + round));
+    end
+    drain();
+  end
+  if (n_ev_noprobe < rounds) tb_error($sformatf("%0d evictions without probes retired, expected at least %0d",
+                                                n_ev_noprobe, rounds));
+  if (n_ev_noprobe != n_ev) tb_error($sformatf("%0d of %0d evictions ran without probes", n_ev_noprobe, n_ev));
+  if (n_noprobe_invalidated != n_ev_noprobe)
+    tb_error($sformatf("%0d of %0d evictions without probes wrote their way invalid", n_noprobe_invalidated,
+                       n_ev_noprobe));
+
+  // a probed eviction after them
+  noprobe_pct = 0;
+  preload(line_of(4300), PFS_O, 2, 8'h09);
+  issue(5, REQ_RD_EXCL, line_of(4301));
+  drain();
+  if (n_ev_noprobe == n_ev) tb_error("no eviction with probes after the ones without");
+endtask
+
+// evictions in broadcast and warm-up modes
+task automatic test_evict_modes();
+  string mode;
+  int rounds;
+  longint wide0;
+  logic [1:0] states[3];
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  rounds = 6;
+  states = '{PFS_EM, PFS_O, PFS_S};
+  evict_pct = 100;
+
+  // socket 4 is disabled and must not be probed
+  rcfg_socket_en <= 8'hef;
+  @(posedge clk);
+  wide0 = n_ev_wide;
+  for (int round = 0; round < rounds; round++) begin
+    int port;
+    bit victim_chosen;
+    port = (round % 2) ? 6 : 1;
+    rcfg_mode <= (mode == "warmup") ? MODE_WARMUP : MODE_DIRECTED;
+    hold_bie = (mode == "broadcast");
+    @(posedge clk);
+    preload(line_of(4400 + round), states[round % 3], (round % 2) ? 2 : 7, 8'h88, round % 2);
+    issue(port, (round % 3 == 2) ? REQ_RD_SHARED : REQ_RD_EXCL, line_of(4500 + round));
+    // the victim is chosen in directed mode and handed over after the switch, as a queued eviction would be
+    if (mode == "broadcast") begin
+      victim_chosen = 1'b0;
+      for (int n = 0; (n < 200) && !victim_chosen; n++) begin
+        @(posedge clk);
+        victim_chosen = (bie_q.size() > 0);
+      end
+      if (!victim_chosen) tb_error($sformatf("round %0d: no victim chosen", round));
+      rcfg_mode <= MODE_BROADCAST;
+      repeat (2) @(posedge clk);
+      hold_bie = 1'b0;
+    end
+    drain();
+  end
+  if (n_ev_wide - wide0 < rounds) tb_error($sformatf("%0d evictions probed in %s mode, expected %0d",
+                                                     n_ev_wide - wide0, mode, rounds));
+  rcfg_socket_en <= 8'hff;
+  rcfg_mode <= MODE_DIRECTED;
 endtask
 
 task automatic run_test();
@@ -363,6 +457,8 @@ task automatic run_test();
     "pools": test_pools();
     "throughput": test_throughput();
     "random": test_random();
+    "evict_noprobe": test_evict_noprobe();
+    "evict_modes": test_evict_modes();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 endtask
