@@ -477,11 +477,15 @@ filled         holds a performed write, not yet sent
 sent           AW issued, waiting for B
 =============  ==============================================================
 
-A newer write of a line that is filled and not yet sent overwrites it in
-place. A write of a line that is sent takes a new buffer line, which is not
-sent until the older one's B has returned, so at most one write per line is
-on AXI. Forwarding
-always takes the newest line of an address. ``mem_wr_done`` pulses when a
+A newer write of a line that is filled and not yet sent takes a new buffer
+line and frees the older one, so that bank steering still applies. A write of
+a line that is sent takes a new buffer line, which is not sent until the
+older one's B has returned, so at most one write per line is on AXI. A write
+of a line that still has a read waiting for AR is held until that read has
+issued, because no read may reach DRAM while a write of its line is
+buffered. Forwarding always takes the newest line of an address, and at most
+two forwarded reads are in flight, so reads that all hit the buffer run at
+one in three cycles. ``mem_wr_done`` pulses when a
 write has entered the buffer, which is when it is performed. A line is freed
 on its B response. Poisoned lines are written with WUSER set.
 
@@ -510,8 +514,11 @@ reads the entry's fields from the tracker (``aio_query_tid``), reads the old
 line from the slot, merges the masked bytes or computes the atomic, and
 writes the new line to the reserved write-buffer line (``aio_mwr_*``). The
 slot keeps the old line, which is the atomic's response. ``aio_done`` then
-tells the tracker that the write is complete. Poison of the old line is
-carried into the new one. The pipeline takes one line per cycle.
+tells the tracker that the write is complete. The pipeline takes one line
+per cycle. The merged line is written unpoisoned (``aio_mwr_poison`` is 0),
+because the unit does not see the old line's status. A partial write or
+atomic on a poisoned line therefore clears the poison, which is listed as a
+known issue.
 
 
 Egress
