@@ -60,3 +60,4 @@ clean:
 
 -include dv/tests/tests.mk
 -include dv/model/model.mk
+-include dv/formal/formal.mk

@@ -1,0 +1,648 @@
+module vhn_tracker_formal #(
+    parameter integer TRK_N = 8,
+    parameter integer TRK_WB_N = 2,
+    parameter integer TRK_EV_N = 2,
+    parameter integer LINE_SEL_W = 2,
+    parameter integer ENV_BOUND = 0
+) (
+    clk,
+    rst_n,
+    pick,
+    pick_flit,
+    rcfg_mode,
+    rcfg_socket_en,
+    reg_port_socket,
+    amap_req_port_s3,
+    amap_req_lline_s3,
+    amap_req_dec_s3,
+    amap_req_epoch_s3,
+    pf_trk_ready,
+    pf_rsp_valid_p3,
+    pf_rsp_tid_p3,
+    pf_rsp_result_p3,
+    pf_rsp_way_p3,
+    pf_rsp_state_p3,
+    pf_rsp_owner_p3,
+    pf_rsp_sharers_p3,
+    pf_rsp_uerr_p3,
+    pf_trk_upd_ready,
+    pf_upd_done_valid,
+    pf_upd_done_tid,
+    bie_ev_valid,
+    bie_ev_noprobe,
+    bie_ev_lline,
+    bie_ev_sline,
+    bie_ev_way,
+    bie_release_valid,
+    bie_release_tid,
+    prb_trk_ready,
+    prb_done_valid,
+    prb_done_tid,
+    prb_done_dirty,
+    prb_done_holders,
+    prb_done_owner_valid,
+    prb_done_owner,
+    ing_rsp_valid,
+    ing_rsp_hdr,
+    mem_mrd_ready,
+    mem_mrd_done_valid,
+    mem_mrd_done_tid,
+    mem_mrd_done_poison,
+    mem_mwr_ready,
+    mem_rsv_ready,
+    mem_wr_done_valid,
+    mem_wr_done_tid,
+    aio_query_tid,
+    aio_done_valid,
+    aio_done_tid,
+    egr_rsp_ready,
+    rcfg_snap
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_pf.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer EV_LO = TRK_N - TRK_EV_N;
+
+  input logic clk;
+  input logic rst_n;
+  input logic pick;
+  input logic [REQ_W-1:0] pick_flit;
+  input logic [1:0] rcfg_mode;
+  input logic [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
+  input logic [PORT_W-1:0] amap_req_port_s3;
+  input logic [LOCAL_LINE_W-1:0] amap_req_lline_s3;
+  input logic [1:0] amap_req_dec_s3;
+  input logic amap_req_epoch_s3;
+  input logic pf_trk_ready;
+  input logic pf_rsp_valid_p3;
+  input logic [HTAG_W-1:0] pf_rsp_tid_p3;
+  input logic [1:0] pf_rsp_result_p3;
+  input logic [PF_WAY_W-1:0] pf_rsp_way_p3;
+  input logic [1:0] pf_rsp_state_p3;
+  input logic [PFE_OWNER_W-1:0] pf_rsp_owner_p3;
+  input logic [PFE_SHARERS_W-1:0] pf_rsp_sharers_p3;
+  input logic pf_rsp_uerr_p3;
+  input logic pf_trk_upd_ready;
+  input logic pf_upd_done_valid;
+  input logic [HTAG_W-1:0] pf_upd_done_tid;
+  input logic bie_ev_valid;
+  input logic [LOCAL_LINE_W-1:0] bie_ev_lline;
+  input logic [LINE_ADDR_W-1:0] bie_ev_sline;
+  input logic [PF_WAY_W-1:0] bie_ev_way;
+  input logic bie_ev_noprobe;
+  input logic bie_release_valid;
+  input logic [HTAG_W-1:0] bie_release_tid;
+  input logic prb_trk_ready;
+  input logic prb_done_valid;
+  input logic [HTAG_W-1:0] prb_done_tid;
+  input logic prb_done_dirty;
+  input logic [NUM_SOCKETS-1:0] prb_done_holders;
+  input logic prb_done_owner_valid;
+  input logic [SOCKET_W-1:0] prb_done_owner;
+  input logic [NUM_PORTS-1:0] ing_rsp_valid;
+  input logic [NUM_PORTS*RSP_HDR_W-1:0] ing_rsp_hdr;
+  input logic mem_mrd_ready;
+  input logic mem_mrd_done_valid;
+  input logic [HTAG_W-1:0] mem_mrd_done_tid;
+  input logic mem_mrd_done_poison;
+  input logic mem_mwr_ready;
+  input logic mem_rsv_ready;
+  input logic mem_wr_done_valid;
+  input logic [HTAG_W-1:0] mem_wr_done_tid;
+  input logic [HTAG_W-1:0] aio_query_tid;
+  input logic aio_done_valid;
+  input logic [HTAG_W-1:0] aio_done_tid;
+  input logic [NUM_PORTS-1:0] egr_rsp_ready;
+  input logic rcfg_snap;
+
+  logic trk_gen_ok;
+  logic trk_wb_ok;
+  logic trk_alloc_valid;
+  logic [HTAG_W-1:0] trk_alloc_tid;
+  logic trk_pf_valid;
+  logic [1:0] trk_pf_op;
+  logic [HTAG_W-1:0] trk_pf_tid;
+  logic [LOCAL_LINE_W-1:0] trk_pf_lline;
+  logic [PF_WAY_W-1:0] trk_pf_way;
+  logic [1:0] trk_pf_state;
+  logic [PFE_OWNER_W-1:0] trk_pf_owner;
+  logic [PFE_SHARERS_W-1:0] trk_pf_sharers;
+  logic trk_pf_upd_valid;
+  logic [HTAG_W-1:0] trk_pf_upd_tid;
+  logic [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  logic [PF_WAY_W-1:0] trk_pf_upd_way;
+  logic [1:0] trk_pf_upd_state;
+  logic [PFE_OWNER_W-1:0] trk_pf_upd_owner;
+  logic [PFE_SHARERS_W-1:0] trk_pf_upd_sharers;
+  logic trk_ev_ready;
+  logic trk_ev_ok;
+  logic [HTAG_W-1:0] trk_ev_tid;
+  logic trk_ev_retire_valid;
+  logic [HTAG_W-1:0] trk_ev_retire_tid;
+  logic trk_prb_valid;
+  logic [HTAG_W-1:0] trk_prb_tid;
+  logic [2:0] trk_prb_opc;
+  logic [LINE_ADDR_W-1:0] trk_prb_sline;
+  logic [NUM_SOCKETS-1:0] trk_prb_targets;
+  logic [TRK_N-1:0] trk_merge_vec;
+  logic trk_mrd_valid;
+  logic [HTAG_W-1:0] trk_mrd_tid;
+  logic [LOCAL_LINE_W-1:0] trk_mrd_lline;
+  logic trk_mwr_valid;
+  logic [HTAG_W-1:0] trk_mwr_tid;
+  logic [LOCAL_LINE_W-1:0] trk_mwr_lline;
+  logic trk_mwr_poison;
+  logic trk_rsv_valid;
+  logic [HTAG_W-1:0] trk_rsv_tid;
+  logic [LOCAL_LINE_W-1:0] trk_aio_lline;
+  logic [SYS_ADDR_W-1:0] trk_aio_addr;
+  logic [3:0] trk_aio_opc;
+  logic [REQ_AOP_W-1:0] trk_aio_aop;
+  logic trk_aio_asize;
+  logic trk_rsp_valid;
+  logic [PORT_W-1:0] trk_rsp_port;
+  logic [RSP_HDR_W-1:0] trk_rsp_hdr;
+  logic trk_snap_empty;
+  logic trk_err_valid;
+  logic [3:0] trk_err_code;
+  logic [LINE_ADDR_W-1:0] trk_err_addr;
+
+  // picks from ingress, and the two decode stages
+  logic ing_req_valid_s1;
+  logic [REQ_W-1:0] ing_req_flit_s1;
+  logic [1:0] stage_valid_q;
+  logic [REQ_W-1:0] stage_flit_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_req_valid_s1 <= 1'b0;
+      stage_valid_q <= 2'b00;
+    end else begin
+      ing_req_valid_s1 <= pick;
+      stage_valid_q <= {stage_valid_q[0], ing_req_valid_s1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ing_req_flit_s1 <= pick_flit;
+    stage_flit_q[0] <= ing_req_flit_s1;
+    stage_flit_q[1] <= stage_flit_q[0];
+  end
+
+  wire amap_req_valid_s3 = stage_valid_q[1];
+  wire [REQ_W-1:0] amap_req_flit_s3 = stage_flit_q[1];
+
+  vhn_tracker #(
+      .TRK_N      (TRK_N),
+      .TRK_WB_N   (TRK_WB_N),
+      .TRK_EV_N   (TRK_EV_N),
+      .TRK_SWEEP_N(2)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rcfg_mode           (rcfg_mode),
+      .rcfg_socket_en      (rcfg_socket_en),
+      .reg_port_socket     (reg_port_socket),
+      .ing_req_valid_s1    (ing_req_valid_s1),
+      .ing_req_flit_s1     (ing_req_flit_s1),
+      .trk_gen_ok          (trk_gen_ok),
+      .trk_wb_ok           (trk_wb_ok),
+      .trk_alloc_valid     (trk_alloc_valid),
+      .trk_alloc_tid       (trk_alloc_tid),
+      .amap_req_valid_s3   (amap_req_valid_s3),
+      .amap_req_port_s3    (amap_req_port_s3),
+      .amap_req_flit_s3    (amap_req_flit_s3),
+      .amap_req_lline_s3   (amap_req_lline_s3),
+      .amap_req_dec_s3     (amap_req_dec_s3),
+      .amap_req_epoch_s3   (amap_req_epoch_s3),
+      .trk_pf_valid        (trk_pf_valid),
+      .trk_pf_op           (trk_pf_op),
+      .trk_pf_tid          (trk_pf_tid),
+      .trk_pf_lline        (trk_pf_lline),
+      .trk_pf_way          (trk_pf_way),
+      .trk_pf_state        (trk_pf_state),
+      .trk_pf_owner        (trk_pf_owner),
+      .trk_pf_sharers      (trk_pf_sharers),
+      .pf_trk_ready        (pf_trk_ready),
+      .pf_rsp_valid_p3     (pf_rsp_valid_p3),
+      .pf_rsp_tid_p3       (pf_rsp_tid_p3),
+      .pf_rsp_result_p3    (pf_rsp_result_p3),
+      .pf_rsp_way_p3       (pf_rsp_way_p3),
+      .pf_rsp_state_p3     (pf_rsp_state_p3),
+      .pf_rsp_owner_p3     (pf_rsp_owner_p3),
+      .pf_rsp_sharers_p3   (pf_rsp_sharers_p3),
+      .pf_rsp_uerr_p3      (pf_rsp_uerr_p3),
+      .trk_pf_upd_valid    (trk_pf_upd_valid),
+      .trk_pf_upd_tid      (trk_pf_upd_tid),
+      .trk_pf_upd_lline    (trk_pf_upd_lline),
+      .trk_pf_upd_way      (trk_pf_upd_way),
+      .trk_pf_upd_state    (trk_pf_upd_state),
+      .trk_pf_upd_owner    (trk_pf_upd_owner),
+      .trk_pf_upd_sharers  (trk_pf_upd_sharers),
+      .pf_trk_upd_ready    (pf_trk_upd_ready),
+      .pf_upd_done_valid   (pf_upd_done_valid),
+      .pf_upd_done_tid     (pf_upd_done_tid),
+      .bie_ev_valid        (bie_ev_valid),
+      .bie_ev_lline        (bie_ev_lline),
+      .bie_ev_sline        (bie_ev_sline),
+      .bie_ev_way          (bie_ev_way),
+      .bie_ev_noprobe      (bie_ev_noprobe),
+      .trk_ev_ready        (trk_ev_ready),
+      .trk_ev_ok           (trk_ev_ok),
+      .trk_ev_tid          (trk_ev_tid),
+      .trk_ev_retire_valid (trk_ev_retire_valid),
+      .trk_ev_retire_tid   (trk_ev_retire_tid),
+      .bie_release_valid   (bie_release_valid),
+      .bie_release_tid     (bie_release_tid),
+      .trk_prb_valid       (trk_prb_valid),
+      .trk_prb_tid         (trk_prb_tid),
+      .trk_prb_opc         (trk_prb_opc),
+      .trk_prb_sline       (trk_prb_sline),
+      .trk_prb_targets     (trk_prb_targets),
+      .prb_trk_ready       (prb_trk_ready),
+      .prb_done_valid      (prb_done_valid),
+      .prb_done_tid        (prb_done_tid),
+      .prb_done_dirty      (prb_done_dirty),
+      .prb_done_holders    (prb_done_holders),
+      .prb_done_owner_valid(prb_done_owner_valid),
+      .prb_done_owner      (prb_done_owner),
+      .ing_rsp_valid       (ing_rsp_valid),
+      .ing_rsp_hdr         (ing_rsp_hdr),
+      .trk_merge_vec       (trk_merge_vec),
+      .trk_mrd_valid       (trk_mrd_valid),
+      .trk_mrd_tid         (trk_mrd_tid),
+      .trk_mrd_lline       (trk_mrd_lline),
+      .mem_mrd_ready       (mem_mrd_ready),
+      .mem_mrd_done_valid  (mem_mrd_done_valid),
+      .mem_mrd_done_tid    (mem_mrd_done_tid),
+      .mem_mrd_done_poison (mem_mrd_done_poison),
+      .trk_mwr_valid       (trk_mwr_valid),
+      .trk_mwr_tid         (trk_mwr_tid),
+      .trk_mwr_lline       (trk_mwr_lline),
+      .trk_mwr_poison      (trk_mwr_poison),
+      .mem_mwr_ready       (mem_mwr_ready),
+      .trk_rsv_valid       (trk_rsv_valid),
+      .trk_rsv_tid         (trk_rsv_tid),
+      .mem_rsv_ready       (mem_rsv_ready),
+      .mem_wr_done_valid   (mem_wr_done_valid),
+      .mem_wr_done_tid     (mem_wr_done_tid),
+      .aio_query_tid       (aio_query_tid),
+      .trk_aio_lline       (trk_aio_lline),
+      .trk_aio_addr        (trk_aio_addr),
+      .trk_aio_opc         (trk_aio_opc),
+      .trk_aio_aop         (trk_aio_aop),
+      .trk_aio_asize       (trk_aio_asize),
+      .aio_done_valid      (aio_done_valid),
+      .aio_done_tid        (aio_done_tid),
+      .trk_rsp_valid       (trk_rsp_valid),
+      .trk_rsp_port        (trk_rsp_port),
+      .trk_rsp_hdr         (trk_rsp_hdr),
+      .egr_rsp_ready       (egr_rsp_ready),
+      .rcfg_snap           (rcfg_snap),
+      .trk_snap_empty      (trk_snap_empty),
+      .trk_err_valid       (trk_err_valid),
+      .trk_err_code        (trk_err_code),
+      .trk_err_addr        (trk_err_addr)
+  );
+
+  // reset in the first cycle
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) first_q <= 1'b0;
+
+  always_comb begin
+    if (first_q) assume (!rst_n);
+  end
+
+  wire check = rst_n && !first_q;
+
+  // ingress picks only when the pool has room, and lines come from a small set
+  wire pick_writeback = pick_flit[REQ_OPC_LSB+:REQ_OPC_W] == REQ_WRITEBACK;
+
+  always_comb begin
+    if (pick) assume (trk_gen_ok || (trk_wb_ok && pick_writeback));
+    assume (amap_req_lline_s3 < (1 << LINE_SEL_W));
+    assume (bie_ev_lline < (1 << LINE_SEL_W));
+  end
+
+  // entry state seen from outside
+  logic [TRK_N-1:0] on_line;
+  logic [TRK_N-1:0] head;
+  logic [TRK_N-1:0] busy;
+  logic [TRK_N*LOCAL_LINE_W-1:0] line;
+  logic [TRK_N-1:0] alloc;
+  logic [TRK_N-1:0] had_line_q;
+
+  genvar g;
+  for (g = 0; g < TRK_N; g = g + 1) begin : g_view
+    assign on_line[g] = dut.ent_valid[g] && dut.ent_linked[g];
+    assign head[g] = on_line[g] && !dut.ent_chained[g];
+    assign busy[g] = dut.ent_mrd_ready[g] || dut.ent_pf_ready[g] || dut.ent_pf_update[g]
+        || dut.ent_prb_ready[g] || dut.ent_rsp_ready[g] || dut.ent_rsv_ready[g]
+        || dut.ent_mwr_ready[g];
+    assign line[g*LOCAL_LINE_W+:LOCAL_LINE_W] = dut.ent_lline[g*LOCAL_LINE_W+:LOCAL_LINE_W];
+    assign alloc[g] = dut.req_vec[g] || dut.ev_vec[g];
+  end
+
+  // entries that held a line and have handed it on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      had_line_q <= '0;
+    end else begin
+      had_line_q <= (had_line_q | on_line) & dut.ent_valid & ~alloc;
+    end
+  end
+
+  // allocation order: older_q[i][j] is set while entry j was allocated before entry i; an eviction
+  // allocated in the same cycle as a request had its handshake first, so it counts as older
+  logic [TRK_N-1:0] older_q[TRK_N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < TRK_N; i++) older_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < TRK_N; i++) begin
+        if (alloc[i]) begin
+          older_q[i] <= dut.ent_valid | ((i < EV_LO) ? dut.ev_vec : '0);
+        end else begin
+          older_q[i] <= older_q[i] & ~alloc;
+        end
+      end
+    end
+  end
+
+  // one head per line, the oldest entry of its line, and chained entries ask for no work
+  for (g = 0; g < TRK_N; g = g + 1) begin : g_line
+    genvar h;
+    for (h = 0; h < TRK_N; h = h + 1) begin : g_other
+      if (h != g) begin : g_pair
+        wire same = line[g*LOCAL_LINE_W+:LOCAL_LINE_W] == line[h*LOCAL_LINE_W+:LOCAL_LINE_W];
+
+        always_comb begin
+          if (check) begin
+            if (h > g) assert (!(head[g] && head[h] && same));
+            assert (!(head[g] && on_line[h] && same && older_q[g][h]));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (check) begin
+        if (dut.ent_chained[g]) assert (!busy[g]);
+        if (had_line_q[g] && !on_line[g]) assert (!busy[g]);
+      end
+    end
+  end
+
+  // a request waits behind another on its line
+  always_comb begin
+    if (check) begin
+      cover (on_line[0] && on_line[1] && !head[1]
+             && line[0+:LOCAL_LINE_W] == line[LOCAL_LINE_W+:LOCAL_LINE_W]);
+      cover (on_line[EV_LO] && !head[EV_LO]);
+    end
+  end
+
+  // the entry encodings of the states that wait for an answer
+  localparam integer AGE_W = 6;
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_CHAIN = 5'd1;
+  localparam [4:0] S_LOOK = 5'd3;
+  localparam [4:0] S_PRBW = 5'd5;
+  localparam [4:0] S_PULLW = 5'd9;
+  localparam [4:0] S_MWRW = 5'd11;
+  localparam [4:0] S_ACK = 5'd13;
+  localparam [4:0] S_UPDW = 5'd16;
+
+  logic [4:0] state[TRK_N];
+  logic [4:0] state_q[TRK_N];
+  logic [AGE_W-1:0] dwell_q[TRK_N];
+  logic [AGE_W-1:0] read_age_q[TRK_N];
+  logic [AGE_W-1:0] merge_age_q[TRK_N];
+  logic [AGE_W-1:0] evict_age_q[TRK_N];
+  logic [TRK_N-1:0] answered_q;
+  logic [TRK_N-1:0] read_busy;
+  logic [TRK_N-1:0] merge_wait;
+  logic [TRK_N-1:0] evict_wait;
+  logic [TRK_N-1:0] pull_open;
+  logic [NUM_PORTS-1:0] lane_ok;
+
+  for (g = 0; g < TRK_N; g = g + 1) begin : g_wait
+    wire [AGE_W-1:0] dwell = (state[g] == state_q[g]) ? dwell_q[g] + 1'b1 : '0;
+
+    assign state[g] = dut.g_ent[g].u_ent.st_q;
+    assign read_busy[g] = dut.g_ent[g].u_ent.mrd_busy_q;
+    assign merge_wait[g] = (state[g] == S_PULLW) && dut.g_ent[g].u_ent.wr_seen_q;
+    assign evict_wait[g] = dut.g_ent[g].u_ent.evict_q && !dut.g_ent[g].u_ent.released_q
+        && (state[g] != S_IDLE);
+    assign pull_open[g] = (state[g] == S_PULLW) && !dut.g_ent[g].u_ent.wr_seen_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[g] <= S_IDLE;
+        dwell_q[g] <= '0;
+        read_age_q[g] <= '0;
+        merge_age_q[g] <= '0;
+        evict_age_q[g] <= '0;
+      end else begin
+        state_q[g] <= state[g];
+        dwell_q[g] <= dwell;
+        read_age_q[g] <= read_busy[g] ? read_age_q[g] + 1'b1 : '0;
+        merge_age_q[g] <= merge_wait[g] ? merge_age_q[g] + 1'b1 : '0;
+        evict_age_q[g] <= evict_wait[g] ? evict_age_q[g] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // a lookup or probe result reaches its entry a cycle after it is given
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= '0;
+    end else begin
+      for (int i = 0; i < TRK_N; i++) begin
+        if (state[i] != S_LOOK && state[i] != S_PRBW) begin
+          answered_q[i] <= 1'b0;
+        end else if ((pf_rsp_valid_p3 && int'(pf_rsp_tid_p3) == i)
+            || (prb_done_valid && int'(prb_done_tid) == i)) begin
+          answered_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [RSP_HDR_W-1:0] hdr;
+      logic [HTAG_W-1:0] tid;
+      hdr = ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W];
+      tid = hdr[RSP_HTAG_LSB+:HTAG_W];
+      lane_ok[p] = 1'b0;
+      if (int'(tid) < TRK_N && int'(dut.ent_port[tid*PORT_W+:PORT_W]) == p) begin
+        if (hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_COMP_ACK) begin
+          lane_ok[p] = state[tid] == S_ACK;
+        end else if (hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_WR_DATA) begin
+          lane_ok[p] = pull_open[tid] && (!hdr[RSP_CANCEL_BIT] || dut.ent_cancel_ok[tid]);
+        end
+      end
+    end
+  end
+
+  // answers go only to entries that wait for them
+  always_comb begin
+    if (pf_rsp_valid_p3) begin
+      assume (int'(pf_rsp_tid_p3) < TRK_N && state[pf_rsp_tid_p3] == S_LOOK
+              && !answered_q[pf_rsp_tid_p3]);
+    end
+    if (prb_done_valid) begin
+      assume (int'(prb_done_tid) < TRK_N && state[prb_done_tid] == S_PRBW
+              && !answered_q[prb_done_tid]);
+    end
+    if (pf_upd_done_valid) begin
+      assume (int'(pf_upd_done_tid) < TRK_N && state[pf_upd_done_tid] == S_UPDW);
+    end
+    if (mem_mrd_done_valid) assume (int'(mem_mrd_done_tid) < TRK_N && read_busy[mem_mrd_done_tid]);
+    if (mem_wr_done_valid) begin
+      assume (int'(mem_wr_done_tid) < TRK_N && state[mem_wr_done_tid] == S_MWRW);
+    end
+    if (aio_done_valid) assume (int'(aio_done_tid) < TRK_N && merge_wait[aio_done_tid]);
+    if (bie_release_valid) begin
+      assume (int'(bie_release_tid) < TRK_N && evict_wait[bie_release_tid]);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ing_rsp_valid[p]) assume (lane_ok[p]);
+    end
+  end
+
+  // without timing a line hand-off to a waiting entry is reached
+  if (ENV_BOUND == 0) begin : g_free
+    always_comb begin
+      if (check) cover (dut.handoff_valid_q && dut.ent_chained != '0);
+    end
+  end
+
+  // environment that answers within ENV_BOUND cycles, and the dwell bound it gives each state
+  if (ENV_BOUND > 0) begin : g_bounded
+    localparam integer DWELL_MAX = TRK_N * ENV_BOUND + ENV_BOUND + 3;
+
+    logic [TRK_N-1:0] look_due;
+    logic [TRK_N-1:0] prb_due;
+    logic [TRK_N-1:0] upd_due;
+    logic [TRK_N-1:0] read_due;
+    logic [TRK_N-1:0] write_due;
+    logic [TRK_N-1:0] aio_due;
+    logic [TRK_N-1:0] release_due;
+    logic [TRK_N-1:0] pull_due;
+    logic [TRK_N-1:0] ack_due;
+
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_due
+      wire aged = int'(g_wait[g].dwell) >= ENV_BOUND;
+
+      assign look_due[g] = (state[g] == S_LOOK) && !answered_q[g] && aged;
+      assign prb_due[g] = (state[g] == S_PRBW) && !answered_q[g] && aged;
+      assign upd_due[g] = (state[g] == S_UPDW) && aged;
+      assign write_due[g] = (state[g] == S_MWRW) && aged;
+      assign pull_due[g] = pull_open[g] && aged;
+      assign ack_due[g] = (state[g] == S_ACK) && aged;
+      assign read_due[g] = read_busy[g] && int'(read_age_q[g]) >= ENV_BOUND;
+      assign aio_due[g] = merge_wait[g] && int'(merge_age_q[g]) >= ENV_BOUND;
+      assign release_due[g] = evict_wait[g] && int'(evict_age_q[g]) >= ENV_BOUND;
+    end
+
+    // ready signals stay low for less than the bound
+    logic [AGE_W-1:0] pf_stall_q;
+    logic [AGE_W-1:0] prb_stall_q;
+    logic [AGE_W-1:0] mrd_stall_q;
+    logic [AGE_W-1:0] mwr_stall_q;
+    logic [AGE_W-1:0] rsv_stall_q;
+    logic [AGE_W-1:0] upd_stall_q;
+    logic [AGE_W-1:0] egr_stall_q [NUM_PORTS];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pf_stall_q  <= '0;
+        prb_stall_q <= '0;
+        mrd_stall_q <= '0;
+        mwr_stall_q <= '0;
+        rsv_stall_q <= '0;
+        upd_stall_q <= '0;
+        for (int p = 0; p < NUM_PORTS; p++) egr_stall_q[p] <= '0;
+      end else begin
+        pf_stall_q  <= (trk_pf_valid && !pf_trk_ready) ? pf_stall_q + 1'b1 : '0;
+        prb_stall_q <= (trk_prb_valid && !prb_trk_ready) ? prb_stall_q + 1'b1 : '0;
+        mrd_stall_q <= (trk_mrd_valid && !mem_mrd_ready) ? mrd_stall_q + 1'b1 : '0;
+        mwr_stall_q <= (trk_mwr_valid && !mem_mwr_ready) ? mwr_stall_q + 1'b1 : '0;
+        rsv_stall_q <= (trk_rsv_valid && !mem_rsv_ready) ? rsv_stall_q + 1'b1 : '0;
+        upd_stall_q <= (trk_pf_upd_valid && !pf_trk_upd_ready) ? upd_stall_q + 1'b1 : '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          egr_stall_q[p] <= !egr_rsp_ready[p] ? egr_stall_q[p] + 1'b1 : '0;
+        end
+      end
+    end
+
+    function automatic logic due_tid(input logic [TRK_N-1:0] due, input logic valid,
+                                     input logic [HTAG_W-1:0] tid);
+      due_tid = (due == '0) || (valid && int'(tid) < TRK_N && due[tid]);
+    endfunction
+
+    // answers come when due
+    always_comb begin
+      if (int'(pf_stall_q) + 1 >= ENV_BOUND && trk_pf_valid) assume (pf_trk_ready);
+      if (int'(prb_stall_q) + 1 >= ENV_BOUND && trk_prb_valid) assume (prb_trk_ready);
+      if (int'(mrd_stall_q) + 1 >= ENV_BOUND && trk_mrd_valid) assume (mem_mrd_ready);
+      if (int'(mwr_stall_q) + 1 >= ENV_BOUND && trk_mwr_valid) assume (mem_mwr_ready);
+      if (int'(rsv_stall_q) + 1 >= ENV_BOUND && trk_rsv_valid) assume (mem_rsv_ready);
+      if (int'(upd_stall_q) + 1 >= ENV_BOUND && trk_pf_upd_valid) assume (pf_trk_upd_ready);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (int'(egr_stall_q[p]) + 1 >= ENV_BOUND) assume (egr_rsp_ready[p]);
+      end
+
+      if (pf_rsp_valid_p3) assume (pf_rsp_result_p3 != PFR_REPLAY);
+      assume (due_tid(look_due, pf_rsp_valid_p3, pf_rsp_tid_p3));
+      assume (due_tid(prb_due, prb_done_valid, prb_done_tid));
+      assume (due_tid(upd_due, pf_upd_done_valid, pf_upd_done_tid));
+      assume (due_tid(read_due, mem_mrd_done_valid, mem_mrd_done_tid));
+      assume (due_tid(write_due, mem_wr_done_valid, mem_wr_done_tid));
+      assume (due_tid(aio_due, aio_done_valid, aio_done_tid));
+      assume (due_tid(release_due, bie_release_valid, bie_release_tid));
+    end
+
+    // a socket lane answers the entry that is due on it
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_lane
+      wire [PORT_W-1:0] port = dut.ent_port[g*PORT_W+:PORT_W];
+      wire [RSP_HDR_W-1:0] hdr = ing_rsp_hdr[port*RSP_HDR_W+:RSP_HDR_W];
+      wire hit = ing_rsp_valid[port] && int'(hdr[RSP_HTAG_LSB+:HTAG_W]) == g;
+
+      always_comb begin
+        if (ack_due[g]) assume (hit && hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_COMP_ACK);
+        if (pull_due[g]) begin
+          assume (hit && hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_WR_DATA
+                  && (!hdr[RSP_CANCEL_BIT] || dut.ent_cancel_ok[g]));
+        end
+      end
+    end
+
+    // retirement and a probe answer are reached
+    always_comb begin
+      if (check) begin
+        cover (dut.retire_vec != '0);
+        cover (state_q[0] == S_PRBW && state[0] != S_PRBW);
+      end
+    end
+
+    // no entry stays longer than the bound in a state of its own work
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_dwell
+      always_comb begin
+        if (check && state[g] != S_IDLE && state[g] != S_CHAIN) begin
+          assert (int'(g_wait[g].dwell) < DWELL_MAX);
+        end
+      end
+    end
+  end
+
+endmodule
