@@ -114,6 +114,23 @@ module vhn_egress_chk (
     assert property (@(posedge clk) disable iff (!rst_n) rsp_credit[p] <= CREDIT_MAX);
   end
 
+  // the home's counter plus the flit in its output register is the link's count, which a link
+  // keeps within its limit of granted credits
+  localparam integer LINK_CREDITS = 31;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_count
+    a_prb_counter :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(vhn_egress.g_prb[p].credit_q) + int'(vhn_egress.prb_out_valid_q[p]) == prb_credit[p]);
+    a_rsp_counter :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(vhn_egress.g_rsp[p].credit_q) + int'(vhn_egress.rsp_out_valid_q[p]) == rsp_credit[p]);
+    a_prb_link_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) prb_credit[p] <= LINK_CREDITS);
+    a_rsp_link_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_credit[p] <= LINK_CREDITS);
+  end
+
   // per-port order and contents of probes and responses, and the slot of every read
   logic [PRB_W-1:0] prb_q[NUM_PORTS][$];
   logic [RSP_HDR_W-1:0] rsp_q[NUM_PORTS][$];

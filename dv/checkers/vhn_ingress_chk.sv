@@ -176,6 +176,105 @@ module vhn_ingress_chk #(
         rsp_credit[p] + rsp_held[p] <= RSP_BUF_DEPTH + 1);
   end
 
+  // credit loops and buffer bounds
+  localparam integer REQ_LEVEL_W = $clog2(REQ_BUF_DEPTH + 1);
+  localparam integer RSP_LEVEL_W = $clog2(RSP_BUF_DEPTH + 1);
+  localparam integer RSP_PTR_W = $clog2(RSP_BUF_DEPTH);
+
+  wire live_q = vhn_ingress.live_q;
+  wire req_valid_s1_q = vhn_ingress.req_valid_s1_q;
+  wire [PORT_W-1:0] req_port_s1_q = vhn_ingress.req_port_s1_q;
+  wire out_valid_q = vhn_ingress.out_valid_q;
+  wire [PORT_W-1:0] out_port_q = vhn_ingress.out_port_q;
+
+  a_idle_stages :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !req_valid_s1_q && !out_valid_q);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_loop
+    wire [REQ_LEVEL_W-1:0] req_level = vhn_ingress.g_req[p].u_buf.level_q;
+    wire [REQ_LEVEL_W-1:0] req_owed = vhn_ingress.g_credit[p].req_owed_q;
+    wire req_returning = vhn_ingress.g_credit[p].req_credit_q;
+    wire req_picked = req_valid_s1_q && (int'(req_port_s1_q) == p);
+    wire [RSP_LEVEL_W-1:0] hdr_level = vhn_ingress.g_rsp[p].u_buf.u_hdr.level_q;
+    wire [RSP_PTR_W-1:0] hdr_rd_ptr = vhn_ingress.g_rsp[p].u_buf.u_hdr.rd_ptr_q;
+    wire [RSP_PTR_W-1:0] hdr_wr_ptr = vhn_ingress.g_rsp[p].u_buf.u_hdr.wr_ptr_q;
+    wire [RSP_LEVEL_W-1:0] rsp_owed = vhn_ingress.g_credit[p].rsp_owed_q;
+    wire rsp_returning = vhn_ingress.g_credit[p].rsp_credit_q;
+    wire rsp_out_here = out_valid_q && (int'(out_port_q) == p);
+    wire [RSP_LEVEL_W-1:0] row_count = vhn_ingress.g_rsp[p].u_buf.row_count_q;
+    wire stage_valid = vhn_ingress.g_rsp[p].u_buf.stage_valid_q;
+    wire read_pending = vhn_ingress.g_rsp[p].u_buf.read_pending_q;
+    wire hdr_push = vhn_ingress.g_rsp[p].u_buf.u_hdr.push;
+    wire hdr_full = vhn_ingress.g_rsp[p].u_buf.u_hdr.full;
+    wire hdr_pop = vhn_ingress.g_rsp[p].u_buf.u_hdr.pop;
+    wire row_write = vhn_ingress.g_rsp[p].u_buf.row_write;
+    wire req_drop = vhn_ingress.req_push[p] && vhn_ingress.req_full[p] && !vhn_ingress.req_pop[p];
+    logic [RSP_HDR_W-1:0] hdr_slot[RSP_BUF_DEPTH];
+    int data_headers;
+    int lines;
+
+    for (genvar k = 0; k < RSP_BUF_DEPTH; k++) begin : g_slot
+      assign hdr_slot[k] = vhn_ingress.g_rsp[p].u_buf.u_hdr.slot_q[k];
+    end
+
+    always_comb begin
+      data_headers = 0;
+      for (int k = 0; k < RSP_BUF_DEPTH; k++) begin
+        if (k < int'(hdr_level) && hdr_slot[RSP_PTR_W'(hdr_rd_ptr+k)][RSP_DATA_BIT]) begin
+          data_headers++;
+        end
+      end
+      lines = int'(stage_valid) + int'(row_count) + int'(read_pending);
+    end
+
+    a_req_no_drop :
+    assert property (@(posedge clk) disable iff (!rst_n) !req_drop);
+    a_req_level :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(req_level) <= REQ_BUF_DEPTH);
+    a_req_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(req_owed) <= REQ_BUF_DEPTH);
+    a_req_loop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q |-> req_credit[p] + int'(req_level) + int'(req_owed) + int'(req_returning)
+        == REQ_BUF_DEPTH);
+    a_req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q |-> req_held[p] == int'(req_level) + int'(req_picked));
+    a_req_picked_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && req_picked |-> int'(req_owed) + int'(req_returning) != 0);
+    a_req_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !live_q |-> req_credit[p] == 0 && req_held[p] == 0 && !req_returning);
+
+    a_rsp_hdr_no_drop :
+    assert property (@(posedge clk) disable iff (!rst_n) !(hdr_push && hdr_full && !hdr_pop));
+    a_rsp_row_no_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(row_write && int'(row_count) >= RSP_BUF_DEPTH));
+    a_rsp_level :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(hdr_level) <= RSP_BUF_DEPTH);
+    a_rsp_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rsp_owed) <= RSP_BUF_DEPTH);
+    a_rsp_pointers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hdr_wr_ptr == RSP_PTR_W'(hdr_rd_ptr + hdr_level));
+    a_rsp_loop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q |-> rsp_credit[p] + int'(hdr_level) + int'(rsp_owed) + int'(rsp_returning)
+        == RSP_BUF_DEPTH);
+    a_rsp_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q |-> rsp_held[p] == int'(hdr_level) + int'(rsp_out_here));
+    a_rsp_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !live_q |-> rsp_credit[p] == 0 && rsp_held[p] == 0 && !rsp_returning);
+    a_rsp_lines :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q |-> lines == data_headers);
+    a_rsp_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) !(read_pending && stage_valid));
+  end
+
   // every flit comes out once, in its port's order, with its own data
   typedef struct packed {
     logic [RSP_HDR_W-1:0]  hdr;
