@@ -89,6 +89,8 @@ $(eval $(call add_test,trk_evict_broadcast,evict_modes,1,+MODE=broadcast,$(TRK_S
 $(eval $(call add_test,trk_evict_warmup,evict_modes,1,+MODE=warmup,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_random_warmup,random,6,+MODE=warmup +EVICT=30 +NOPROBE=20,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_random_noprobe,random,7,+EVICT=40 +NOPROBE=50 +WAITER_SUCCESSORS=5,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_evict_pool_hang,evict_pool_hang,1,+WATCHDOG=6000,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_handoff_match,handoff_match,1,+WATCHDOG=5000,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 
 PERF_TESTS := perf_latency perf_throughput perf_probe
 

@@ -8,6 +8,8 @@ entry_t dir[lline_t];
 cst_t cst[lline_t][NUM_SOCKETS];
 bit wb_data[lline_t][NUM_SOCKETS];
 bit line_ev_pending[lline_t];
+// lines of the sets that a test keeps full, with their set number
+int full_set[lline_t];
 
 typedef struct {
   logic [REQ_W-1:0] flit;
@@ -422,6 +424,10 @@ task automatic pf_result(int t, int op);
   ent[t].pf_result = PFR_MISS;
   pf_rsp_result_p3 <= PFR_MISS;
   if (op == PFOP_LOOKUP_ALLOC) begin
+    if (full_set.exists(l)) begin
+      full_set_miss(t);
+      return;
+    end
     if ($urandom_range(99) < replay_pct) begin
       ent[t].looked_up = 1'b0;
       pf_rsp_result_p3 <= PFR_REPLAY;
@@ -452,6 +458,78 @@ task automatic pf_result(int t, int op);
       end
     end
   end
+endtask
+
+function automatic int holder_count(entry_t e);
+  cst_t role[NUM_SOCKETS];
+  int n;
+  roles_of(e, role);
+  n = 0;
+  for (int s = 0; s < NUM_SOCKETS; s++) if (role[s] != CST_I) n++;
+  return n;
+endfunction
+
+// free-way and victim choice of the filter, with the pending table taken from the entries
+task automatic full_set_miss(int t);
+  lline_t l;
+  lline_t held[PF_WAYS];
+  bit valid[PF_WAYS];
+  bit reserved[PF_WAYS];
+  int set;
+  int way;
+  int fewest;
+  l = ent[t].lline;
+  set = full_set[l];
+  for (int w = 0; w < PF_WAYS; w++) begin
+    valid[w] = 1'b0;
+    reserved[w] = 1'b0;
+  end
+  foreach (dir[k]) begin
+    if (full_set.exists(k) && (full_set[k] == set)) begin
+      valid[dir[k].way] = 1'b1;
+      held[dir[k].way] = k;
+    end
+  end
+  for (int u = 0; u < TRK_N; u++) begin
+    if ((u == t) || !ent[u].live || ent[u].is_ev || !ent[u].looked_up || !is_cache_read(ent[u].opc)) continue;
+    if (!(ent[u].pf_result inside {PFR_MISS, PFR_EVICT}) || ent[u].upd_done || (ent[u].pf_way < 0)) continue;
+    if (full_set.exists(ent[u].lline) && (full_set[ent[u].lline] == set)) reserved[ent[u].pf_way] = 1'b1;
+  end
+
+  // lowest free way
+  for (int w = 0; w < PF_WAYS; w++) begin
+    if (!valid[w] && !reserved[w]) begin
+      ent[t].pf_way = w;
+      pf_rsp_way_p3 <= w[PF_WAY_W-1:0];
+      if (trace) $display("%0d full set %0d: free way %0d for %0d", cycle, set, w, t);
+      return;
+    end
+  end
+
+  // victim with the fewest holders, lowest way on a tie
+  way = -1;
+  fewest = NUM_SOCKETS + 1;
+  for (int w = 0; w < PF_WAYS; w++) begin
+    if (!valid[w] || reserved[w] || line_ev_pending.exists(held[w])) continue;
+    if (holder_count(dir[held[w]]) < fewest) begin
+      fewest = holder_count(dir[held[w]]);
+      way = w;
+    end
+  end
+  if ((way < 0) || !trk_ev_ok || (bie_q.size() > 0)) begin
+    ent[t].looked_up = 1'b0;
+    pf_rsp_result_p3 <= PFR_REPLAY;
+    if (trace) $display("%0d full set %0d: replay for %0d", cycle, set, t);
+    return;
+  end
+  ent[t].pf_result = PFR_EVICT;
+  ent[t].ev_wait = 1'b1;
+  ent[t].pf_way = way;
+  pf_rsp_result_p3 <= PFR_EVICT;
+  pf_rsp_way_p3 <= way[PF_WAY_W-1:0];
+  line_ev_pending[held[way]] = 1'b1;
+  bie_q.push_back('{held[way], way, t, 1'b0});
+  if (trace) $display("%0d full set %0d: victim %h in way %0d for %0d", cycle, set, held[way], way, t);
 endtask
 
 task automatic on_probe();

@@ -449,6 +449,248 @@ task automatic test_evict_modes();
   rcfg_mode <= MODE_DIRECTED;
 endtask
 
+// a preloaded line in a way of a full set
+function automatic void place(lline_t l, int set, int way, logic [1:0] state, int owner,
+                              logic [NUM_SOCKETS-1:0] sharers, bit dirty_owner = 1'b1);
+  preload(l, state, owner, sharers, dirty_owner);
+  dir[l].way = way;
+  full_set[l] = set;
+endfunction
+
+// newest entry allocated on a line since a sequence number, -1 if none
+function automatic int find_entry(lline_t l, bit is_ev, logic [3:0] opc, longint since);
+  int found;
+  found = -1;
+  for (int t = 0; t < TRK_N; t++) begin
+    if (!ent[t].live || (ent[t].is_ev != is_ev) || (ent[t].lline != l) || (ent[t].seq < since)) continue;
+    if (!is_ev && (ent[t].opc != opc)) continue;
+    if ((found < 0) || (ent[t].seq > ent[found].seq)) found = t;
+  end
+  return found;
+endfunction
+
+task automatic wait_entry(output int t, input lline_t l, input bit is_ev, input logic [3:0] opc,
+                          input longint since, input string what);
+  t = -1;
+  for (int n = 0; (n < 200) && (t < 0); n++) begin
+    @(negedge clk);
+    t = find_entry(l, is_ev, opc, since);
+  end
+  if (t < 0) tb_error($sformatf("%s on line %h never allocated", what, l));
+endtask
+
+// the memory model keeps a read until it is let go
+function automatic void hold_read(int t);
+  foreach (mrd_q[i]) if (mrd_q[i].tid == t) mrd_q[i].due = cycle + 64'd1000000000;
+endfunction
+
+function automatic void let_read_go(int t);
+  foreach (mrd_q[i]) if (mrd_q[i].tid == t) mrd_q[i].due = cycle + mem_lat;
+endfunction
+
+// stop with the entries still owing work if the models are not idle within the bound
+task automatic wait_idle(int bound, string what);
+  int n;
+  for (n = 0; (n < bound) && !idle(); n++) @(negedge clk);
+  if (idle()) begin
+    $display("%0d %s done after %0d cycles", cycle, what, n);
+    return;
+  end
+  tb_error($sformatf("%s not done within %0d cycles", what, bound));
+  final_checks();
+  $display("FAIL %s: %0d errors", test_name, errors);
+  $error("test failed");
+  $finish;
+endtask
+
+// eviction pool as the tracker reports it: an entry is handed out only after its last retirement
+bit ev_busy[TRK_N];
+int ev_busy_count = 0;
+longint n_ev_retired = 0;
+longint n_ev_early = 0;
+
+always @(posedge clk) begin
+  int t;
+  if (rst_n && bie_ev_valid && trk_ev_ready) begin
+    t = int'(trk_ev_tid);
+    if (ev_busy[t]) tb_error($sformatf("eviction handed entry %0d, which has not retired", t));
+    else ev_busy_count++;
+    ev_busy[t] = 1'b1;
+    if (ev_busy_count > TRK_EV_N) tb_error($sformatf("%0d evictions in a pool of %0d", ev_busy_count, TRK_EV_N));
+  end
+  if (rst_n && trk_ev_retire_valid) begin
+    t = int'(trk_ev_retire_tid);
+    if (!ev_busy[t]) tb_error($sformatf("entry %0d retired as an eviction twice", t));
+    else ev_busy_count--;
+    ev_busy[t] = 1'b0;
+    n_ev_retired++;
+    if (!ent[t].looked_up) n_ev_early++;
+  end
+end
+
+// entry that must stay silent from a cycle on, until it is allocated again
+int silent_tid = -1;
+
+always @(posedge clk) begin
+  if (rst_n && (silent_tid >= 0)) begin
+    if (trk_alloc_valid && (int'(trk_alloc_tid) == silent_tid)) silent_tid = -1;
+    else if ((trk_rsp_valid && (int'(trk_rsp_hdr[RSP_HTAG_LSB+:HTAG_W]) == silent_tid)) ||
+             (trk_pf_valid && (int'(trk_pf_tid) == silent_tid)) ||
+             (trk_pf_upd_valid && (int'(trk_pf_upd_tid) == silent_tid)) ||
+             (trk_prb_valid && (int'(trk_prb_tid) == silent_tid)) ||
+             (trk_mrd_valid && (int'(trk_mrd_tid) == silent_tid)) ||
+             (trk_mwr_valid && (int'(trk_mwr_tid) == silent_tid)) ||
+             (trk_rsv_valid && (int'(trk_rsv_tid) == silent_tid)))
+      tb_error($sformatf("entry %0d did more work after its late read data", silent_tid));
+  end
+end
+
+// write-backs that release evictions early, with the eviction pool full
+task automatic test_evict_pool_hang();
+  lline_t victim[TRK_EV_N];
+  lline_t reader[TRK_EV_N];
+  int writeback[TRK_EV_N];
+  int read[TRK_EV_N];
+  int eviction[TRK_EV_N];
+  longint since;
+  longint ev0;
+  rcfg_mode <= MODE_DIRECTED;
+  @(posedge clk);
+
+  // one full set per victim, which socket 1 holds M in way 0, with fillers held by three sockets
+  for (int i = 0; i < TRK_EV_N; i++) begin
+    victim[i] = line_of(5000 + 20 * i);
+    reader[i] = line_of(5000 + 20 * i + PF_WAYS);
+    place(victim[i], i, 0, PFS_EM, 1, '0);
+    for (int w = 1; w < PF_WAYS; w++) place(line_of(5000 + 20 * i + w), i, w, PFS_S, 0, 8'h70);
+    full_set[reader[i]] = i;
+  end
+
+  // each victim held by its write-back, with a shared read chained behind
+  hold_egress = 1'b1;
+  ev0 = n_ev;
+  for (int i = 0; i < TRK_EV_N; i++) begin
+    since = alloc_seq;
+    issue(1, REQ_WRITEBACK, victim[i]);
+    wait_entry(writeback[i], victim[i], 1'b0, REQ_WRITEBACK, since, "write-back");
+    if (writeback[i] < 0) return;
+    while (!ent[writeback[i]].looked_up) @(negedge clk);
+    since = alloc_seq;
+    issue(3, REQ_RD_SHARED, victim[i]);
+    wait_entry(read[i], victim[i], 1'b0, REQ_RD_SHARED, since, "shared read");
+    if (read[i] < 0) return;
+  end
+
+  // trk_ev_ok falls while one eviction entry is still free, so the misses are sent from four
+  // ports at once and every victim is chosen before it falls
+  since = alloc_seq;
+  for (int i = 0; i < TRK_EV_N; i++) issue(4 + i % 4, REQ_RD_SHARED, reader[i]);
+  for (int i = 0; i < TRK_EV_N; i++) begin
+    wait_entry(eviction[i], victim[i], 1'b1, '0, since, "eviction");
+    if (eviction[i] < 0) return;
+    if ((chain[victim[i]].size() != 3) || (chain[victim[i]][0] != writeback[i]) || (chain[victim[i]][1] != read[i]) ||
+        (chain[victim[i]][2] != eviction[i]))
+      tb_error($sformatf("line %h is not chained write-back, read, eviction", victim[i]));
+  end
+  repeat (8) @(posedge clk);
+  if (n_ev - ev0 != TRK_EV_N) tb_error($sformatf("%0d evictions allocated, expected %0d", n_ev - ev0, TRK_EV_N));
+  if (trk_ev_ok) tb_error("trk_ev_ok high with every eviction entry taken");
+
+  // the write-backs go, write each victim invalid and release its eviction
+  hold_egress = 1'b0;
+  wait_idle(2000, "write-backs, reads and evictions");
+  if (n_ev_early != TRK_EV_N)
+    tb_error($sformatf("%0d evictions released early, expected %0d", n_ev_early, TRK_EV_N));
+  if (n_ev - ev0 != 2 * TRK_EV_N)
+    tb_error($sformatf("%0d evictions, expected %0d (one more for each read of a victim)", n_ev - ev0, 2 * TRK_EV_N));
+  if (n_ev_retired != n_ev) tb_error($sformatf("%0d of %0d evictions retired", n_ev_retired, n_ev));
+  if (!trk_ev_ok) tb_error("trk_ev_ok low with every eviction retired");
+  for (int i = 0; i < TRK_EV_N; i++) begin
+    if (!ent[read[i]].responded || (ent[read[i]].grant != CST_E))
+      tb_error($sformatf("shared read %0d of line %h not granted E", read[i], victim[i]));
+  end
+endtask
+
+// exclusive read of a line whose last entry has handed it on and waits only for its read
+task automatic late_read_then_exclusive(int a, lline_t l, string what);
+  int c;
+  int n;
+  longint since;
+  since = alloc_seq;
+  issue(5, REQ_RD_EXCL, l);
+  wait_entry(c, l, 1'b0, REQ_RD_EXCL, since, "exclusive read");
+  if (c < 0) return;
+  for (n = 0; (n < 400) && !(ent[c].acked && ent[c].upd_done); n++) @(negedge clk);
+  if (!(ent[c].acked && ent[c].upd_done))
+    tb_error($sformatf("%s: exclusive read %0d (looked up %0d, answered %0d) not done %0d cycles after allocation while the read of %0d was out",
+                       what, c, ent[c].looked_up, ent[c].responded, n, a));
+  else $display("%0d %s: exclusive read %0d done %0d cycles after allocation", cycle, what, c, n);
+
+  // late data lands and the entry retires without further work
+  let_read_go(a);
+  while (!ent[a].mrd_done) @(negedge clk);
+  silent_tid = a;
+  wait_idle(1000, {what, ": late read and the rest of the line"});
+endtask
+
+// shared read answered from the owner's dirty data, with its speculative read held
+task automatic dirty_read_held(output int a, input lline_t l);
+  longint since;
+  since = alloc_seq;
+  issue(3, REQ_RD_SHARED, l);
+  wait_entry(a, l, 1'b0, REQ_RD_SHARED, since, "shared read");
+  if (a < 0) return;
+  while (!ent[a].mrd) @(negedge clk);
+  hold_read(a);
+endtask
+
+// an entry that has handed its line on must drop out of the line match
+task automatic test_handoff_match();
+  lline_t l;
+  int a;
+  int b;
+  int n;
+  longint since;
+  rcfg_mode <= MODE_DIRECTED;
+  @(posedge clk);
+
+  // socket 1 owns the line dirty in O and socket 2 shares it
+  for (int gap = 0; gap < 9; gap++) begin
+    l = line_of(5200 + gap);
+    preload(l, PFS_O, 1, 8'h04);
+    prb_lat = 12;
+    dirty_read_held(a, l);
+    if (a < 0) return;
+    since = alloc_seq;
+    issue(2, REQ_EVICT_CLEAN, l);
+    wait_entry(b, l, 1'b0, REQ_EVICT_CLEAN, since, "clean eviction");
+    if (b < 0) return;
+    if ((chain[l].size() != 2) || (chain[l][0] != a)) tb_error($sformatf("clean eviction %0d not chained behind %0d", b, a));
+    prb_lat = 4;
+
+    // the clean eviction completes while the read is still out, and the exclusive read is
+    // decoded around its retirement
+    for (n = 0; (n < 400) && !ent[b].responded; n++) @(negedge clk);
+    repeat (gap) @(negedge clk);
+    late_read_then_exclusive(a, l, $sformatf("hand-off, %0d cycles after the clean eviction's answer", gap));
+    if (!ent[a].dirty || !ent[a].acked || !ent[a].upd_done)
+      tb_error($sformatf("shared read %0d not done with the owner's data", a));
+    if (!(ent[b].responded && ent[b].upd_done)) tb_error($sformatf("clean eviction %0d not done", b));
+  end
+
+  // the same without a successor: the read is the only work left when the next request arrives
+  for (int gap = 0; gap < 9; gap++) begin
+    l = line_of(5220 + gap);
+    preload(l, PFS_EM, 1, '0, 1'b1);
+    dirty_read_held(a, l);
+    if (a < 0) return;
+    for (n = 0; (n < 400) && !ent[a].acked; n++) @(negedge clk);
+    repeat (gap) @(negedge clk);
+    late_read_then_exclusive(a, l, $sformatf("no successor, %0d cycles after the ack", gap));
+    if (!ent[a].dirty) tb_error($sformatf("shared read %0d not answered from the owner's data", a));
+  end
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -459,6 +701,8 @@ task automatic run_test();
     "random": test_random();
     "evict_noprobe": test_evict_noprobe();
     "evict_modes": test_evict_modes();
+    "evict_pool_hang": test_evict_pool_hang();
+    "handoff_match": test_handoff_match();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 endtask
