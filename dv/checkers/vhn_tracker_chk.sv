@@ -119,7 +119,19 @@ module vhn_tracker_chk #(
     ev_vec,
     retire_vec,
     handoff_take,
-    snap_q
+    snap_q,
+    ent_prev,
+    req_head,
+    req_prev,
+    ev_head,
+    ev_prev,
+    rel_valid_q,
+    rel_tid_q,
+    handoff_valid_q,
+    handoff_tid_q,
+    splice_take,
+    splice_valid_q,
+    splice_tid_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -251,6 +263,18 @@ module vhn_tracker_chk #(
   input logic [TRK_N-1:0] retire_vec;
   input logic [TRK_N-1:0] handoff_take;
   input logic [TRK_N-1:0] snap_q;
+  input logic [TRK_N*HTAG_W-1:0] ent_prev;
+  input logic req_head;
+  input logic [HTAG_W-1:0] req_prev;
+  input logic ev_head;
+  input logic [HTAG_W-1:0] ev_prev;
+  input logic [2:0] rel_valid_q;
+  input logic [3*HTAG_W-1:0] rel_tid_q;
+  input logic handoff_valid_q;
+  input logic [HTAG_W-1:0] handoff_tid_q;
+  input logic [TRK_N-1:0] splice_take;
+  input logic splice_valid_q;
+  input logic [HTAG_W-1:0] splice_tid_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int TID_W = $clog2(TRK_N);
@@ -509,10 +533,94 @@ module vhn_tracker_chk #(
     (retire_vec & (read_open | lookup_open | update_open | ~ent_done)) == '0)
   else $error("entry retired with work outstanding");
 
+  // the waiter is released only once its eviction entry is free
+  logic [TRK_N-1:0] retired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+    end else begin
+      retired_q <= retire_vec;
+    end
+  end
+
   a_retire_evict :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (retire_vec & evict_open & ~(trk_ev_retire_valid ? (TRK_N'(1) << trk_ev_retire_tid) : '0)) == '0)
-  else $error("eviction retired before its waiter was released");
+    (retired_q[TRK_N-1:EV_LO] != '0) |-> trk_ev_retire_valid)
+  else $error("eviction retirement not reported");
+
+  a_retire_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ev_retire_valid |-> retired_q[trk_ev_retire_tid[TID_W-1:0]] &&
+        !ent_valid[trk_ev_retire_tid[TID_W-1:0]])
+  else $error("eviction reported retired while it holds its entry");
+
+  // eviction pool held by accepted and unreported evictions only
+  logic [TID_W:0] ev_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_count_q <= '0;
+    end else begin
+      ev_count_q <= ev_count_q + (TID_W + 1)'(ev_take) - (TID_W + 1)'(trk_ev_retire_valid);
+    end
+  end
+
+  a_ev_pool_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ev_count_q) == $countones(
+      ent_valid[TRK_N-1:EV_LO]
+  ) + int'(ev_vec != '0) + int'(trk_ev_retire_valid))
+  else $error("eviction pool count differs from the evictions not yet retired");
+
+  // a chained entry waits for an entry that still holds the line, or whose release is announced now
+  function automatic logic announced(input logic [HTAG_W-1:0] tid);
+    announced = (rel_valid_q[0] && (rel_tid_q[0+:HTAG_W] == tid)) ||
+        (rel_valid_q[1] && (rel_tid_q[HTAG_W+:HTAG_W] == tid)) ||
+        (rel_valid_q[2] && (rel_tid_q[2*HTAG_W+:HTAG_W] == tid)) ||
+        (handoff_valid_q && (handoff_tid_q == tid)) || (splice_valid_q && (splice_tid_q == tid));
+  endfunction
+
+  logic [TRK_N-1:0] pred_lost;
+
+  always_comb begin
+    for (int i = 0; i < TRK_N; i++) begin
+      automatic logic [TID_W-1:0] p = ent_prev[i*HTAG_W+:TID_W];
+      pred_lost[i] = ent_chained[i] && !announced(ent_prev[i*HTAG_W+:HTAG_W]) &&
+          !(ent_valid[p] && ent_linked[p] && (ent_lline[int'(p)*LOCAL_LINE_W+:LOCAL_LINE_W] ==
+                                              ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W]));
+    end
+  end
+
+  a_pred_holds_line :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_lost == '0)
+  else $error("chained entry waits for an entry that no longer holds its line");
+
+  // entries that have handed their line on or left their chain, until they retire
+  logic [TRK_N-1:0] handed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_q <= '0;
+    end else begin
+      handed_q <= (handed_q | handoff_take | splice_take) & ~retire_vec;
+    end
+  end
+
+  a_pred_not_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (req_vec != '0) && !req_head |-> !handed_q[req_prev[TID_W-1:0]])
+  else $error("request chained behind an entry that has already handed its line on");
+
+  a_ev_pred_not_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ev_vec != '0) && !ev_head |-> !handed_q[ev_prev[TID_W-1:0]])
+  else $error("eviction chained behind an entry that has already handed its line on");
+
+  a_splice_chained :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      splice_take
+  ) && ((splice_take & ~ent_chained) == '0))
+  else $error("eviction left a chain it was not waiting in");
 
   a_merge_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (trk_merge_vec & ~ent_valid) == '0)

@@ -322,9 +322,10 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_cancel_ok;
   wire [TRK_N-1:0] ent_done;
   wire [TRK_N-1:0] ent_chained;
-  // only eviction entries notify, and only request entries hand a line on
+  wire [TRK_N*HTAG_W-1:0] ent_prev;
+  // only eviction entries splice, and only request entries hand a line on
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TRK_N-1:0] ent_ev_notify;
+  wire [TRK_N-1:0] ent_splice;
   wire [TRK_N-1:0] ent_handoff;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -363,6 +364,8 @@ module vhn_tracker #(
   wire ev_noprobe;
   reg [2:0] rel_valid_q;
   reg [3*HTAG_W-1:0] rel_tid_q;
+  wire [TRK_N-1:0] splice_take;
+  wire [TRK_N-1:0] splice_back;
 
   vhn_trk_alloc #(
       .TRK_N(TRK_N),
@@ -396,6 +399,8 @@ module vhn_tracker #(
       .ent_lline(ent_lline),
       .rel_valid(rel_valid_q[1:0]),
       .rel_tid(rel_tid_q[0+:2*HTAG_W]),
+      .splice_take(splice_take),
+      .splice_back(splice_back),
       .req_valid(req_valid),
       .req_tid(req_tid),
       .req_vec(req_vec),
@@ -713,25 +718,43 @@ module vhn_tracker #(
     end
   end
 
-  // the waiter of an eviction is released once its victim's way is invalid
-  wire [TRK_EV_N-1:0] notify_ev = ent_ev_notify[EV_LO+:TRK_EV_N];
-  wire [TRK_EV_N-1:0] notify_first = notify_ev & (~notify_ev + 1'b1);
-  wire [TRK_N-1:0] notify_take = {notify_first, {EV_LO{1'b0}}};
-  reg notify_valid_q;
-  reg [HTAG_W-1:0] notify_tid_q;
+  // the waiter of an eviction is released once the eviction entry is free
+  assign trk_ev_retire_valid = rel_valid_q[2];
+  assign trk_ev_retire_tid   = rel_tid_q[2*HTAG_W+:HTAG_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      notify_valid_q <= 1'b0;
-      notify_tid_q   <= {HTAG_W{1'b0}};
-    end else begin
-      notify_valid_q <= (notify_ev != {TRK_EV_N{1'b0}});
-      notify_tid_q   <= encode(notify_take);
+  // An eviction whose victim way was written invalid ahead of it leaves its chain at once, one per
+  // cycle. Waiting for its turn would hold the eviction pool behind transactions that may need it.
+  wire [TRK_EV_N-1:0] splice_ev = ent_splice[EV_LO+:TRK_EV_N];
+  wire [TRK_EV_N-1:0] splice_first = splice_ev & (~splice_ev + 1'b1);
+  assign splice_take = {splice_first, {EV_LO{1'b0}}};
+  reg [HTAG_W-1:0] splice_prev;
+  reg splice_valid_q;
+  reg [HTAG_W-1:0] splice_tid_q;
+  reg [HTAG_W-1:0] splice_prev_q;
+
+  integer n;
+  always @(*) begin
+    splice_prev = {HTAG_W{1'b0}};
+    for (n = EV_LO; n < TRK_N; n = n + 1) begin
+      if (splice_take[n]) begin
+        splice_prev = splice_prev | ent_prev[n*HTAG_W+:HTAG_W];
+      end
     end
   end
 
-  assign trk_ev_retire_valid = notify_valid_q;
-  assign trk_ev_retire_tid   = notify_tid_q;
+  assign splice_back = decode(splice_ev != {TRK_EV_N{1'b0}}, splice_prev);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      splice_valid_q <= 1'b0;
+      splice_tid_q   <= {HTAG_W{1'b0}};
+      splice_prev_q  <= {HTAG_W{1'b0}};
+    end else begin
+      splice_valid_q <= (splice_ev != {TRK_EV_N{1'b0}});
+      splice_tid_q   <= encode(splice_take);
+      splice_prev_q  <= splice_prev;
+    end
+  end
 
   // one line hand-off per cycle, announced with the retirements
   wire [EV_LO-1:0] handoff_req = ent_handoff[0+:EV_LO];
@@ -806,7 +829,10 @@ module vhn_tracker #(
           .ev_sline(ev_sline),
           .ev_way(ev_way),
           .ev_gone(ev_gone[g]),
-          .ev_notify_take(notify_take[g]),
+          .splice_take(splice_take[g]),
+          .splice_valid(splice_valid_q),
+          .splice_tid(splice_tid_q),
+          .splice_prev(splice_prev_q),
           .rel_valid(rel_valid_q),
           .rel_tid(rel_tid_q),
           .handoff_valid(handoff_valid_q),
@@ -896,7 +922,8 @@ module vhn_tracker #(
           .pull_open(ent_pull_open[g]),
           .cancel_ok(ent_cancel_ok[g]),
           .chained(ent_chained[g]),
-          .ev_notify(ent_ev_notify[g]),
+          .splice(ent_splice[g]),
+          .prev(ent_prev[g*HTAG_W+:HTAG_W]),
           .handoff(ent_handoff[g]),
           .upd_owed(ent_upd_owed[g]),
           .done(ent_done[g])

@@ -30,6 +30,8 @@ module vhn_trk_alloc #(
     ent_lline,
     rel_valid,
     rel_tid,
+    splice_take,
+    splice_back,
     req_valid,
     req_tid,
     req_vec,
@@ -101,6 +103,10 @@ module vhn_trk_alloc #(
   input wire [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
   input wire [1:0] rel_valid;
   input wire [2*HTAG_W-1:0] rel_tid;
+
+  // an eviction leaving its chain early, and its predecessor one-hot
+  input wire [TRK_N-1:0] splice_take;
+  input wire [TRK_N-1:0] splice_back;
 
   // request allocation, cycle 4
   output wire req_valid;
@@ -308,13 +314,17 @@ module vhn_trk_alloc #(
     ev_prev  = encode(ev_pred);
   end
 
+  // a spliced tail hands the tail back to its predecessor unless a new entry chains behind it now
+  wire splice_tail = ((splice_take & tail_q & ~req_pred & ~ev_pred) != {TRK_N{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_q <= {TRK_N{1'b0}};
     end else begin
-      tail_q <= (tail_q & ~req_pred & ~ev_pred & ~req_vec & ~ev_vec) |
+      tail_q <= (tail_q & ~req_pred & ~ev_pred & ~req_vec & ~ev_vec & ~splice_take) |
           ((s4_valid_q && s4_linked_q) ? req_vec : {TRK_N{1'b0}}) |
-          (req_behind_ev ? {TRK_N{1'b0}} : ev_vec);
+          (req_behind_ev ? {TRK_N{1'b0}} : ev_vec) |
+          (splice_tail ? splice_back : {TRK_N{1'b0}});
     end
   end
 

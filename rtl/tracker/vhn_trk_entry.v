@@ -19,7 +19,10 @@ module vhn_trk_entry #(
     ev_sline,
     ev_way,
     ev_gone,
-    ev_notify_take,
+    splice_take,
+    splice_valid,
+    splice_tid,
+    splice_prev,
     rel_valid,
     rel_tid,
     handoff_valid,
@@ -109,7 +112,8 @@ module vhn_trk_entry #(
     pull_open,
     cancel_ok,
     chained,
-    ev_notify,
+    splice,
+    prev,
     handoff,
     upd_owed,
     done
@@ -144,7 +148,12 @@ module vhn_trk_entry #(
 
   // the victim's way was written invalid by a transaction ahead in the chain
   input wire ev_gone;
-  input wire ev_notify_take;
+
+  // an eviction whose victim has gone leaves its chain, and its successor takes its predecessor
+  input wire splice_take;
+  input wire splice_valid;
+  input wire [HTAG_W-1:0] splice_tid;
+  input wire [HTAG_W-1:0] splice_prev;
 
   // retirements and line hand-offs of the previous cycle, which release chained lines
   input wire [2:0] rel_valid;
@@ -242,7 +251,8 @@ module vhn_trk_entry #(
   output wire pull_open;
   output wire cancel_ok;
   output wire chained;
-  output wire ev_notify;
+  output wire splice;
+  output wire [HTAG_W-1:0] prev;
   output wire handoff;
   output wire upd_owed;
   output wire done;
@@ -296,7 +306,6 @@ module vhn_trk_entry #(
   reg [HTAG_W-1:0] prev_q;
   reg [2:0] grant_q;
   reg gone_q;
-  reg notify_q;
   reg handoff_q;
   reg noprobe_q;
 
@@ -320,7 +329,6 @@ module vhn_trk_entry #(
   reg upg_data_d;
   reg [2:0] grant_d;
   reg gone_d;
-  reg notify_d;
   reg take_r;
 
   // request classes, from the stored opcode or from the allocating flit
@@ -405,10 +413,18 @@ module vhn_trk_entry #(
   endfunction
 
   // the line may be released by one of up to three retirements or a hand-off of the previous cycle
-  wire pred_gone = (rel_valid[0] && (rel_tid[0*HTAG_W+:HTAG_W] == prev_q)) ||
+  wire prev_released = (rel_valid[0] && (rel_tid[0*HTAG_W+:HTAG_W] == prev_q)) ||
       (rel_valid[1] && (rel_tid[1*HTAG_W+:HTAG_W] == prev_q)) ||
       (rel_valid[2] && (rel_tid[2*HTAG_W+:HTAG_W] == prev_q)) ||
       (handoff_valid && (handoff_tid == prev_q));
+
+  // a release of the spliced predecessor's own predecessor in the same cycle counts as ours
+  wire prev_spliced = splice_valid && (splice_tid == prev_q);
+  wire splice_released = (rel_valid[0] && (rel_tid[0*HTAG_W+:HTAG_W] == splice_prev)) ||
+      (rel_valid[1] && (rel_tid[1*HTAG_W+:HTAG_W] == splice_prev)) ||
+      (rel_valid[2] && (rel_tid[2*HTAG_W+:HTAG_W] == splice_prev)) ||
+      (handoff_valid && (handoff_tid == splice_prev));
+  wire pred_gone = prev_released || (prev_spliced && splice_released);
 
   wire [NUM_SOCKETS-1:0] req_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << socket;
   wire [NUM_SOCKETS-1:0] bcast_targets = (op_writeback || op_evict_clean) ? {NUM_SOCKETS{1'b0}} :
@@ -439,7 +455,6 @@ module vhn_trk_entry #(
     upg_data_d = upg_data;
     grant_d = grant_q;
     gone_d = gone_q || (EV && ev_gone && (st_q == S_CHAIN));
-    notify_d = (notify_q && !ev_notify_take) || (EV && ev_gone && !gone_q && (st_q == S_CHAIN));
     take_r = 1'b0;
 
     case (st_q)
@@ -462,7 +477,6 @@ module vhn_trk_entry #(
           upg_data_d = 1'b0;
           mrd_req_d = 1'b0;
           gone_d = 1'b0;
-          notify_d = 1'b0;
           if (EV) begin
             err_d = 1'b0;
             linked_d = 1'b1;
@@ -485,9 +499,9 @@ module vhn_trk_entry #(
         end
       end
 
-      // an eviction whose victim has gone does nothing at its turn
+      // an eviction whose victim has gone retires without probing
       S_CHAIN: begin
-        if (pred_gone && gone_d) begin
+        if ((pred_gone && gone_d) || splice_take) begin
           st_d = S_DONE;
         end else if (pred_gone) begin
           st_d = S_ISSUE;
@@ -765,12 +779,11 @@ module vhn_trk_entry #(
       upg_data <= 1'b0;
       grant_q <= CST_I;
       gone_q <= 1'b0;
-      notify_q <= 1'b0;
       handoff_q <= 1'b0;
       noprobe_q <= 1'b0;
     end else begin
       st_q <= st_d;
-      linked <= linked_d && (st_d != S_IDLE) && !handoff_take;
+      linked <= linked_d && (st_d != S_IDLE) && !handoff_take && !splice_take;
       err_q <= err_d;
       pfon_q <= pfon_d;
       bcast <= bcast_d;
@@ -789,7 +802,6 @@ module vhn_trk_entry #(
       upg_data <= upg_data_d;
       grant_q <= grant_d;
       gone_q <= gone_d && (st_d != S_IDLE);
-      notify_q <= notify_d || (EV && !gone_d && (st_d == S_DONE) && (st_q != S_DONE));
       // an entry that only waits for its speculative read hands its line on before retiring
       handoff_q <= (handoff_q && !handoff_take) ||
           (linked && (st_d == S_FIN) && (st_q != S_FIN) && (st_q != S_IDLE));
@@ -801,6 +813,10 @@ module vhn_trk_entry #(
 
   // fields written at allocation and at each result
   always @(posedge clk) begin
+    if (prev_spliced && (st_q == S_CHAIN)) begin
+      prev_q <= splice_prev;
+    end
+
     if (alloc && (st_q == S_IDLE)) begin
       prev_q <= alloc_prev;
       if (EV) begin
@@ -873,10 +889,11 @@ module vhn_trk_entry #(
   assign pull_open = (st_q == S_PULLW) && !wr_seen_q;
   assign cancel_ok = op_writeback;
   assign chained = (st_q == S_CHAIN);
-  assign ev_notify = notify_q;
+  assign splice = EV && (st_q == S_CHAIN) && gone_q && !pred_gone && !prev_spliced;
+  assign prev = prev_q;
   assign handoff = handoff_q;
   assign upd_owed = pfon_q && has_way_q && (st_q != S_IDLE) && (st_q != S_FIN) && (st_q != S_DONE);
-  assign done = (st_q == S_DONE) && !notify_q && !handoff_q;
+  assign done = (st_q == S_DONE) && !handoff_q;
 
   // response header fields
   always @(*) begin
