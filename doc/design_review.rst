@@ -5,8 +5,9 @@ The plan was reviewed before design work by working concrete cases through
 it: operations meeting on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
-were found on the architecture, and rows R14 to R19 on the plan once the
-protocol rules had been added.
+were found on the architecture, rows R14 to R19 on the plan once the
+protocol rules had been added, and row R20 on the two-port probe filter and
+the early release of evictions.
 
 .. list-table::
    :header-rows: 1
@@ -182,3 +183,17 @@ protocol rules had been added.
        transactions. Credits are exchanged again after it rises, and no flit
        is accepted before.
      - not yet covered
+   * - R20
+     - At the make pnr size (4 eviction entries), four evictions are each
+       released early by a posted write or write-back ahead of them that
+       wrote the victim's way invalid. Each keeps its entry until it reaches
+       the head of its chain, behind a transaction that waits for a read on
+       another line. That read misses in a full set and replays for ever
+       because no eviction entry is free, and the home hangs.
+     - high
+     - An eviction released early leaves its chain at once. Its successor
+       takes its predecessor, or the tail moves back to the predecessor. Its
+       entry is freed without sending anything, and ``trk_ev_retire`` follows
+       in the next cycle.
+     - tracker checker assertions (``a_ev_pool_count``,
+       ``a_pred_holds_line``, ``a_pred_not_handed``), ``trk_evict_pool_hang``

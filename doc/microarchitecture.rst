@@ -166,7 +166,10 @@ allocated on a line that already has a valid entry becomes the tail and
 records its predecessor. An eviction whose handshake falls in the cycle in
 which a request of the same line is decoded is allocated first, and the
 request is chained behind it. Evictions are chained in the same way on the
-victim line. ``FLUSH`` and ``FENCE`` are not chained.
+victim line. ``FLUSH`` and ``FENCE`` are not chained. An eviction released
+early (see `Back-invalidation engine`_) leaves its chain before its turn. Its
+successor then waits for its predecessor instead, or, when it was the tail,
+its predecessor becomes the tail again.
 
 The head hands its line to its successor only when all its work on the line
 is done: its response, its ``RSP_COMP_ACK`` and its probe-filter update, which
@@ -174,7 +177,9 @@ must have passed P1 (``pf_upd_done``). Usually this is when it retires. An
 entry whose speculative read is still outstanding at that point hands the line
 on at once and retires when the read returns. One such hand-off is made per
 cycle. The successor then becomes the head and starts its memory read and
-lookup, and the lookup sees the predecessor's update. Without this rule a
+lookup, and the lookup sees the predecessor's update. An entry that has handed
+its line on no longer matches the line, so a later request on the line does
+not wait for it. Without this rule a
 successor in directed mode could miss a line that the predecessor's requester
 now holds and grant a second exclusive copy. A request answered before its
 eviction is released keeps its line until its own update has passed P1.
@@ -429,13 +434,17 @@ full, so a victim is not taken unless it can be given an entry.
 The eviction entry is chained on the victim line like any request. At its turn
 it looks the victim up (the tag match covers the reserved way), invalidates
 the holders, writes dirty data to memory, writes the way invalid and
-retires. On ``trk_ev_retire`` the engine pulses ``bie_release`` for the
+retires. ``trk_ev_retire`` is pulsed in the cycle after the entry is freed,
+and on it the engine pulses ``bie_release`` for the
 waiting entry, which may then complete and write its reserved way.
 
 An eviction is also released early, when a transaction ahead of it on the
-victim line writes the victim's entry invalid. The tracker then reports the
-eviction as retired to the engine, and the eviction entry completes without
-probing when it reaches the head of its chain.
+victim line writes the victim's entry invalid. The eviction entry then leaves
+its chain at once (see `Line chains`_), sends nothing and is freed, and the
+tracker reports it retired to the engine. Because its entry is not held until
+it would have reached the head of its chain, evictions released early cannot
+fill the pool while they wait behind transactions that need an eviction
+entry themselves.
 
 A reverse decode that fails is logged as ``ERR_DECODE``, and the eviction is
 handed to the tracker with ``bie_ev_noprobe`` set, because the victim's system
