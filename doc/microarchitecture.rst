@@ -290,7 +290,9 @@ The filter takes lookups on ``trk_pf_*`` and updates on ``trk_pf_upd_*``, one
 of each per cycle. Each op enters the queue of its bank, which keeps the ops of
 both ports in acceptance order. An update accepted in the same cycle as a
 lookup of the same bank is queued first, so the lookup sees it. Both ports are
-ready while every bank queue has room for two ops.
+ready while every bank queue has room for two ops. Each bank queue holds four
+ops, enough for 0.9 requests per cycle when each request needs one lookup and
+one update.
 
 Each bank performs one access per cycle. Issue in P1 takes at most one lookup
 and one update per cycle, from different banks, which carries one request per
