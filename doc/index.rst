@@ -19,3 +19,4 @@ lists the cases that shaped the design.
    interface
    microarchitecture
    design_review
+   formal
