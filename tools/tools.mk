@@ -21,8 +21,10 @@ SYNTH_REF = gatesyn ref --top $(TOP) -f $(RTL_F) $(addprefix --lib ,$(ASAP7_RAM_
 # router under the layout flow: $(PNR_FLOW) DESIGN_CONFIG=FILE WORK_HOME=DIR [targets]
 # port delays count from a virtual clock that the router keeps aligned with the clock tree
 PNR_EXE = laypnr
+# the flow drops PNR_ALIGN_VIRTUAL_CLOCKS with the variables that its steps do not know, so a
+# hook after detailed placement turns the alignment on
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
-  NUM_CORES=$(shell nproc) PNR_ALIGN_VIRTUAL_CLOCKS=1
+  NUM_CORES=$(shell nproc) POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_align.tcl
 
 # equivalence of a netlist to the reference: $(EQ_RUN) WORK NETLIST REFERENCE STAGES $(EQ_LIBS)
 EQ_CHECK = eqcheck
