@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# draws mutant lines once with shuf and picks each fault from a fixed operator list
+# usage: dv/mutants/draw.sh COUNT_PER_CLASS [FILES...] >> dv/mutants/mutants.tsv
+set -eu
+count=$1
+shift
+seed_file=$(mktemp)
+trap 'rm -f "$seed_file"' EXIT
+yes velankanni | head -c 65536 >"$seed_file"
+
+# operators in order of preference: old, new
+operators=(
+  '==' '!='
+  '!=' '=='
+  '&&' '||'
+  '||' '&&'
+  ' & ' ' | '
+  ' | ' ' & '
+  "+ 1'b1" "- 1'b1"
+  ' < ' ' <= '
+  ' >= ' ' > '
+  "1'b1;" "1'b0;"
+  "1'b0;" "1'b1;"
+  '(!' '(('
+)
+
+candidates() {
+  grep -n -H -E "==|!=|&&|\|\||[^<]< |>=| & | \| |1'b[01];|\(!" "$@" |
+    grep -v -E ':[0-9]+:\s*(//|input|output|wire|reg|localparam|parameter|integer|`)' |
+    grep -v -E '\$(display|error|fatal)'
+}
+
+pick() {
+  local class=$1
+  shift
+  local pattern='valid|ready|state|grant|busy|credit|pend|hold|stall|empty|full|_en'
+  if [ "$class" = control ]; then
+    candidates "$@" | grep -E "$pattern"
+  else
+    candidates "$@" | grep -v -E "$pattern"
+  fi
+}
+
+for class in control data; do
+  pick "$class" "$@" | shuf -n "$count" --random-source="$seed_file" |
+    while IFS= read -r hit; do
+      file=${hit%%:*}
+      rest=${hit#*:}
+      line=${rest%%:*}
+      text=${rest#*:}
+      for ((i = 0; i < ${#operators[@]}; i += 2)); do
+        old=${operators[i]}
+        new=${operators[i + 1]}
+        if [[ "$text" == *"$old"* ]]; then
+          printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$class" "$old" "$new" "-"
+          break
+        fi
+      done
+    done
+done

@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# applies each mutant in the table to its own copy of the tree and runs the test named for it
+# usage: dv/mutants/run.sh [TABLE]
+set -u
+table=${1:-dv/mutants/mutants.tsv}
+root=build/mutants
+jobs=${MUTANT_JOBS:-$(nproc)}
+mkdir -p "$root"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$root/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv tools Makefile "$dir/"
+
+  # the drawn line must still hold the old text
+  if ! sed -n "${line}p" "$dir/$file" | grep -q -F -- "$old"; then
+    echo "$id NO-RESULT line gone ($file:$line)"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" awk '
+    NR == ENVIRON["LINE"] && !done {
+      i = index($0, ENVIRON["OLD"])
+      if (i > 0) {
+        $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"]))
+        done = 1
+      }
+    }
+    { print }' "$dir/$file" >"$dir/$file.new" && mv "$dir/$file.new" "$dir/$file"
+
+  make -C "$dir" --no-print-directory "run-$test" TEST_DIR=build/test >"$dir/make.log" 2>&1
+  local log=$dir/build/test/$test.log
+  local rc
+  rc=$(cat "$dir/build/test/$test.rc" 2>/dev/null || echo missing)
+
+  # a build error or crash is no result, never a kill
+  if [ -f "$log" ] && [ "$rc" != 0 ] && grep -q -E '^(FAIL |ERROR: )' "$log"; then
+    echo "$id KILLED by $test: $(grep -m1 -E '^(FAIL |ERROR: )' "$log" | cut -c1-100)"
+  elif [ -f "$log" ] && [ "$rc" = 0 ] && grep -q '^PASS ' "$log"; then
+    echo "$id SURVIVED $test"
+  else
+    echo "$id NO-RESULT $test (exit $rc)"
+  fi
+}
+export -f run_one
+export root
+
+grep -v -E '^(#|id\b)' "$table" | awk -F '\t' 'NF >= 7 { print }' |
+  while IFS=$'\t' read -r id file line class old new test; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done |
+  xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ >"$root/results.txt"
+
+sort -n "$root/results.txt"
+killed=$(grep -c ' KILLED ' "$root/results.txt")
+other=$(grep -v -c ' KILLED ' "$root/results.txt")
+waived=$(grep -c -E '^# waived' "$table")
+echo "$killed killed, $other not killed, $waived waived"
+[ "$other" -le "$waived" ]
