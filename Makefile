@@ -55,6 +55,10 @@ pnr:
 	$(EQ_RUN) $(PNR_DIR)/equiv $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/stages \
 	  $(EQ_LIBS)
 
+# mutants: each drawn fault in its own copy of the tree, against the test named for it
+mutants:
+	bash dv/mutants/run.sh
+
 clean:
 	rm -rf $(BUILD)
 

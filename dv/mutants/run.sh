@@ -8,15 +8,18 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$root"
 
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 source=$7
   local dir=$root/$id
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv tools Makefile "$dir/"
 
-  # the drawn line must still hold the old text
-  if ! sed -n "${line}p" "$dir/$file" | grep -q -F -- "$old"; then
-    echo "$id NO-RESULT line gone ($file:$line)"
+  # the drawn line is found by its text, since edits above it move its number
+  if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')" != "$source" ]; then
+    line=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$dir/$file") | head -n 1 | cut -d: -f1)
+  fi
+  if [ -z "$line" ] || ! sed -n "${line}p" "$dir/$file" | grep -q -F -- "$old"; then
+    echo "$id NO-RESULT line gone ($file)"
     return
   fi
   OLD="$old" NEW="$new" LINE="$line" awk '
@@ -46,11 +49,11 @@ run_one() {
 export -f run_one
 export root
 
-grep -v -E '^(#|id\b)' "$table" | awk -F '\t' 'NF >= 7 { print }' |
-  while IFS=$'\t' read -r id file line class old new test; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+grep -v -E '^(#|id\b)' "$table" | awk -F '\t' 'NF >= 8 { print }' |
+  while IFS=$'\t' read -r id file line class old new test source; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$source"
   done |
-  xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ >"$root/results.txt"
+  xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >"$root/results.txt"
 
 sort -n "$root/results.txt"
 killed=$(grep -c ' KILLED ' "$root/results.txt")
