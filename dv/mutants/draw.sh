@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
 # draws mutant lines once with shuf and picks each fault from a fixed operator list
-# usage: dv/mutants/draw.sh COUNT_PER_CLASS [FILES...] >> dv/mutants/mutants.tsv
+# usage: dv/mutants/draw.sh CONTROL_COUNT DATA_COUNT [FILES...] >> dv/mutants/mutants.tsv
+# lines already in the table are not drawn again
 set -eu
-count=$1
-shift
+control_count=$1
+data_count=$2
+shift 2
+table=dv/mutants/mutants.tsv
 seed_file=$(mktemp)
 trap 'rm -f "$seed_file"' EXIT
 yes velankanni | head -c 65536 >"$seed_file"
@@ -21,13 +24,20 @@ operators=(
   ' >= ' ' > '
   "1'b1;" "1'b0;"
   "1'b0;" "1'b1;"
-  '(!' '(('
+  '(!' '('
 )
 
 candidates() {
   grep -n -H -E "==|!=|&&|\|\||[^<]< |>=| & | \| |1'b[01];|\(!" "$@" |
     grep -v -E ':[0-9]+:\s*(//|input|output|wire|reg|localparam|parameter|integer|`)' |
-    grep -v -E '\$(display|error|fatal)'
+    grep -v -E '\$(display|error|fatal)' |
+    while IFS= read -r hit; do
+      file=${hit%%:*}
+      rest=${hit#*:}
+      if ! awk -F '\t' -v f="$file" -v l="${rest%%:*}" '$2 == f && $3 == l { found = 1 } END { exit !found }' "$table" 2>/dev/null; then
+        printf '%s\n' "$hit"
+      fi
+    done
 }
 
 pick() {
@@ -42,6 +52,8 @@ pick() {
 }
 
 for class in control data; do
+  count=$control_count
+  [ "$class" = data ] && count=$data_count
   pick "$class" "$@" | shuf -n "$count" --random-source="$seed_file" |
     while IFS= read -r hit; do
       file=${hit%%:*}
