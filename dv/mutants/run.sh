@@ -56,8 +56,20 @@ grep -v -E '^(#|id\b)' "$table" | awk -F '\t' 'NF >= 8 { print }' |
   xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >"$root/results.txt"
 
 sort -n "$root/results.txt"
-killed=$(grep -c ' KILLED ' "$root/results.txt")
-other=$(grep -v -c ' KILLED ' "$root/results.txt")
-waived=$(grep -c -E '^# waived' "$table")
-echo "$killed killed, $other not killed, $waived waived"
-[ "$other" -le "$waived" ]
+
+# a survivor passes only when waived in the table or listed as a known issue; no result never passes
+known=dv/tests/known_issues.txt
+killed=0
+excused=0
+failed=0
+while read -r id verdict _; do
+  if [ "$verdict" = KILLED ]; then
+    killed=$((killed + 1))
+  elif [ "$verdict" = SURVIVED ] && { grep -q "^# waived $id:" "$table" || grep -q "^mutant-$id[[:space:]]" "$known"; }; then
+    excused=$((excused + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done <"$root/results.txt"
+echo "$killed killed, $excused survived as waived or known issues, $failed failed"
+[ "$failed" -eq 0 ]
