@@ -22,6 +22,7 @@ $(1)_TOP := $(7)
 endef
 
 $(eval $(call add_test,apb,apb,1,,$(SMALL)))
+$(eval $(call add_test,apb_decode,apb_decode,1,,$(SMALL)))
 $(eval $(call add_test,smoke,smoke,1,,$(SMALL)))
 $(eval $(call add_test,coherent_broadcast,coherent_broadcast,1,,$(SMALL)))
 $(eval $(call add_test,coherent_warmup,coherent_warmup,1,,$(SMALL)))

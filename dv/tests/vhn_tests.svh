@@ -604,6 +604,31 @@ task automatic t_apb();
   step(0, OP_LOAD, L(0));
 endtask
 
+// addresses outside the register map: gaps, the top of the space and unaligned offsets
+task automatic t_apb_decode();
+  logic [11:0] outside[$] = '{12'h00c, 12'h024, 12'h040, 12'h07c, 12'h0a0, 12'h150, 12'h3f0, 12'hffc,
+                              12'h001, 12'h002, 12'h003, 12'h006, 12'h009, 12'h00b, 12'h016, 12'h03d};
+  logic [31:0] v;
+  bit err;
+  apb.write_ok(REG_CTRL, 32'h1);
+  foreach (outside[i]) begin
+    apb.read(outside[i], v, err);
+    if (!err) tb_error($sformatf("read of unmapped address %h accepted", outside[i]));
+    if (v != 0) tb_error($sformatf("refused read of %h returned %h", outside[i], v));
+    apb.write(outside[i], 32'h2, err);
+    if (!err) tb_error($sformatf("write to unmapped address %h accepted", outside[i]));
+  end
+
+  // nothing written, and the neighbours still answer
+  apb.read_ok(REG_CTRL, v);
+  if (v != 32'h1) tb_error($sformatf("CTRL reads %h after refused writes", v));
+  apb.read_ok(REG_ID, v);
+  if (v != VHN_ID_VALUE) tb_error($sformatf("ID %h", v));
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v != 0) tb_error($sformatf("ERR_COUNT %h after refused accesses", v));
+  apb.write_ok(REG_CTRL, 32'h0);
+endtask
+
 // longest run of cycles with requests waiting and no REQ credit returned on any port
 int gap_now;
 int gap_max;
@@ -826,6 +851,7 @@ task automatic run_test(string name);
   case (name)
     "smoke": t_smoke();
     "apb": t_apb();
+    "apb_decode": t_apb_decode();
     "coherent_broadcast": t_coherent_broadcast();
     "coherent_warmup": t_coherent_warmup();
     "coherent_directed": t_coherent_directed();
