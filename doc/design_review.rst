@@ -25,7 +25,7 @@ the early release of evictions.
      - high
      - A reservation excludes the way from free-way and victim choice only.
        The tag match covers every valid way.
-     - not yet covered
+     - ``pf_evict`` (a reserved way still matches), ``evict_full_set``
    * - R2
      - An O owner writes back while a read shared probes the line. The owner
        answers with the data, the reader gets it in S, the pulled write-back
@@ -34,7 +34,7 @@ the early release of evictions.
      - A probe that finds a pending write-back is answered as state I with
        data. The probing transaction writes the data to memory unless its
        requester is granted M, and removes the socket from the entry.
-     - not yet covered
+     - ``wb_cross`` (read shared, read exclusive and non-coherent read crossing a held write-back)
    * - R3
      - An upgrade chained behind a read exclusive that invalidated its copy
        reaches the head with no memory read and no data to return.
@@ -42,7 +42,7 @@ the early release of evictions.
      - In directed mode an upgrade whose requester is no longer listed reads
        memory and completes as a read exclusive. In broadcast and warm-up
        modes an upgrade always reads memory and returns data.
-     - not yet covered
+     - ``upgrade_chain`` in broadcast and directed modes
    * - R4
      - An atomic's pulled operands and the old line share one data slot, so
        one overwrites the other and the response loses the old value.
@@ -50,14 +50,14 @@ the early release of evictions.
      - Partial writes and atomics pull only when the old line is in the slot
        and a write-buffer line is reserved. The result goes to the write
        buffer, and the slot keeps the old line as the response.
-     - not yet covered
+     - ``atomics`` (uncached, after a store by another socket, back to back on one line), ``nc``
    * - R5
      - Two writes of one line are on AXI at once with different IDs. The
        memory completes the younger first and keeps the older data.
      - high
      - At most one write per line is on AXI. A newer write waits for the
        older one's B response, and reads forward the newest buffered data.
-     - not yet covered
+     - ``axi_reorder``
    * - R6
      - A departing socket has a write-back queued behind an atomic. The home
        stops taking its requests before the flush, so the write-back is never
@@ -66,7 +66,7 @@ the early release of evictions.
      - The departing socket's requests are accepted until flush done has
        arrived and its REQ buffer is empty. Later requests get error
        responses.
-     - not yet covered
+     - not yet covered: socket removal is not built
    * - R7
      - A double-bit error in the tag of a live entry in directed mode. The way
        is written invalid, the line is cached with no entry, and a later read
@@ -75,7 +75,7 @@ the early release of evictions.
      - The home switches to broadcast at once (a warm-up ends in broadcast)
        and returns to directed mode only through warm-up. Logged as fatal,
        sync flood if enabled.
-     - not yet covered
+     - ``pf_ecc`` covers detection in the probe filter; the switch to broadcast is not covered, because a double-bit error cannot be injected at the top-level ports
    * - R8
      - A socket's link goes down during warm-up before it answers flush done.
        Its answer is counted and the home enters directed mode while that
@@ -83,7 +83,7 @@ the early release of evictions.
      - high
      - Warm-up ends in broadcast mode and the loss is handled as a removal
        without flush, which is a fatal error.
-     - not yet covered
+     - not yet covered: link-down termination is not built (``link_down`` is a known issue)
    * - R9
      - Under full load on a full filter every miss needs an eviction. Normal
        evictions win every freed eviction entry and the way-disable sweep
@@ -91,7 +91,7 @@ the early release of evictions.
      - high
      - The sweep borrows up to 32 general entries as they free. Normal
        evictions keep the 20 eviction entries.
-     - not yet covered
+     - not yet covered: the way-disable sweep is not built (``way_disable`` is a known issue)
    * - R10
      - The home is reset in mid-traffic while sockets hold lines, leaves reset
        in directed mode with a cleared filter, and grants a stale line
@@ -99,14 +99,14 @@ the early release of evictions.
      - high
      - The home leaves reset in broadcast mode. Directed mode is reached only
        through warm-up.
-     - not yet covered
+     - ``reset_mid`` (a known issue: the memory-path checker fires after the reset)
    * - R11
      - A 32-line single-port write buffer needs a write and a read per line,
        so it moves at most half a line per cycle.
      - medium
      - 64 lines in 4 single-port banks, with new lines steered away from busy
        banks.
-     - not yet covered
+     - not yet covered by a committed test
    * - R12
      - An epoch switch that drains the tracker stops acceptance for over 100
        cycles, and a request decoded under the old epoch can still be
@@ -115,14 +115,14 @@ the early release of evictions.
      - The arbiter is held only until the decode stages are empty. Entries
        keep their decode epoch, and the flip acts as a fence on every
        source's posted writes.
-     - not yet covered
+     - ``epoch_switch`` (order and acceptance gap)
    * - R13
      - Warm-up is accepted with every way disabled, after which every miss
        replays its lookup forever.
      - medium
      - Warm-up is refused unless at least one way is enabled, and the last
        way cannot be disabled in directed mode.
-     - not yet covered
+     - ``apb`` (warm-up refused with no way enabled)
    * - R14
      - Directed mode, full set. A read T of line N is allocated, then posted
        writes P1 to N and P2 to V of one source and stream. T picks V as
@@ -135,7 +135,7 @@ the early release of evictions.
        its order wait, and only its pull and write wait. An eviction is
        released as soon as a transaction ahead of it writes the victim's
        entry invalid, and then completes without probing.
-     - not yet covered
+     - ``trk_evict_pool_hang``; the one-way route is ``one_way``, a known issue; the posted-write route waits for posted-write ordering
    * - R15
      - Broadcast mode. A holds X modified with v1, B reads it shared, so A is
        O with v1 and memory has v0. A upgrades, the home reads memory and
@@ -144,7 +144,7 @@ the early release of evictions.
      - A requester whose copy is still valid when the upgrade's data arrives
        keeps its own data and takes only the M state. It installs the data
        only if a probe invalidated its copy meanwhile.
-     - not yet covered
+     - ``upgrade_chain`` (upgrade by a dirty owner)
    * - R16
      - Broadcast mode. A's dirty write-back of X waits for a REQ credit. A
        read exclusive by B takes A's data and B writes v2. A read by C probes
@@ -153,7 +153,7 @@ the early release of evictions.
      - high
      - A socket that has given its write-back data to a probe or a pull
        answers later probes of the line as state I without data.
-     - not yet covered
+     - ``wb_cross``
    * - R17
      - Flush done travels on RSP and write-backs on REQ. A socket sends flush
        done while a write-back still waits for a credit. Warm-up enters
@@ -162,7 +162,7 @@ the early release of evictions.
      - high
      - A socket sends flush done only after the home has answered every
        write-back and clean eviction notice of the flush with done.
-     - not yet covered
+     - ``flush_order``
    * - R18
      - Socket 1's core holds X modified and its host bridge writes X. The
        requester is not probed, the bytes merge into stale memory, and the
@@ -171,7 +171,7 @@ the early release of evictions.
      - high
      - Non-coherent reads, writes and atomics probe the requesting socket as
        well, in every mode. Only cache requests exclude the requester.
-     - not yet covered
+     - ``nc`` (the requester's own cache is probed)
    * - R19
      - After a reset of the home alone, a socket that still holds 8 credits
        receives 8 more and overflows the REQ buffer, and an acknowledgment
@@ -182,7 +182,7 @@ the early release of evictions.
        their credits toward the home and discard every message of the old
        transactions. Credits are exchanged again after it rises, and no flit
        is accepted before.
-     - not yet covered
+     - ``reset_mid`` (a known issue, see R10)
    * - R20
      - At the make pnr size (4 eviction entries), four evictions are each
        released early by a posted write or write-back ahead of them that
