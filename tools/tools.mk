@@ -4,6 +4,9 @@
 SIM_RUN = poppy sim --check on
 SIM_LINT = poppy sim --lint-only
 
+# every register and memory of the design starts from a random two-state value: $(call SIM_RANDOM_INIT,SEED)
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(TOP)
+
 # synthesis elaboration check; the RAM macros are declared by their ports alone
 ELAB_CHECK = gatesyn lint --rules chip --no-latches --ours syn/fakeram_ports.v --empty-blackboxes
 SYNTH = gatesyn
