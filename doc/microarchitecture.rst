@@ -441,7 +441,10 @@ and on it the engine pulses ``bie_release`` for the
 waiting entry, which may then complete and write its reserved way.
 
 An eviction is also released early, when a transaction ahead of it on the
-victim line writes the victim's entry invalid. The eviction entry then leaves
+victim line writes the victim's entry invalid, or looks the victim line up and
+does not find it. The second case covers a victim written invalid after the
+waiter's lookup read it but before the eviction was chained, which the update
+alone cannot release. The eviction entry then leaves
 its chain at once (see `Line chains`_), sends nothing and is freed, and the
 tracker reports it retired to the engine. Because its entry is not held until
 it would have reached the head of its chain, evictions released early cannot
@@ -665,7 +668,9 @@ Two waits could close a cycle, and both are broken by rule:
   and finishes. If one of them writes the victim's entry invalid (a clean-up
   by a write-back, a non-coherent write or an atomic), a later transaction on
   the victim line could miss, need the reserved way and replay forever. The
-  eviction is therefore released as soon as the victim's entry is invalid.
+  eviction is therefore released as soon as the victim's entry is invalid,
+  that is on the invalidating update or on a lookup of the victim line that
+  misses.
 * A posted write in the order wait would otherwise hold its line, and an
   eviction chained behind it, while its predecessor waits on a transaction
   that waits for that eviction. A posted write therefore does its lookup,

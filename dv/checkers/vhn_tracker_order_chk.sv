@@ -18,6 +18,8 @@ module vhn_tracker_order_chk #(
   localparam integer EV_LO = TRK_N - TRK_EV_N;
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_CHAIN = 5'd1;
+  localparam [4:0] S_ISSUE = 5'd2;
+  localparam [4:0] S_LOOK = 5'd3;
 
   // entry view
   logic [TRK_N-1:0] on_line;
@@ -88,19 +90,22 @@ module vhn_tracker_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (had_line_q & ~on_line & busy) == '0);
 
   // no entry stays without end in a state of its own work
+  // A replayed lookup returns to S_ISSUE, so the lookup and its replays count as one state.
   for (genvar g = 0; g < TRK_N; g++) begin : g_dwell
+    logic [4:0] phase;
     logic [4:0] state_q;
     int dwell_q;
     int dwell;
 
-    assign dwell = (state[g] == state_q) ? dwell_q + 1 : 0;
+    assign phase = (state[g] == S_LOOK) ? S_ISSUE : state[g];
+    assign dwell = (phase == state_q) ? dwell_q + 1 : 0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q <= S_IDLE;
         dwell_q <= 0;
       end else begin
-        state_q <= state[g];
+        state_q <= phase;
         dwell_q <= dwell;
       end
     end

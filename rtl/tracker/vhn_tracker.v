@@ -573,6 +573,7 @@ module vhn_tracker #(
   wire [PF_WAY_W-1:0] r_way;
   wire r_evict;
   wire r_ev_miss;
+  wire r_absent;
   wire r_upg_data;
   wire [NUM_SOCKETS-1:0] r_listed;
   wire [1:0] r_lst_state;
@@ -626,6 +627,7 @@ module vhn_tracker #(
       .r_way(r_way),
       .r_evict(r_evict),
       .r_ev_miss(r_ev_miss),
+      .r_absent(r_absent),
       .r_upg_data(r_upg_data),
       .r_listed(r_listed),
       .r_lst_state(r_lst_state),
@@ -792,13 +794,43 @@ module vhn_tracker #(
     inval_way_q   <= trk_pf_upd_way;
   end
 
+  // a lookup that finds its line absent, compared a cycle later
+  // The victim can be written invalid after the waiter read it but before its eviction is chained,
+  // so the update alone does not release it. A head that then misses would replay for ever.
+  reg absent_valid_q;
+  reg [LOCAL_LINE_W-1:0] absent_lline_q;
+  reg [LOCAL_LINE_W-1:0] absent_lline;
+  integer a;
+
+  always @(*) begin
+    absent_lline = {LOCAL_LINE_W{1'b0}};
+    for (a = 0; a < TRK_N; a = a + 1) begin
+      if (r_vec[a]) begin
+        absent_lline = absent_lline | ent_lline[a*LOCAL_LINE_W+:LOCAL_LINE_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      absent_valid_q <= 1'b0;
+    end else begin
+      absent_valid_q <= (r_vec != {TRK_N{1'b0}}) && r_absent;
+    end
+  end
+
+  always @(posedge clk) begin
+    absent_lline_q <= absent_lline;
+  end
+
   integer v;
   always @(*) begin
     ev_gone = {TRK_N{1'b0}};
     for (v = EV_LO; v < TRK_N; v = v + 1) begin
-      ev_gone[v] = inval_valid_q && ent_chained[v] &&
+      ev_gone[v] = ent_chained[v] && ((inval_valid_q &&
           (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == inval_lline_q) &&
-          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q);
+          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q)) || (absent_valid_q &&
+          (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == absent_lline_q)));
     end
   end
 

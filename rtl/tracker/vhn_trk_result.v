@@ -33,6 +33,7 @@ module vhn_trk_result #(
     r_way,
     r_evict,
     r_ev_miss,
+    r_absent,
     r_upg_data,
     r_listed,
     r_lst_state,
@@ -96,6 +97,7 @@ module vhn_trk_result #(
   output wire [PF_WAY_W-1:0] r_way;
   output wire r_evict;
   output wire r_ev_miss;
+  output wire r_absent;
   output wire r_upg_data;
   output wire [NUM_SOCKETS-1:0] r_listed;
   output wire [1:0] r_lst_state;
@@ -226,6 +228,7 @@ module vhn_trk_result #(
   assign r_way = r_way_q;
   assign r_evict = (r_result_q == PFR_EVICT);
   assign r_ev_miss = r_is_ev && !r_hit && !r_uerr_q;
+  assign r_absent = !r_hit && !r_uerr_q;
   assign r_listed = r_known ? ((r_sharers_q & ~r_owner_oh) | r_owner_oh) : {NUM_SOCKETS{1'b0}};
   assign r_lst_state = r_known ? r_state_q : PFS_I;
   assign r_lst_owner = r_owner_q;
