@@ -312,16 +312,22 @@ module vhn_mem_chk #(
   longint performed_q[logic [LOCAL_LINE_W-1:0]];
   bit buffered_q[logic [LOCAL_LINE_W-1:0]];
 
-  always @(posedge clk) begin
-    if (mwr_fire) wr_line_q[trk_mwr_tid] <= trk_mwr_lline;
-    if (aio_fire) wr_line_q[aio_mwr_tid] <= aio_mwr_lline;
-    if (rst_n && mem_wr_done_valid) begin
-      performed_q[wr_line_q[mem_wr_done_tid]] = now_q;
-      buffered_q[wr_line_q[mem_wr_done_tid]]  = 1'b1;
-    end
-    if (rst_n && b_fire && aw_open_q[m_axi_bid] && performed_q.exists(aw_line_q[m_axi_bid])) begin
-      if (aw_time_q[m_axi_bid] > performed_q[aw_line_q[m_axi_bid]]) begin
-        buffered_q[aw_line_q[m_axi_bid]] = 1'b0;
+  // a reset of the home empties the write buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      performed_q.delete();
+      buffered_q.delete();
+    end else begin
+      if (mwr_fire) wr_line_q[trk_mwr_tid] <= trk_mwr_lline;
+      if (aio_fire) wr_line_q[aio_mwr_tid] <= aio_mwr_lline;
+      if (mem_wr_done_valid) begin
+        performed_q[wr_line_q[mem_wr_done_tid]] = now_q;
+        buffered_q[wr_line_q[mem_wr_done_tid]]  = 1'b1;
+      end
+      if (b_fire && aw_open_q[m_axi_bid] && performed_q.exists(aw_line_q[m_axi_bid])) begin
+        if (aw_time_q[m_axi_bid] > performed_q[aw_line_q[m_axi_bid]]) begin
+          buffered_q[aw_line_q[m_axi_bid]] = 1'b0;
+        end
       end
     end
   end
