@@ -99,7 +99,7 @@ the early release of evictions.
      - high
      - The home leaves reset in broadcast mode. Directed mode is reached only
        through warm-up.
-     - ``reset_mid`` (a known issue: the memory-path checker fires after the reset)
+     - ``reset_mid`` (reset in mid-traffic in directed mode, then reads of the lines held before it)
    * - R11
      - A 32-line single-port write buffer needs a write and a read per line,
        so it moves at most half a line per cycle.
@@ -135,7 +135,7 @@ the early release of evictions.
        its order wait, and only its pull and write wait. An eviction is
        released as soon as a transaction ahead of it writes the victim's
        entry invalid, and then completes without probing.
-     - ``trk_evict_pool_hang``; the one-way route is ``one_way``, a known issue; the posted-write route waits for posted-write ordering
+     - ``trk_evict_pool_hang``, ``one_way`` (random traffic with one enabled way); the posted-write route waits for posted-write ordering, which is not built
    * - R15
      - Broadcast mode. A holds X modified with v1, B reads it shared, so A is
        O with v1 and memory has v0. A upgrades, the home reads memory and
@@ -182,7 +182,7 @@ the early release of evictions.
        their credits toward the home and discard every message of the old
        transactions. Credits are exchanged again after it rises, and no flit
        is accepted before.
-     - ``reset_mid`` (a known issue, see R10)
+     - ``reset_mid`` (restart handshake and an access in the first cycle after reset)
    * - R20
      - At the make pnr size (4 eviction entries), four evictions are each
        released early by a posted write or write-back ahead of them that
