@@ -77,9 +77,14 @@ module vhn_atomic_io_chk (
   wire dr_fire = aio_dr_valid && dbuf_aio_rready;
   wire mwr_fire = aio_mwr_valid && mem_aio_ready;
 
-  // nothing is accepted or offered in reset, once a clock edge has passed in it
+  // a flop whose reset net starts low sees no falling edge in simulation and is cleared only by the
+  // first clock edge, so the reset check starts after one edge in reset
+  bit reset_seen_q = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen_q <= 1'b1;
+
+  // nothing is accepted or offered in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(aio_ing_ready || aio_dr_valid || aio_mwr_valid ||
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !(aio_ing_ready || aio_dr_valid || aio_mwr_valid ||
       aio_done_valid));
 
   // handshakes

@@ -174,9 +174,14 @@ module vhn_mem_chk #(
   wire aio_fire = aio_mwr_valid && mem_aio_ready;
   wire dw_fire = mem_dw_valid && dbuf_mem_wready;
 
-  // nothing is accepted or offered in reset, once a clock edge has passed in it
+  // a flop whose reset net starts low sees no falling edge in simulation and is cleared only by the
+  // first clock edge, so the reset check starts after one edge in reset
+  bit reset_seen_q = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen_q <= 1'b1;
+
+  // nothing is accepted or offered in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(mem_mrd_ready || mem_mwr_ready || mem_rsv_ready ||
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !(mem_mrd_ready || mem_mwr_ready || mem_rsv_ready ||
       mem_aio_ready || m_axi_rready || m_axi_bready || m_axi_arvalid || m_axi_awvalid ||
       m_axi_wvalid || mem_dw_valid || mem_dr_valid));
 

@@ -105,13 +105,19 @@ module vhn_top_port_chk (
   input logic pslverr;
   input logic home_ready;
 
+  // a flop whose reset net starts low sees no falling edge in simulation and is cleared only by the
+  // first clock edge, so the reset checks start after one edge in reset
+  bit reset_seen_q = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen_q <= 1'b1;
+  wire in_reset = reset_seen_q && !rst_n;
+
   // nothing moves on a port while the logic behind it is in reset
-  a_no_probe_in_reset : assert property (@(posedge clk) !rst_n |-> !(|prb_out_valid));
-  a_no_rsp_in_reset : assert property (@(posedge clk) !rst_n |-> !(|rsp_out_valid));
-  a_no_credit_in_reset : assert property (@(posedge clk) !rst_n |-> !(|req_in_credit) && !(|rsp_in_credit));
+  a_no_probe_in_reset : assert property (@(posedge clk) in_reset |-> !(|prb_out_valid));
+  a_no_rsp_in_reset : assert property (@(posedge clk) in_reset |-> !(|rsp_out_valid));
+  a_no_credit_in_reset : assert property (@(posedge clk) in_reset |-> !(|req_in_credit) && !(|rsp_in_credit));
   a_no_axi_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
-  a_not_ready_in_reset : assert property (@(posedge clk) !rst_n |-> !home_ready);
+  assert property (@(posedge clk) in_reset |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+  a_not_ready_in_reset : assert property (@(posedge clk) in_reset |-> !home_ready);
 
   // the home drives no valid and returns no credit until it is ready
   a_no_out_before_ready :

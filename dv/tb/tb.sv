@@ -20,6 +20,7 @@ module tb #(
 
   always #1.25 clk = ~clk;
   always @(negedge clk) cycle++;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // socket ports
   wire [NUM_PORTS-1:0] req_in_valid;

@@ -64,15 +64,16 @@ module vhn_link_bfm (
     rsp_out_credit <= 1'b0;
     link_up <= !link_down[port];
 
-    // restart: a home that left ready forgets every credit and message
-    if (!home_ready) begin
+    // restart: a home that left ready forgets every credit and message; before the first edge in
+    // reset the home's outputs are only the start values of its flops
+    if (!home_ready || !reset_seen) begin
       if (was_ready) port_restart(port);
       was_ready = 0;
       req_credits = 0;
       rsp_credits = 0;
       prb_home_credits = 0;
       rsp_home_credits = 0;
-      if (prb_out_valid || rsp_out_valid) tb_error($sformatf("port %0d: home sent a flit while not ready", port));
+      if (reset_seen && (prb_out_valid || rsp_out_valid)) tb_error($sformatf("port %0d: home sent a flit while not ready", port));
     end else begin
       was_ready = 1;
 

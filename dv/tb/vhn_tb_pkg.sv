@@ -163,6 +163,7 @@ package vhn_tb_pkg;
   int errors = 0;
   int warnings = 0;
   bit tx_stop = 0;
+  bit reset_seen = 0;
 
   // channels between socket models and link models
   flit_t req_txq[NUM_PORTS][$];
