@@ -10,6 +10,18 @@ mkdir -p "$root"
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 source=$7
   local dir=$root/$id
+
+  # an equivalent mutant reruns its proof in place of a test
+  if [[ $test == "equivalent, proved by "* ]]; then
+    mkdir -p "$root/equiv"
+    if bash "${test#equivalent, proved by }" "$id" >"$root/equiv/$id.log" 2>&1; then
+      echo "$id EQUIVALENT ${test#equivalent, proved by }"
+    else
+      echo "$id NO-RESULT proof failed ($root/equiv/$id.log)"
+    fi
+    return
+  fi
+
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv tools Makefile "$dir/"
@@ -60,16 +72,19 @@ sort -n "$root/results.txt"
 # a survivor passes only when waived in the table or listed as a known issue; no result never passes
 known=dv/tests/known_issues.txt
 killed=0
+equivalent=0
 excused=0
 failed=0
 while read -r id verdict _; do
   if [ "$verdict" = KILLED ]; then
     killed=$((killed + 1))
+  elif [ "$verdict" = EQUIVALENT ]; then
+    equivalent=$((equivalent + 1))
   elif [ "$verdict" = SURVIVED ] && { grep -q "^# waived $id:" "$table" || grep -q "^mutant-$id[[:space:]]" "$known"; }; then
     excused=$((excused + 1))
   else
     failed=$((failed + 1))
   fi
 done <"$root/results.txt"
-echo "$killed killed, $excused survived as waived or known issues, $failed failed"
+echo "$killed killed, $equivalent proved equivalent, $excused survived as waived or known issues, $failed failed"
 [ "$failed" -eq 0 ]
