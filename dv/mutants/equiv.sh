@@ -1,0 +1,149 @@
+#!/usr/bin/env bash
+# proves a mutant equivalent to the original RTL: dv/mutants/equiv.sh ID
+# loop-bound and default-value mutants are compared by eqy with matched registers as cut points;
+# reset-value and state mutants by a miter of both modules from reset, closed by PDR
+set -eu
+id=$1
+table=dv/mutants/mutants.tsv
+work=build/mutants/equiv/$id
+row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "no row $id"; exit 2; }
+IFS=$'\t' read -r _ file line _ old new _ source <<<"$row"
+
+# module, parameters, the files it needs and any outputs left out of the comparison
+ignore=""
+state=""
+files=$file
+case $id in
+  M17) top=vhn_databuf params="TRK_N=16" method=eqy files="$file rtl/common/vhn_rr_arb.v rtl/common/vhn_ram_sp.v" ;;
+  M25 | M35) top=vhn_atomic_io params="TRK_N=32" method=eqy ;;
+  M28) top=vhn_reconfig params="" method=eqy ;;
+  M03) top=vhn_trk_entry params="" method=pdr state=evict_q ;;
+  M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q ;;
+  M33) top=vhn_reconfig params="" method=pdr state=aborting_q ;;
+  # vhn_tracker leaves upd_owed unconnected, so the entry is compared without it
+  M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed ;;
+  *) echo "no proof set up for $id"; exit 2 ;;
+esac
+
+rm -rf "$work"
+mkdir -p "$work/gate"
+cp "$file" "$work/gate/"
+mutated=$work/gate/$(basename "$file")
+n=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$file") | head -n 1 | cut -d: -f1)
+OLD="$old" NEW="$new" LINE="$n" awk '
+  NR == ENVIRON["LINE"] { i = index($0, ENVIRON["OLD"]); $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"])) }
+  { print }' "$file" >"$mutated.new"
+mv "$mutated.new" "$mutated"
+diff "$file" "$mutated" || true
+
+gold_files=$(for f in $files; do echo "$PWD/$f"; done | tr '\n' ' ')
+gate_files=$(echo "$gold_files" | sed "s|$PWD/$file|$PWD/$mutated|")
+chparam=""
+for p in $params; do chparam="$chparam chparam -set ${p%%=*} ${p#*=} $top;"; done
+read_cmd="read_verilog -sv -I$PWD/rtl/include"
+macros="read_verilog -lib $PWD/syn/fakeram_ports.v"
+
+if [ "$method" = eqy ]; then
+  cat >"$work/$id.eqy" <<EQY
+[gold]
+$macros
+$read_cmd $gold_files
+$chparam
+prep -top $top
+memory_map
+
+[gate]
+$macros
+$read_cmd $gate_files
+$chparam
+prep -top $top
+memory_map
+
+[strategy sat]
+use sat
+depth 5
+EQY
+  # a default that only exists for an out-of-range index, or a loop variable, is not matched as a net
+  case $id in
+    M17) nets="*.r" ;;
+    M25 | M35) nets="arr_wide arr_atomic" ;;
+    *) nets="" ;;
+  esac
+  if [ -n "$nets" ]; then
+    printf '\n[match %s]\n' "$top" >>"$work/$id.eqy"
+    for net in $nets; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$net" "$net" >>"$work/$id.eqy"; done
+  fi
+  (cd "$work" && eqy -j 4 -f "$id.eqy" >eqy.log 2>&1) || { tail -20 "$work/eqy.log"; echo "$id not proved"; exit 1; }
+  grep -q "DONE (PASS" "$work/eqy.log" || { tail -20 "$work/eqy.log"; echo "$id not proved"; exit 1; }
+  echo "$id equivalent"
+  exit 0
+fi
+
+# miter from reset: every input free except reset, which is asserted in the second cycle.
+# every register but the mutated one is compared too, and the two copies are assumed equal
+# in the first cycle only, because registers without reset would otherwise start apart
+drop="flatten; memory_map; opt_clean; expose -dff w:*"
+[ -z "$state" ] || drop="flatten; memory_map; opt_clean; expose -dff w:* w:$state %d"
+# x constants become zero alike in both copies, since the model checker takes no x
+drop="$drop; setundef -zero"
+[ -z "$ignore" ] || drop="$drop; delete -port w:$ignore"
+cat >"$work/top.sv" <<'SV'
+module top (
+    input wire clk,
+    input wire rst_n
+);
+  reg [1:0] cycle = 2'd0;
+  always @(posedge clk) if (cycle != 2'd2) cycle <= cycle + 2'd1;
+
+  wire trigger;
+  miter m (
+      .in_clk  (clk),
+      .in_rst_n(rst_n && cycle != 2'd1),
+      .trigger (trigger)
+  );
+  always @(*) if (cycle == 2'd0) assume (!trigger);
+endmodule
+SV
+cat >"$work/$id.sby" <<SBY
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+$macros
+$read_cmd $gold_files
+$chparam
+prep -top $top
+$drop
+flatten
+rename $top gold
+design -stash gold
+$macros
+$read_cmd $gate_files
+$chparam
+prep -top $top
+$drop
+flatten
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+delete -port miter/w:in_* miter/w:in_clk miter/w:in_rst_n %u %d
+setundef -undriven -anyseq
+read_verilog -formal top.sv
+hierarchy -top top
+flatten
+prep -top top
+setundef -zero
+
+[files]
+top.sv
+SBY
+(cd "$work" && sby -f "$id.sby" >sby.log 2>&1) || { tail -20 "$work/sby.log"; echo "$id not proved"; exit 1; }
+grep -q "DONE (PASS" "$work/sby.log" || { tail -20 "$work/sby.log"; echo "$id not proved"; exit 1; }
+echo "$id equivalent"
