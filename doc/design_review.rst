@@ -6,8 +6,8 @@ it: operations meeting on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
-protocol rules had been added, and row R20 on the two-port probe filter and
-the early release of evictions.
+protocol rules had been added, and rows R20 and R21 on the two-port probe
+filter and the early release of evictions.
 
 .. list-table::
    :header-rows: 1
@@ -197,3 +197,17 @@ the early release of evictions.
        in the next cycle.
      - tracker checker assertions (``a_ev_pool_count``,
        ``a_pred_holds_line``, ``a_pred_not_handed``), ``trk_evict_pool_hang``
+   * - R21
+     - On a full filter under load, each accepted request costs two lookups
+       and two updates (its own and its eviction's), each sweep eviction one
+       of each and each sweep read one lookup. At the budget's rates the
+       demand is 1.37 lookups and 1.30 updates per cycle against one of each,
+       so the sweep of 8 ways needs at least 263,000 cycles, too close to
+       300,000.
+     - medium
+     - None yet, because the sweep is not built. Its design must give it a
+       fixed share of both filter ports (at one slot in two, about 147,000
+       cycles) or add a second lookup lane, and the budget rows must be
+       recomputed.
+     - not yet covered: the sweep is not built (``way_disable`` is a known
+       issue)
