@@ -1,0 +1,136 @@
+# Velankanni-HN
+
+The Velankanni-HN is the coherence home agent and sparse probe filter for one
+DDR5-6400 sub-channel of a server processor with two to eight sockets. Every
+request for a line homed on the sub-channel is serialized here. The home reads
+memory speculatively, probes the sockets that may hold the line (every enabled
+socket in broadcast mode, only the holders that the probe filter names in
+directed mode), collects the answers and returns the data. It keeps 128
+transactions in flight, holds a 131,072-entry, 16-way probe filter with SECDED
+in SRAM macros, serves the on-die mesh port and seven socket links, and moves
+one 64-byte line per cycle to and from memory over AXI4.
+
+```
+ ports 0..7                                                              AXI4
+ REQ, RSP in ──► ingress ──► address map ──► tracker ◄──────────► memory path ◄──► DDR5
+                  │  │        (2 stages)     128 entries           write buffer
+                  │  │ data                  │  │  │  ▲
+                  │  └──► data buffer ◄──────┘  │  │  │ victims
+                  │ acks      │   ▲             │  │  │
+                  └──► probe  │   └ atomics/IO ◄┘  │  BIE ◄── probe filter
+                       engine │                    └──────────► 8,192 x 16
+ PRB, RSP out ◄── egress ◄────┘◄─ probes                        (lookup, update)
+
+ APB ──► registers ──► reconfiguration, RAS
+```
+
+The design is specified in `doc/` (reStructuredText): `doc/interface.rst`
+gives everything seen at the ports and registers, `doc/microarchitecture.rst`
+the units, pipelines and flows, `doc/design_review.rst` the review cases that
+shaped the design, `doc/formal.rst` the proofs, and `doc/model_check.rst` the
+protocol model check. Software sees the registers through `sw/vhn_regs.h`.
+The tools behind each make target are listed in `tools/README.rst`.
+
+## Features that work now
+
+- Coherent reads (shared, exclusive, upgrade), write-backs with data pull and
+  cancel, clean eviction notices, non-coherent reads and writes (full line and
+  byte-masked partial), atomics (add, and, or, xor, swap, compare-and-swap on
+  4 or 8 bytes), flush and fence answered, on all eight ports.
+- Broadcast mode after reset, the warm-up flow to directed mode with
+  flush-cache probes, directed probing from the probe filter, return to
+  broadcast by command or on an uncorrectable probe-filter error.
+- Probe filter of 8,192 sets by 16 ways in 4 banks, pipelined P0 to P3 with a
+  lookup port and an update port, pending-allocation table, victim choice and
+  back-invalidation with eviction entries, SECDED correction and detection.
+- Per-line chaining in allocation order, reserved write-back and eviction pools,
+  speculative memory reads discarded when an owner supplies dirty data, a
+  64-line write buffer with forwarding and at most one write per line on AXI.
+- Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
+  homes, MMIO and error decode, reverse decode for back-invalidation.
+- APB registers, command interface with refusals, error log, interrupt and
+  sync-flood request.
+
+Not built yet: posted-write, flush and fence ordering beyond answering the
+request, way disable in directed mode (the sweep), socket removal and
+link-down termination, timeouts and poisoning of a lost socket's lines,
+performance counters.
+
+## Building and testing
+
+The test command that CI runs is
+
+```
+make lint test elab formal mutants
+```
+
+through `bash .ci/run`, which runs each target in turn and ends with a line
+`N passed, N failed` over them. `make test` runs the top-level and unit tests on fixed seeds and prints
+one line per test and its own `N passed, N failed` line. Other targets:
+`make perf` (latency, throughput and probe-traffic measurements),
+`make model` (outside CI), `make synth`
+(full-size synthesis at the slow corner) and `make pnr`.
+
+`make pnr` builds the reduced configuration that the open flow can take:
+32 tracker entries (pools of 26, 2 and 4, sweep limit 8), 512 probe-filter sets
+and 16 write-buffer lines. Everything else is as shipped.
+
+## Measured results
+
+| target (requirement) | measured | make target |
+| --- | --- | --- |
+| idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
+| directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
+| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
+| 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not measured: the way-disable sweep is not built | none |
+| timing at 400 MHz, full size | 419,694 cells and 80,194 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 20 ps to spare (RTL of an earlier revision; not laid out at full size) | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
+| routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
+
+## Known issues
+
+Each line is a failing test, a missed target or a feature not yet built, with
+its reason. `dv/tests/known_issues.txt` holds the failing tests that
+`make test` reports as known.
+
+- `link_down` fails: the removal that follows a lost link is not built, so
+  `SOCKET_EN` keeps the lost socket. Link-down termination, poisoning of the
+  lines a lost socket owned and timeouts are not built either.
+- `way_disable` fails: `CMD_SET_WAYS` that disables a way is refused in
+  directed mode, because the way-disable sweep is not built. The
+  reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over 64
+  cycles) is therefore not measured. A review of the two-port probe filter
+  found that the sweep's budget no longer fits beside full request load
+  without a share of both filter ports (design review R21).
+- Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
+  fence ordering (FLUSH and FENCE are answered at once), the epoch flip as a
+  fence, and the performance counters are not built. Flush completion needs a
+  write-response report from the memory path, which has no port yet.
+- Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
+  their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
+  are waived with their reasons in the table, and M08 survives (it changes
+  only a signal that the bound tracker checker reads).
+- Line and branch coverage is not measured: the testbench's Verilator build
+  generates its C++ but did not compile to a binary in the time tried.
+- The routed netlist is not proved equal to the RTL: the equivalence check
+  gave no answer within its 3,000-second budget at the reduced size. It needs
+  a unit-by-unit check with the hierarchy kept.
+- The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
+  input delay against the clock-tree spread. The port delays must be agreed
+  with the neighbouring blocks.
+- Each ingress response buffer is 8 by 576 bits, just over the 4,096-bit limit
+  for flops, so it takes three RAM macros per port in layout.
+- A response that carries data for a tracker index that does not expect it
+  still writes that index's data slot, because the ingress cannot see which
+  answers the tracker expects. The header is dropped and logged.
+- A partial write or atomic on a poisoned line writes the merged line
+  unpoisoned, because the merge unit does not see the old line's status.
+- Only one unexpected response per cycle is logged by the tracker and by the
+  probe engine; the others in that cycle are dropped without a count.
+- The double-bit ECC path is tested in the probe-filter unit test only: no
+  top-level test injects an error, because the filter's RAM is not reachable
+  from the ports.
+- Design review case R11 (write-back stream at one line per cycle against
+  60-cycle write responses) has no committed test.
+- The protocol model check found cases that are written as step lists in
+  `dv/tests/cases/model_*.txt`. None of them is a committed test yet.
