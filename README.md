@@ -27,8 +27,8 @@ one 64-byte line per cycle to and from memory over AXI4.
 The design is specified in `doc/` (reStructuredText): `doc/interface.rst`
 gives everything seen at the ports and registers, `doc/microarchitecture.rst`
 the units, pipelines and flows, `doc/design_review.rst` the review cases that
-shaped the design, `doc/formal.rst` the proofs, and `doc/model_check.rst` the
-protocol model check. Software sees the registers through `sw/vhn_regs.h`.
+shaped the design, and `doc/formal.rst` the proofs. The protocol
+and probe-filter pipeline models are in `dv/model/`. Software sees the registers through `sw/vhn_regs.h`.
 The tools behind each make target are listed in `tools/README.rst`.
 
 ## Features that work now
@@ -132,5 +132,7 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   from the ports.
 - Design review case R11 (write-back stream at one line per cycle against
   60-cycle write responses) has no committed test.
-- The protocol model check found cases that are written as step lists in
-  `dv/tests/cases/model_*.txt`. None of them is a committed test yet.
+- The protocol model check (`make model`) is not finished: the protocol model
+  still reports an error or runs past five minutes, no document describes the
+  models yet, and the cases it found, written as step lists in
+  `dv/tests/cases/model_*.txt`, are not yet committed tests.
