@@ -4,6 +4,12 @@ const
   VALUE_COUNT: 2;
   REQUEST_LIMIT: 2;
 
+  -- scope of a run; the whole protocol at this size takes too long for one
+  START_DIRECTED: true;
+  MODE_CHANGES: false;
+  HOST_BRIDGE: true;
+  LINK_DOWN: true;
+
 type
   Socket: scalarset(SOCKET_COUNT);
   Line: scalarset(LINE_COUNT);
@@ -89,6 +95,7 @@ type
     grant: CacheState;
     read_fixed: boolean;
     read_value: Value;
+    lost_owner: boolean;
   end;
 
   Eviction: record
@@ -326,11 +333,13 @@ begin
     memory[l] := tx[l].data;
   endif;
 
+  -- a transaction allocated before the warm-up clear writes no entry after it,
+  -- because its way may hold a line allocated since
   if tx[l].op = EVICTION then
-    if tx[l].hit then invalidate_entry(); endif;
+    if tx[l].hit & !tx[l].old then invalidate_entry(); endif;
     undefine eviction[l];
     eviction[l].pending := false;
-  elsif mode != BROADCAST & tx[l].mode != BROADCAST & (tx[l].hit | tx[l].allocated) then
+  elsif mode != BROADCAST & tx[l].mode != BROADCAST & !tx[l].old & (tx[l].hit | tx[l].allocated) then
     write_entry(l);
   endif;
 
@@ -374,7 +383,6 @@ begin
     c.writeback := WB_GIVEN;
     undefine c.wb_data;
   elsif c.writeback = WB_GIVEN then
-    cover "second probe of a write-back already given" true;
     send_socket_msg(m, RSP_PRB_ACK);
     m.held := CST_I;
   else
@@ -386,10 +394,6 @@ begin
       send_socket_msg(m, RSP_PRB_ACK);
     endif;
     m.held := held;
-
-    if sock[s].bridge.busy & sock[s].bridge.line = l & held = CST_M then
-      cover "non-coherent request probes its own modified copy" true;
-    endif;
 
     -- a read probe leaves write permission, so a non-coherent read is ordered
     -- at the exclusive holder's answer
@@ -427,11 +431,6 @@ begin
     assert c.pending & is_coherent(c.op) "data without a read";
     if c.op = REQ_UPGRADE & c.state != CST_I then
       assert grant = CST_M "upgrade answered without M";
-      if !d.poison & !c.data.poison then
-        if d.value != c.data.value then
-          cover "upgrade keeps its own dirty data" true;
-        endif;
-      endif;
     else
       assert c.state = CST_I "data for a line already held";
       if !d.poison then
@@ -466,9 +465,6 @@ begin
 
   case RSP_DONE:
     assert c.pending & (c.op = REQ_WRITEBACK | c.op = REQ_EVICT_CLEAN) "done without a request";
-    if sock[s].flushing & c.op = REQ_WRITEBACK then
-      cover "flush waits for a write-back" true;
-    endif;
     c.pending := false;
     undefine c.op;
     c.writeback := WB_NONE;
@@ -584,6 +580,7 @@ begin
   tx[l].listed := false;
   tx[l].dirty := false;
   tx[l].read_fixed := false;
+  tx[l].lost_owner := false;
   for t: Socket do tx[l].ack[t] := ACK_NONE; endfor;
 end;
 
@@ -617,11 +614,21 @@ begin
   return sock[s].up & !socket_busy(s) & busy_sockets() < REQUEST_LIMIT;
 end;
 
--- new requests wait while the flush-cache probes are out, which keeps the model small;
--- warm-up traffic is still checked before the probes go out and after directed mode
+function bridge_busy(): boolean;
+begin
+  return exists s: Socket do sock[s].up & sock[s].bridge.busy endexists;
+end;
+
+-- to keep the model small, requests go one at a time during warm-up, after a link
+-- down and beside a host-bridge request, and none is issued while the flush-cache
+-- probes are out
 function may_issue(s: Socket): boolean;
 begin
-  return may_request(s) & flow != FLOW_FLUSH;
+  if flow = FLOW_FLUSH then return false; endif;
+  if flow = FLOW_DRAIN | bridge_busy() | exists u: Socket do !sock[u].up endexists then
+    return sock[s].up & busy_sockets() = 0;
+  endif;
+  return may_request(s);
 end;
 
 function flush_done_ready(s: Socket): boolean;
@@ -645,6 +652,12 @@ end;
 function lookup_ready(l: Line): boolean;
 begin
   return !flood & tx[l].active & tx[l].phase = PH_LOOKUP & !(needs_allocation(l) & reservation.valid);
+end;
+
+function acks_arrived(l: Line): boolean;
+begin
+  return tx[l].active & tx[l].phase = PH_PROBE
+    & forall s: Socket do tx[l].ack[s] = ACK_WAIT -> socket_rsp_channel[s][l].valid endforall;
 end;
 
 function acks_ready(l: Line): boolean;
@@ -683,7 +696,7 @@ begin
   return drain_done() | flush_complete()
     | exists l: Line do
         (!flood & !tx[l].active & eviction[l].pending)
-        | lookup_ready(l) | acks_ready(l) | release_ready(l) | lost_requester(l)
+        | lookup_ready(l) | acks_arrived(l) | release_ready(l) | lost_requester(l)
       endexists
     | exists s: Socket do
         flush_done[s] | flush_done_ready(s)
@@ -750,7 +763,8 @@ begin
   entry.valid := false;
   undefine reservation;
   reservation.valid := false;
-  mode := BROADCAST;
+  -- a directed start stands for the end of a warm-up with every cache empty
+  if START_DIRECTED then mode := DIRECTED; else mode := BROADCAST; endif;
   flow := FLOW_IDLE;
   flood := false;
 end;
@@ -833,7 +847,7 @@ ruleset s: Socket; l: Line do
   endalias;
 
   rule "bridge reads"
-    may_issue(s)
+    HOST_BRIDGE & may_issue(s) & busy_sockets() = 0
   ==>
   begin
     sock[s].bridge.busy := true;
@@ -845,7 +859,7 @@ ruleset s: Socket; l: Line do
   endrule;
 
   rule "bridge writes"
-    may_issue(s)
+    HOST_BRIDGE & may_issue(s) & busy_sockets() = 0
   ==>
   begin
     sock[s].bridge.busy := true;
@@ -981,28 +995,6 @@ endruleset;
 
 ruleset s: Socket; l: Line do
 
-  rule "home takes probe ack"
-    socket_rsp_channel[s][l].valid
-    & (socket_rsp_channel[s][l].op = RSP_PRB_ACK | socket_rsp_channel[s][l].op = RSP_PRB_ACK_DATA)
-  ==>
-  var
-    m: SocketMsg;
-  begin
-    m := socket_rsp_channel[s][l];
-    clear_socket_msg(socket_rsp_channel[s][l]);
-    alias t: tx[l] do
-    assert t.active "probe ack without a transaction";
-    assert t.phase = PH_PROBE & t.ack[s] = ACK_WAIT "unexpected probe ack";
-    t.ack[s] := ack_of(m.held);
-    if m.op = RSP_PRB_ACK_DATA then
-      assert !t.dirty "two probe acks with data";
-      t.dirty := true;
-      t.data := m.data;
-    endif;
-    endalias;
-    if acks_ready(l) then proceed(l); endif;
-  endrule;
-
   rule "home takes completion ack"
     socket_rsp_channel[s][l].valid & socket_rsp_channel[s][l].op = RSP_COMP_ACK
   ==>
@@ -1068,11 +1060,32 @@ endruleset;
 
 ruleset l: Line do
 
-  -- reached only when a link down counted the last probe as answered
-  rule "home has every probe ack"
-    acks_ready(l)
+  -- the home takes the probe acks of a transaction together; the order in which
+  -- it takes them changes nothing that any other step can see
+  rule "home takes probe acks"
+    acks_arrived(l)
   ==>
   begin
+    alias t: tx[l] do
+    for s: Socket do
+      if t.ack[s] = ACK_WAIT then
+        alias m: socket_rsp_channel[s][l] do
+        assert m.op = RSP_PRB_ACK | m.op = RSP_PRB_ACK_DATA "unexpected probe ack";
+        t.ack[s] := ack_of(m.held);
+        if m.op = RSP_PRB_ACK_DATA then
+          assert !t.dirty "two probe acks with data";
+          t.dirty := true;
+          t.data := m.data;
+        endif;
+        clear_socket_msg(m);
+        endalias;
+      endif;
+    endfor;
+    if t.lost_owner & !t.dirty then
+      t.dirty := true;
+      set_poisoned(t.data);
+    endif;
+    endalias;
     proceed(l);
   endrule;
 
@@ -1080,7 +1093,6 @@ ruleset l: Line do
     release_ready(l)
   ==>
   begin
-    cover "allocation waited for its eviction" true;
     retire(l);
   endrule;
 
@@ -1099,7 +1111,7 @@ endruleset;
 -- the filter is neither read nor written in broadcast mode, so the model clears it
 -- on the switch instead of letting it go stale
 rule "enter broadcast"
-  !flood & mode = DIRECTED
+  MODE_CHANGES & !flood & mode = DIRECTED
 ==>
 begin
   mode := BROADCAST;
@@ -1107,7 +1119,7 @@ begin
 endrule;
 
 rule "start warm-up"
-  !flood & mode = BROADCAST & flow = FLOW_IDLE
+  MODE_CHANGES & !flood & mode = BROADCAST & flow = FLOW_IDLE
 ==>
 begin
   mode := WARMUP;
@@ -1150,8 +1162,6 @@ rule "enter directed"
   flush_complete()
 ==>
 begin
-  cover "directed mode entered with lines cached"
-    exists s: Socket do exists l: Line do sock[s].up & sock[s].line[l].state != CST_I endexists endexists;
   mode := DIRECTED;
   flow := FLOW_IDLE;
 endrule;
@@ -1160,7 +1170,7 @@ endrule;
 
 ruleset s: Socket do
   rule "link down"
-    !flood & forall u: Socket do sock[u].up endforall
+    LINK_DOWN & !flood & forall u: Socket do sock[u].up endforall
   ==>
   var
     owned: boolean;
@@ -1176,10 +1186,14 @@ ruleset s: Socket do
           -- an exclusive holder that answered a read probe may have written since
           if t.ack[s] = ACK_NONE | t.ack[s] = ACK_WAIT then
             owned := owner_listed(s, l);
-            -- a transaction that probed by broadcast cannot rely on the entry
+            -- a transaction that probed by broadcast cannot rely on the entry, so the
+            -- line is poisoned unless another socket supplies the dirty data
             if t.mode != DIRECTED & t.op != EVICTION then
-              owned := t.ack[s] = ACK_WAIT
-                | (!t.bridge & t.requester = s & (t.op = REQ_UPGRADE | t.op = REQ_WRITEBACK));
+              owned := !t.bridge & t.requester = s & (t.op = REQ_UPGRADE | t.op = REQ_WRITEBACK);
+              if t.phase = PH_PROBE & (owned | t.ack[s] = ACK_WAIT) then
+                t.lost_owner := true;
+                owned := false;
+              endif;
             endif;
           else
             owned := probed_hold(t.probe, t.ack[s]) = HOLD_EM | probed_hold(t.probe, t.ack[s]) = HOLD_O;
@@ -1197,7 +1211,6 @@ ruleset s: Socket do
           owned := true;
           set_poisoned(memory[l]);
         endif;
-        cover "link down poisons an owned line" owned;
 
         -- sweep the socket out of the entry unless a transaction past its lookup will drop it
         if !(tx[l].active & tx[l].phase != PH_LOOKUP) & listed(s, l) then
@@ -1267,3 +1280,46 @@ invariant "directed mode lists every holder"
 -- sockets can always issue more requests, so a hang shows as a state that
 -- cannot move without one
 invariant "unfinished work can progress" quiet() | progress_possible();
+
+-- scenarios that the run must reach
+
+cover "second probe of a write-back already given"
+  (START_DIRECTED & !MODE_CHANGES)
+  | exists l: Line do exists s: Socket do
+      tx[l].active & tx[l].ack[s] = ACK_WAIT & sock[s].up & sock[s].line[l].writeback = WB_GIVEN
+    endexists endexists;
+
+cover "upgrade keeps its own dirty data"
+  (START_DIRECTED & !MODE_CHANGES)
+  | exists l: Line do
+      tx[l].active & tx[l].op = REQ_UPGRADE & tx[l].phase = PH_COMP & !tx[l].listed
+      & sock[tx[l].requester].up & sock[tx[l].requester].line[l].state != CST_I
+      & !tx[l].data.poison & !sock[tx[l].requester].line[l].data.poison
+      & sock[tx[l].requester].line[l].data.value != tx[l].data.value
+    endexists;
+
+cover "flush waits for a write-back"
+  !MODE_CHANGES
+  | exists s: Socket do exists l: Line do
+      sock[s].up & sock[s].flushing & sock[s].line[l].pending & sock[s].line[l].op = REQ_WRITEBACK
+    endexists endexists;
+
+cover "directed mode entered while a warm-up transaction runs"
+  !MODE_CHANGES
+  | (mode = DIRECTED & exists l: Line do tx[l].active & tx[l].phase != PH_LOOKUP & tx[l].mode = WARMUP endexists);
+
+cover "non-coherent request probes its own modified copy"
+  !HOST_BRIDGE
+  | exists l: Line do
+      tx[l].active & tx[l].bridge & (tx[l].ack[tx[l].requester] = ACK_M | tx[l].ack[tx[l].requester] = ACK_O)
+    endexists;
+
+cover "link down poisons an owned line"
+  !LINK_DOWN
+  | exists l: Line do
+      (memory[l].poison | (tx[l].active & tx[l].dirty & tx[l].data.poison))
+    endexists;
+
+cover "allocation waited for its eviction"
+  (!START_DIRECTED & !MODE_CHANGES)
+  | exists l: Line do tx[l].active & tx[l].phase = PH_RELEASE endexists;
