@@ -498,6 +498,9 @@ module tb #(
     $finish;
   endtask
 
+  `include "vhn_tests_order.svh"
+  `include "vhn_tests_sweep.svh"
+  `include "vhn_tests_model.svh"
   `include "vhn_tests.svh"
 
   initial begin

@@ -874,6 +874,12 @@ task automatic run_test(string name);
     "epoch_switch": t_epoch_switch();
     "one_way": t_one_way();
     "way_disable": t_way_disable();
-    default: tb_error($sformatf("no test named %s", name));
+    default: begin
+      bit found;
+      run_order_test(name, found);
+      if (!found) run_sweep_test(name, found);
+      if (!found) run_model_test(name, found);
+      if (!found) tb_error($sformatf("no test named %s", name));
+    end
   endcase
 endtask
