@@ -24,9 +24,9 @@ Harnesses
 ============================  =========  ================================  =====================================================
 harness                       unit       sizes                             environment
 ============================  =========  ================================  =====================================================
-``vhn_ingress_formal.sv``     ingress    shipped: 8 ports, REQ and RSP     A socket sends on REQ or RSP only while it holds a
-                                         buffers of 8, ``TRK_N`` 8 for     credit and ``home_ready`` is high, and zeroes its
-                                         the merge vector                  counters while ``home_ready`` is low. ``home_ready``,
+``vhn_ingress_formal.sv``     ingress    shipped: 8 ports, REQ buffers     A socket sends on REQ or RSP only while it holds a
+                                         of 8 and RSP buffers of 7,        credit and ``home_ready`` is high, and zeroes its
+                                         ``TRK_N`` 8 for the merge vector  counters while ``home_ready`` is low. ``home_ready``,
                                                                            pool room, port enables, the hold and both data-port
                                                                            readies are free. Line data and masks are zero.
 ``vhn_egress_formal.sv``      egress     shipped: 8 ports                  Each link has a PRB and an RSP buffer of a depth from
@@ -57,7 +57,9 @@ Properties and results
 Run times are the wall-clock times of one ``make formal`` with all nine jobs
 in parallel on a shared machine with eight cores. The cover jobs took 15 s
 (egress), 252 s (ingress, most of it spent writing the traces), 68 s
-(tracker) and 65 s (tracker hand-off).
+(tracker) and 65 s (tracker hand-off). The ingress jobs were run again alone
+after the RSP buffer was rebuilt from flops. They took 33 s (prove) and 101 s
+(cover).
 
 .. list-table::
    :header-rows: 1
@@ -70,24 +72,28 @@ in parallel on a shared machine with eight cores. The cover jobs took 15 s
    * - I1
      - For every port, the socket's REQ credits plus the requests it has in
        the home never exceed 8, and its RSP credits plus responses never
-       exceed 9 (the line register holds one response past the buffer).
+       exceed 8 (7 in the buffer, and the line register holds one response
+       past it).
      - ``a_req_no_overflow``, ``a_rsp_no_overflow``
      - proved, k-induction of depth 2, 69 s
    * - I2
      - No request, response header or response line is pushed into a full
-       buffer or row store, and buffer levels and owed credits stay within 8.
-     - ``a_req_no_drop``, ``a_rsp_hdr_no_drop``, ``a_rsp_row_no_drop``,
+       buffer, and buffer levels and owed credits stay within the buffer
+       depth.
+     - ``a_req_no_drop``, ``a_rsp_hdr_no_drop``, ``a_rsp_line_no_drop``,
        ``a_req_level``, ``a_rsp_level``, ``a_req_owed``, ``a_rsp_owed``
      - proved with I1
    * - I3
      - While the home is live, socket credits, buffer level, owed credits and
-       the credit pulse in flight add up to 8 per port and buffer. The
-       requests a socket counts in the home are the buffer level plus the
-       pick in cycle 1, and its responses the header level plus the line
-       register. The row store holds exactly one line per buffered data
-       header. While the home is not live nothing is held, owed or picked.
+       the credit pulse in flight add up to the buffer depth per port and
+       buffer. The requests a socket counts in the home are the buffer level
+       plus the pick in cycle 1, and its responses the header level plus the
+       line register. The line buffer holds exactly one line per buffered
+       data header, also while the buffers are flushed, and a data header at
+       the head is always offered to the data lane. While the home is not
+       live nothing is held, owed or picked.
      - ``a_req_loop``, ``a_rsp_loop``, ``a_req_held``, ``a_rsp_held``,
-       ``a_req_picked_owed``, ``a_rsp_lines``, ``a_rsp_stage``,
+       ``a_req_picked_owed``, ``a_rsp_lines``, ``a_rsp_line_offered``,
        ``a_rsp_pointers``, ``a_req_quiet``, ``a_rsp_quiet``,
        ``a_idle_stages``
      - proved with I1
@@ -134,13 +140,15 @@ model checks its buffer itself.
 
 Cover tasks show that the assumptions leave the interesting states
 reachable. They reach a full REQ buffer, a full RSP buffer with four lines in
-the row store, a full link buffer and a send on the last credit, a request
+the line buffer, a full link buffer and a send on the last credit, a request
 and an eviction chained behind another entry, a line hand-off to a chained
 entry, a probe answer and a retirement under the bounded environment.
 
 Each proof was also run once on a copy of the RTL with a planted one-line
 fault, and each failed: a probe sent without a credit check (egress), eight
-initial credits raised to nine (ingress), every request allocated as the
+initial credits raised to nine (ingress), a line left in the line buffer when
+its header is flushed (ingress, the induction step fails on the line count),
+every request allocated as the
 head of its line (tracker order), and a completion acknowledgment ignored
 unless a read is outstanding (tracker progress, caught at cycle 15).
 

@@ -496,9 +496,9 @@ credit pulse it receives. A credit pulse is one cycle of the credit signal
 high and returns one credit.
 
 The home's REQ and RSP buffers hold ``REQ_BUF_DEPTH`` = 8 and
-``RSP_BUF_DEPTH`` = 8 flits per port. In the first 16 cycles after
-``home_ready`` rises, the home pulses ``req_in_credit`` and ``rsp_in_credit``
-of each port 8 times, at most once per cycle. From then on it returns
+``RSP_BUF_DEPTH`` = 7 flits per port. In the first 16 cycles after
+``home_ready`` rises, the home pulses ``req_in_credit`` of each port 8 times
+and ``rsp_in_credit`` of each port 7 times, at most once per cycle. From then on it returns
 one credit each time it removes a flit from a buffer. The home starts with
 zero PRB and RSP credits toward each port. The link layer grants its own
 buffer depth on ``prb_out_credit`` and ``rsp_out_credit`` once it sees
@@ -1306,7 +1306,7 @@ general entries borrowed by a way-disable sweep        up to 32
 probe-filter sets, ways, banks                         8,192, 16, 4
 write-buffer lines                                     64
 outstanding AXI reads, writes                          128, 64
-REQ and RSP buffer per port, initial credits           8 and 8
+REQ and RSP buffer per port, initial credits           8 and 7
 credits a link may grant the home per channel          at most 31
 probe-filter clear after reset                         2,048 cycles
 ``home_ready`` after ``rst_n`` rises                   at most 2,082 cycles

@@ -85,7 +85,7 @@ cycles 1 to 3.
 Ingress
 -------
 
-Each port has a REQ buffer of 8 flits and an RSP buffer of 8 flits, and
+Each port has a REQ buffer of 8 flits and an RSP buffer of 7 flits, and
 returns a credit on the cycle a flit leaves either one. The initial credits
 are pulsed after ``rcfg_home_ready`` rises, as given in the interface
 specification.
@@ -112,6 +112,38 @@ A header is presented on ``ing_rsp_*`` in the cycle its data is written, so
 the tracker cannot see an acknowledgment before its data. The data buffer
 and the merge unit can stall the data lane, and the RSP buffers absorb the
 stall. Dataless responses are not stalled.
+
+Response buffers
+~~~~~~~~~~~~~~~~
+
+A port's RSP buffer is two FIFOs in flops that share the port's credits: a
+header FIFO of 7 headers of 26 bits and a line FIFO of 7 lines of 576 bits
+(data and byte mask). Every header enters the header FIFO, and a header with
+the data bit also pushes its line. The line leaves with its header, also when
+the buffer is flushed, so the head of the line FIFO always belongs to a data
+header at the head of the header FIFO. Both FIFOs are written and read in the
+same cycle, so arriving lines never delay the drain, and a data header at
+the head is offered to the data lane in every cycle.
+
+The depth follows from the 4,096-bit limit below which an array is built from
+flops. Eight lines would need 4,608 bits, which became three mostly empty
+64-word macros per port (24 in all) behind one RAM port on which an arriving
+line blocked the read of the head. Seven lines take 4,032 bits, and the REQ
+and RSP credits stay per port. A flit popped in cycle t returns its credit in
+cycle t + 2, so 7 credits keep a port at one response per cycle while the link
+layer's own credit round trip is at most 4 cycles. Data-carrying responses
+drain at one line per cycle for all ports together, so a deeper line buffer
+would add no bandwidth.
+
+Writing each line straight into its data-buffer slot, whose index the header
+carries, was not chosen. Eight ports can deliver eight lines in one cycle,
+and the four single-port banks of the data buffer, which also serve memory
+data and three readers, take at most one of them per bank. The lines would
+still need a buffer in front of the banks, and a shared multi-bank buffer has
+the same port limit.
+
+Every write into a slot leaves through the data lane's output register
+(``ing_dw_valid``), which is loaded from one port's head in a cycle.
 
 
 Address map
@@ -691,16 +723,17 @@ request acceptance is not stopped.
 RAMs
 ----
 
-=======================  =====================  ======  ==========  ============
-RAM                      organization           ports   bits each   count
-=======================  =====================  ======  ==========  ============
-probe-filter way         2,048 x 37             single  75,776      64
-data-buffer bank         32 x 512               single  16,384      4
-write-buffer bank        16 x 512               single  8,192       4
-=======================  =====================  ======  ==========  ============
+=======================  ============  ======================  ==========  =====  ===================
+RAM                      organization  ports                   bits each   count  built as
+=======================  ============  ======================  ==========  =====  ===================
+probe-filter way         2,048 x 37    single                  75,776      64     one 2,048 x 39 macro
+data-buffer bank         32 x 512      single                  16,384      4      two 64 x 256 macros
+write-buffer bank        16 x 512      single                  8,192       4      two 64 x 256 macros
+RSP line buffer          7 x 576       one read, one write     4,032       8      flops
+=======================  ============  ======================  ==========  =====  ===================
 
-The REQ and RSP buffers, egress queues, tracker state, pending-allocation
-table and write-buffer tags are flops.
+The REQ buffers, RSP header buffers, egress queues, tracker state,
+pending-allocation table and write-buffer tags are flops as well.
 
 
 Budgets

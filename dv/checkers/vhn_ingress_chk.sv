@@ -201,17 +201,16 @@ module vhn_ingress_chk #(
     wire [RSP_LEVEL_W-1:0] rsp_owed = vhn_ingress.g_credit[p].rsp_owed_q;
     wire rsp_returning = vhn_ingress.g_credit[p].rsp_credit_q;
     wire rsp_out_here = out_valid_q && (int'(out_port_q) == p);
-    wire [RSP_LEVEL_W-1:0] row_count = vhn_ingress.g_rsp[p].u_buf.row_count_q;
-    wire stage_valid = vhn_ingress.g_rsp[p].u_buf.stage_valid_q;
-    wire read_pending = vhn_ingress.g_rsp[p].u_buf.read_pending_q;
+    wire [RSP_LEVEL_W-1:0] line_level = vhn_ingress.g_rsp[p].u_buf.u_line.level_q;
+    wire line_push = vhn_ingress.g_rsp[p].u_buf.u_line.push;
+    wire line_full = vhn_ingress.g_rsp[p].u_buf.u_line.full;
+    wire line_pop = vhn_ingress.g_rsp[p].u_buf.u_line.pop;
     wire hdr_push = vhn_ingress.g_rsp[p].u_buf.u_hdr.push;
     wire hdr_full = vhn_ingress.g_rsp[p].u_buf.u_hdr.full;
     wire hdr_pop = vhn_ingress.g_rsp[p].u_buf.u_hdr.pop;
-    wire row_write = vhn_ingress.g_rsp[p].u_buf.row_write;
     wire req_drop = vhn_ingress.req_push[p] && vhn_ingress.req_full[p] && !vhn_ingress.req_pop[p];
     logic [RSP_HDR_W-1:0] hdr_slot[RSP_BUF_DEPTH];
     int data_headers;
-    int lines;
 
     for (genvar k = 0; k < RSP_BUF_DEPTH; k++) begin : g_slot
       assign hdr_slot[k] = vhn_ingress.g_rsp[p].u_buf.u_hdr.slot_q[k];
@@ -220,11 +219,10 @@ module vhn_ingress_chk #(
     always_comb begin
       data_headers = 0;
       for (int k = 0; k < RSP_BUF_DEPTH; k++) begin
-        if (k < int'(hdr_level) && hdr_slot[RSP_PTR_W'(hdr_rd_ptr+k)][RSP_DATA_BIT]) begin
+        if (k < int'(hdr_level) && hdr_slot[(int'(hdr_rd_ptr)+k)%RSP_BUF_DEPTH][RSP_DATA_BIT]) begin
           data_headers++;
         end
       end
-      lines = int'(stage_valid) + int'(row_count) + int'(read_pending);
     end
 
     a_req_no_drop :
@@ -249,16 +247,15 @@ module vhn_ingress_chk #(
 
     a_rsp_hdr_no_drop :
     assert property (@(posedge clk) disable iff (!rst_n) !(hdr_push && hdr_full && !hdr_pop));
-    a_rsp_row_no_drop :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(row_write && int'(row_count) >= RSP_BUF_DEPTH));
+    a_rsp_line_no_drop :
+    assert property (@(posedge clk) disable iff (!rst_n) !(line_push && line_full && !line_pop));
     a_rsp_level :
     assert property (@(posedge clk) disable iff (!rst_n) int'(hdr_level) <= RSP_BUF_DEPTH);
     a_rsp_owed :
     assert property (@(posedge clk) disable iff (!rst_n) int'(rsp_owed) <= RSP_BUF_DEPTH);
     a_rsp_pointers :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hdr_wr_ptr == RSP_PTR_W'(hdr_rd_ptr + hdr_level));
+        int'(hdr_wr_ptr) == (int'(hdr_rd_ptr) + int'(hdr_level)) % RSP_BUF_DEPTH);
     a_rsp_loop :
     assert property (@(posedge clk) disable iff (!rst_n)
         live_q |-> rsp_credit[p] + int'(hdr_level) + int'(rsp_owed) + int'(rsp_returning)
@@ -270,9 +267,12 @@ module vhn_ingress_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !live_q |-> rsp_credit[p] == 0 && rsp_held[p] == 0 && !rsp_returning);
     a_rsp_lines :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q |-> lines == data_headers);
-    a_rsp_stage :
-    assert property (@(posedge clk) disable iff (!rst_n) !(read_pending && stage_valid));
+    assert property (@(posedge clk) disable iff (!rst_n) int'(line_level) == data_headers);
+    // a data header at the head is offered to the data lane whatever arrives behind it
+    a_rsp_line_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vhn_ingress.live && vhn_ingress.rsp_head_valid[p]
+        && vhn_ingress.rsp_head_hdr[p*RSP_HDR_W+RSP_DATA_BIT] |-> vhn_ingress.line_req[p]);
   end
 
   // every flit comes out once, in its port's order, with its own data

@@ -116,7 +116,7 @@ module vhn_ingress_formal (
   always_comb begin
     if (check) begin
       cover (g_port[0].req_level == REQ_BUF_DEPTH);
-      cover (g_port[1].hdr_level == RSP_BUF_DEPTH && g_port[1].row_count >= 4);
+      cover (g_port[1].hdr_level == RSP_BUF_DEPTH && g_port[1].line_level >= 4);
       cover (g_port[2].rsp_out_here && g_port[2].rsp_credit_q == RSP_BUF_DEPTH);
     end
   end
@@ -185,10 +185,11 @@ module vhn_ingress_formal (
     wire rsp_out_here = dut.out_valid_q && (dut.out_port_q == p);
     wire hdr_drop = dut.g_rsp[p].u_buf.u_hdr.push && dut.g_rsp[p].u_buf.u_hdr.full
         && !dut.g_rsp[p].u_buf.u_hdr.pop;
-    wire [RSP_LEVEL_W-1:0] row_count = dut.g_rsp[p].u_buf.row_count_q;
-    wire row_drop = dut.g_rsp[p].u_buf.row_write && (int'(row_count) >= RSP_BUF_DEPTH);
-    wire stage_valid = dut.g_rsp[p].u_buf.stage_valid_q;
-    wire read_pending = dut.g_rsp[p].u_buf.read_pending_q;
+    wire [RSP_LEVEL_W-1:0] line_level = dut.g_rsp[p].u_buf.u_line.level_q;
+    wire [RSP_PTR_W-1:0] line_rd_ptr = dut.g_rsp[p].u_buf.u_line.rd_ptr_q;
+    wire [RSP_PTR_W-1:0] line_wr_ptr = dut.g_rsp[p].u_buf.u_line.wr_ptr_q;
+    wire line_drop = dut.g_rsp[p].u_buf.u_line.push && dut.g_rsp[p].u_buf.u_line.full
+        && !dut.g_rsp[p].u_buf.u_line.pop;
 
     // headers with a line, counted in the header buffer's storage
     logic [RSP_LEVEL_W-1:0] data_headers;
@@ -197,29 +198,30 @@ module vhn_ingress_formal (
     always_comb begin
       data_headers = '0;
       for (int k = 0; k < RSP_BUF_DEPTH; k++) begin
-        slot = hdr_rd_ptr + RSP_PTR_W'(k);
+        slot = RSP_PTR_W'((int'(hdr_rd_ptr) + k) % RSP_BUF_DEPTH);
         if (k < int'(hdr_level) && dut.g_rsp[p].u_buf.u_hdr.slot_q[slot][RSP_DATA_BIT]) begin
           data_headers = data_headers + 1'b1;
         end
       end
     end
 
-    wire [31:0] lines = int'(stage_valid) + int'(row_count) + int'(read_pending);
-
     always_comb begin
       if (check) begin
         assert (int'(rsp_credit_q) + int'(rsp_held_q) <= RSP_BUF_DEPTH + 1);
         assert (!hdr_drop);
-        assert (!row_drop);
+        assert (!line_drop);
         assert (int'(hdr_level) <= RSP_BUF_DEPTH);
         assert (int'(rsp_owed) <= RSP_BUF_DEPTH);
-        assert (hdr_wr_ptr == hdr_rd_ptr + hdr_level[RSP_PTR_W-1:0]);
+        assert (int'(hdr_wr_ptr) == (int'(hdr_rd_ptr) + int'(hdr_level)) % RSP_BUF_DEPTH);
+        assert (int'(line_wr_ptr) == (int'(line_rd_ptr) + int'(line_level)) % RSP_BUF_DEPTH);
+        assert (int'(hdr_rd_ptr) < RSP_BUF_DEPTH && int'(line_rd_ptr) < RSP_BUF_DEPTH);
         assert (!live_q || int'(rsp_credit_q) + int'(hdr_level) + int'(rsp_owed)
             + int'(rsp_returning) == RSP_BUF_DEPTH);
         assert (!live_q || int'(rsp_held_q) == int'(hdr_level) + int'(rsp_out_here));
         assert (live_q || (rsp_credit_q == '0 && rsp_held_q == '0 && !rsp_returning));
-        assert (!live_q || lines == int'(data_headers));
-        assert (!read_pending || !stage_valid);
+        assert (line_level == data_headers);
+        assert (!(dut.live && dut.rsp_head_valid[p] && dut.rsp_head_hdr[p*RSP_HDR_W+RSP_DATA_BIT])
+            || dut.line_req[p]);
       end
     end
   end

@@ -20,6 +20,7 @@ case $id in
   M28) top=vhn_reconfig params="" method=eqy ;;
   M03) top=vhn_trk_entry params="" method=pdr state=evict_q ;;
   M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q ;;
+  M36) top=vhn_trk_entry params="" method=pdr state=dirty_q ;;
   M33) top=vhn_reconfig params="" method=pdr state=aborting_q ;;
   # vhn_tracker leaves upd_owed unconnected, so the entry is compared without it
   M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed ;;

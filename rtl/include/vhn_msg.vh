@@ -100,9 +100,10 @@ localparam [1:0] STS_OK = 2'd0;
 localparam [1:0] STS_POISON = 2'd1;
 localparam [1:0] STS_ERROR = 2'd2;
 
-// ingress buffer depths, which are also the initial credits the home grants
+// ingress buffer depths, which are also the initial credits the home grants; seven lines of data
+// and mask keep a port's response line buffer in flops, under the 4,096-bit limit
 localparam integer REQ_BUF_DEPTH = 8;
-localparam integer RSP_BUF_DEPTH = 8;
+localparam integer RSP_BUF_DEPTH = 7;
 
 // memory port
 localparam integer AXI_ID_W = 8;

@@ -199,7 +199,6 @@ module vhn_ingress #(
   wire [NUM_PORTS-1:0] rsp_empty;
   wire [NUM_PORTS-1:0] rsp_head_valid;
   wire [NUM_PORTS*RSP_HDR_W-1:0] rsp_head_hdr;
-  wire [NUM_PORTS-1:0] rsp_line_valid;
   wire [NUM_PORTS*LINE_BITS-1:0] rsp_line_data;
   wire [NUM_PORTS*LINE_BYTES-1:0] rsp_line_mask;
   wire [NUM_PORTS-1:0] plain_go;
@@ -214,26 +213,25 @@ module vhn_ingress #(
       wire out_here = out_valid_q && (out_port_q == p);
 
       vhn_ingress_rsp_buf u_buf (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .flush          (!live),
-          .push           (rsp_in_valid[p] && live),
-          .push_hdr       (rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]),
-          .push_data      (rsp_in_data[p*LINE_BITS+:LINE_BITS]),
-          .push_mask      (rsp_in_mask[p*LINE_BYTES+:LINE_BYTES]),
-          .pop            (rsp_pop[p]),
-          .head_valid     (rsp_head_valid[p]),
-          .head_hdr       (rsp_head_hdr[p*RSP_HDR_W+:RSP_HDR_W]),
-          .head_line_valid(rsp_line_valid[p]),
-          .head_data      (rsp_line_data[p*LINE_BITS+:LINE_BITS]),
-          .head_mask      (rsp_line_mask[p*LINE_BYTES+:LINE_BYTES]),
-          .empty          (rsp_empty[p])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (!live),
+          .push      (rsp_in_valid[p] && live),
+          .push_hdr  (rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]),
+          .push_data (rsp_in_data[p*LINE_BITS+:LINE_BITS]),
+          .push_mask (rsp_in_mask[p*LINE_BYTES+:LINE_BYTES]),
+          .pop       (rsp_pop[p]),
+          .head_valid(rsp_head_valid[p]),
+          .head_hdr  (rsp_head_hdr[p*RSP_HDR_W+:RSP_HDR_W]),
+          .head_data (rsp_line_data[p*LINE_BITS+:LINE_BITS]),
+          .head_mask (rsp_line_mask[p*LINE_BYTES+:LINE_BYTES]),
+          .empty     (rsp_empty[p])
       );
 
       // a plain header waits while a line of its own port is in the output register, which keeps
       // the port's order and one header per lane
       assign plain_go[p] = live && rsp_head_valid[p] && !head_hdr[RSP_DATA_BIT] && !out_here;
-      assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT] && rsp_line_valid[p];
+      assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT];
       assign rsp_pop[p] = plain_go[p] || line_take[p];
 
       assign ing_rsp_valid[p] = plain_go[p] || (out_fire && (out_port_q == p));

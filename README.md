@@ -107,8 +107,8 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   fence, and the performance counters are not built. Flush completion needs a
   write-response report from the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
-  their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
-  are waived with their reasons in the table, and M08 survives (it changes
+  their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
+  is waived with its reason in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
 - Line and branch coverage is not measured: the testbench's Verilator build
   generates its C++ but did not compile to a binary in the time tried.
@@ -118,8 +118,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
   input delay against the clock-tree spread. The port delays must be agreed
   with the neighbouring blocks.
-- Each ingress response buffer is 8 by 576 bits, just over the 4,096-bit limit
-  for flops, so it takes three RAM macros per port in layout.
 - A response that carries data for a tracker index that does not expect it
   still writes that index's data slot, because the ingress cannot see which
   answers the tracker expects. The header is dropped and logged.
