@@ -63,9 +63,18 @@ module vhn_fifo #(
     end
   end
 
-  assign pop_data = slot_q[rd_ptr_q];
+  // a depth that is not a power of two leaves pointer values that never occur; they read zero so
+  // that simulation and the netlist agree
+  generate
+    if ((1 << PTR_W) == DEPTH) begin : g_read
+      assign pop_data = slot_q[rd_ptr_q];
+    end else begin : g_read_guarded
+      assign pop_data = (rd_ptr_q <= PTR_LAST[PTR_W-1:0]) ? slot_q[rd_ptr_q] : {WIDTH{1'b0}};
+    end
+  endgenerate
+
   assign empty = (level_q == {LEVEL_W{1'b0}});
-  assign full = (level_q == DEPTH[LEVEL_W-1:0]);
+  assign full  = (level_q == DEPTH[LEVEL_W-1:0]);
   assign level = level_q;
 
 endmodule
