@@ -913,15 +913,16 @@ address      register             access  reset          use
 0x018        ``WAY_EN``           RO      0x0000_FFFF    enabled probe-filter ways
 0x01C        ``CMD``              WO                     reconfiguration command
 0x020        ``CMD_STATUS``       RO      0x0000_0000    state of the last command
+0x024        ``PERF_CTRL``        RW      0x0000_0000    performance counter freeze and clear
 0x028        ``ERR_STATUS``       RO      0x0000_0000    error log state
 0x02C        ``ERR_INFO``         RO      0x0000_0000    error code
 0x030        ``ERR_ADDR_LO``      RO      0x0000_0000    error address bits 31:0
 0x034        ``ERR_ADDR_HI``      RO      0x0000_0000    error address bits 39:32
 0x038        ``ERR_CLEAR``        WO                     clears the log and counts
 0x03C        ``ERR_COUNT``        RO      0x0000_0000    error counts
-0x080-0x09C  ``PERF0``-``PERF7``  RO      0x0000_0000    performance counters
 0x100-0x14C  address map copy 0   RW      0              see `Address map registers`_
 0x200-0x24C  address map copy 1   RW      0              see `Address map registers`_
+0x300-0x3A4  performance counters RO      0              see `Performance counters`_
 ===========  ===================  ======  =============  ==============================
 
 Fields
@@ -1029,24 +1030,98 @@ Fields
      - 31:16
      - ``CORRECTED``
      - corrected probe-filter ECC errors since the last clear, saturating
+   * - ``PERF_CTRL``
+     - 0
+     - ``FREEZE``
+     - the counters hold their values while set, and events are not counted
+   * -
+     - 1
+     - ``CLEAR``
+     - writing 1 zeroes every counter; reads as zero
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 
-The counters are 32 bits, wrap, and are cleared only by reset.
+The home has 21 counters of 48 bits. They are zero after reset, count up and
+wrap. A counter that advances by 8 in every cycle wraps after about 24 hours
+at 400 MHz, and one that advances by 1 after about 8 days. Counter n is read
+as two registers:
 
-=======  ===========  =====================================================
-address  register     counts
-=======  ===========  =====================================================
-0x080    ``PERF0``    requests allocated a tracker entry
-0x084    ``PERF1``    probe flits sent, one per port
-0x088    ``PERF2``    probe-filter lookups that hit
-0x08C    ``PERF3``    probe-filter lookups that missed
-0x090    ``PERF4``    evictions, including those of a way-disable sweep
-0x094    ``PERF5``    AXI read addresses
-0x098    ``PERF6``    AXI write addresses
-0x09C    ``PERF7``    cycles in which the general pool had no free entry
-=======  ===========  =====================================================
+==============  ===================  =====================================
+address         register             bits
+==============  ===================  =====================================
+0x300 + 8n      ``PERF_LO``\ n       31:0 hold counter bits 31:0
+0x304 + 8n      ``PERF_HI``\ n       15:0 hold counter bits 47:32
+==============  ===================  =====================================
+
+A read of ``PERF_LO``\ n also copies bits 47:32 of the same counter, from the
+same cycle, into a holding register. A read of ``PERF_HI``\ n returns that copy
+when the last ``PERF_LO`` read since reset or the last clear was of counter n,
+and the current bits 47:32 otherwise. Reading ``PERF_LO``\ n and then
+``PERF_HI``\ n therefore gives one consistent 48-bit value. Setting
+``PERF_CTRL.FREEZE`` stops all counters, so that a set of counters can be read
+from one instant.
+
+An event is counted two cycles after the cycle in which it occurs. A write to
+``PERF_CTRL`` takes effect as follows, where A is the access phase of the
+write:
+
+* Setting ``FREEZE`` leaves out every event of cycle A and later until
+  ``FREEZE`` is cleared. Clearing it counts events again from cycle A on.
+* ``CLEAR`` zeroes the counters so that they hold exactly the events of
+  cycle A + 1 and later. Events of cycle A are lost. A clear while ``FREEZE``
+  is set zeroes the counters as well.
+
+Addresses from 0x3A8 to 0x3FC and from 0x080 to 0x0FC are not in the map.
+
+===  =====================  ==============================================================
+n    counter                counts
+===  =====================  ==============================================================
+0    ``RD_SHARED``          ``RD_SHARED`` requests accepted
+1    ``RD_EXCL``            ``RD_EXCL`` requests accepted
+2    ``UPGRADE``            ``UPGRADE`` requests accepted
+3    ``WRITEBACK``          ``WRITEBACK`` requests accepted
+4    ``EVICT_CLEAN``        ``EVICT_CLEAN`` requests accepted
+5    ``NC_READ``            ``NC_READ`` requests accepted
+6    ``NC_WRITE``           ``NC_WRITE`` requests accepted
+7    ``ATOMIC``             ``ATOMIC`` requests accepted
+8    ``FLUSH_FENCE``        ``FLUSH`` and ``FENCE`` requests accepted
+9    ``PRB_DIRECTED``       probes of transactions that chose their targets from the
+                            probe filter, one per target socket
+10   ``PRB_BCAST``          probes of transactions issued in broadcast or warm-up mode,
+                            which go to every enabled socket, one per target socket
+11   ``PF_HIT``             probe-filter lookups that found the line
+12   ``PF_MISS``            probe-filter lookups that did not find the line, with or
+                            without a victim
+13   ``PF_EVICT``           evictions that the back-invalidation engine hands to the
+                            tracker
+14   ``SPEC_DROP``          speculative memory reads (or lines forwarded from the write
+                            buffer) dropped because socket data had reached the slot first
+15   ``AXI_READ``           AR handshakes
+16   ``AXI_WRITE``          AW handshakes
+17   ``WB_MERGE``           writes that replaced an unsent write of the same line in the
+                            write buffer, so that both leave as one AXI write
+18   ``WB_FWD``             memory reads answered from the write buffer
+19   ``TRK_FULL``           cycles with ``home_ready`` high in which the general pool could
+                            not take another request
+20   ``REQ_STALL``          cycles with ``home_ready`` high in which a REQ buffer holds a
+                            request and no request is picked
+===  =====================  ==============================================================
+
+A request is accepted when the ingress picks it from its REQ buffer, which
+is also when its credit is returned. Requests with a reserved opcode are not
+counted. A request that fails to decode is counted by its opcode.
+
+Probes are counted when the probe engine takes a probe job from the tracker,
+so a target socket whose link is down is counted although no flit is sent.
+Probes of eviction entries are counted like those of requests. A transaction
+whose lookup returned an uncorrectable ECC error probes every enabled socket
+but is counted under ``PRB_DIRECTED``. Flush-cache probes of the warm-up and
+socket-removal flows are not counted.
+
+Every lookup is counted under ``PF_HIT`` or ``PF_MISS``, including the
+lookups of eviction entries. A lookup that must be repeated because every
+usable way of its set is reserved is counted only when it is repeated.
 
 Address map registers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -29,7 +29,8 @@ atomics and I/O        ``vhn_atomic_io``    byte merge and atomic ALU
 egress                 ``vhn_egress``       PRB and RSP queues, credit counters, flit format
 reconfiguration        ``vhn_reconfig``     modes, ways, sockets, epoch, flows
 RAS                    ``vhn_ras``          error log, counts, interrupt, sync flood
-registers              ``vhn_regs``         APB register file
+registers              ``vhn_regs``,        APB register file, performance counters
+                       ``vhn_perf``
 =====================  ===================  ==================================================
 
 Common blocks sit behind wrappers: the single-port RAM ``vhn_ram_sp`` (one
@@ -648,6 +649,22 @@ copy that ``rcfg_epoch`` selects, and turns a ``CMD`` write into a one-cycle
 ``reg_cmd_valid`` with the opcode and argument. ``ERR_CLEAR`` becomes a
 one-cycle ``reg_err_clear``. Status fields are read directly from the
 reconfiguration controller and the RAS unit.
+
+The performance counters are kept in ``vhn_perf`` beside the register file.
+Every event is taken into a flop in the cycle in which it occurs, and the
+counters add these registered increments one cycle later, so no path of the
+unit that raises the event grows. Most events are existing signals at the
+top (``ing_req_valid_s1`` with the opcode, ``trk_prb_valid``,
+``pf_rsp_valid_p3``, ``bie_ev_valid``, ``dbuf_mem_wdropped``, the AR and AW
+handshakes, ``trk_gen_ok``). Three units have one output each for events
+that are internal to them: ``ing_req_stall`` (a REQ buffer holds a request
+and none is picked), ``trk_prb_bcast`` (the picked probe job belongs to a
+transaction issued outside directed mode) and ``mem_perf_event`` (a write
+that supersedes an unsent write-buffer line, and a forwarded read). The
+register file presents the counter index and half in the setup phase, and
+``vhn_perf`` returns the selected half through a 21-way multiplexer. A read
+of a low half loads a 16-bit holding register with the high half of the same
+counter in that cycle.
 
 Each copy of the address map is driven on ``reg_amap_cfg`` as
 ``AMAP_CFG_W`` bits, copy 0 in the low half. Range i occupies bits

@@ -28,4 +28,5 @@ rtl/atomic_io/vhn_atomic_io.v
 rtl/reconfig/vhn_reconfig.v
 rtl/ras/vhn_ras.v
 rtl/regs/vhn_regs.v
+rtl/regs/vhn_perf.v
 rtl/top/vhn_top.v

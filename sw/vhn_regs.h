@@ -10,18 +10,16 @@
 #define VHN_REG_WAY_EN        0x018u
 #define VHN_REG_CMD           0x01cu
 #define VHN_REG_CMD_STATUS    0x020u
+#define VHN_REG_PERF_CTRL     0x024u
 #define VHN_REG_ERR_STATUS    0x028u
 #define VHN_REG_ERR_INFO      0x02cu
 #define VHN_REG_ERR_ADDR_LO   0x030u
 #define VHN_REG_ERR_ADDR_HI   0x034u
 #define VHN_REG_ERR_CLEAR     0x038u
 #define VHN_REG_ERR_COUNT     0x03cu
-#define VHN_REG_PERF_BASE     0x080u
 #define VHN_REG_AMAP0_BASE    0x100u
 #define VHN_REG_AMAP1_BASE    0x200u
-
-#define VHN_PERF_COUNT        8u
-#define VHN_REG_PERF(n)       (VHN_REG_PERF_BASE + 4u * (n))
+#define VHN_REG_PERF_BASE     0x300u
 
 #define VHN_ID_VALUE          0x56484e01u
 
@@ -111,6 +109,41 @@
 #define VHN_ERR_PROBE_TIMEOUT   7u
 #define VHN_ERR_LINK_DOWN       8u
 #define VHN_ERR_REFUSED         9u
+
+/* PERF_CTRL */
+#define VHN_PERF_CTRL_FREEZE_SHIFT  0u
+#define VHN_PERF_CTRL_FREEZE_MASK   (0x1u << VHN_PERF_CTRL_FREEZE_SHIFT)
+#define VHN_PERF_CTRL_CLEAR_SHIFT   1u
+#define VHN_PERF_CTRL_CLEAR_MASK    (0x1u << VHN_PERF_CTRL_CLEAR_SHIFT)
+
+/* performance counters of 48 bits: read PERF_LO(n), then PERF_HI(n) for bits 47:32 */
+#define VHN_PERF_COUNT        21u
+#define VHN_PERF_W            48u
+#define VHN_REG_PERF_LO(n)    (VHN_REG_PERF_BASE + 8u * (n))
+#define VHN_REG_PERF_HI(n)    (VHN_REG_PERF_BASE + 8u * (n) + 4u)
+#define VHN_PERF_HI_MASK      0xffffu
+
+#define VHN_PERF_RD_SHARED     0u
+#define VHN_PERF_RD_EXCL       1u
+#define VHN_PERF_UPGRADE       2u
+#define VHN_PERF_WRITEBACK     3u
+#define VHN_PERF_EVICT_CLEAN   4u
+#define VHN_PERF_NC_READ       5u
+#define VHN_PERF_NC_WRITE      6u
+#define VHN_PERF_ATOMIC        7u
+#define VHN_PERF_FLUSH_FENCE   8u
+#define VHN_PERF_PRB_DIRECTED  9u
+#define VHN_PERF_PRB_BCAST     10u
+#define VHN_PERF_PF_HIT        11u
+#define VHN_PERF_PF_MISS       12u
+#define VHN_PERF_PF_EVICT      13u
+#define VHN_PERF_SPEC_DROP     14u
+#define VHN_PERF_AXI_READ      15u
+#define VHN_PERF_AXI_WRITE     16u
+#define VHN_PERF_WB_MERGE      17u
+#define VHN_PERF_WB_FWD        18u
+#define VHN_PERF_TRK_FULL      19u
+#define VHN_PERF_REQ_STALL     20u
 
 /* address map copies; bases and limits count 64 MiB blocks */
 #define VHN_AMAP_RANGES          4u

@@ -31,7 +31,13 @@ module vhn_regs_chk (
     ras_log_addr,
     ras_log_count,
     ras_cerr_count,
-    sync_flood_req
+    sync_flood_req,
+    reg_perf_freeze,
+    reg_perf_clear,
+    reg_perf_read,
+    reg_perf_index,
+    reg_perf_hi,
+    perf_rdata
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -73,6 +79,12 @@ module vhn_regs_chk (
   input logic [15:0] ras_log_count;
   input logic [15:0] ras_cerr_count;
   input logic sync_flood_req;
+  input logic reg_perf_freeze;
+  input logic reg_perf_clear;
+  input logic reg_perf_read;
+  input logic [PERF_INDEX_W-1:0] reg_perf_index;
+  input logic reg_perf_hi;
+  input logic [31:0] perf_rdata;
 
 
   wire setup = psel && !penable;
@@ -80,6 +92,7 @@ module vhn_regs_chk (
   wire done = access && pready;
   wire done_ok = done && !pslverr;
   wire amap_access = paddr[11:8] == REG_AMAP0_BASE[11:8] || paddr[11:8] == REG_AMAP1_BASE[11:8];
+  wire perf_access = paddr >= REG_PERF_BASE && int'(paddr) < int'(REG_PERF_BASE) + 8 * PERF_NUM;
 
   // previous cycle, for the protocol and for effects that show a cycle later
   logic started;
@@ -92,6 +105,7 @@ module vhn_regs_chk (
   logic amap_access_d;
   logic epoch_d;
   logic [NUM_PORTS*SOCKET_W-1:0] port_socket_d;
+  logic perf_freeze_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +163,10 @@ module vhn_regs_chk (
       REG_ERR_ADDR_LO: expect_read = ras_log_addr[31:0];
       REG_ERR_ADDR_HI: expect_read = {24'd0, ras_log_addr[39:32]};
       REG_ERR_COUNT: expect_read = {ras_cerr_count, ras_log_count};
-      default: if (amap_access) expect_read = amap_value(reg_amap_cfg, paddr[9], paddr[7:0]);
+      REG_PERF_CTRL: expect_read = {31'd0, reg_perf_freeze};
+      default:
+      if (amap_access) expect_read = amap_value(reg_amap_cfg, paddr[9], paddr[7:0]);
+      else if (perf_access) expect_read = perf_rdata;
     endcase
   end
 
@@ -164,6 +181,7 @@ module vhn_regs_chk (
     amap_access_d <= amap_access;
     epoch_d <= rcfg_epoch;
     port_socket_d <= reg_port_socket;
+    perf_freeze_d <= reg_perf_freeze;
   end
 
   // disable iff samples the asynchronous reset, which lint reads as a synchronous use
@@ -243,6 +261,28 @@ module vhn_regs_chk (
 
   a_port_socket_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !started |-> reg_port_socket == 24'hfac688);
+
+  // performance counter control and read port
+  a_perf_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> reg_perf_clear == (write_d && paddr_d == REG_PERF_CTRL && pwdata_d[1]));
+
+  a_perf_freeze_written_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && reg_perf_freeze != perf_freeze_d |->
+      write_d && paddr_d == REG_PERF_CTRL && reg_perf_freeze == pwdata_d[0]);
+
+  a_perf_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    perf_access |-> int'(reg_perf_index) == (int'(paddr) - int'(REG_PERF_BASE)) / 8 &&
+      reg_perf_hi == paddr[2]);
+
+  a_perf_read_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_perf_read == (setup && !pwrite && perf_access && paddr[1:0] == 2'b00 && rcfg_home_ready));
+
+  a_perf_counter_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) done && pwrite && perf_access |-> pslverr);
 
   c_refused_write :
   cover property (@(posedge clk) disable iff (!rst_n) done && pwrite && pslverr);

@@ -600,13 +600,87 @@ task automatic t_apb();
     apb.read_ok(REG_PORT_SOCKET, v);
     if (v != 32'h00fa_c688) tb_error($sformatf("PORT_SOCKET reads %h", v));
   end
+  check_perf_zero("after reset");
   configure_map();
   step(0, OP_LOAD, L(0));
+
+  // one uncached load in broadcast mode: one request, seven probes, one memory read
+  begin
+    longint expect_count[PERF_NUM];
+    logic [11:0] addr;
+    foreach (expect_count[n]) expect_count[n] = 0;
+    expect_count[PERF_RD_SHARED] = 1;
+    expect_count[PERF_PRB_BCAST] = NUM_SOCKETS - 1;
+    expect_count[PERF_AXI_READ] = 1;
+    check_perf(expect_count, "after one load");
+
+    // frozen counters miss a load; the clear bit reads as zero
+    apb.write_ok(REG_PERF_CTRL, 32'h1);
+    apb.read_ok(REG_PERF_CTRL, v);
+    if (v != 32'h1) tb_error($sformatf("PERF_CTRL reads %h with FREEZE set", v));
+    step(1, OP_LOAD, L(1));
+    check_perf(expect_count, "while frozen");
+    apb.write_ok(REG_PERF_CTRL, 32'h0);
+    step(2, OP_LOAD, L(2));
+    expect_count[PERF_RD_SHARED] = 2;
+    expect_count[PERF_PRB_BCAST] = 2 * (NUM_SOCKETS - 1);
+    expect_count[PERF_AXI_READ] = 2;
+    check_perf(expect_count, "after the freeze");
+    apb.write_ok(REG_PERF_CTRL, 32'h2);
+    apb.read_ok(REG_PERF_CTRL, v);
+    if (v != 32'h0) tb_error($sformatf("PERF_CTRL reads %h after a clear", v));
+    check_perf_zero("after a clear");
+
+    // a carry between the two reads does not tear the value: the high half comes from the
+    // copy that the low-half read took, until another counter's low half is read
+    @(negedge clk);
+    dut.u_perf.count_q[PERF_AXI_READ] = 48'h0000_ffff_ffff;
+    dut.u_perf.u_chk.model[PERF_AXI_READ] = 64'h0000_ffff_ffff;
+    apb.read_ok(REG_PERF_BASE + 12'(8 * PERF_AXI_READ), v);
+    if (v != 32'hffff_ffff) tb_error($sformatf("AXI_READ low half %h after the preset", v));
+    step(3, OP_LOAD, L(3));
+    apb.read_ok(REG_PERF_BASE + 12'(8 * PERF_AXI_READ + 4), v);
+    if (v != 32'h0) tb_error($sformatf("AXI_READ high half %h, expected the copy 0", v));
+    apb.read_ok(REG_PERF_BASE + 12'(8 * PERF_RD_SHARED), v);
+    apb.read_ok(REG_PERF_BASE + 12'(8 * PERF_AXI_READ + 4), v);
+    if (v != 32'h1) tb_error($sformatf("AXI_READ high half %h after another low read", v));
+    apb.read_ok(REG_PERF_BASE + 12'(8 * PERF_AXI_READ), v);
+    if (v != 32'h0) tb_error($sformatf("AXI_READ low half %h after the carry", v));
+
+    // counters are read-only, and the block ends after the last counter
+    addr = REG_PERF_BASE + 12'(8 * PERF_RD_SHARED);
+    apb.write(addr, 32'h5, err);
+    if (!err) tb_error("write to a performance counter accepted");
+    addr = REG_PERF_BASE + 12'(8 * PERF_NUM);
+    apb.read(addr, v, err);
+    if (!err) tb_error($sformatf("read of %h past the last counter accepted", addr));
+  end
+endtask
+
+// every performance counter against an expected count, low half first
+task automatic check_perf(longint expect_count[PERF_NUM], string when);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  longint value;
+  for (int n = 0; n < PERF_NUM; n++) begin
+    apb.read_ok(REG_PERF_BASE + 12'(8 * n), lo);
+    apb.read_ok(REG_PERF_BASE + 12'(8 * n + 4), hi);
+    if (hi[31:16] != 0) tb_error($sformatf("counter %0d high register %h has bits above 15", n, hi));
+    value = {hi[15:0], lo};
+    if (value != expect_count[n])
+      tb_error($sformatf("counter %0d reads %0d %s, expected %0d", n, value, when, expect_count[n]));
+  end
+endtask
+
+task automatic check_perf_zero(string when);
+  longint zero[PERF_NUM];
+  foreach (zero[n]) zero[n] = 0;
+  check_perf(zero, when);
 endtask
 
 // addresses outside the register map: gaps, the top of the space and unaligned offsets
 task automatic t_apb_decode();
-  logic [11:0] outside[$] = '{12'h00c, 12'h024, 12'h040, 12'h07c, 12'h0a0, 12'h150, 12'h3f0, 12'hffc,
+  logic [11:0] outside[$] = '{12'h00c, 12'h3a8, 12'h040, 12'h07c, 12'h0a0, 12'h150, 12'h3f0, 12'hffc,
                               12'h001, 12'h002, 12'h003, 12'h006, 12'h009, 12'h00b, 12'h016, 12'h03d};
   logic [31:0] v;
   bit err;

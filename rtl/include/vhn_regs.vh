@@ -10,15 +10,16 @@ localparam [11:0] REG_SOCKET_EN = 12'h014;
 localparam [11:0] REG_WAY_EN = 12'h018;
 localparam [11:0] REG_CMD = 12'h01c;
 localparam [11:0] REG_CMD_STATUS = 12'h020;
+localparam [11:0] REG_PERF_CTRL = 12'h024;
 localparam [11:0] REG_ERR_STATUS = 12'h028;
 localparam [11:0] REG_ERR_INFO = 12'h02c;
 localparam [11:0] REG_ERR_ADDR_LO = 12'h030;
 localparam [11:0] REG_ERR_ADDR_HI = 12'h034;
 localparam [11:0] REG_ERR_CLEAR = 12'h038;
 localparam [11:0] REG_ERR_COUNT = 12'h03c;
-localparam [11:0] REG_PERF_BASE = 12'h080;
 localparam [11:0] REG_AMAP0_BASE = 12'h100;
 localparam [11:0] REG_AMAP1_BASE = 12'h200;
+localparam [11:0] REG_PERF_BASE = 12'h300;
 
 localparam [31:0] VHN_ID_VALUE = 32'h56484e01;
 
@@ -32,6 +33,41 @@ localparam integer STATUS_SYNC_FLOOD_BIT = 5;
 // control register bits
 localparam integer CTRL_IRQ_EN_BIT = 0;
 localparam integer CTRL_SYNC_FLOOD_EN_BIT = 1;
+
+// performance counter control bits
+localparam integer PERF_CTRL_FREEZE_BIT = 0;
+localparam integer PERF_CTRL_CLEAR_BIT = 1;
+
+// performance counters: counter n reads at REG_PERF_BASE + 8n (bits 31:0) and 8n + 4 (bits 47:32)
+localparam integer PERF_W = 48;
+localparam integer PERF_NUM = 21;
+localparam integer PERF_INDEX_W = 5;
+localparam integer PERF_RD_SHARED = 0;
+localparam integer PERF_RD_EXCL = 1;
+localparam integer PERF_UPGRADE = 2;
+localparam integer PERF_WRITEBACK = 3;
+localparam integer PERF_EVICT_CLEAN = 4;
+localparam integer PERF_NC_READ = 5;
+localparam integer PERF_NC_WRITE = 6;
+localparam integer PERF_ATOMIC = 7;
+localparam integer PERF_FLUSH_FENCE = 8;
+localparam integer PERF_PRB_DIRECTED = 9;
+localparam integer PERF_PRB_BCAST = 10;
+localparam integer PERF_PF_HIT = 11;
+localparam integer PERF_PF_MISS = 12;
+localparam integer PERF_PF_EVICT = 13;
+localparam integer PERF_SPEC_DROP = 14;
+localparam integer PERF_AXI_READ = 15;
+localparam integer PERF_AXI_WRITE = 16;
+localparam integer PERF_WB_MERGE = 17;
+localparam integer PERF_WB_FWD = 18;
+localparam integer PERF_TRK_FULL = 19;
+localparam integer PERF_REQ_STALL = 20;
+
+// memory-path events for the counters
+localparam integer MEM_EVENT_W = 2;
+localparam integer MEM_EVENT_FWD = 0;
+localparam integer MEM_EVENT_MERGE = 1;
 
 // probe modes
 localparam [1:0] MODE_BROADCAST = 2'd0;

@@ -30,7 +30,8 @@ module vhn_ingress #(
     ing_mw_tid,
     ing_mw_data,
     ing_mw_mask,
-    aio_ing_ready
+    aio_ing_ready,
+    ing_req_stall
 );
 
   // the shared definitions hold more names than this unit needs
@@ -82,6 +83,9 @@ module vhn_ingress #(
   output wire [LINE_BITS-1:0] ing_mw_data;
   output wire [LINE_BYTES-1:0] ing_mw_mask;
   input wire aio_ing_ready;
+
+  // a REQ buffer holds a request and none is picked
+  output wire ing_req_stall;
 
   localparam integer REQ_LEVEL_W = $clog2(REQ_BUF_DEPTH + 1);
   localparam integer RSP_LEVEL_W = $clog2(RSP_BUF_DEPTH + 1);
@@ -140,6 +144,8 @@ module vhn_ingress #(
       wire unused_level = ^{req_full[p], level};
     end
   endgenerate
+
+  assign ing_req_stall = live && !(&req_empty) && !(|req_eligible);
 
   // request pick, cycle 1
   vhn_rr_arb #(

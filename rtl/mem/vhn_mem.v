@@ -70,7 +70,8 @@ module vhn_mem #(
     mem_wr_done_tid,
     mem_err_valid,
     mem_err_code,
-    mem_err_addr
+    mem_err_addr,
+    mem_perf_event
 );
 
   // the shared definitions cover every unit
@@ -159,6 +160,9 @@ module vhn_mem #(
   output wire mem_err_valid;
   output wire [3:0] mem_err_code;
   output wire [LINE_ADDR_W-1:0] mem_err_addr;
+
+  // write-buffer merge and forward, for the performance counters
+  output wire [MEM_EVENT_W-1:0] mem_perf_event;
 
   localparam integer LINE_W = $clog2(WB_LINES);
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
@@ -498,6 +502,8 @@ module vhn_mem #(
   wire berr_valid;
   wire [LOCAL_LINE_W-1:0] berr_lline;
 
+  wire wb_merge;
+
   vhn_mem_wbuf #(
       .WB_LINES(WB_LINES)
   ) u_wbuf (
@@ -544,7 +550,8 @@ module vhn_mem #(
       .m_axi_bresp(m_axi_bresp),
       .b_hold(b_hold),
       .berr_valid(berr_valid),
-      .berr_lline(berr_lline)
+      .berr_lline(berr_lline),
+      .merge_valid(wb_merge)
   );
 
   assign m_axi_awlen   = 8'd0;
@@ -608,5 +615,9 @@ module vhn_mem #(
   assign mem_err_addr = {
     {(LINE_ADDR_W - LOCAL_LINE_W) {1'b0}}, err_sel_b ? b_err_lline_q : r_err_lline_q
   };
+
+  // performance events
+  assign mem_perf_event[MEM_EVENT_MERGE] = wb_merge;
+  assign mem_perf_event[MEM_EVENT_FWD] = fwd_valid_s7_q;
 
 endmodule

@@ -44,7 +44,8 @@ module vhn_mem_wbuf #(
     m_axi_bresp,
     b_hold,
     berr_valid,
-    berr_lline
+    berr_lline,
+    merge_valid
 );
 
   // the shared definitions cover every unit
@@ -112,6 +113,9 @@ module vhn_mem_wbuf #(
   input wire b_hold;
   output wire berr_valid;
   output wire [LOCAL_LINE_W-1:0] berr_lline;
+
+  // a write replaced an unsent copy of its line
+  output wire merge_valid;
 
   integer i;
   integer b;
@@ -577,5 +581,7 @@ module vhn_mem_wbuf #(
 
   // okay and exclusive okay are not told apart; status outputs are for the checker
   wire unused_wbuf = &{1'b0, m_axi_bid[AXI_ID_W-1:LINE_W], m_axi_bresp[0], aw_level, w_full};
+
+  assign merge_valid = |superseded;
 
 endmodule

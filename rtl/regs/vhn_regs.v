@@ -31,7 +31,13 @@ module vhn_regs (
     ras_log_addr,
     ras_log_count,
     ras_cerr_count,
-    sync_flood_req
+    sync_flood_req,
+    reg_perf_freeze,
+    reg_perf_clear,
+    reg_perf_read,
+    reg_perf_index,
+    reg_perf_hi,
+    perf_rdata
 );
 
   // the shared include files define more names than one unit uses
@@ -83,10 +89,17 @@ module vhn_regs (
   input wire [15:0] ras_cerr_count;
   input wire sync_flood_req;
 
-  localparam integer PERF_COUNT = 8;
+  // performance counters
+  output wire reg_perf_freeze;
+  output wire reg_perf_clear;
+  output wire reg_perf_read;
+  output wire [PERF_INDEX_W-1:0] reg_perf_index;
+  output wire reg_perf_hi;
+  input wire [31:0] perf_rdata;
+
   localparam [11:0] AMAP_COPY_MASK = 12'hf00;
   localparam integer AMAP_END = {20'd0, AMAP_MMIO_OFS} + AMAP_MMIO * {20'd0, AMAP_MMIO_STRIDE};
-  localparam integer PERF_END = {20'd0, REG_PERF_BASE} + 4 * PERF_COUNT;
+  localparam integer PERF_END = {20'd0, REG_PERF_BASE} + 8 * PERF_NUM;
   localparam [23:0] PORT_SOCKET_RESET = 24'hfac688;
   localparam integer MMIO_EN_REG_BIT = 31;
   localparam integer RANGE_CTRL_W = RCFG_INDEX_LSB + RCFG_INDEX_W;
@@ -101,6 +114,8 @@ module vhn_regs (
   reg sync_flood_en_q;
   reg [NUM_PORTS*SOCKET_W-1:0] port_socket_q;
   reg [2*AMAP_CFG_W-1:0] amap_cfg_q;
+  reg perf_freeze_q;
+  reg perf_clear_q;
 
   // address decode
   wire aligned = paddr[1:0] == 2'b00;
@@ -129,6 +144,7 @@ module vhn_regs (
     end else begin
       case (word_addr)
         REG_ID, REG_STATUS, REG_SOCKET_EN, REG_WAY_EN, REG_CMD_STATUS: writable = 1'b0;
+        REG_PERF_CTRL: writable = 1'b1;
         REG_ERR_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_COUNT:
         writable = 1'b0;
         REG_CTRL, REG_PORT_SOCKET, REG_CMD, REG_ERR_CLEAR: writable = 1'b1;
@@ -168,6 +184,8 @@ module vhn_regs (
     read_value = 32'd0;
     if (amap_hit) begin
       read_value = amap_read;
+    end else if (perf_hit) begin
+      read_value = perf_rdata;
     end else begin
       case (word_addr)
         REG_ID: read_value = VHN_ID_VALUE;
@@ -195,6 +213,7 @@ module vhn_regs (
         REG_ERR_ADDR_LO: read_value = ras_log_addr[31:0];
         REG_ERR_ADDR_HI: read_value[LINE_ADDR_W-33:0] = ras_log_addr[LINE_ADDR_W-1:32];
         REG_ERR_COUNT: read_value = {ras_cerr_count, ras_log_count};
+        REG_PERF_CTRL: read_value[PERF_CTRL_FREEZE_BIT] = perf_freeze_q;
         default: read_value = 32'd0;
       endcase
     end
@@ -321,6 +340,26 @@ module vhn_regs (
       end
     end
   end
+
+  // performance counter control; a low-half read in the setup phase copies the high half
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_freeze_q <= 1'b0;
+      perf_clear_q  <= 1'b0;
+    end else begin
+      perf_clear_q <= write_ok && word_addr == REG_PERF_CTRL && pwdata[PERF_CTRL_CLEAR_BIT];
+      if (write_ok && word_addr == REG_PERF_CTRL) begin
+        perf_freeze_q <= pwdata[PERF_CTRL_FREEZE_BIT];
+      end
+    end
+  end
+
+  assign reg_perf_freeze = perf_freeze_q;
+  assign reg_perf_clear = perf_clear_q;
+  assign reg_perf_read = setup && !pwrite && perf_hit && !refuse_setup;
+  // the counter block starts on a 256-byte boundary
+  assign reg_perf_index = paddr[PERF_INDEX_W+2:3];
+  assign reg_perf_hi = paddr[2];
 
   assign reg_port_socket = port_socket_q;
   assign reg_amap_cfg = amap_cfg_q;

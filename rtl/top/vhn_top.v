@@ -360,6 +360,17 @@ module vhn_top #(
   wire [CMD_ARG_W-1:0] reg_cmd_arg;
   wire reg_err_clear;
 
+  // performance counters
+  wire ing_req_stall;
+  wire trk_prb_bcast;
+  wire [MEM_EVENT_W-1:0] mem_perf_event;
+  wire reg_perf_freeze;
+  wire reg_perf_clear;
+  wire reg_perf_read;
+  wire [PERF_INDEX_W-1:0] reg_perf_index;
+  wire reg_perf_hi;
+  wire [31:0] perf_rdata;
+
   vhn_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -398,7 +409,8 @@ module vhn_top #(
       .ing_mw_tid(ing_mw_tid),
       .ing_mw_data(ing_mw_data),
       .ing_mw_mask(ing_mw_mask),
-      .aio_ing_ready(aio_ing_ready)
+      .aio_ing_ready(aio_ing_ready),
+      .ing_req_stall(ing_req_stall)
   );
 
   vhn_addr_map u_addr_map (
@@ -533,7 +545,8 @@ module vhn_top #(
       .trk_snap_empty(trk_snap_empty),
       .trk_err_valid(trk_err_valid),
       .trk_err_code(trk_err_code),
-      .trk_err_addr(trk_err_addr)
+      .trk_err_addr(trk_err_addr),
+      .trk_prb_bcast(trk_prb_bcast)
   );
 
   vhn_pf #(
@@ -719,7 +732,8 @@ module vhn_top #(
       .mem_wr_done_tid(mem_wr_done_tid),
       .mem_err_valid(mem_err_valid),
       .mem_err_code(mem_err_code),
-      .mem_err_addr(mem_err_addr)
+      .mem_err_addr(mem_err_addr),
+      .mem_perf_event(mem_perf_event)
   );
 
   vhn_databuf #(
@@ -912,7 +926,43 @@ module vhn_top #(
       .ras_log_addr(ras_log_addr),
       .ras_log_count(ras_log_count),
       .ras_cerr_count(ras_cerr_count),
-      .sync_flood_req(sync_flood_req)
+      .sync_flood_req(sync_flood_req),
+      .reg_perf_freeze(reg_perf_freeze),
+      .reg_perf_clear(reg_perf_clear),
+      .reg_perf_read(reg_perf_read),
+      .reg_perf_index(reg_perf_index),
+      .reg_perf_hi(reg_perf_hi),
+      .perf_rdata(perf_rdata)
+  );
+
+  vhn_perf u_perf (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .reg_perf_freeze(reg_perf_freeze),
+      .reg_perf_clear(reg_perf_clear),
+      .reg_perf_read(reg_perf_read),
+      .reg_perf_index(reg_perf_index),
+      .reg_perf_hi(reg_perf_hi),
+      .perf_rdata(perf_rdata),
+      .rcfg_home_ready(rcfg_home_ready),
+      .ing_req_valid_s1(ing_req_valid_s1),
+      .ing_req_opc_s1(ing_req_flit_s1[REQ_OPC_LSB+:REQ_OPC_W]),
+      .ing_req_stall(ing_req_stall),
+      .trk_gen_ok(trk_gen_ok),
+      .trk_prb_valid(trk_prb_valid),
+      .prb_trk_ready(prb_trk_ready),
+      .trk_prb_bcast(trk_prb_bcast),
+      .trk_prb_targets(trk_prb_targets),
+      .pf_rsp_valid_p3(pf_rsp_valid_p3),
+      .pf_rsp_result_p3(pf_rsp_result_p3),
+      .bie_ev_valid(bie_ev_valid),
+      .trk_ev_ready(trk_ev_ready),
+      .dbuf_mem_wdropped(dbuf_mem_wdropped),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .mem_perf_event(mem_perf_event)
   );
 
   assign home_ready = rcfg_home_ready;

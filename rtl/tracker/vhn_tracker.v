@@ -111,7 +111,8 @@ module vhn_tracker #(
     trk_snap_empty,
     trk_err_valid,
     trk_err_code,
-    trk_err_addr
+    trk_err_addr,
+    trk_prb_bcast
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -255,6 +256,9 @@ module vhn_tracker #(
   output wire trk_err_valid;
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
+
+  // the picked probe job goes to every enabled socket, for the performance counters
+  output wire trk_prb_bcast;
 
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
@@ -1169,5 +1173,8 @@ module vhn_tracker #(
   assign trk_err_valid = err_valid_q;
   assign trk_err_code  = err_code_q;
   assign trk_err_addr  = err_addr_q;
+
+  // probe class
+  assign trk_prb_bcast = |(prb_grant & ent_bcast);
 
 endmodule

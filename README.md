@@ -49,12 +49,12 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
 - APB registers, command interface with refusals, error log, interrupt and
-  sync-flood request.
+  sync-flood request, 21 performance counters of 48 bits with freeze, clear
+  and a tear-free read of both halves.
 
 Not built yet: posted-write, flush and fence ordering beyond answering the
 request, way disable in directed mode (the sweep), socket removal and
-link-down termination, timeouts and poisoning of a lost socket's lines,
-performance counters.
+link-down termination, timeouts and poisoning of a lost socket's lines.
 
 ## Building and testing
 
@@ -103,13 +103,19 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
 - Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
-  fence ordering (FLUSH and FENCE are answered at once), the epoch flip as a
-  fence, and the performance counters are not built. Flush completion needs a
+  fence ordering (FLUSH and FENCE are answered at once), and the epoch flip as a
+  fence are not built. Flush completion needs a
   write-response report from the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
   is waived with its reason in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
+- The performance counters are checked by the `apb` test (one load in
+  broadcast mode, freeze and clear) and by a bound checker that recounts
+  every counter from its event signals in every test. No top-level test yet
+  compares every counter with the testbench's own count of the events, and
+  the high-half holding register is only checked by that checker, because no
+  test runs long enough to carry a counter past 32 bits.
 - Line and branch coverage is not measured: the testbench's Verilator build
   generates its C++ but did not compile to a binary in the time tried.
 - The routed netlist is not proved equal to the RTL: the equivalence check
