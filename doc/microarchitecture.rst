@@ -122,14 +122,14 @@ header FIFO of 7 headers of 26 bits and a line FIFO of 7 lines of 576 bits
 (data and byte mask). Every header enters the header FIFO, and a header with
 the data bit also pushes its line. The line leaves with its header, also when
 the buffer is flushed, so the head of the line FIFO always belongs to a data
-header at the head of the header FIFO. Both FIFOs are written and read in the
-same cycle, so arriving lines never delay the drain, and a data header at
+header at the head of the header FIFO. Both FIFOs can be written and read in
+the same cycle, so arriving lines never delay the drain, and a data header at
 the head is offered to the data lane in every cycle.
 
 The depth follows from the 4,096-bit limit below which an array is built from
-flops. Eight lines would need 4,608 bits, which became three mostly empty
-64-word macros per port (24 in all) behind one RAM port on which an arriving
-line blocked the read of the head. Seven lines take 4,032 bits, and the REQ
+flops. Eight lines need 4,608 bits, which the RAM wrapper builds as three
+mostly empty 64-word macros per port (24 in all), behind one port on which an
+arriving line would block the read of the head. Seven lines take 4,032 bits, and the REQ
 and RSP credits stay per port. A flit popped in cycle t returns its credit in
 cycle t + 2, so 7 credits keep a port at one response per cycle while the link
 layer's own credit round trip is at most 4 cycles. Data-carrying responses
