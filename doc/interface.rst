@@ -1108,8 +1108,8 @@ n    counter                counts
                             request and no request is picked
 ===  =====================  ==============================================================
 
-A request is accepted when the ingress picks it from its REQ buffer, which
-is also when its credit is returned. Requests with a reserved opcode are not
+A request is counted when the ingress picks it from its REQ buffer, which
+frees the credit that is then returned for it. Requests with a reserved opcode are not
 counted. A request that fails to decode is counted by its opcode.
 
 Probes are counted when the probe engine takes a probe job from the tracker,

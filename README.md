@@ -103,19 +103,18 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
 - Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
-  fence ordering (FLUSH and FENCE are answered at once), and the epoch flip as a
-  fence are not built. Flush completion needs a
-  write-response report from the memory path, which has no port yet.
+  fence ordering (FLUSH and FENCE are answered at once) and the epoch flip as
+  a fence are not built. Flush completion needs a write-response report from
+  the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
   is waived with its reason in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
 - The performance counters are checked by the `apb` test (one load in
-  broadcast mode, freeze and clear) and by a bound checker that recounts
-  every counter from its event signals in every test. No top-level test yet
-  compares every counter with the testbench's own count of the events, and
-  the high-half holding register is only checked by that checker, because no
-  test runs long enough to carry a counter past 32 bits.
+  broadcast mode, freeze, clear, and a carry between the two halves of a
+  preset counter) and by a bound checker that recounts every counter from its
+  event signals in every test. No top-level test yet compares every counter
+  with the testbench's own count of the events.
 - Line and branch coverage is not measured: the testbench's Verilator build
   generates its C++ but did not compile to a binary in the time tried.
 - The routed netlist is not proved equal to the RTL: the equivalence check
