@@ -604,7 +604,15 @@ state       meaning
 
 The owner is not also set in the sharer vector. An entry may list a socket
 that has silently dropped a clean line. In directed mode it does not omit a
-socket that holds the line.
+socket that holds the line, either valid in its cache or as the dirty data of
+a pending write-back.
+
+The one exception is the requester of a cache read or upgrade. Its entry is
+written only after its ``RSP_COMP_ACK``, so from the cycle in which
+``RSP_DATA`` or ``RSP_UPG_GRANT`` reaches the socket until the transaction's
+probe-filter update has been written, the entry may still show the line as
+before the transaction. No later transaction on the line is probed or answered
+in that window, because the line stays busy until the update is written.
 
 The entry is written once, when the transaction completes. Its new value is
 derived from each socket's state after the transaction:

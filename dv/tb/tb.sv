@@ -237,7 +237,11 @@ module tb #(
       .pslverr(pslverr)
   );
 
-  vhn_global_chk chk (.clk(clk));
+  vhn_global_chk #(
+      .PF_SETS(PF_SETS)
+  ) chk (
+      .clk(clk)
+  );
 
   string test_name;
   longint watchdog_limit;
@@ -313,7 +317,9 @@ module tb #(
     apb.write_ok(copy + AMAP_RANGE_LIMIT_OFS, 32'(limit_block));
     apb.write_ok(copy + AMAP_RANGE_LOCAL_OFS, 32'(local_block));
     apb.write_ok(copy + AMAP_RANGE_CTRL_OFS, 32'h1);
+    order_epoch_begin();
     expect_command(CMD_EPOCH_SWITCH, 16'd0);
+    order_epoch_end();
     apb.read_ok(REG_STATUS, st);
     if (st[STATUS_EPOCH_BIT] != (copy == REG_AMAP1_BASE))
       tb_error("STATUS.EPOCH did not flip on the epoch switch");
@@ -490,6 +496,12 @@ module tb #(
     final_check();
     $display("%0d requests, %0d probes, %0d responses, %0d reads checked, %0d AXI reads, %0d AXI writes",
              stat_req_in, stat_prb_out, stat_rsp_out, stat_reads_checked, stat_ar, stat_aw);
+    if (order_checks)
+      $display("%0d posted-write pulls and %0d fence or flush answers checked for order", stat_order_pulls,
+               stat_order_done);
+    else $display("posted-write order not checked in this test");
+    $display("%0d probe-filter inclusion checks of holders in %0d directed-mode sweeps", chk.inclusion_checked,
+             chk.inclusion_sweeps);
     if (errors == 0) $display("PASS %s", test_name);
     else begin
       $display("FAIL %s: %0d errors", test_name, errors);

@@ -1,4 +1,6 @@
-module vhn_global_chk (
+module vhn_global_chk #(
+    parameter integer PF_SETS = 8192
+) (
     input logic clk
 );
 
@@ -10,6 +12,8 @@ module vhn_global_chk (
   // bound on any request's life, in cycles
   int age_limit = 20000;
   longint sweeps = 0;
+  longint inclusion_sweeps = 0;
+  longint inclusion_checked = 0;
 
   // every cached line: single writer or readers, and the line's value
   function automatic void sweep();
@@ -41,7 +45,130 @@ module vhn_global_chk (
     end
   endfunction
 
-  always @(negedge clk) check_touched();
+  // probe-filter contents, decoded from the words written to each entry RAM
+  localparam integer SET_W = $clog2(PF_SETS);
+  localparam integer ROW_W = SET_W - PF_BANK_W;
+  localparam integer TAG_W = LOCAL_LINE_W - SET_W;
+  localparam integer ENTRY_W = PFE_TAG_LSB + TAG_W;
+
+  logic [ENTRY_W-1:0] pf_words[PF_BANKS][PF_WAYS][int];
+
+  function automatic void pf_write(int bank, int way, int row, logic [ENTRY_W-1:0] entry, logic cerr,
+                                   logic uerr);
+    if (cerr !== 1'b0 || uerr !== 1'b0)
+      tb_error($sformatf("probe filter bank %0d way %0d row %0d written with a word that fails its check bits",
+                         bank, way, row));
+    pf_words[bank][way][row] = entry;
+  endfunction
+
+  genvar gb;
+  genvar gw;
+  for (gb = 0; gb < PF_BANKS; gb++) begin : g_bank
+    for (gw = 0; gw < PF_WAYS; gw++) begin : g_way
+      wire ram_ce = tb.dut.u_pf.g_bank[gb].g_way[gw].u_ram.ce;
+      wire ram_we = tb.dut.u_pf.g_bank[gb].g_way[gw].u_ram.we;
+      wire [ROW_W-1:0] ram_addr = tb.dut.u_pf.g_bank[gb].g_way[gw].u_ram.addr;
+      wire [ENTRY_W+PFE_ECC_W-1:0] ram_wdata = tb.dut.u_pf.g_bank[gb].g_way[gw].u_ram.wdata;
+      wire [ENTRY_W-1:0] entry;
+      wire cerr;
+      wire uerr;
+
+      vhn_secded_dec #(
+          .DATA_W (ENTRY_W),
+          .CHECK_W(PFE_ECC_W)
+      ) u_dec (
+          .data(ram_wdata[ENTRY_W-1:0]),
+          .check(ram_wdata[ENTRY_W+:PFE_ECC_W]),
+          .data_out(entry),
+          .cerr(cerr),
+          .uerr(uerr)
+      );
+
+      always @(posedge clk)
+        if (ram_ce === 1'b1 && ram_we === 1'b1) pf_write(gb, gw, int'(ram_addr), entry, cerr, uerr);
+    end
+  end
+
+  // the socket is listed as owner or sharer of the line's valid entry
+  function automatic bit pf_lists(longint local_line, int socket);
+    int set;
+    int bank;
+    int row;
+    logic [TAG_W-1:0] tag;
+    set = int'(local_line % PF_SETS);
+    bank = set % PF_BANKS;
+    row = set / PF_BANKS;
+    tag = TAG_W'(local_line >> SET_W);
+    for (int w = 0; w < PF_WAYS; w++) begin
+      logic [ENTRY_W-1:0] e;
+      logic [1:0] state;
+      if (!pf_words[bank][w].exists(row)) continue;
+      e = pf_words[bank][w][row];
+      state = e[PFE_STATE_LSB+:PFE_STATE_W];
+      if (state == PFS_I || e[PFE_TAG_LSB+:TAG_W] != tag) continue;
+      if (state inside {PFS_EM, PFS_O} && int'(e[PFE_OWNER_LSB+:PFE_OWNER_W]) == socket) return 1;
+      if (state inside {PFS_O, PFS_S} && e[PFE_SHARERS_LSB+socket]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // a grant's window closes when the filter reports its transaction's update written
+  always @(posedge clk)
+    if (tb.dut.u_pf.pf_upd_done_valid === 1'b1) inclusion_update_done(int'(tb.dut.u_pf.pf_upd_done_tid));
+
+  // in directed mode every valid copy and every write-back still holding data is listed in the filter
+  bit inclusion_reported[NUM_PORTS][longint];
+
+  function automatic void inclusion_holder(int p, lineaddr_t line, string how);
+    if (grant_window[p].exists(longint'(line))) begin
+      if (cycle - grant_window[p][longint'(line)].at > age_limit) begin
+        tb_error($sformatf("port %0d line %h: no probe-filter update for the grant of htag %0d after %0d cycles",
+                           p, line, grant_window[p][longint'(line)].tid, age_limit));
+        grant_window[p].delete(longint'(line));
+      end
+      return;
+    end
+    inclusion_checked++;
+    if (!pf_lists(sys_to_local(line), port_socket[p]) && !inclusion_reported[p].exists(longint'(line))) begin
+      tb_error($sformatf("port %0d (socket %0d) holds line %h %s but no probe-filter entry lists it", p,
+                         port_socket[p], line, how));
+      inclusion_reported[p][longint'(line)] = 1;
+    end
+  endfunction
+
+  function automatic void inclusion_sweep();
+    longint lines[$];
+    if (!inclusion_active()) return;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!inclusion_port(p)) continue;
+      cache_keys(p, lines);
+      foreach (lines[k]) inclusion_holder(p, lineaddr_t'(lines[k]), "cached");
+      wbbuf_keys(p, lines);
+      foreach (lines[k])
+        if (!wbbuf[p][lines[k]].given) inclusion_holder(p, lineaddr_t'(lines[k]), "in its write-back buffer");
+    end
+    inclusion_sweeps++;
+  endfunction
+
+  // REQ credits returned, and write responses matched to their write addresses by AWID
+  longint aw_line[int];
+  longint aw_at[int];
+
+  always @(posedge clk) begin
+    if (tb.home_ready === 1'b1)
+      for (int p = 0; p < NUM_PORTS; p++) if (tb.req_in_credit[p] === 1'b1) req_credits_seen[p]++;
+    if (tb.m_axi_awvalid === 1'b1 && tb.m_axi_awready === 1'b1) begin
+      aw_line[int'(tb.m_axi_awid)] = longint'(tb.m_axi_awaddr >> LINE_OFF_W);
+      aw_at[int'(tb.m_axi_awid)] = cycle;
+    end
+    if (tb.m_axi_bvalid === 1'b1 && tb.m_axi_bready === 1'b1 && aw_line.exists(int'(tb.m_axi_bid)))
+      order_write_responded(aw_line[int'(tb.m_axi_bid)], aw_at[int'(tb.m_axi_bid)]);
+  end
+
+  always @(negedge clk) begin
+    check_touched();
+    if (sweep_period > 0 && cycle % sweep_period == 0) inclusion_sweep();
+  end
 
   always @(posedge clk) begin
     if (sweep_period > 0 && cycle % sweep_period == 0) sweep();

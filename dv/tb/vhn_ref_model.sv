@@ -112,8 +112,12 @@ package vhn_ref_pkg;
     return line_init(sys_to_local(line));
   endfunction
 
+  // lines whose value a test checks by itself, such as those of a range that moves
+  bit unchecked[longint];
+
   // bytes whose value a reset of the home left undefined
   function automatic mask_t unknown_of(lineaddr_t line);
+    if (unchecked.exists(longint'(line))) return '1;
     if (unknown_bytes.exists(line)) return unknown_bytes[line];
     return '0;
   endfunction
@@ -259,6 +263,78 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // grants whose probe-filter update has not been written yet
+  typedef struct {
+    int tid;
+    longint at;
+  } grant_t;
+  grant_t grant_window[NUM_PORTS][longint];
+  int grant_port[int];
+  lineaddr_t grant_line[int];
+  bit socket_leaving[NUM_PORTS];
+
+  function automatic void grant_seen(int p, lineaddr_t line, logic [HTAG_W-1:0] htag);
+    grant_t g;
+    g.tid = int'(htag);
+    g.at = cycle;
+    grant_window[p][longint'(line)] = g;
+    grant_port[g.tid] = p;
+    grant_line[g.tid] = line;
+  endfunction
+
+  function automatic void inclusion_update_done(int tid);
+    int p;
+    longint line;
+    if (!grant_port.exists(tid)) return;
+    p = grant_port[tid];
+    line = longint'(grant_line[tid]);
+    if (grant_window[p].exists(line) && grant_window[p][line].tid == tid) grant_window[p].delete(line);
+    grant_port.delete(tid);
+    grant_line.delete(tid);
+  endfunction
+
+  function automatic bit inclusion_active();
+    return ref_mode == MODE_DIRECTED && !mode_uncertain && map_valid;
+  endfunction
+
+  function automatic bit inclusion_port(int p);
+    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p];
+  endfunction
+
+  function automatic void grants_forget();
+    for (int p = 0; p < NUM_PORTS; p++) grant_window[p].delete();
+    grant_port.delete();
+    grant_line.delete();
+  endfunction
+
+  // socket removal and addition as the testbench commands them
+  function automatic void socket_remove_begin(int p);
+    socket_leaving[p] = 1;
+  endfunction
+
+  // a removed socket's own lines are gone; in directed mode the home wrote the dirty ones poisoned
+  function automatic void socket_removed(int p);
+    longint lines[$];
+    cache_keys(p, lines);
+    foreach (lines[k])
+      if (caches[p][lines[k]].state inside {CST_M, CST_O}) begin
+        unknown_bytes[lines[k]] = '1;
+        trace(lineaddr_t'(lines[k]), $sformatf("owned by removed port %0d", p));
+      end
+    caches[p].delete();
+    wbbuf[p].delete();
+    grant_window[p].delete();
+    socket_enabled[p] = 0;
+    socket_leaving[p] = 0;
+  endfunction
+
+  function automatic void socket_added(int p);
+    socket_enabled[p] = 1;
+  endfunction
+
+  // last line each port read, for tests that observe the order of other ports' writes
+  line_t read_value[NUM_PORTS][longint];
+
   // atomics on aligned 4 or 8 bytes
   function automatic line_t atomic_apply(line_t old, line_t operand, sysaddr_t addr,
                                          logic [2:0] aop, bit asize);
@@ -300,12 +376,182 @@ package vhn_ref_pkg;
                      o.line, rsp_name(m.opc), m.htag);
   endfunction
 
+  // posted writes, fences and flushes of each source, in the order the home received them
+  typedef struct {
+    longint seq;
+    int index;
+    logic [3:0] opc;
+    int rtag;
+    logic [STREAM_W-1:0] stream;
+    bit relaxed;
+    longint local_line;
+    longint wrote_at;
+    bit responded;
+  } order_rec_t;
+
+  // an epoch switch: flits of port p with index below old_count[p] were decoded under the old copy
+  typedef struct {
+    int old_count[NUM_PORTS];
+    longint first_new;
+  } epoch_fence_t;
+
+  // pull, fence and flush order checked against the records
+  bit order_checks = 0;
+  order_rec_t order_q[NUM_PORTS][$];
+  longint order_seq = 0;
+  int arrivals[NUM_PORTS];
+  int req_credits_seen[NUM_PORTS];
+  epoch_fence_t epoch_fences[$];
+  epoch_fence_t epoch_open;
+  longint stat_order_pulls;
+  longint stat_order_done;
+
+  // a posted write frees its rtag when its data arrives, so only a write still waiting for it matches
+  function automatic int order_find(int p, int rtag, logic [3:0] opc);
+    foreach (order_q[p][i])
+      if (order_q[p][i].rtag == rtag && order_q[p][i].opc == opc &&
+          !(opc == REQ_NC_WRITE && order_q[p][i].wrote_at >= 0))
+        return i;
+    return -1;
+  endfunction
+
+  // flits of a port that have left its REQ buffer, counted by the credits returned after the first eight
+  function automatic int req_removed(int p);
+    return req_credits_seen[p] > REQ_BUF_DEPTH ? req_credits_seen[p] - REQ_BUF_DEPTH : 0;
+  endfunction
+
+  function automatic void order_req_in(int p, req_msg_t m);
+    order_rec_t r;
+    int t;
+    t = int'(m.rtag);
+    arrivals[p]++;
+    if (!outst[p].exists(t) || outst[p][t].expect_error) return;
+    if (!(m.opc inside {REQ_FENCE, REQ_FLUSH} || (m.opc == REQ_NC_WRITE && m.posted))) return;
+    r.seq = order_seq;
+    r.index = arrivals[p] - 1;
+    r.opc = m.opc;
+    r.rtag = t;
+    r.stream = m.stream;
+    r.relaxed = m.relaxed;
+    r.local_line = sys_to_local(line_of(m.addr));
+    r.wrote_at = -1;
+    r.responded = 0;
+    order_q[p].push_back(r);
+  endfunction
+
+  function automatic bit across_epoch(int p, order_rec_t earlier, order_rec_t later);
+    foreach (epoch_fences[i])
+      if (earlier.index < epoch_fences[i].old_count[p] && later.seq >= epoch_fences[i].first_new) return 1;
+    return 0;
+  endfunction
+
+  // a posted write's pull: every write it is ordered after has been performed
+  function automatic void order_pull(int p, int rtag, string where);
+    int w;
+    order_rec_t wr;
+    w = order_find(p, rtag, REQ_NC_WRITE);
+    if (w < 0 || !order_checks) return;
+    wr = order_q[p][w];
+    stat_order_pulls++;
+    for (int i = 0; i < w; i++) begin
+      order_rec_t e;
+      bit fenced;
+      e = order_q[p][i];
+      if (e.opc != REQ_NC_WRITE || e.wrote_at >= 0) continue;
+      if (!wr.relaxed && !e.relaxed && e.stream == wr.stream)
+        tb_error($sformatf("%s: pulled before the earlier posted write rtag %0d of stream %0d was performed",
+                           where, e.rtag, e.stream));
+      fenced = 0;
+      for (int j = i + 1; j < w; j++) if (order_q[p][j].opc == REQ_FENCE) fenced = 1;
+      if (fenced)
+        tb_error($sformatf("%s: pulled past a fence before the earlier posted write rtag %0d was performed",
+                           where, e.rtag));
+      if (across_epoch(p, e, wr))
+        tb_error($sformatf("%s: pulled after an epoch switch before the posted write rtag %0d of the old epoch was performed",
+                           where, e.rtag));
+    end
+  endfunction
+
+  function automatic void order_wrote(int p, int rtag);
+    int w;
+    w = order_find(p, rtag, REQ_NC_WRITE);
+    if (w >= 0) order_q[p][w].wrote_at = cycle;
+  endfunction
+
+  // a fence is answered once the earlier posted writes are performed, a flush once they have their write responses
+  function automatic void order_done(int p, int rtag, logic [3:0] opc, string where);
+    int f;
+    f = order_find(p, rtag, opc);
+    if (f < 0) return;
+    if (order_checks) stat_order_done++;
+    for (int i = 0; i < f && order_checks; i++) begin
+      order_rec_t e;
+      e = order_q[p][i];
+      if (e.opc != REQ_NC_WRITE) continue;
+      if (e.wrote_at < 0)
+        tb_error($sformatf("%s: answered before the earlier posted write rtag %0d was performed", where, e.rtag));
+      else if (opc == REQ_FLUSH && !e.responded)
+        tb_error($sformatf("%s: answered before the earlier posted write rtag %0d had its write response", where,
+                           e.rtag));
+    end
+    order_q[p].delete(f);
+    order_prune(p);
+  endfunction
+
+  // a write response for a write whose address was accepted after a posted write's data arrived
+  function automatic void order_write_responded(longint local_line, longint aw_cycle);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      foreach (order_q[p][i])
+        if (order_q[p][i].opc == REQ_NC_WRITE && order_q[p][i].local_line == local_line &&
+            order_q[p][i].wrote_at >= 0 && order_q[p][i].wrote_at < aw_cycle)
+          order_q[p][i].responded = 1;
+      order_prune(p);
+    end
+  endfunction
+
+  // records that constrain nothing any more
+  function automatic void order_prune(int p);
+    int i;
+    i = 0;
+    while (i < order_q[p].size())
+      if (order_q[p][i].opc == REQ_NC_WRITE && order_q[p][i].wrote_at >= 0 && order_q[p][i].responded)
+        order_q[p].delete(i);
+      else i++;
+  endfunction
+
+  // epoch switch as a fence for every source: taken before the command is written and after BUSY clears
+  function automatic void order_epoch_begin();
+    for (int p = 0; p < NUM_PORTS; p++) epoch_open.old_count[p] = req_removed(p);
+  endfunction
+
+  function automatic void order_epoch_end();
+    epoch_open.first_new = order_seq;
+    epoch_fences.push_back(epoch_open);
+    if (epoch_fences.size() > 8) void'(epoch_fences.pop_front());
+  endfunction
+
+  // a source whose requests are no longer served
+  function automatic void order_forget(int p);
+    order_q[p].delete();
+  endfunction
+
+  function automatic void order_reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      order_q[p].delete();
+      arrivals[p] = 0;
+      req_credits_seen[p] = 0;
+    end
+    epoch_fences.delete();
+  endfunction
+
   // a flit that the home received on a port's request channel
   function automatic void home_req_in(int p, logic [REQ_W-1:0] flit);
     stat_req_in++;
     stat_req_in_port[p]++;
     last_req_in_cycle = cycle;
     lat_armed = 1;
+    order_req_in(p, unpack_req(flit));
+    order_seq++;
   endfunction
 
   // a probe that the home sent
@@ -316,6 +562,8 @@ package vhn_ref_pkg;
     stat_prb_out++;
     stat_prb_port[p]++;
     if (!port_active[p]) tb_error($sformatf("probe to port %0d that has no socket", p));
+    else if (!socket_enabled[p] && !socket_leaving[p])
+      tb_error($sformatf("probe %0d to port %0d whose socket is not enabled", m.opc, p));
   endfunction
 
   // a response that the home sent: every field is predicted here
@@ -392,6 +640,8 @@ package vhn_ref_pkg;
         if (o.req.opc == REQ_UPGRADE && own != CST_I && ref_mode == MODE_DIRECTED && strict_mode)
           tb_error($sformatf("%s: DATA for an upgrade whose copy is still held, expected UPG_GRANT", where));
 
+        read_value[p][longint'(o.line)] = data;
+
         // data in the line's serialization order
         if (o.req.opc == REQ_ATOMIC) expect_data = o.old_line;
         else expect_data = golden_get(o.line);
@@ -428,6 +678,7 @@ package vhn_ref_pkg;
         else if (o.pulled) tb_error($sformatf("%s: second PULL", where));
         outst[p][int'(m.rtag)].pulled = 1;
         pull_map[p][int'(m.htag)] = int'(m.rtag);
+        if (o.req.opc == REQ_NC_WRITE && o.req.posted) order_pull(p, int'(m.rtag), where);
       end
 
       RSP_DONE: begin
@@ -439,6 +690,7 @@ package vhn_ref_pkg;
         endcase
         if (o.req.opc == REQ_NC_WRITE && o.req.posted) tb_error($sformatf("%s: DONE for a posted write", where));
         if (m.status != STS_OK) tb_error($sformatf("%s: status %0d", where, m.status));
+        if (o.req.opc inside {REQ_FENCE, REQ_FLUSH}) order_done(p, int'(m.rtag), o.req.opc, where);
       end
 
       default: tb_error($sformatf("%s: opcode not sent by the home", where));
@@ -463,6 +715,7 @@ package vhn_ref_pkg;
     if (!outst[p].exists(r)) return;
     o = outst[p][r];
     outst[p][r].wrote = 1;
+    if (o.req.opc == REQ_NC_WRITE && o.req.posted) order_wrote(p, r);
     case (o.req.opc)
       REQ_WRITEBACK:
         if (!m.cancel && !same_known(o.line, data, golden_get(o.line)))
@@ -503,6 +756,8 @@ package vhn_ref_pkg;
         unknown_bytes[l] = '1;
         trace(lineaddr_t'(l), "value lost in the reset");
       end
+    grants_forget();
+    order_reset();
     for (int p = 0; p < NUM_PORTS; p++) begin
       outst[p].delete();
       pull_map[p].delete();
@@ -536,6 +791,7 @@ package vhn_ref_pkg;
   function automatic void reset_model();
     golden.delete();
     unknown_bytes.delete();
+    unchecked.delete();
     history.delete();
     mem_store.delete();
     mem_poison.delete();
@@ -547,9 +803,14 @@ package vhn_ref_pkg;
       pull_map[p].delete();
       port_socket[p] = p;
       socket_enabled[p] = 1;
+      socket_leaving[p] = 0;
       stat_req_in_port[p] = 0;
       stat_prb_port[p] = 0;
     end
+    grants_forget();
+    order_reset();
+    stat_order_pulls = 0;
+    stat_order_done = 0;
     stat_req_in = 0;
     stat_prb_out = 0;
     stat_rsp_out = 0;

@@ -15,9 +15,10 @@ module vhn_socket_bfm (
   int n_outst;
   longint fresh_count;
 
-  // flush-cache probe in progress
+  // flush-cache probe in progress, and lines granted after it arrived
   bit flush_active;
   logic [HTAG_W-1:0] flush_htag;
+  bit flush_late[longint];
 
   // test command in progress
   bit cmd_active;
@@ -271,7 +272,7 @@ module vhn_socket_bfm (
     c.addr = addr_of(pick_line());
     c.data = random_line();
     c.mask = random_mask();
-    total = k.w_load + k.w_store + k.w_evict + k.w_nc_read + k.w_nc_write + k.w_atomic + k.w_fence;
+    total = k.w_load + k.w_store + k.w_evict + k.w_nc_read + k.w_nc_write + k.w_atomic + k.w_fence + k.w_flush;
     pick = int'($urandom % (total > 0 ? total : 1));
     if ((pick -= k.w_load) < 0) c.op = OP_LOAD;
     else if ((pick -= k.w_store) < 0) c.op = OP_STORE;
@@ -279,7 +280,8 @@ module vhn_socket_bfm (
     else if ((pick -= k.w_nc_read) < 0) c.op = OP_NC_READ;
     else if ((pick -= k.w_nc_write) < 0) c.op = OP_NC_WRITE;
     else if ((pick -= k.w_atomic) < 0) c.op = OP_ATOMIC;
-    else c.op = OP_FENCE;
+    else if ((pick -= k.w_fence) < 0) c.op = OP_FENCE;
+    else c.op = OP_FLUSH;
     if (c.op == OP_EVICT && caches[port].size() > 0) begin
       lineaddr_t held[$];
       foreach (caches[port][l]) held.push_back(l);
@@ -328,6 +330,7 @@ module vhn_socket_bfm (
       if (flush_active) tb_error($sformatf("port %0d: flush-cache probe while a flush runs", port));
       flush_active = 1;
       flush_htag = m.htag;
+      flush_late.delete();
       return;
     end
 
@@ -384,6 +387,10 @@ module vhn_socket_bfm (
           retire(t);
           return;
         end
+        if (o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE}) begin
+          grant_seen(port, o.line, m.htag);
+          if (flush_active) flush_late[o.line] = 1;
+        end
         case (o.req.opc)
           REQ_RD_SHARED: cache_install(port, o.line, m.state, f.data);
           REQ_RD_EXCL: cache_install(port, o.line, CST_M, f.data);
@@ -397,6 +404,8 @@ module vhn_socket_bfm (
       end
       RSP_UPG_GRANT: begin
         send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
+        grant_seen(port, o.line, m.htag);
+        if (flush_active) flush_late[o.line] = 1;
         if (own != CST_I) begin
           cache_set_state(port, o.line, CST_M);
           if (o.store_after) cache_store(port, o.line, o.store_data, o.store_mask);
@@ -429,11 +438,12 @@ module vhn_socket_bfm (
   function automatic void flush_progress();
     lineaddr_t held[$];
     if (!flush_active) return;
-    if (caches[port].size() > 0) begin
-      foreach (caches[port][l]) if (!line_busy.exists(l)) held.push_back(l);
+    foreach (caches[port][l])
+      if (!(sock_cfg[port].flush_keep_late && flush_late.exists(l))) held.push_back(l);
+    if (held.size() > 0) begin
       foreach (held[i]) begin
         if (n_outst >= 200) break;
-        void'(start_evict(held[i]));
+        if (!line_busy.exists(held[i])) void'(start_evict(held[i]));
       end
       return;
     end

@@ -98,9 +98,11 @@ package vhn_tb_pkg;
     int w_nc_write;
     int w_atomic;
     int w_fence;
+    int w_flush;
     int probe_delay_max;
     bit fresh_lines;
     bit flush_hold;
+    bit flush_keep_late;
   } sock_cfg_t;
 
   typedef struct {
@@ -376,9 +378,11 @@ package vhn_tb_pkg;
       sock_cfg[p].w_nc_write = 10;
       sock_cfg[p].w_atomic = 6;
       sock_cfg[p].w_fence = 0;
+      sock_cfg[p].w_flush = 0;
       sock_cfg[p].probe_delay_max = 0;
       sock_cfg[p].fresh_lines = 0;
       sock_cfg[p].flush_hold = 0;
+      sock_cfg[p].flush_keep_late = 0;
       link_cfg[p].prb_depth = 4;
       link_cfg[p].rsp_depth = 4;
       link_cfg[p].lat_min = 1;
