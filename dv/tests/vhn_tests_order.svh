@@ -1,6 +1,758 @@
+// posted write with stream and relaxed bit
+task automatic post(int p, lineaddr_t line, line_t data, int stream, bit relaxed = 0);
+  sock_cmd_t c;
+  c = mk(OP_NC_WRITE, line);
+  c.data = data;
+  c.posted = 1;
+  c.full = 1;
+  c.stream = STREAM_W'(stream);
+  c.relaxed = relaxed;
+  cmd_q[p].push_back(c);
+endtask
+
+task automatic quiet(int p);
+  sock_cmd_t c;
+  c = '{default: '0};
+  c.op = OP_QUIET;
+  cmd_q[p].push_back(c);
+endtask
+
+function automatic int tag_of(line_t v);
+  logic [31:0] w;
+  w = v[31:0] ^ 32'h0f0f_0000;
+  return int'(w[31:16]);
+endfunction
+
+task automatic backpressure(bit harsh);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    link_cfg[p].lat_min = 1;
+    link_cfg[p].lat_max = harsh ? 8 : 2;
+    link_cfg[p].credit_pct = harsh ? 60 : 100;
+    sock_cfg[p].probe_delay_max = harsh ? 6 : 0;
+  end
+  mem_cfg.rd_lat_min = 8;
+  mem_cfg.rd_lat_max = harsh ? 150 : 40;
+  mem_cfg.wr_lat_min = 4;
+  mem_cfg.wr_lat_max = harsh ? 150 : 40;
+  mem_cfg.ar_ready_pct = harsh ? 60 : 100;
+  mem_cfg.aw_ready_pct = harsh ? 60 : 100;
+  mem_cfg.w_ready_pct = harsh ? 60 : 100;
+endtask
+
+// a port's commands have all been taken and its requests have retired
+function automatic bit port_quiet(int p);
+  return cmd_q[p].size() == 0 && all_idle(1 << p);
+endfunction
+
+// message passing: writers post data then a flag, readers that see a flag must see its data
+localparam int ORDER_WRITERS = 3;
+localparam int ORDER_ROUNDS = 64;
+
+function automatic lineaddr_t order_data_line(longint base, int w, int r);
+  return L(base + w * 16 + r % 8);
+endfunction
+
+function automatic lineaddr_t order_flag_line(longint base, int w, int s);
+  return L(base + 64 + w * 2 + s);
+endfunction
+
+task automatic order_posted_suite(longint base);
+  int observed;
+  int reader_state[NUM_PORTS];
+  longint reader_at[NUM_PORTS];
+  int reader_writer[NUM_PORTS];
+  int reader_round[NUM_PORTS];
+  lineaddr_t reader_line[NUM_PORTS];
+  longint start;
+
+  // known starting values, so that a flag is never mistaken
+  for (int w = 0; w < ORDER_WRITERS; w++) begin
+    for (int s = 0; s < 2; s++) do_nc_write(7, order_flag_line(base, w, s), pattern(1), '1, 0, 1);
+    for (int r = 0; r < 8; r++) do_nc_write(7, order_data_line(base, w, r), pattern(2), '1, 0, 1);
+  end
+  wait_idle();
+
+  // probes of cached copies stretch the writes
+  for (int p = 3; p < 5; p++) begin
+    sock_cfg[p].random_en = 1;
+    sock_cfg[p].issue_pct = 30;
+    sock_cfg[p].pool_base = L(base);
+    sock_cfg[p].pool_lines = 48;
+    sock_cfg[p].w_load = 60;
+    sock_cfg[p].w_store = 0;
+    sock_cfg[p].w_evict = 20;
+    sock_cfg[p].w_nc_read = 20;
+    sock_cfg[p].w_nc_write = 0;
+    sock_cfg[p].w_atomic = 0;
+    sock_cfg[p].w_fence = 0;
+    sock_cfg[p].w_flush = 0;
+  end
+
+  // same stream, relaxed writes between, a fence across streams, a flush awaited before the flag
+  for (int w = 0; w < ORDER_WRITERS; w++)
+    for (int r = 0; r < ORDER_ROUNDS; r++) begin
+      line_t data;
+      line_t flag;
+      data = pattern(3000 + w * 1000 + r);
+      flag = pattern(20000 + w * 1000 + r);
+      case (r % 4)
+        0: begin
+          post(w, order_data_line(base, w, r), data, 0);
+          post(w, order_flag_line(base, w, 0), flag, 0);
+        end
+        1: begin
+          post(w, order_data_line(base, w, r), data, 1);
+          post(w, L(base + 128 + w * 4 + r % 4), pattern(40000 + r), 1, 1);
+          post(w, order_flag_line(base, w, 1), flag, 1);
+        end
+        2: begin
+          post(w, order_data_line(base, w, r), data, 2);
+          do_op(w, OP_FENCE, L(base));
+          post(w, order_flag_line(base, w, 0), flag, 0);
+        end
+        default: begin
+          post(w, order_data_line(base, w, r), data, 3);
+          do_op(w, OP_FLUSH, L(base));
+          quiet(w);
+          post(w, order_flag_line(base, w, 1), flag, 3, 1);
+        end
+      endcase
+    end
+
+  // readers poll the flags and then read the data the flag announces
+  observed = 0;
+  for (int q = 5; q < 8; q++) begin
+    reader_state[q] = 0;
+    reader_at[q] = 0;
+  end
+  start = cycle;
+  wait_cycles(4);
+  while (!(port_quiet(0) && port_quiet(1) && port_quiet(2)) && cycle - start < 100000) begin
+    @(posedge clk);
+    for (int q = 5; q < 8; q++) begin
+      // the socket model reports busy from the cycle after it takes a command
+      if (cycle - reader_at[q] < 4 || !port_quiet(q)) continue;
+      reader_at[q] = cycle;
+      case (reader_state[q])
+        0: begin
+          reader_writer[q] = $urandom % ORDER_WRITERS;
+          reader_line[q] = order_flag_line(base, reader_writer[q], $urandom % 2);
+          do_op(q, OP_NC_READ, reader_line[q]);
+          reader_state[q] = 1;
+        end
+        1: begin
+          int t;
+          t = tag_of(read_value[q][longint'(reader_line[q])]);
+          reader_state[q] = 0;
+          if (t >= 20000) begin
+            reader_round[q] = t - 20000 - reader_writer[q] * 1000;
+            reader_line[q] = order_data_line(base, reader_writer[q], reader_round[q]);
+            do_op(q, OP_NC_READ, reader_line[q]);
+            reader_state[q] = 2;
+          end
+        end
+        default: begin
+          int t;
+          int first;
+          t = tag_of(read_value[q][longint'(reader_line[q])]);
+          first = 3000 + reader_writer[q] * 1000 + reader_round[q];
+          observed++;
+          if (t < first || t >= first + 1000 - reader_round[q])
+            tb_error($sformatf("port %0d saw the flag of round %0d from port %0d, then data tag %0d in line %h (at least %0d)",
+                               q, reader_round[q], reader_writer[q], t, reader_line[q], first));
+          reader_state[q] = 0;
+        end
+      endcase
+    end
+  end
+  if (!(port_quiet(0) && port_quiet(1) && port_quiet(2))) tb_error("writers did not finish");
+  for (int p = 3; p < 5; p++) sock_cfg[p].random_en = 0;
+  wait_idle();
+  $display("%0d flag observations checked against their data", observed);
+  if (observed < 10) tb_error($sformatf("only %0d flag observations", observed));
+
+  // final values
+  for (int w = 0; w < ORDER_WRITERS; w++)
+    for (int r = ORDER_ROUNDS - 8; r < ORDER_ROUNDS; r++) begin
+      step(6, OP_NC_READ, order_data_line(base, w, r));
+      if (read_value[6][longint'(order_data_line(base, w, r))] !== pattern(3000 + w * 1000 + r))
+        tb_error($sformatf("line %h does not hold the last write of port %0d", order_data_line(base, w, r), w));
+    end
+endtask
+
+task automatic t_order_posted();
+  configure_map();
+  backpressure(1);
+  order_posted_suite(0);
+  enter_directed();
+  order_posted_suite(1024);
+endtask
+
+// random posted writes, fences and flushes beside coherent traffic, with epoch switches
+task automatic t_order_random();
+  string mode;
+  int cycles;
+  int lines;
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 16000;
+  if (!$value$plusargs("LINES=%d", lines)) lines = 40;
+  configure_map();
+  if (mode == "directed") enter_directed();
+  random_knobs(lines, 1);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].w_nc_write = 40;
+    sock_cfg[p].w_fence = 4;
+    sock_cfg[p].w_flush = 3;
+    sock_cfg[p].max_outst = 8;
+  end
+  gap_now = 0;
+  gap_max = 0;
+  gap_on = 1;
+  for (int k = 0; k < 3; k++) begin
+    wait_cycles(cycles / 4);
+    configure_map();
+  end
+  wait_cycles(cycles / 4);
+  gap_on = 0;
+  $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", gap_max);
+  if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
+endtask
+
+// an eviction chained behind a posted write that waits for an older posted write of its stream,
+// which waits behind the read whose lookup chose the eviction's victim
+task automatic t_order_evict_deadlock();
+  logic [31:0] v;
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  apb.read_ok(REG_WAY_EN, v);
+  if (v != 32'h1) tb_error($sformatf("WAY_EN %h after setting one way", v));
+  enter_directed();
+  for (int d = 0; d < 2 * PF_SETS; d++) begin
+    lineaddr_t n;
+    lineaddr_t victim;
+    int set;
+    set = d % PF_SETS;
+    n = L(set + PF_SETS * (2 * d + 10));
+    victim = L(set + PF_SETS * (2 * d + 11));
+
+    // the victim is the only entry of its set, owned dirty by port 1
+    step_store(1, victim, 100 + d);
+
+    do_op(2, OP_RD_SHARED, n);
+    do_wait(3, d % 4);
+    post(3, n, pattern(200 + d), 0);
+    post(3, victim, pattern(300 + d), 0);
+    wait_idle(20000);
+
+    step(4, OP_NC_READ, n);
+    if (read_value[4][longint'(n)] !== pattern(200 + d))
+      tb_error($sformatf("line %h does not hold the posted write after the read", n));
+    step(4, OP_NC_READ, victim);
+    if (read_value[4][longint'(victim)] !== pattern(300 + d))
+      tb_error($sformatf("victim line %h does not hold the posted write", victim));
+  end
+endtask
+
+// cycles from the command write until STATUS.BUSY reads zero
+task automatic timed_epoch_switch(output longint took);
+  longint start;
+  start = cycle;
+  configure_map();
+  took = cycle - start;
+endtask
+
+// an epoch switch while posted writes wait on a fence; other sockets keep up traffic
+task automatic t_epoch_fence();
+  longint took;
+  lineaddr_t lines[$];
+  line_t values[$];
+  configure_map();
+  random_knobs(40, 0);
+  for (int p = 0; p < 3; p++) sock_cfg[p].random_en = 0;
+  for (int p = 3; p < NUM_PORTS; p++) begin
+    sock_cfg[p].pool_base = L(256);
+    sock_cfg[p].w_fence = 4;
+    sock_cfg[p].w_flush = 2;
+    sock_cfg[p].w_nc_write = 20;
+  end
+  gap_now = 0;
+  gap_max = 0;
+  gap_on = 1;
+  wait_cycles(1000);
+
+  for (int round = 0; round < 4; round++) begin
+    longint base;
+    base = 100 + round * 32;
+    lines.delete();
+    values.delete();
+
+    // port 0's write data is held, so its writes behind the fence cannot be performed
+    link_cfg[0].rsp_hold = 1;
+    for (int p = 0; p < 3; p++) begin
+      for (int i = 0; i < 3; i++) begin
+        post(p, L(base + p * 8 + i), pattern(5000 + round * 100 + p * 10 + i), i);
+        lines.push_back(L(base + p * 8 + i));
+        values.push_back(pattern(5000 + round * 100 + p * 10 + i));
+      end
+      do_op(p, OP_FENCE, L(base));
+      post(p, L(base + p * 8 + 3), pattern(5100 + round * 100 + p * 10), 1);
+      post(p, L(base + p * 8 + 4), pattern(5100 + round * 100 + p * 10 + 1), 2, 1);
+    end
+    wait_cycles(200);
+
+    // the switch must not wait for the held writes
+    timed_epoch_switch(took);
+    $display("epoch switch with writes held behind a fence took %0d cycles", took);
+    if (took > 400) tb_error($sformatf("epoch switch took %0d cycles while writes waited on a fence", took));
+
+    // writes decoded under the new copy, on the lines of the held ones
+    for (int p = 0; p < 3; p++) begin
+      post(p, L(base + p * 8 + 0), pattern(5200 + round * 100 + p * 10), 3);
+      post(p, L(base + p * 8 + 5), pattern(5200 + round * 100 + p * 10 + 1), 0, 1);
+    end
+    wait_cycles(300);
+    link_cfg[0].rsp_hold = 0;
+    wait_ports(8'h07);
+
+    // reads from another port see the last write of each line
+    for (int p = 0; p < 3; p++) begin
+      step(6, OP_NC_READ, L(base + p * 8 + 0));
+      if (read_value[6][longint'(L(base + p * 8 + 0))] !== pattern(5200 + round * 100 + p * 10))
+        tb_error($sformatf("line %h lost the write decoded after the switch", L(base + p * 8)));
+      for (int i = 1; i < 6; i++) step(6, OP_NC_READ, L(base + p * 8 + i));
+    end
+  end
+  gap_on = 0;
+  $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", gap_max);
+  if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
+endtask
+
+// AXI writes seen while a range moves, as local line and data tag
+bit move_watch;
+longint move_aw_q[$];
+longint move_w_line[$];
+int move_w_tag[$];
+
+always @(posedge clk)
+  if (move_watch) begin
+    if (m_axi_awvalid && m_axi_awready) move_aw_q.push_back(longint'(m_axi_awaddr >> LINE_OFF_W));
+    if (m_axi_wvalid && m_axi_wready) begin
+      if (move_aw_q.size() == 0) tb_error("W beat before its write address");
+      else begin
+        move_w_line.push_back(move_aw_q.pop_front());
+        move_w_tag.push_back(tag_of(m_axi_wdata));
+      end
+    end
+  end
+
+// the map's only range moves to another local block while posted writes to it are in flight;
+// each write lands under exactly one copy, and reads from another port see the last write
+localparam int MOVE_LINES = 12;
+localparam int MOVE_OLD = 0;
+localparam int MOVE_NEW = 1;
+localparam int MOVE_EITHER = 2;
+
+task automatic move_round(int round, longint new_local);
+  longint old_local;
+  lineaddr_t x[MOVE_LINES];
+  int last_tag[MOVE_LINES];
+  int next_tag;
+  int tag_copy[int];
+  int tag_line[int];
+  bit drained[NUM_PORTS];
+  int old_writes;
+  int new_writes;
+
+  old_local = map_local_block;
+  for (int i = 0; i < MOVE_LINES; i++) begin
+    x[i] = L(3000 + round * 64 + i);
+    unchecked[longint'(x[i])] = 1;
+  end
+
+  // software copies the range to its new place before the switch
+  foreach (golden[l])
+    mem_store[l - map_base_block * BLOCK_LINES + new_local * BLOCK_LINES] = mem_read(sys_to_local(lineaddr_t'(l)));
+  for (int i = 0; i < MOVE_LINES; i++) begin
+    longint rel;
+    rel = longint'(x[i]) - map_base_block * BLOCK_LINES;
+    mem_store[rel + old_local * BLOCK_LINES] = pattern(100 + i);
+    mem_store[rel + new_local * BLOCK_LINES] = pattern(100 + i);
+    last_tag[i] = 100 + i;
+  end
+  move_aw_q.delete();
+  move_w_line.delete();
+  move_w_tag.delete();
+  move_watch = 1;
+
+  // port 0's write data is held across the switch
+  next_tag = 1000 + round * 100;
+  link_cfg[0].rsp_hold = 1;
+  for (int k = 0; k < 6; k++)
+    for (int p = 0; p < 3; p++) begin
+      int i;
+      i = p * 4 + k % 4;
+      post(p, x[i], pattern(next_tag), k % 2);
+      tag_copy[next_tag] = MOVE_OLD + 10 * p;
+      tag_line[next_tag] = i;
+      last_tag[i] = next_tag;
+      next_tag++;
+      if (k == 2) do_op(p, OP_FENCE, L(0));
+    end
+  wait_cycles(150);
+
+  // program the copy not in use with the moved range and switch
+  begin
+    logic [31:0] st;
+    logic [11:0] copy;
+    apb.read_ok(REG_STATUS, st);
+    copy = st[STATUS_EPOCH_BIT] ? REG_AMAP0_BASE : REG_AMAP1_BASE;
+    apb.write_ok(copy + AMAP_RANGE_BASE_OFS, 32'(map_base_block));
+    apb.write_ok(copy + AMAP_RANGE_LIMIT_OFS, 32'(map_limit_block));
+    apb.write_ok(copy + AMAP_RANGE_LOCAL_OFS, 32'(new_local));
+    apb.write_ok(copy + AMAP_RANGE_CTRL_OFS, 32'h1);
+
+    // a write still in a socket, on the link or in the home's REQ buffer may be decoded under either copy
+    for (int p = 0; p < 3; p++)
+      drained[p] = cmd_q[p].size() == 0 && req_txq[p].size() == 0 && req_removed(p) == arrivals[p];
+    order_epoch_begin();
+    expect_command(CMD_EPOCH_SWITCH, 16'd0);
+    order_epoch_end();
+  end
+  foreach (tag_copy[t])
+    if (!drained[tag_copy[t] / 10]) tag_copy[t] = MOVE_EITHER + 10 * (tag_copy[t] / 10);
+
+  // writes decoded under the new copy; reads from port 6 meanwhile
+  for (int k = 0; k < 4; k++)
+    for (int p = 0; p < 3; p++) begin
+      int i;
+      i = p * 4 + k;
+      post(p, x[i], pattern(next_tag), k % 2);
+      tag_copy[next_tag] = MOVE_NEW + 10 * p;
+      tag_line[next_tag] = i;
+      last_tag[i] = next_tag;
+      next_tag++;
+    end
+  for (int i = 0; i < MOVE_LINES; i++) do_op(6, OP_NC_READ, x[i]);
+  wait_cycles(200);
+  link_cfg[0].rsp_hold = 0;
+  for (int p = 0; p < 3; p++) do_op(p, OP_FLUSH, L(0));
+  wait_ports(8'h47);
+  drain_memory();
+  move_watch = 0;
+
+  // every AXI write of a moved line went to its old or its new place, by the copy that decoded it
+  old_writes = 0;
+  new_writes = 0;
+  foreach (move_w_tag[k]) begin
+    int t;
+    int i;
+    longint rel;
+    t = move_w_tag[k];
+    if (!tag_line.exists(t)) continue;
+    i = tag_line[t];
+    rel = longint'(x[i]) - map_base_block * BLOCK_LINES;
+    if (move_w_line[k] == rel + old_local * BLOCK_LINES) begin
+      old_writes++;
+      if (tag_copy[t] % 10 == MOVE_NEW)
+        tb_error($sformatf("write %0d sent after the switch went to the old place of line %h", t, x[i]));
+    end else if (move_w_line[k] == rel + new_local * BLOCK_LINES) begin
+      new_writes++;
+      if (tag_copy[t] % 10 == MOVE_OLD)
+        tb_error($sformatf("write %0d decoded before the switch went to the new place of line %h", t, x[i]));
+    end else tb_error($sformatf("write %0d of line %h went to local line %h", t, x[i], move_w_line[k]));
+  end
+  $display("%0d AXI writes of moved lines checked, %0d at the old place and %0d at the new", move_w_tag.size(),
+           old_writes, new_writes);
+  if (old_writes == 0 || new_writes == 0) tb_error("the move did not see writes under both copies");
+
+  // the new place holds the last write of each line, and a read from another port returns it
+  map_local_block = new_local;
+  for (int i = 0; i < MOVE_LINES; i++) begin
+    unchecked.delete(longint'(x[i]));
+    golden_set(x[i], mem_read(sys_to_local(x[i])));
+    if (tag_of(mem_read(sys_to_local(x[i]))) != last_tag[i])
+      tb_error($sformatf("line %h holds write %0d at its new place, expected %0d", x[i],
+                         tag_of(mem_read(sys_to_local(x[i]))), last_tag[i]));
+    step(5, OP_NC_READ, x[i]);
+    if (tag_of(read_value[5][longint'(x[i])]) != last_tag[i])
+      tb_error($sformatf("read of line %h returned write %0d, expected %0d", x[i],
+                         tag_of(read_value[5][longint'(x[i])]), last_tag[i]));
+  end
+endtask
+
+task automatic t_epoch_move();
+  configure_map();
+  for (int round = 0; round < 4; round++) begin
+    if (round == 2) enter_directed();
+    move_round(round, 3 + round);
+  end
+  // the moved map serves coherent traffic
+  random_knobs(40, 0);
+  wait_cycles(3000);
+endtask
+
+// socket removal: the caller stops the socket's own stimulus first
+task automatic remove_socket(int p);
+  logic [31:0] v;
+  bit refused;
+  socket_remove_begin(p);
+  run_command(CMD_REMOVE_SOCKET, 16'(port_socket[p]), refused);
+  if (refused) tb_error($sformatf("removal of socket %0d refused", port_socket[p]));
+  apb.read_ok(REG_SOCKET_EN, v);
+  if (v[port_socket[p]]) tb_error($sformatf("SOCKET_EN %h still has socket %0d after its removal", v, port_socket[p]));
+  if (outst[p].size() != 0)
+    tb_error($sformatf("port %0d has %0d requests outstanding after its removal", p, outst[p].size()));
+  socket_removed(p);
+endtask
+
+task automatic add_socket_back(int p);
+  logic [31:0] v;
+  socket_added(p);
+  add_socket(port_socket[p]);
+  apb.read_ok(REG_SOCKET_EN, v);
+  if (!v[port_socket[p]]) tb_error($sformatf("SOCKET_EN %h without socket %0d after adding it", v, port_socket[p]));
+endtask
+
+// a removed socket's requests are answered with errors and a posted write is dropped
+task automatic removed_requests(int p, longint base);
+  step(p, OP_LOAD, L(base));
+  step(p, OP_RD_EXCL, L(base + 1));
+  step(p, OP_NC_READ, L(base + 2));
+  do_nc_write(p, L(base + 3), pattern(77), '1, 0, 1);
+  do_nc_write(p, L(base + 4), pattern(78), '1, 1, 1);
+  do_atomic(p, addr_of(L(base + 5)), AOP_ADD, 1, 64'd1);
+  do_op(p, OP_FENCE, L(base));
+  do_op(p, OP_FLUSH, L(base));
+  wait_ports(1 << p);
+  if (holds(p, L(base)) || holds(p, L(base + 1))) tb_error($sformatf("removed port %0d was granted a line", p));
+endtask
+
+// removal under traffic from the other sockets, then the socket is added back in the same mode
+task automatic removal_round(int p, longint base, bit late_lines);
+  longint probes;
+  int late;
+  lineaddr_t owned[$];
+  sock_cfg[p].random_en = 0;
+
+  // reads in flight when the flush-cache probe arrives are granted late and kept
+  late = 0;
+  if (late_lines) begin
+    sock_cfg[p].flush_keep_late = 1;
+    sock_cfg[(p + 1) % NUM_PORTS].probe_delay_max = 60;
+    for (int i = 0; i < 4; i++) begin
+      sock_cfg[(p + 1) % NUM_PORTS].random_en = 0;
+      step_store((p + 1) % NUM_PORTS, L(base + 40 + i), 3300 + i);
+    end
+    for (int i = 0; i < 4; i++) do_op(p, OP_RD_EXCL, L(base + 40 + i));
+    wait_cycles(3);
+  end
+  remove_socket(p);
+  if (late_lines) begin
+    sock_cfg[p].flush_keep_late = 0;
+    sock_cfg[(p + 1) % NUM_PORTS].probe_delay_max = 0;
+    sock_cfg[(p + 1) % NUM_PORTS].random_en = 1;
+  end
+
+  // the lines it kept were written poisoned in directed mode
+  for (int i = 0; i < 4; i++) if (late_lines && is_unknown(L(base + 40 + i))) owned.push_back(L(base + 40 + i));
+  if (late_lines) begin
+    drain_memory();
+    $display("port %0d kept %0d lines granted after its flush-cache probe", p, owned.size());
+    if (owned.size() == 0) tb_error("no line was granted to the departing socket after its flush-cache probe");
+    foreach (owned[i]) begin
+      if (!mem_poison.exists(sys_to_local(owned[i])))
+        tb_error($sformatf("line %h owned by the removed socket was not written poisoned", owned[i]));
+      step((p + 2) % NUM_PORTS, OP_NC_READ, owned[i]);
+    end
+  end
+
+  // nothing probes it while it is out
+  probes = stat_prb_port[p];
+  removed_requests(p, base);
+  wait_cycles(500);
+  if (stat_prb_port[p] != probes) tb_error($sformatf("port %0d was probed after its removal", p));
+
+  add_socket_back(p);
+  sock_cfg[p].random_en = 1;
+  wait_cycles(1500);
+endtask
+
+task automatic removal_knobs();
+  random_knobs(40, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].w_fence = 2;
+    sock_cfg[p].w_flush = 2;
+    link_cfg[p].credit_pct = 70;
+  end
+endtask
+
+task automatic t_remove_broadcast();
+  configure_map();
+  removal_knobs();
+  wait_cycles(1500);
+  removal_round(5, 2000, 0);
+  removal_round(0, 2100, 0);
+endtask
+
+task automatic t_remove_directed();
+  configure_map();
+  enter_directed();
+  removal_knobs();
+  wait_cycles(1500);
+  removal_round(5, 2000, 1);
+  removal_round(2, 2100, 0);
+  removal_round(0, 2200, 1);
+endtask
+
+// a removal command is refused while warm-up runs; a socket lost in warm-up ends it in broadcast mode
+task automatic t_remove_warmup();
+  logic [31:0] v;
+  logic [1:0] mode;
+  bit ok;
+  configure_map();
+  removal_knobs();
+  wait_cycles(1000);
+  sock_cfg[7].random_en = 0;
+  wait_ports(8'h80);
+  sock_cfg[7].flush_hold = 1;
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+  wait_cycles(300);
+
+  apb.write_ok(REG_CMD, {16'd6, 12'd0, CMD_REMOVE_SOCKET});
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (!v[CMDST_REFUSED_BIT]) tb_error("socket removal accepted while warm-up runs");
+  apb.write_ok(REG_CMD, {16'd6, 12'd0, CMD_ADD_SOCKET});
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (!v[CMDST_REFUSED_BIT]) tb_error("socket addition accepted while warm-up runs");
+
+  // socket 7 has answered every flush write-back but holds its flush done; its link drops
+  socket_remove_begin(7);
+  link_down[7] = 1;
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
+  if (!ok) tb_error("warm-up still busy after a socket was lost");
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after a socket was lost in warm-up, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  apb.poll(REG_SOCKET_EN, 32'hff, 32'h7f, 20000, ok);
+  if (!ok) begin
+    apb.read_ok(REG_SOCKET_EN, v);
+    tb_error($sformatf("SOCKET_EN %h after socket 7 was lost, expected 7f", v));
+  end
+  socket_removed(7);
+  sock_cfg[7].flush_hold = 0;
+  wait_cycles(1000);
+
+  // back up, added in broadcast mode, then warm-up runs to directed with all eight
+  link_down[7] = 0;
+  wait_cycles(50);
+  removed_requests(7, 2300);
+  add_socket_back(7);
+  sock_cfg[7].random_en = 1;
+  wait_cycles(1000);
+  enter_directed();
+  wait_cycles(2000);
+endtask
+
+// a socket is removed while it owns dirty lines and has atomics pending
+task automatic dirty_atomics_round(int p, longint base);
+  int holder;
+  holder = (p + 3) % NUM_PORTS;
+  sock_cfg[p].random_en = 0;
+  sock_cfg[holder].random_en = 0;
+  wait_ports((1 << p) | (1 << holder));
+
+  for (int i = 0; i < 8; i++) step_store(p, L(base + i), 7000 + i);
+  for (int i = 0; i < 4; i++) step_store(holder, L(base + 16 + i), 7100 + i);
+
+  // slow answers and slow memory keep the atomics pending through the removal
+  sock_cfg[holder].probe_delay_max = 40;
+  mem_cfg.rd_lat_min = 100;
+  mem_cfg.rd_lat_max = 200;
+  for (int i = 0; i < 4; i++) do_atomic(p, addr_of(L(base + 16 + i)) + 8 * i, 3'(i), 1, 64'h1111_0000 + i, 64'h77);
+  do_atomic(p, addr_of(L(base + 0)) + 4, AOP_ADD, 0, 64'd5);
+  do_atomic(p, addr_of(L(base + 1)), AOP_CAS, 1, pattern(7001)[63:0], 64'h2222);
+  do_atomic(p, addr_of(L(base + 24)), AOP_SWAP, 1, 64'h3333);
+  do_atomic(p, addr_of(L(base + 25)), AOP_XOR, 0, 64'hff);
+  wait_cycles(12);
+  if (outst[p].size() == 0) tb_error("no atomic was pending when the removal began");
+  $display("port %0d has %0d requests outstanding as its removal begins", p, outst[p].size());
+  remove_socket(p);
+  sock_cfg[holder].probe_delay_max = 0;
+  mem_cfg.rd_lat_min = 8;
+  mem_cfg.rd_lat_max = 40;
+  sock_cfg[holder].random_en = 1;
+
+  // the flush wrote every dirty line back unpoisoned, and the atomics' results are in memory
+  drain_memory();
+  for (int i = 0; i < 26; i++) begin
+    lineaddr_t x;
+    x = L(base + i);
+    if (i >= 8 && i < 16 || i >= 20 && i < 24) continue;
+    if (mem_poison.exists(sys_to_local(x))) tb_error($sformatf("line %h was written poisoned", x));
+    step((p + 1) % NUM_PORTS, OP_NC_READ, x);
+  end
+  removed_requests(p, base + 32);
+  add_socket_back(p);
+  sock_cfg[p].random_en = 1;
+  wait_cycles(1000);
+endtask
+
+task automatic t_remove_dirty_atomics();
+  string mode;
+  if (!$value$plusargs("MODE=%s", mode)) mode = "directed";
+  configure_map();
+  if (mode == "directed") enter_directed();
+  removal_knobs();
+  wait_cycles(1000);
+  dirty_atomics_round(5, 3000);
+  dirty_atomics_round(1, 3100);
+endtask
+
+// a socket added in broadcast and in directed mode is probed, served and listed from then on
+task automatic t_add_socket();
+  longint probes;
+  configure_map();
+  removal_knobs();
+  wait_cycles(1000);
+  for (int round = 0; round < 2; round++) begin
+    int p;
+    p = 6 - round;
+    sock_cfg[p].random_en = 0;
+    remove_socket(p);
+    wait_cycles(300);
+    add_socket_back(p);
+    probes = stat_prb_port[p];
+    for (int i = 0; i < 8; i++) step_store(p, L(2500 + round * 64 + i), 7500 + i);
+    for (int i = 0; i < 8; i++) step((p + 1) % NUM_PORTS, OP_LOAD, L(2500 + round * 64 + i));
+    if (stat_prb_port[p] == probes) tb_error($sformatf("port %0d was not probed after it was added", p));
+    sock_cfg[p].random_en = 1;
+    wait_cycles(1500);
+    if (round == 0) enter_directed();
+  end
+endtask
+
 task automatic run_order_test(string name, output bit found);
   found = 1;
+  if (!$value$plusargs("ORDER_CHECKS=%d", order_checks)) order_checks = 1;
   case (name)
-    default: found = 0;
+    "order_posted": t_order_posted();
+    "order_random": t_order_random();
+    "order_evict_deadlock": t_order_evict_deadlock();
+    "epoch_fence": t_epoch_fence();
+    "epoch_move": t_epoch_move();
+    "remove_broadcast": t_remove_broadcast();
+    "remove_directed": t_remove_directed();
+    "remove_warmup": t_remove_warmup();
+    "remove_dirty_atomics": t_remove_dirty_atomics();
+    "add_socket": t_add_socket();
+    default: begin
+      found = 0;
+      order_checks = 0;
+    end
   endcase
 endtask
