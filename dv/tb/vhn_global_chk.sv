@@ -116,6 +116,11 @@ module vhn_global_chk #(
   always @(posedge clk)
     if (tb.dut.u_pf.pf_upd_done_valid === 1'b1) inclusion_update_done(int'(tb.dut.u_pf.pf_upd_done_tid));
 
+  // an uncorrectable filter error sends the home to broadcast mode, which only a new warm-up leaves
+  int uerr_mode_epoch = -1;
+
+  always @(posedge clk) if (tb.dut.u_pf.pf_ecc_uerr === 1'b1) uerr_mode_epoch = mode_epoch;
+
   // in directed mode every valid copy and every write-back still holding data is listed in the filter
   bit inclusion_reported[NUM_PORTS][longint];
 
@@ -138,7 +143,7 @@ module vhn_global_chk #(
 
   function automatic void inclusion_sweep();
     longint lines[$];
-    if (!inclusion_active()) return;
+    if (!inclusion_active() || uerr_mode_epoch == mode_epoch) return;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!inclusion_port(p)) continue;
       cache_keys(p, lines);
