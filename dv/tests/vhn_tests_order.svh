@@ -17,6 +17,17 @@ task automatic quiet(int p);
   cmd_q[p].push_back(c);
 endtask
 
+// one operation on a port while other sockets keep up traffic
+task automatic op_wait(int p, sock_op_e op, lineaddr_t line);
+  do_op(p, op, line);
+  wait_quiet(1 << p);
+endtask
+
+task automatic store_wait(int p, lineaddr_t line, int tag);
+  do_store(p, line, pattern(tag));
+  wait_quiet(1 << p);
+endtask
+
 function automatic int tag_of(line_t v);
   logic [31:0] w;
   w = v[31:0] ^ 32'h0f0f_0000;
@@ -39,10 +50,24 @@ task automatic backpressure(bit harsh);
   mem_cfg.w_ready_pct = harsh ? 60 : 100;
 endtask
 
-// a port's commands have all been taken and its requests have retired
+// a port's commands have all been taken and its requests have retired; probe answers to other
+// sockets' traffic may still be on their way
 function automatic bit port_quiet(int p);
-  return cmd_q[p].size() == 0 && all_idle(1 << p);
+  return cmd_q[p].size() == 0 && !sock_busy[p] && req_txq[p].size() == 0;
 endfunction
+
+task automatic wait_quiet(logic [NUM_PORTS-1:0] mask, int limit = 50000);
+  longint start;
+  bit done;
+  start = cycle;
+  repeat (2) @(posedge clk);
+  do begin
+    @(posedge clk);
+    done = 1;
+    for (int p = 0; p < NUM_PORTS; p++) if (mask[p] && !port_quiet(p)) done = 0;
+  end while (!done && cycle - start < limit);
+  if (!done) tb_error($sformatf("ports %b still have requests outstanding after %0d cycles", mask, limit));
+endtask
 
 // message passing: writers post data then a flag, readers that see a flag must see its data
 localparam int ORDER_WRITERS = 3;
@@ -264,12 +289,11 @@ endtask
 // an epoch switch while posted writes wait on a fence; other sockets keep up traffic
 task automatic t_epoch_fence();
   longint took;
-  lineaddr_t lines[$];
-  line_t values[$];
   configure_map();
   random_knobs(40, 0);
   for (int p = 0; p < 3; p++) sock_cfg[p].random_en = 0;
-  for (int p = 3; p < NUM_PORTS; p++) begin
+  sock_cfg[7].random_en = 0;
+  for (int p = 3; p < 7; p++) begin
     sock_cfg[p].pool_base = L(256);
     sock_cfg[p].w_fence = 4;
     sock_cfg[p].w_flush = 2;
@@ -283,16 +307,13 @@ task automatic t_epoch_fence();
   for (int round = 0; round < 4; round++) begin
     longint base;
     base = 100 + round * 32;
-    lines.delete();
-    values.delete();
+    if (round == 2) enter_directed();
 
     // port 0's write data is held, so its writes behind the fence cannot be performed
     link_cfg[0].rsp_hold = 1;
     for (int p = 0; p < 3; p++) begin
       for (int i = 0; i < 3; i++) begin
         post(p, L(base + p * 8 + i), pattern(5000 + round * 100 + p * 10 + i), i);
-        lines.push_back(L(base + p * 8 + i));
-        values.push_back(pattern(5000 + round * 100 + p * 10 + i));
       end
       do_op(p, OP_FENCE, L(base));
       post(p, L(base + p * 8 + 3), pattern(5100 + round * 100 + p * 10), 1);
@@ -303,7 +324,7 @@ task automatic t_epoch_fence();
     // the switch must not wait for the held writes
     timed_epoch_switch(took);
     $display("epoch switch with writes held behind a fence took %0d cycles", took);
-    if (took > 400) tb_error($sformatf("epoch switch took %0d cycles while writes waited on a fence", took));
+    if (took > 100) tb_error($sformatf("epoch switch took %0d cycles while writes waited on a fence", took));
 
     // writes decoded under the new copy, on the lines of the held ones
     for (int p = 0; p < 3; p++) begin
@@ -312,14 +333,14 @@ task automatic t_epoch_fence();
     end
     wait_cycles(300);
     link_cfg[0].rsp_hold = 0;
-    wait_ports(8'h07);
+    wait_quiet(8'h07);
 
     // reads from another port see the last write of each line
     for (int p = 0; p < 3; p++) begin
-      step(6, OP_NC_READ, L(base + p * 8 + 0));
-      if (read_value[6][longint'(L(base + p * 8 + 0))] !== pattern(5200 + round * 100 + p * 10))
+      op_wait(7, OP_NC_READ, L(base + p * 8 + 0));
+      if (read_value[7][longint'(L(base + p * 8 + 0))] !== pattern(5200 + round * 100 + p * 10))
         tb_error($sformatf("line %h lost the write decoded after the switch", L(base + p * 8)));
-      for (int i = 1; i < 6; i++) step(6, OP_NC_READ, L(base + p * 8 + i));
+      for (int i = 1; i < 6; i++) op_wait(7, OP_NC_READ, L(base + p * 8 + i));
     end
   end
   gap_on = 0;
@@ -436,7 +457,7 @@ task automatic move_round(int round, longint new_local);
   wait_cycles(200);
   link_cfg[0].rsp_hold = 0;
   for (int p = 0; p < 3; p++) do_op(p, OP_FLUSH, L(0));
-  wait_ports(8'h47);
+  wait_quiet(8'h47);
   drain_memory();
   move_watch = 0;
 
@@ -473,7 +494,7 @@ task automatic move_round(int round, longint new_local);
     if (tag_of(mem_read(sys_to_local(x[i]))) != last_tag[i])
       tb_error($sformatf("line %h holds write %0d at its new place, expected %0d", x[i],
                          tag_of(mem_read(sys_to_local(x[i]))), last_tag[i]));
-    step(5, OP_NC_READ, x[i]);
+    op_wait(5, OP_NC_READ, x[i]);
     if (tag_of(read_value[5][longint'(x[i])]) != last_tag[i])
       tb_error($sformatf("read of line %h returned write %0d, expected %0d", x[i],
                          tag_of(read_value[5][longint'(x[i])]), last_tag[i]));
@@ -495,6 +516,12 @@ endtask
 task automatic remove_socket(int p);
   logic [31:0] v;
   bit refused;
+  longint start;
+
+  // the socket must have sent its commands, since it sends nothing once its flush has begun
+  start = cycle;
+  while (cmd_q[p].size() > 0 && cycle - start < 1000) @(posedge clk);
+  if (cmd_q[p].size() > 0) tb_error($sformatf("port %0d still has commands to send before its removal", p));
   socket_remove_begin(p);
   run_command(CMD_REMOVE_SOCKET, 16'(port_socket[p]), refused);
   if (refused) tb_error($sformatf("removal of socket %0d refused", port_socket[p]));
@@ -515,15 +542,15 @@ endtask
 
 // a removed socket's requests are answered with errors and a posted write is dropped
 task automatic removed_requests(int p, longint base);
-  step(p, OP_LOAD, L(base));
-  step(p, OP_RD_EXCL, L(base + 1));
-  step(p, OP_NC_READ, L(base + 2));
+  op_wait(p, OP_LOAD, L(base));
+  op_wait(p, OP_RD_EXCL, L(base + 1));
+  op_wait(p, OP_NC_READ, L(base + 2));
   do_nc_write(p, L(base + 3), pattern(77), '1, 0, 1);
   do_nc_write(p, L(base + 4), pattern(78), '1, 1, 1);
   do_atomic(p, addr_of(L(base + 5)), AOP_ADD, 1, 64'd1);
   do_op(p, OP_FENCE, L(base));
   do_op(p, OP_FLUSH, L(base));
-  wait_ports(1 << p);
+  wait_quiet(1 << p);
   if (holds(p, L(base)) || holds(p, L(base + 1))) tb_error($sformatf("removed port %0d was granted a line", p));
 endtask
 
@@ -541,7 +568,7 @@ task automatic removal_round(int p, longint base, bit late_lines);
     sock_cfg[(p + 1) % NUM_PORTS].probe_delay_max = 60;
     for (int i = 0; i < 4; i++) begin
       sock_cfg[(p + 1) % NUM_PORTS].random_en = 0;
-      step_store((p + 1) % NUM_PORTS, L(base + 40 + i), 3300 + i);
+      store_wait((p + 1) % NUM_PORTS, L(base + 40 + i), 3300 + i);
     end
     for (int i = 0; i < 4; i++) do_op(p, OP_RD_EXCL, L(base + 40 + i));
     wait_cycles(3);
@@ -562,7 +589,7 @@ task automatic removal_round(int p, longint base, bit late_lines);
     foreach (owned[i]) begin
       if (!mem_poison.exists(sys_to_local(owned[i])))
         tb_error($sformatf("line %h owned by the removed socket was not written poisoned", owned[i]));
-      step((p + 2) % NUM_PORTS, OP_NC_READ, owned[i]);
+      op_wait(7, OP_NC_READ, owned[i]);
     end
   end
 
@@ -577,6 +604,7 @@ task automatic removal_round(int p, longint base, bit late_lines);
   wait_cycles(1500);
 endtask
 
+// port 7 carries no random traffic, so that its reads can be waited for
 task automatic removal_knobs();
   random_knobs(40, 0);
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -584,6 +612,7 @@ task automatic removal_knobs();
     sock_cfg[p].w_flush = 2;
     link_cfg[p].credit_pct = 70;
   end
+  sock_cfg[7].random_en = 0;
 endtask
 
 task automatic t_remove_broadcast();
@@ -613,7 +642,7 @@ task automatic t_remove_warmup();
   removal_knobs();
   wait_cycles(1000);
   sock_cfg[7].random_en = 0;
-  wait_ports(8'h80);
+  wait_quiet(8'h80);
   sock_cfg[7].flush_hold = 1;
   mode_uncertain = 1;
   mode_epoch++;
@@ -664,12 +693,13 @@ task automatic dirty_atomics_round(int p, longint base);
   holder = (p + 3) % NUM_PORTS;
   sock_cfg[p].random_en = 0;
   sock_cfg[holder].random_en = 0;
-  wait_ports((1 << p) | (1 << holder));
+  wait_quiet((1 << p) | (1 << holder));
 
-  for (int i = 0; i < 8; i++) step_store(p, L(base + i), 7000 + i);
-  for (int i = 0; i < 4; i++) step_store(holder, L(base + 16 + i), 7100 + i);
+  for (int i = 0; i < 8; i++) store_wait(p, L(base + i), 7000 + i);
+  for (int i = 0; i < 4; i++) store_wait(holder, L(base + 16 + i), 7100 + i);
 
   // slow answers and slow memory keep the atomics pending through the removal
+  sock_cfg[p].max_outst = 16;
   sock_cfg[holder].probe_delay_max = 40;
   mem_cfg.rd_lat_min = 100;
   mem_cfg.rd_lat_max = 200;
@@ -682,6 +712,7 @@ task automatic dirty_atomics_round(int p, longint base);
   if (outst[p].size() == 0) tb_error("no atomic was pending when the removal began");
   $display("port %0d has %0d requests outstanding as its removal begins", p, outst[p].size());
   remove_socket(p);
+  sock_cfg[p].max_outst = 6;
   sock_cfg[holder].probe_delay_max = 0;
   mem_cfg.rd_lat_min = 8;
   mem_cfg.rd_lat_max = 40;
@@ -694,7 +725,7 @@ task automatic dirty_atomics_round(int p, longint base);
     x = L(base + i);
     if (i >= 8 && i < 16 || i >= 20 && i < 24) continue;
     if (mem_poison.exists(sys_to_local(x))) tb_error($sformatf("line %h was written poisoned", x));
-    step((p + 1) % NUM_PORTS, OP_NC_READ, x);
+    op_wait(7, OP_NC_READ, x);
   end
   removed_requests(p, base + 32);
   add_socket_back(p);
@@ -727,8 +758,8 @@ task automatic t_add_socket();
     wait_cycles(300);
     add_socket_back(p);
     probes = stat_prb_port[p];
-    for (int i = 0; i < 8; i++) step_store(p, L(2500 + round * 64 + i), 7500 + i);
-    for (int i = 0; i < 8; i++) step((p + 1) % NUM_PORTS, OP_LOAD, L(2500 + round * 64 + i));
+    for (int i = 0; i < 8; i++) store_wait(p, L(2500 + round * 64 + i), 7500 + i);
+    for (int i = 0; i < 8; i++) op_wait(7, OP_LOAD, L(2500 + round * 64 + i));
     if (stat_prb_port[p] == probes) tb_error($sformatf("port %0d was not probed after it was added", p));
     sock_cfg[p].random_en = 1;
     wait_cycles(1500);
