@@ -408,7 +408,7 @@ package vhn_ref_pkg;
 
   // a posted write frees its rtag when its data arrives, so only a write still waiting for it matches
   function automatic int order_find(int p, int rtag, logic [3:0] opc);
-    foreach (order_q[p][i])
+    for (int i = 0; i < order_q[p].size(); i++)
       if (order_q[p][i].rtag == rtag && order_q[p][i].opc == opc &&
           !(opc == REQ_NC_WRITE && order_q[p][i].wrote_at >= 0))
         return i;
@@ -501,7 +501,7 @@ package vhn_ref_pkg;
   // a write response for a write whose address was accepted after a posted write's data arrived
   function automatic void order_write_responded(longint local_line, longint aw_cycle);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      foreach (order_q[p][i])
+      for (int i = 0; i < order_q[p].size(); i++)
         if (order_q[p][i].opc == REQ_NC_WRITE && order_q[p][i].local_line == local_line &&
             order_q[p][i].wrote_at >= 0 && order_q[p][i].wrote_at < aw_cycle)
           order_q[p][i].responded = 1;

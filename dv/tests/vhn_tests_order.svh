@@ -243,15 +243,23 @@ task automatic t_order_random();
   if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
 endtask
 
+// victim lines the filter handed to the back-invalidation engine, with the cycle
+longint victim_at[longint];
+
+always @(posedge clk)
+  if (dut.u_pf.pf_ev_valid_p3 === 1'b1) victim_at[longint'(dut.u_pf.pf_ev_lline_p3)] = cycle;
+
 // an eviction chained behind a posted write that waits for an older posted write of its stream,
 // which waits behind the read whose lookup chose the eviction's victim
 task automatic t_order_evict_deadlock();
+  int hits;
   logic [31:0] v;
   configure_map();
   expect_command(CMD_SET_WAYS, 16'h0001);
   apb.read_ok(REG_WAY_EN, v);
   if (v != 32'h1) tb_error($sformatf("WAY_EN %h after setting one way", v));
   enter_directed();
+  hits = 0;
   for (int d = 0; d < 2 * PF_SETS; d++) begin
     lineaddr_t n;
     lineaddr_t victim;
@@ -267,6 +275,21 @@ task automatic t_order_evict_deadlock();
     do_wait(3, d % 4);
     post(3, n, pattern(200 + d), 0);
     post(3, victim, pattern(300 + d), 0);
+
+    // the case needs the write to the victim taken from its buffer before the victim is chosen
+    begin
+      int sent;
+      longint start;
+      longint taken;
+      sent = arrivals[3];
+      start = cycle;
+      taken = -1;
+      while (cycle - start < 2000 && !(taken >= 0 && victim_at.exists(sys_to_local(victim)))) begin
+        @(posedge clk);
+        if (taken < 0 && arrivals[3] >= sent + 2 && req_removed(3) >= arrivals[3]) taken = cycle;
+      end
+      if (taken >= 0 && victim_at.exists(sys_to_local(victim)) && taken < victim_at[sys_to_local(victim)]) hits++;
+    end
     wait_idle(20000);
 
     step(4, OP_NC_READ, n);
@@ -276,6 +299,9 @@ task automatic t_order_evict_deadlock();
     if (read_value[4][longint'(victim)] !== pattern(300 + d))
       tb_error($sformatf("victim line %h does not hold the posted write", victim));
   end
+  $display("%0d of %0d rounds took the write to the victim before its line was chosen as victim", hits,
+           2 * PF_SETS);
+  if (hits == 0) tb_error("no round built the case");
 endtask
 
 // cycles from the command write until STATUS.BUSY reads zero
