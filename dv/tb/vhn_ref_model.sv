@@ -328,6 +328,9 @@ package vhn_ref_pkg;
     socket_leaving[p] = 0;
   endfunction
 
+  // grants that reached a socket while its flush-cache probe was being served
+  int flush_late_grants[NUM_PORTS];
+
   function automatic void socket_added(int p);
     socket_enabled[p] = 1;
   endfunction

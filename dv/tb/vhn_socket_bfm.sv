@@ -389,7 +389,10 @@ module vhn_socket_bfm (
         end
         if (o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE}) begin
           grant_seen(port, o.line, m.htag);
-          if (flush_active) flush_late[o.line] = 1;
+          if (flush_active) begin
+            flush_late[o.line] = 1;
+            flush_late_grants[port]++;
+          end
         end
         case (o.req.opc)
           REQ_RD_SHARED: cache_install(port, o.line, m.state, f.data);
@@ -405,7 +408,10 @@ module vhn_socket_bfm (
       RSP_UPG_GRANT: begin
         send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
         grant_seen(port, o.line, m.htag);
-        if (flush_active) flush_late[o.line] = 1;
+        if (flush_active) begin
+          flush_late[o.line] = 1;
+          flush_late_grants[port]++;
+        end
         if (own != CST_I) begin
           cache_set_state(port, o.line, CST_M);
           if (o.store_after) cache_store(port, o.line, o.store_data, o.store_mask);

@@ -588,7 +588,7 @@ task automatic removal_round(int p, longint base, bit late_lines);
   sock_cfg[p].random_en = 0;
 
   // reads in flight when the flush-cache probe arrives are granted late and kept
-  late = 0;
+  late = flush_late_grants[p];
   if (late_lines) begin
     sock_cfg[p].flush_keep_late = 1;
     sock_cfg[(p + 1) % NUM_PORTS].probe_delay_max = 60;
@@ -610,8 +610,10 @@ task automatic removal_round(int p, longint base, bit late_lines);
   for (int i = 0; i < 4; i++) if (late_lines && is_unknown(L(base + 40 + i))) owned.push_back(L(base + 40 + i));
   if (late_lines) begin
     drain_memory();
-    $display("port %0d kept %0d lines granted after its flush-cache probe", p, owned.size());
-    if (owned.size() == 0) tb_error("no line was granted to the departing socket after its flush-cache probe");
+    late = flush_late_grants[p] - late;
+    $display("port %0d was granted %0d lines after its flush-cache probe and still owned %0d at its removal", p,
+             late, owned.size());
+    if (late == 0) tb_error("no line was granted to the departing socket after its flush-cache probe");
     foreach (owned[i]) begin
       if (!mem_poison.exists(sys_to_local(owned[i])))
         tb_error($sformatf("line %h owned by the removed socket was not written poisoned", owned[i]));
@@ -802,10 +804,10 @@ task automatic run_order_test(string name, output bit found);
     "order_evict_deadlock": t_order_evict_deadlock();
     "epoch_fence": t_epoch_fence();
     "epoch_move": t_epoch_move();
-    "remove_broadcast": t_remove_broadcast();
-    "remove_directed": t_remove_directed();
-    "remove_warmup": t_remove_warmup();
-    "remove_dirty_atomics": t_remove_dirty_atomics();
+    "removal_broadcast": t_remove_broadcast();
+    "removal_directed": t_remove_directed();
+    "removal_warmup": t_remove_warmup();
+    "removal_dirty_atomics": t_remove_dirty_atomics();
     "add_socket": t_add_socket();
     default: begin
       found = 0;
