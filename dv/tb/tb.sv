@@ -522,6 +522,7 @@ module tb #(
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 0;
     if (!$value$plusargs("TRACE=%h", trace_line)) trace_line = -1;
+    void'($value$plusargs("ORDER_CHECKS=%d", order_checks));
     $display("test %s seed %0d TRK_N %0d PF_SETS %0d WB_LINES %0d", test_name, seed, TRK_N, PF_SETS,
              WB_LINES);
     for (int p = 0; p < NUM_PORTS; p++) port_active[p] = 1;

@@ -388,6 +388,7 @@ package vhn_ref_pkg;
     logic [STREAM_W-1:0] stream;
     bit relaxed;
     longint local_line;
+    longint alt_line;
     longint wrote_at;
     bit responded;
   } order_rec_t;
@@ -400,6 +401,8 @@ package vhn_ref_pkg;
 
   // pull, fence and flush order checked against the records
   bit order_checks = 0;
+  // local block of the copy being switched to while a range moves, -1 otherwise
+  longint map_alt_local_block = -1;
   order_rec_t order_q[NUM_PORTS][$];
   longint order_seq = 0;
   int arrivals[NUM_PORTS];
@@ -437,6 +440,8 @@ package vhn_ref_pkg;
     r.stream = m.stream;
     r.relaxed = m.relaxed;
     r.local_line = sys_to_local(line_of(m.addr));
+    r.alt_line = map_alt_local_block < 0 ? r.local_line :
+        r.local_line + (map_alt_local_block - map_local_block) * BLOCK_LINES;
     r.wrote_at = -1;
     r.responded = 0;
     order_q[p].push_back(r);
@@ -505,7 +510,8 @@ package vhn_ref_pkg;
   function automatic void order_write_responded(longint local_line, longint aw_cycle);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int i = 0; i < order_q[p].size(); i++)
-        if (order_q[p][i].opc == REQ_NC_WRITE && order_q[p][i].local_line == local_line &&
+        if (order_q[p][i].opc == REQ_NC_WRITE &&
+            (order_q[p][i].local_line == local_line || order_q[p][i].alt_line == local_line) &&
             order_q[p][i].wrote_at >= 0 && order_q[p][i].wrote_at < aw_cycle)
           order_q[p][i].responded = 1;
       order_prune(p);

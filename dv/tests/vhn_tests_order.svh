@@ -430,6 +430,7 @@ task automatic move_round(int round, longint new_local);
   move_w_line.delete();
   move_w_tag.delete();
   move_watch = 1;
+  map_alt_local_block = new_local;
 
   // port 0's write data is held across the switch
   next_tag = 1000 + round * 100;
@@ -514,6 +515,7 @@ task automatic move_round(int round, longint new_local);
 
   // the new place holds the last write of each line, and a read from another port returns it
   map_local_block = new_local;
+  map_alt_local_block = -1;
   for (int i = 0; i < MOVE_LINES; i++) begin
     unchecked.delete(longint'(x[i]));
     golden_set(x[i], mem_read(sys_to_local(x[i])));
