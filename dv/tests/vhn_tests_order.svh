@@ -717,6 +717,62 @@ task automatic t_remove_warmup();
   wait_cycles(2000);
 endtask
 
+// a socket that owns dirty lines loses its link in directed mode: it is removed without flush and
+// the lines it owned are written poisoned; back up, it is added again
+task automatic t_removal_lost_directed();
+  localparam int P = 4;
+  logic [31:0] v;
+  bit ok;
+  longint held[$];
+  configure_map();
+  enter_directed();
+  removal_knobs();
+  wait_cycles(1000);
+
+  // only the lines below are left in its cache, so no other request can meet the loss
+  sock_cfg[P].random_en = 0;
+  wait_quiet(1 << P);
+  cache_keys(P, held);
+  foreach (held[i]) do_op(P, OP_EVICT, lineaddr_t'(held[i]));
+  wait_quiet(1 << P);
+  for (int i = 0; i < 8; i++) store_wait(P, L(2600 + i), 7600 + i);
+  for (int i = 8; i < 12; i++) op_wait(P, OP_LOAD, L(2600 + i));
+
+  // its last acknowledgments must have reached the home, or the loss would have a transaction to end
+  wait_ports(1 << P);
+  socket_remove_begin(P);
+  link_down[P] = 1;
+  apb.poll(REG_SOCKET_EN, 32'h1 << port_socket[P], 32'h0, 20000, ok);
+  if (!ok) tb_error($sformatf("socket %0d still enabled after its link fell", port_socket[P]));
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
+  if (!ok) tb_error("removal without flush still busy");
+  socket_removed(P);
+  drain_memory();
+
+  // dirty lines poisoned, clean ones read from memory unpoisoned
+  for (int i = 0; i < 12; i++) begin
+    lineaddr_t x;
+    x = L(2600 + i);
+    if (i < 8 && !mem_poison.exists(sys_to_local(x)))
+      tb_error($sformatf("line %h owned by the lost socket was not written poisoned", x));
+    if (i >= 8 && mem_poison.exists(sys_to_local(x)))
+      tb_error($sformatf("clean line %h of the lost socket was written poisoned", x));
+    op_wait(7, OP_NC_READ, x);
+  end
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] != ERR_LINK_DOWN) tb_error($sformatf("error code %0d after a link fell, expected ERR_LINK_DOWN", v[3:0]));
+
+  // poisoned lines are written again by another socket
+  for (int i = 0; i < 8; i++) store_wait(7, L(2600 + i), 7700 + i);
+  link_down[P] = 0;
+  wait_cycles(50);
+  removed_requests(P, 2700);
+  add_socket_back(P);
+  for (int i = 0; i < 8; i++) op_wait(P, OP_LOAD, L(2600 + i));
+  sock_cfg[P].random_en = 1;
+  wait_cycles(1500);
+endtask
+
 // a socket is removed while it owns dirty lines and has atomics pending
 task automatic dirty_atomics_round(int p, longint base);
   int holder;
@@ -809,6 +865,7 @@ task automatic run_order_test(string name, output bit found);
     "removal_broadcast": t_remove_broadcast();
     "removal_directed": t_remove_directed();
     "removal_warmup": t_remove_warmup();
+    "removal_lost_directed": t_removal_lost_directed();
     "removal_dirty_atomics": t_remove_dirty_atomics();
     "add_socket": t_add_socket();
     default: begin
