@@ -50,6 +50,33 @@ task automatic backpressure(bit harsh);
   mem_cfg.w_ready_pct = harsh ? 60 : 100;
 endtask
 
+// longest run of cycles in which a request waits for a credit and no REQ credit is returned
+int accept_gap_now;
+int accept_gap_max;
+bit accept_gap_on;
+
+always @(posedge clk)
+  if (accept_gap_on) begin
+    bit waiting;
+    waiting = 0;
+    for (int p = 0; p < NUM_PORTS; p++) if (req_txq[p].size() > 0) waiting = 1;
+    if (waiting && req_in_credit == 0) accept_gap_now++;
+    else accept_gap_now = 0;
+    if (accept_gap_now > accept_gap_max) accept_gap_max = accept_gap_now;
+  end
+
+task automatic accept_gap_start();
+  accept_gap_now = 0;
+  accept_gap_max = 0;
+  accept_gap_on = 1;
+endtask
+
+task automatic accept_gap_check();
+  accept_gap_on = 0;
+  $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", accept_gap_max);
+  if (accept_gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", accept_gap_max));
+endtask
+
 // a port's commands have all been taken and its requests have retired; probe answers to other
 // sockets' traffic may still be on their way
 function automatic bit port_quiet(int p);
@@ -230,17 +257,13 @@ task automatic t_order_random();
     sock_cfg[p].w_flush = 3;
     sock_cfg[p].max_outst = 8;
   end
-  gap_now = 0;
-  gap_max = 0;
-  gap_on = 1;
+  accept_gap_start();
   for (int k = 0; k < 3; k++) begin
     wait_cycles(cycles / 4);
     configure_map();
   end
   wait_cycles(cycles / 4);
-  gap_on = 0;
-  $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", gap_max);
-  if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
+  accept_gap_check();
 endtask
 
 // victim lines the filter handed to the back-invalidation engine, with the cycle
@@ -325,9 +348,7 @@ task automatic t_epoch_fence();
     sock_cfg[p].w_flush = 2;
     sock_cfg[p].w_nc_write = 20;
   end
-  gap_now = 0;
-  gap_max = 0;
-  gap_on = 1;
+  accept_gap_start();
   wait_cycles(1000);
 
   for (int round = 0; round < 4; round++) begin
@@ -369,9 +390,7 @@ task automatic t_epoch_fence();
       for (int i = 1; i < 6; i++) op_wait(7, OP_NC_READ, L(base + p * 8 + i));
     end
   end
-  gap_on = 0;
-  $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", gap_max);
-  if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
+  accept_gap_check();
 endtask
 
 // AXI writes seen while a range moves, as local line and data tag
