@@ -240,7 +240,8 @@ task automatic t_order_posted();
   order_posted_suite(1024);
 endtask
 
-// random posted writes, fences and flushes beside coherent traffic, with epoch switches
+// random posted writes, fences and flushes beside coherent traffic, with epoch switches and, in
+// mixed mode, probe-mode changes
 task automatic t_order_random();
   string mode;
   int cycles;
@@ -261,6 +262,12 @@ task automatic t_order_random();
   for (int k = 0; k < 3; k++) begin
     wait_cycles(cycles / 4);
     configure_map();
+    // probe mode changes under the same traffic, through warm-up
+    if (mode == "mixed") begin
+      wait_cycles(cycles / 8);
+      if (k % 2 == 0) enter_directed();
+      else enter_broadcast();
+    end
   end
   wait_cycles(cycles / 4);
   accept_gap_check();
