@@ -129,5 +129,5 @@ test:
 
 perf:
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(PERF_TESTS))
-	@grep -h -E '^(latency|throughput|probe traffic)' $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(PERF_TESTS))) || true
+	@grep -h -E '^(latency|throughput|probe traffic|reconfiguration)' $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(PERF_TESTS))) || true
 	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(PERF_TESTS)
