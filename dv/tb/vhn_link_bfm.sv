@@ -91,24 +91,24 @@ module vhn_link_bfm (
       if (prb_out_valid) begin
         if (prb_home_credits == 0) tb_error($sformatf("port %0d: probe sent without a credit", port));
         else prb_home_credits--;
-        if (!link_down[port]) home_prb_out(port, prb_out_flit);
+        if (!link_down[port] && !link_discard[port]) home_prb_out(port, prb_out_flit);
         f = '{default: '0};
         f.prb = prb_out_flit;
         f.due = cycle + urange(link_cfg[port].lat_min, link_cfg[port].lat_max);
         f.epoch = port_epoch[port];
         // a link that is down still returns credits, and drops what the home sends
-        if (!link_down[port]) prb_rxq[port].push_back(f);
+        if (!link_down[port] && !link_discard[port]) prb_rxq[port].push_back(f);
       end
       if (rsp_out_valid) begin
         if (rsp_home_credits == 0) tb_error($sformatf("port %0d: response sent without a credit", port));
         else rsp_home_credits--;
-        if (!link_down[port]) home_rsp_out(port, rsp_out_hdr, rsp_out_data);
+        if (!link_down[port] && !link_discard[port]) home_rsp_out(port, rsp_out_hdr, rsp_out_data);
         f = '{default: '0};
         f.hdr = rsp_out_hdr;
         f.data = rsp_out_data;
         f.due = cycle + urange(link_cfg[port].lat_min, link_cfg[port].lat_max);
         f.epoch = port_epoch[port];
-        if (!link_down[port]) rsp_rxq[port].push_back(f);
+        if (!link_down[port] && !link_discard[port]) rsp_rxq[port].push_back(f);
       end
 
       // requests toward the home
@@ -123,9 +123,22 @@ module vhn_link_bfm (
           sent_req = 1;
         end
 
-      // responses toward the home
+      // injected responses go first and ignore rsp_hold
       sent_rsp = 0;
-      if (!tx_stop && !link_down[port] && !link_cfg[port].rsp_hold && rsp_credits > 0 && rsp_txq[port].size() > 0 && throttle_ok())
+      if (!tx_stop && !link_down[port] && rsp_credits > 0 && rsp_inject_q[port].size() > 0)
+        if (rsp_inject_q[port][0].due <= cycle) begin
+          f = rsp_inject_q[port].pop_front();
+          rsp_in_valid <= 1'b1;
+          rsp_in_hdr <= f.hdr;
+          rsp_in_data <= f.data;
+          rsp_in_mask <= f.mask;
+          rsp_credits--;
+          stat_rsp_injected++;
+          sent_rsp = 1;
+        end
+
+      // responses toward the home
+      if (!sent_rsp && !tx_stop && !link_down[port] && !link_cfg[port].rsp_hold && rsp_credits > 0 && rsp_txq[port].size() > 0 && throttle_ok())
         if (rsp_txq[port][0].due <= cycle) begin
           f = rsp_txq[port].pop_front();
           rsp_in_valid <= 1'b1;

@@ -562,4 +562,44 @@ package vhn_ref_pkg;
     lat_armed = 0;
   endfunction
 
+  // a socket lost with its link or by a timeout: it is dropped with its cache, and its later requests
+  // get error responses. A line whose value it alone held becomes unknown. With owned_poisoned set
+  // (directed mode) the home poisons every line that the filter lists it as owner of, so requests of
+  // other sockets already waiting on such a line expect poisoned data.
+  function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
+    longint lines[$];
+    int keys[$];
+    owned.delete();
+    cache_keys(p, lines);
+    foreach (lines[k]) begin
+      logic [2:0] s;
+      s = cache_state(p, lineaddr_t'(lines[k]));
+      if (s inside {CST_M, CST_O}) unknown_bytes[lines[k]] = '1;
+      if (owned_poisoned && s inside {CST_E, CST_M, CST_O}) begin
+        owned.push_back(lineaddr_t'(lines[k]));
+        unknown_bytes[lines[k]] = '1;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          if (q == p) continue;
+          outst_keys(q, keys);
+          foreach (keys[i]) if (outst[q][keys[i]].line == lines[k]) outst[q][keys[i]].expect_poison = 1;
+        end
+      end
+    end
+    wbbuf_keys(p, lines);
+    foreach (lines[k]) if (!wbbuf[p][lines[k]].given) unknown_bytes[lines[k]] = '1;
+    outst_keys(p, keys);
+    foreach (keys[k]) begin
+      if (outst[p][keys[k]].req.opc == REQ_WRITEBACK && !outst[p][keys[k]].wrote)
+        unknown_bytes[outst[p][keys[k]].line] = '1;
+      // a read it was granted may leave an entry that names it as owner
+      if (owned_poisoned && outst[p][keys[k]].req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE})
+        unknown_bytes[outst[p][keys[k]].line] = '1;
+    end
+    caches[p].delete();
+    wbbuf[p].delete();
+    outst[p].delete();
+    pull_map[p].delete();
+    socket_enabled[p] = 0;
+  endfunction
+
 endpackage

@@ -184,6 +184,13 @@ package vhn_tb_pkg;
   int port_epoch[NUM_PORTS];
   bit port_active[NUM_PORTS];
   bit link_down[NUM_PORTS];
+  // the link stays up but drops what the home sends, for a socket that the home gave up on
+  bit link_discard[NUM_PORTS];
+
+  // responses that a test sends on a port's RSP channel behind the socket model's back, with the cycle
+  // from which each may go; the home is expected to drop them
+  flit_t rsp_inject_q[NUM_PORTS][$];
+  longint stat_rsp_injected;
 
   // socket model progress, for tests that wait on it
   int sock_pending[NUM_PORTS];
@@ -202,6 +209,7 @@ package vhn_tb_pkg;
     rsp_txq[p].delete();
     prb_rxq[p].delete();
     rsp_rxq[p].delete();
+    rsp_inject_q[p].delete();
   endfunction
 
   function automatic void tb_warn(string msg);
@@ -389,6 +397,7 @@ package vhn_tb_pkg;
       port_epoch[p] = 0;
       port_active[p] = 0;
       link_down[p] = 0;
+      link_discard[p] = 0;
       sock_pending[p] = 0;
       sock_busy[p] = 0;
     end

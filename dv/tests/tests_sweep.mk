@@ -10,3 +10,18 @@ $(eval $(call add_test,way_disable_refuse,way_disable_refuse,1,,$(SMALL)))
 # full size: the filter is filled first, then the sweep runs under load
 $(eval $(call add_test,perf_reconfig,perf_reconfig,1,+WATCHDOG=1500000,))
 PERF_TESTS += perf_reconfig
+
+$(eval $(call add_test,ras_link_down_broadcast,ras_link_down_broadcast,1,,$(SMALL)))
+$(eval $(call add_test,ras_link_down_directed,ras_link_down_directed,1,,$(SMALL)))
+$(eval $(call add_test,ras_link_down_warmup,ras_link_down_warmup,1,,$(SMALL)))
+$(eval $(call add_test,ras_link_down_pending_broadcast,ras_link_down_pending,1,+MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,ras_link_down_pending_directed,ras_link_down_pending,1,+MODE=directed,$(SMALL)))
+$(eval $(call add_test,ras_sync_flood_on,ras_sync_flood,1,+FLOOD=1,$(SMALL)))
+$(eval $(call add_test,ras_sync_flood_off,ras_sync_flood,1,+FLOOD=0,$(SMALL)))
+$(eval $(call add_test,ras_unexpected,ras_unexpected,1,,$(SMALL)))
+$(eval $(call add_test,ras_timeout_probe,ras_timeout,1,+KIND=probe,$(SMALL)))
+$(eval $(call add_test,ras_timeout_pull,ras_timeout,1,+KIND=pull,$(SMALL)))
+$(eval $(call add_test,ras_timeout_credit,ras_timeout,1,+KIND=credit,$(SMALL)))
+$(eval $(call add_test,ras_error_log,ras_error_log,1,,$(SMALL)))
+$(eval $(call add_test,ras_poison,ras_poison,1,,$(SMALL)))
+$(eval $(call add_test,perf_counters,perf_counters,1,,-GPF_SETS=16))
