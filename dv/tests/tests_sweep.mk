@@ -25,3 +25,6 @@ $(eval $(call add_test,ras_timeout_credit,ras_timeout,1,+KIND=credit,$(SMALL)))
 $(eval $(call add_test,ras_error_log,ras_error_log,1,,$(SMALL)))
 $(eval $(call add_test,ras_poison,ras_poison,1,,$(SMALL)))
 $(eval $(call add_test,perf_counters,perf_counters,1,,-GPF_SETS=16))
+
+# the measured sweep on a smaller filter, with the general pool and eviction pool at their shipped sizes
+$(eval $(call add_test,way_disable_full_load,perf_reconfig,1,,-GPF_SETS=512))
