@@ -373,8 +373,9 @@ task automatic t_perf_reconfig();
   check_set_occupancy(16'h00ff, "after the measured sweep");
 endtask
 
-// htag of the last probe sent for each line
+// htag of the last probe sent for each line, and the line of each port's last probe of each htag
 int probe_htag[longint];
+longint probe_line[NUM_PORTS][int];
 bit inv_lines[longint];
 always @(posedge clk)
   for (int p = 0; p < NUM_PORTS; p++)
@@ -382,6 +383,7 @@ always @(posedge clk)
       prb_msg_t m;
       m = unpack_prb(prb_out_flit[p*PRB_W+:PRB_W]);
       probe_htag[longint'(m.line)] = int'(m.htag);
+      probe_line[p][int'(m.htag)] = longint'(m.line);
       if (m.opc == PRB_INV) inv_lines[longint'(m.line)] = 1;
     end
 
@@ -417,10 +419,34 @@ task automatic expect_socket_en(logic [7:0] sockets, string where);
   end
 endtask
 
+// dirty data that a lost socket had answered with but not yet sent never reaches the home
+function automatic void drop_undelivered(int p, bit owned_poisoned);
+  foreach (rsp_txq[p][i]) begin
+    rsp_msg_t m;
+    longint line;
+    int keys[$];
+    m = unpack_rsp(rsp_txq[p][i].hdr);
+    if (!m.has_data) continue;
+    if (m.opc == RSP_PRB_ACK_DATA && probe_line[p].exists(int'(m.htag))) line = probe_line[p][int'(m.htag)];
+    else if (m.opc == RSP_WR_DATA && pull_map[p].exists(int'(m.htag)) && outst[p].exists(pull_map[p][int'(m.htag)]) &&
+             outst[p][pull_map[p][int'(m.htag)]].req.opc == REQ_WRITEBACK)
+      line = longint'(outst[p][pull_map[p][int'(m.htag)]].line);
+    else continue;
+    unknown_bytes[line] = '1;
+    if (!owned_poisoned) continue;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p) continue;
+      outst_keys(q, keys);
+      foreach (keys[k]) if (longint'(outst[q][keys[k]].line) == line) outst[q][keys[k]].expect_poison = 1;
+    end
+  end
+endfunction
+
 // the link of port p falls; the testbench drops the socket with everything it held
 task automatic lose_link(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
   sock_cfg[p].random_en = 0;
   link_down[p] = 1;
+  drop_undelivered(p, owned_poisoned);
   socket_lost(p, owned_poisoned, owned);
   port_restart(p);
   idle_mask[p] = 0;
@@ -431,6 +457,7 @@ task automatic give_up_socket(int p, bit owned_poisoned);
   lineaddr_t owned[$];
   sock_cfg[p].random_en = 0;
   link_discard[p] = 1;
+  drop_undelivered(p, owned_poisoned);
   socket_lost(p, owned_poisoned, owned);
   port_restart(p);
   idle_mask[p] = 0;
