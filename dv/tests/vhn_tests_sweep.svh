@@ -478,7 +478,7 @@ task automatic private_knobs(int p, longint base, int lines);
 endtask
 
 // socket 7 loses its link under traffic in broadcast mode; the lines it owned cannot be found
-task automatic t_ras_link_down_broadcast();
+task automatic t_link_down_broadcast();
   lineaddr_t owned[$];
   logic [31:0] v;
   configure_map();
@@ -506,7 +506,7 @@ task automatic t_ras_link_down_broadcast();
 endtask
 
 // socket 7 owns lines of its own and shares others when its link falls in directed mode
-task automatic t_ras_link_down_directed();
+task automatic t_link_down_directed();
   lineaddr_t owned[$];
   lineaddr_t shared[$];
   logic [31:0] v;
@@ -545,7 +545,7 @@ task automatic t_ras_link_down_directed();
 endtask
 
 // a link falls while warm-up waits for that socket's flush: warm-up ends in broadcast mode
-task automatic t_ras_link_down_warmup();
+task automatic t_link_down_warmup();
   lineaddr_t owned[$];
   logic [1:0] mode;
   bit ok;
@@ -625,14 +625,14 @@ task automatic link_down_pending(bit directed);
   idle_mask = '1;
 endtask
 
-task automatic t_ras_link_down_pending();
+task automatic t_link_down_pending();
   string mode;
   if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
   link_down_pending(mode == "directed");
 endtask
 
 // a fatal error with sync flood enabled or not
-task automatic t_ras_sync_flood();
+task automatic t_sync_flood();
   lineaddr_t owned[$];
   logic [31:0] v;
   int flood;
@@ -681,7 +681,7 @@ task automatic t_ras_sync_flood();
 endtask
 
 // responses that no transaction expects, several in one cycle, some with data for a live transaction
-function automatic void inject_rsp(int p, logic [3:0] opc, int htag, bit with_data, longint due);
+function automatic void inject_unexpected(int p, logic [3:0] opc, int htag, bit with_data, longint due);
   rsp_msg_t m;
   flit_t f;
   m = '{default: '0};
@@ -697,7 +697,7 @@ function automatic void inject_rsp(int p, logic [3:0] opc, int htag, bit with_da
   rsp_inject_q[p].push_back(f);
 endfunction
 
-task automatic t_ras_unexpected();
+task automatic t_unexpected_responses();
   lineaddr_t x;
   logic [31:0] v;
   int h;
@@ -726,10 +726,10 @@ task automatic t_ras_unexpected();
 
     // one cycle, four ports, all aimed at the live transaction
     due = cycle + 4;
-    inject_rsp(2, RSP_PRB_ACK_DATA, h, 1, due);
-    inject_rsp(3, RSP_WR_DATA, h, 1, due);
-    inject_rsp(4, RSP_COMP_ACK, h, 0, due);
-    inject_rsp(6, RSP_FLUSH_DONE, 0, 0, due);
+    inject_unexpected(2, RSP_PRB_ACK_DATA, h, 1, due);
+    inject_unexpected(3, RSP_WR_DATA, h, 1, due);
+    inject_unexpected(4, RSP_COMP_ACK, h, 0, due);
+    inject_unexpected(6, RSP_FLUSH_DONE, 0, 0, due);
     sent += 4;
     wait_cycles(20);
     link_cfg[5].rsp_hold = 0;
@@ -737,7 +737,7 @@ task automatic t_ras_unexpected();
 
     // an index that no transaction holds, on every port at once
     due = cycle + 4;
-    for (int p = 0; p < NUM_PORTS; p++) inject_rsp(p, p % 2 ? RSP_PRB_ACK : RSP_WR_DATA, TRK_N - 1 - round, p % 2 == 0, due);
+    for (int p = 0; p < NUM_PORTS; p++) inject_unexpected(p, p % 2 ? RSP_PRB_ACK : RSP_WR_DATA, TRK_N - 1 - round, p % 2 == 0, due);
     sent += NUM_PORTS;
     wait_cycles(30);
     step(0, OP_LOAD, x);
@@ -765,7 +765,7 @@ task automatic wait_for_timeout(int socket, int max_reads);
   if (v[2:0] != 3'(socket)) tb_error($sformatf("timeout logged for socket %0d, expected %0d", v[2:0], socket));
 endtask
 
-task automatic t_ras_timeout();
+task automatic t_timeout();
   string kind;
   int limit;
   lineaddr_t x;
@@ -807,7 +807,7 @@ endtask
 
 // the first error stays, a fatal one replaces it, the interrupt follows its enable, and clear works
 // while errors keep arriving
-task automatic t_ras_error_log();
+task automatic t_error_log();
   lineaddr_t owned[$];
   logic [31:0] v;
   longint first;
@@ -858,7 +858,7 @@ task automatic t_ras_error_log();
 endtask
 
 // every poisoned line stays poisoned through reads, partial writes and atomics
-task automatic t_ras_poison();
+task automatic t_poison_paths();
   logic [31:0] v;
   configure_map();
   for (int round = 0; round < 2; round++) begin
@@ -985,15 +985,15 @@ task automatic run_sweep_test(string name, output bit found);
     "way_disable_reset": t_way_disable_reset();
     "way_disable_refuse": t_way_disable_refuse();
     "perf_reconfig": t_perf_reconfig();
-    "ras_link_down_broadcast": t_ras_link_down_broadcast();
-    "ras_link_down_directed": t_ras_link_down_directed();
-    "ras_link_down_warmup": t_ras_link_down_warmup();
-    "ras_link_down_pending": t_ras_link_down_pending();
-    "ras_sync_flood": t_ras_sync_flood();
-    "ras_unexpected": t_ras_unexpected();
-    "ras_timeout": t_ras_timeout();
-    "ras_error_log": t_ras_error_log();
-    "ras_poison": t_ras_poison();
+    "link_down_broadcast": t_link_down_broadcast();
+    "link_down_directed": t_link_down_directed();
+    "link_down_warmup": t_link_down_warmup();
+    "link_down_pending": t_link_down_pending();
+    "sync_flood": t_sync_flood();
+    "unexpected_responses": t_unexpected_responses();
+    "timeout": t_timeout();
+    "error_log": t_error_log();
+    "poison_paths": t_poison_paths();
     "perf_counters": t_perf_counters();
     default: found = 0;
   endcase
