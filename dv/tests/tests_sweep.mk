@@ -3,6 +3,7 @@
 $(eval $(call add_test,way_disable_directed,way_disable_directed,1,,-GPF_SETS=16))
 $(eval $(call add_test,way_disable_warmup,way_disable_warmup,1,,-GPF_SETS=16))
 $(eval $(call add_test,way_disable_inflight,way_disable_inflight,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_swap,way_disable_swap,1,,-GPF_SETS=16))
 $(eval $(call add_test,way_disable_bie,way_disable_bie,1,,-GPF_SETS=16))
 $(eval $(call add_test,way_disable_reset,way_disable_reset,1,,$(SMALL)))
 $(eval $(call add_test,way_disable_refuse,way_disable_refuse,1,,$(SMALL)))

@@ -21,6 +21,16 @@ function automatic void cached_per_set(ref int count[int]);
   end
 endfunction
 
+task automatic show_set(int set);
+  longint lines[$];
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    cache_keys(p, lines);
+    foreach (lines[k])
+      if (pf_set_of(lineaddr_t'(lines[k])) == set)
+        $display("  set %0d: line %h held %s by port %0d", set, lines[k], cst_name(cache_state(p, lineaddr_t'(lines[k]))), p);
+  end
+endtask
+
 // in directed mode every cached line has an entry, so no set caches more lines than it has enabled ways
 task automatic check_set_occupancy(logic [15:0] ways, string where);
   int count[int];
@@ -31,8 +41,10 @@ task automatic check_set_occupancy(logic [15:0] ways, string where);
   cached_per_set(count);
   foreach (count[s]) begin
     if (count[s] > worst) worst = count[s];
-    if (count[s] > limit)
+    if (count[s] > limit) begin
       tb_error($sformatf("%s: set %0d caches %0d lines with %0d ways enabled", where, s, count[s], limit));
+      show_set(s);
+    end
   end
   $display("%0d %s: at most %0d lines cached per set, %0d ways enabled", cycle, where, worst, limit);
 endtask
@@ -61,8 +73,22 @@ task automatic expect_refused(logic [3:0] op, logic [15:0] arg, string why);
   if (v != {arg, 12'd0, op}) tb_error($sformatf("refused command logged as %h, expected %h", v, {arg, 12'd0, op}));
 endtask
 
+// the sockets are idle, and the home has sent no probe and issued no memory access for a while, so a grant
+// whose victim is still being evicted has settled
 task automatic quiesce();
+  longint marks[3];
+  longint quiet_since;
   stop_random();
+  wait_idle();
+  quiet_since = cycle;
+  marks = '{stat_prb_out, stat_ar, stat_aw};
+  while (cycle - quiet_since < 300 && cycle - quiet_since >= 0) begin
+    @(posedge clk);
+    if (marks != '{stat_prb_out, stat_ar, stat_aw}) begin
+      marks = '{stat_prb_out, stat_ar, stat_aw};
+      quiet_since = cycle;
+    end
+  end
   wait_idle();
 endtask
 
@@ -169,7 +195,7 @@ task automatic inflight_case(longint slot, logic [15:0] ways_after);
   // fill the set's enabled ways; with one entry for x no line is evicted
   for (int k = 1; k < $countones(ways_after); k++) others.push_back(L(slot + longint'(k) * PF_SETS));
   foreach (others[i]) do_op(3 + i % 4, OP_LOAD, others[i]);
-  wait_idle();
+  quiesce();
   cached_per_set(count);
   if (!count.exists(set) || count[set] != $countones(ways_after))
     tb_error($sformatf("set %0d caches %0d lines after %0d distinct reads into %0d enabled ways", set,
@@ -191,6 +217,26 @@ task automatic t_way_disable_inflight();
   // way 0 of the next set holds a settled entry and way 1 takes the miss; both are disabled
   step(0, OP_LOAD, L(6));
   inflight_case(6 + PF_SETS * 40, 16'hfffc);
+endtask
+
+// one command disables some ways and enables others: the disabled ones are still swept
+task automatic t_way_disable_swap();
+  logic [15:0] steps[$] = '{16'h0001, 16'h8000, 16'h00f0, 16'h0f0e};
+  configure_map();
+  all_unlimited();
+  enter_directed();
+  foreach (steps[i]) begin
+    lineaddr_t x;
+    x = L(7 + PF_SETS * i);
+    set_ways(steps[i]);
+    step(i % NUM_PORTS, OP_LOAD, x);
+    if (i + 1 < steps.size()) begin
+      set_ways(steps[i+1]);
+      if ((steps[i] & ~steps[i+1]) != 0 && holds(i % NUM_PORTS, x))
+        tb_error($sformatf("WAY_EN %h to %h: line %h in a disabled way kept its holder", steps[i], steps[i+1], x));
+    end
+  end
+  check_set_occupancy(steps[steps.size()-1], "after the swaps");
 endtask
 
 // the sweep runs while normal misses evict on a small filter
@@ -251,6 +297,7 @@ endtask
 
 // commands refused around ways
 task automatic t_way_disable_refuse();
+  logic [31:0] v;
   logic [1:0] mode;
   bit refused;
   bit ok;
@@ -274,7 +321,8 @@ task automatic t_way_disable_refuse();
   random_knobs(300, 0);
   wait_cycles(3000);
   apb.write_ok(REG_CMD, {16'h00ff, 12'd0, CMD_SET_WAYS});
-  if (!reconfig_busy) tb_error("the sweep ended before the second command");
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_BUSY_BIT]) tb_error("the sweep ended before the second command");
   expect_refused(CMD_SET_WAYS, 16'hffff, "a sweep is running");
   expect_refused(CMD_BROADCAST, 16'd0, "a sweep is running");
   expect_refused(CMD_DIRECTED, 16'd0, "a sweep is running");
@@ -982,6 +1030,7 @@ task automatic run_sweep_test(string name, output bit found);
     "way_disable_warmup": t_way_disable_warmup();
     "way_disable_inflight": t_way_disable_inflight();
     "way_disable_bie": t_way_disable_bie();
+    "way_disable_swap": t_way_disable_swap();
     "way_disable_reset": t_way_disable_reset();
     "way_disable_refuse": t_way_disable_refuse();
     "perf_reconfig": t_perf_reconfig();
