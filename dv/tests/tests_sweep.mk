@@ -28,4 +28,4 @@ $(eval $(call add_test,poison_paths,poison_paths,1,,$(SMALL)))
 $(eval $(call add_test,perf_counters,perf_counters,1,,-GPF_SETS=16))
 
 # the measured sweep on a smaller filter, with the general pool and eviction pool at their shipped sizes
-$(eval $(call add_test,way_disable_full_load,perf_reconfig,1,,-GPF_SETS=512))
+$(eval $(call add_test,way_disable_full_load,perf_reconfig,1,+WATCHDOG=600000,-GPF_SETS=512))

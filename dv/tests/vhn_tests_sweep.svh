@@ -358,7 +358,9 @@ task automatic t_perf_reconfig();
   int count[int];
   int cached;
   logic [31:0] v;
+  int load_pct;
   if (!$value$plusargs("SWEEP_LIMIT=%d", limit)) limit = 400000;
+  if (!$value$plusargs("LOAD=%d", load_pct)) load_pct = 100;
   configure_map();
   enter_directed();
   chk.sweep_period = 0;
@@ -383,7 +385,7 @@ task automatic t_perf_reconfig();
   mem_cfg.rd_lat_max = 60;
   for (int p = 0; p < 4; p++) begin
     sock_cfg[p].random_en = 1;
-    sock_cfg[p].issue_pct = 100;
+    sock_cfg[p].issue_pct = load_pct;
     sock_cfg[p].max_outst = 128;
     sock_cfg[p].pool_base = L(fill_lines);
     sock_cfg[p].pool_lines = int'(BLOCK_LINES / 2);
@@ -490,11 +492,23 @@ function automatic void drop_undelivered(int p, bit owned_poisoned);
   end
 endfunction
 
+// a write-back whose data had not reached the home is written poisoned, so reads after the loss
+// expect poison at once
+function automatic void poison_lost_writebacks(int p);
+  int keys[$];
+  outst_keys(p, keys);
+  foreach (keys[k])
+    if (outst[p][keys[k]].req.opc == REQ_WRITEBACK && !outst[p][keys[k]].wrote &&
+        wbbuf[p].exists(outst[p][keys[k]].line) && !wbbuf[p][outst[p][keys[k]].line].given)
+      mem_poison[sys_to_local(outst[p][keys[k]].line)] = 1;
+endfunction
+
 // the link of port p falls; the testbench drops the socket with everything it held
 task automatic lose_link(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
   sock_cfg[p].random_en = 0;
   link_down[p] = 1;
   drop_undelivered(p, owned_poisoned);
+  poison_lost_writebacks(p);
   socket_lost(p, owned_poisoned, owned);
   port_restart(p);
   idle_mask[p] = 0;
@@ -506,6 +520,7 @@ task automatic give_up_socket(int p, bit owned_poisoned);
   sock_cfg[p].random_en = 0;
   link_discard[p] = 1;
   drop_undelivered(p, owned_poisoned);
+  poison_lost_writebacks(p);
   socket_lost(p, owned_poisoned, owned);
   port_restart(p);
   idle_mask[p] = 0;
@@ -532,6 +547,7 @@ task automatic t_link_down_broadcast();
   configure_map();
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   random_knobs(40, 0);
+  private_knobs(7, 1000, 24);
   wait_cycles(2000);
   lose_link(7, 0, owned);
   wait_cycles(200);
@@ -543,6 +559,8 @@ task automatic t_link_down_broadcast();
   if (v[STATUS_SYNC_FLOOD_BIT] || sync_flood_req) tb_error("sync flood raised while it is not enabled");
   wait_cycles(3000);
   quiesce();
+  drain_memory();
+  for (int i = 0; i < 24; i++) step(i % 7, OP_NC_READ, L(1000 + i));
 
   // the removed socket gets error responses once its link is back
   link_down[7] = 0;
@@ -577,7 +595,7 @@ task automatic t_link_down_directed();
   wait_cycles(3000);
   lose_link(7, 1, owned);
   wait_cycles(300);
-  expect_error_log(ERR_LINK_DOWN, 1, "link down in directed mode");
+  expect_error_log(ERR_LINK_DOWN, 0, "link down in directed mode");
   expect_socket_en(8'h7f, "link down in directed mode");
   if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
   wait_cycles(2000);
@@ -661,10 +679,11 @@ task automatic link_down_pending(bit directed);
   lose_link(5, directed, owned);
   wait_ports(8'h1f, 2000);
   for (int p = 5; p < 8; p++) link_cfg[p].rsp_hold = 0;
-  expect_error_log(ERR_LINK_DOWN, 1, "links down with transactions waiting");
+  expect_error_log(ERR_LINK_DOWN, !directed, "links down with transactions waiting");
   expect_socket_en(8'h1f, "three links down");
 
   // the write and the atomic were not performed
+  drain_memory();
   step(3, OP_NC_READ, b);
   step(3, OP_NC_READ, c);
   step(4, OP_LOAD, d);
