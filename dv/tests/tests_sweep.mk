@@ -1,0 +1,31 @@
+# way disable, RAS and performance counters
+
+$(eval $(call add_test,way_disable_directed,way_disable_directed,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_warmup,way_disable_warmup,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_inflight,way_disable_inflight,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_swap,way_disable_swap,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_bie,way_disable_bie,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_reset,way_disable_reset,1,,$(SMALL)))
+$(eval $(call add_test,way_disable_refuse,way_disable_refuse,1,,$(SMALL)))
+
+# full size: the filter is filled first, then the sweep runs under load
+$(eval $(call add_test,perf_reconfig,perf_reconfig,1,+WATCHDOG=1500000,))
+PERF_TESTS += perf_reconfig
+
+$(eval $(call add_test,link_down_broadcast,link_down_broadcast,1,,$(SMALL)))
+$(eval $(call add_test,link_down_directed,link_down_directed,1,,$(SMALL)))
+$(eval $(call add_test,link_down_warmup,link_down_warmup,1,,$(SMALL)))
+$(eval $(call add_test,link_down_pending_broadcast,link_down_pending,1,+MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,link_down_pending_directed,link_down_pending,1,+MODE=directed,$(SMALL)))
+$(eval $(call add_test,sync_flood_on,sync_flood,1,+FLOOD=1,$(SMALL)))
+$(eval $(call add_test,sync_flood_off,sync_flood,1,+FLOOD=0,$(SMALL)))
+$(eval $(call add_test,unexpected_responses,unexpected_responses,1,,$(SMALL)))
+$(eval $(call add_test,timeout_probe,timeout,1,+KIND=probe,$(SMALL)))
+$(eval $(call add_test,timeout_pull,timeout,1,+KIND=pull,$(SMALL)))
+$(eval $(call add_test,timeout_credit,timeout,1,+KIND=credit,$(SMALL)))
+$(eval $(call add_test,error_log,error_log,1,,$(SMALL)))
+$(eval $(call add_test,poison_paths,poison_paths,1,,$(SMALL)))
+$(eval $(call add_test,perf_counters,perf_counters,1,,-GPF_SETS=16))
+
+# the measured sweep on a smaller filter, with the general pool and eviction pool at their shipped sizes
+$(eval $(call add_test,way_disable_full_load,perf_reconfig,1,+WATCHDOG=600000,-GPF_SETS=512))
