@@ -438,25 +438,42 @@ module tb #(
   endfunction
 
   // wait until the sockets have finished their commands and their requests have retired
+  // the wait runs in a process of its own and the task only hands it over, because a compiler that
+  // inlines every task call would otherwise copy this body into each of the many call sites
+  logic [NUM_PORTS-1:0] ports_wait_mask;
+  int ports_wait_limit;
+  int unsigned ports_wait_asked = 0;
+  int unsigned ports_wait_done = 0;
+
   task automatic wait_ports(logic [NUM_PORTS-1:0] mask, int limit = 50000);
-    longint start;
-    start = cycle;
-    @(posedge clk);
-    @(posedge clk);
-    while (!all_idle(mask) && cycle - start < limit) @(posedge clk);
-    if (!all_idle(mask)) begin
-      tb_error($sformatf("sockets still busy after %0d cycles", limit));
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        int keys[$];
-        outst_keys(p, keys);
-        foreach (keys[k])
-          $display("  port %0d rtag %0d %s line %h issued at %0d pulled %0d wrote %0d", p, keys[k],
-                   req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, outst[p][keys[k]].issued,
-                   outst[p][keys[k]].pulled, outst[p][keys[k]].wrote);
-      end
-    end
-    repeat (4) @(posedge clk);
+    ports_wait_mask = mask;
+    ports_wait_limit = limit;
+    ports_wait_asked++;
+    wait (ports_wait_done == ports_wait_asked);
   endtask
+
+  initial
+    forever begin
+      longint start;
+      wait (ports_wait_done != ports_wait_asked);
+      start = cycle;
+      @(posedge clk);
+      @(posedge clk);
+      while (!all_idle(ports_wait_mask) && cycle - start < ports_wait_limit) @(posedge clk);
+      if (!all_idle(ports_wait_mask)) begin
+        tb_error($sformatf("sockets still busy after %0d cycles", ports_wait_limit));
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          int keys[$];
+          outst_keys(p, keys);
+          foreach (keys[k])
+            $display("  port %0d rtag %0d %s line %h issued at %0d pulled %0d wrote %0d", p, keys[k],
+                     req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, outst[p][keys[k]].issued,
+                     outst[p][keys[k]].pulled, outst[p][keys[k]].wrote);
+        end
+      end
+      repeat (4) @(posedge clk);
+      ports_wait_done = ports_wait_asked;
+    end
 
   task automatic wait_idle(int limit = 50000);
     wait_ports(idle_mask, limit);
