@@ -1,6 +1,349 @@
+// lines that share probe-filter set s
+function automatic lineaddr_t set_line(longint s, int n);
+  return L(s + longint'(n) * PF_SETS);
+endfunction
+
+// one enabled way, then directed mode
+task automatic model_one_way_directed();
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+endtask
+
+// wait until port p presents a request flit to the home
+task automatic wait_req_flit(int p);
+  do @(posedge clk); while (!req_in_valid[p]);
+endtask
+
+// the request of port p for a line must be answered with poison
+task automatic expect_poison_for(int p, lineaddr_t line);
+  int keys[$];
+  outst_keys(p, keys);
+  foreach (keys[k]) if (outst[p][keys[k]].line == line) outst[p][keys[k]].expect_poison = 1;
+endtask
+
+// a socket whose link went down: its cache and its messages are lost; a value is lost with them
+// when memory does not hold it and no other socket holds it dirty, which also covers dirty data
+// that was still on the link in a probe ack
+task automatic lose_socket(int p);
+  longint lines[$];
+  cache_keys(p, lines);
+  foreach (lines[k]) cache_set_state(p, lineaddr_t'(lines[k]), CST_I);
+  wbbuf[p].delete();
+  outst[p].delete();
+  port_restart(p);
+  foreach (golden[l])
+    if (!dirty_in_socket(l) && mem_read(sys_to_local(lineaddr_t'(l))) !== golden[l]) unknown_bytes[l] = '1;
+endtask
+
+// probe flits to each port, for tests that forbid a probe after a link went down
+int probes_seen[NUM_PORTS];
+always @(posedge clk) for (int p = 0; p < NUM_PORTS; p++) if (prb_out_valid[p]) probes_seen[p]++;
+
+// the read of N evicts V, whose eviction chains behind posted writes to N then V of one stream
+task automatic t_model_evict_posted_order();
+  lineaddr_t n;
+  lineaddr_t v;
+  model_one_way_directed();
+  n = set_line(5, 1);
+  v = set_line(5, 0);
+  step_store(1, v, 1);
+  do_op(2, OP_RD_SHARED, n);
+  do_nc_write(3, n, pattern(2), '1, 1, 1, 0);
+  do_nc_write(3, v, pattern(3), '1, 1, 1, 0);
+  wait_idle();
+  step(4, OP_LOAD, n);
+  step(4, OP_LOAD, v);
+endtask
+
+// a read of V chains between V's held write-back and the eviction of V that a miss on N starts
+task automatic t_model_evict_replay();
+  lineaddr_t n;
+  lineaddr_t v;
+  model_one_way_directed();
+  n = set_line(6, 1);
+  v = set_line(6, 0);
+  step_store(1, v, 1);
+  link_cfg[1].rsp_hold = 1;
+  do_op(1, OP_EVICT, v);
+  wait_req_flit(1);
+  do_op(2, OP_RD_SHARED, v);
+  wait_req_flit(2);
+  do_op(3, OP_RD_SHARED, n);
+  wait_req_flit(3);
+  wait_cycles(20);
+  link_cfg[1].rsp_hold = 0;
+  wait_idle();
+  step(5, OP_LOAD, v);
+endtask
+
+// a miss on C takes the only eviction entry for A, which a write-back of A finishes early,
+// and the following read of A must find that entry free
+task automatic t_model_finished_eviction();
+  lineaddr_t a;
+  lineaddr_t b;
+  lineaddr_t c;
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0003);
+  enter_directed();
+  a = set_line(7, 0);
+  b = set_line(7, 1);
+  c = set_line(7, 2);
+  step_store(1, a, 1);
+  step(2, OP_LOAD, b);
+  link_cfg[1].rsp_hold = 1;
+  do_op(3, OP_RD_SHARED, c);
+  do_op(1, OP_EVICT, a);
+  do_op(3, OP_RD_SHARED, a);
+  wait_req_flit(1);
+  wait_cycles(20);
+  link_cfg[1].rsp_hold = 0;
+  wait_idle();
+  step(4, OP_LOAD, a);
+  step(5, OP_LOAD, c);
+endtask
+
+// the write-back of X is held on the link through warm-up, so flush done must wait for its done
+task automatic t_model_flush_done_writeback();
+  lineaddr_t x;
+  logic [1:0] mode;
+  bit ok;
+  configure_map();
+  x = L(8);
+  step_store(1, x, 1);
+  link_cfg[1].req_hold = 1;
+  do_op(1, OP_EVICT, x);
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  wait_cycles(PF_SETS / PF_BANKS + 400);
+  read_mode(mode);
+  if (mode == MODE_DIRECTED) tb_error("directed mode entered while the write-back was held");
+  link_cfg[1].req_hold = 0;
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  read_mode(mode);
+  if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up, expected directed", mode));
+  ref_mode = MODE_DIRECTED;
+  mode_uncertain = 0;
+  step(2, OP_LOAD, x);
+  if (cache_state(2, x) != CST_E) tb_error($sformatf("port 2 holds X in %s, expected E", cst_name(cache_state(2, x))));
+endtask
+
+// the owner's link goes down in the cycle after a read exclusive of its line is accepted
+task automatic t_model_link_down_before_lookup();
+  lineaddr_t x;
+  int probes;
+  configure_map();
+  enter_directed();
+  x = L(9);
+  step_store(1, x, 1);
+  do_op(2, OP_RD_EXCL, x);
+  wait_req_flit(2);
+  expect_poison_for(2, x);
+  @(posedge clk);
+  link_down[1] = 1;
+  probes = probes_seen[1];
+  lose_socket(1);
+  wait_ports(8'h04);
+  if (probes_seen[1] != probes) tb_error("probe sent to a socket whose link is down");
+endtask
+
+// the E holder answers a non-coherent read probe, writes, and then its link goes down
+task automatic t_model_link_down_read_probe();
+  lineaddr_t x;
+  configure_map();
+  enter_directed();
+  x = L(10);
+  step(1, OP_LOAD, x);
+  step(0, OP_NC_READ, x);
+  do_store(1, x, pattern(1));
+  wait_cycles(10);
+  link_down[1] = 1;
+  lose_socket(1);
+  wait_cycles(10);
+  do_op(2, OP_RD_SHARED, x);
+  wait_req_flit(2);
+  expect_poison_for(2, x);
+  wait_idle();
+  drain_memory();
+  if (!mem_poison.exists(sys_to_local(x))) tb_error("X not written to memory poisoned after the link went down");
+endtask
+
+// s0's dirty probe ack and flush done are held on its link when it goes down in warm-up, after a
+// read of its line was probed by broadcast; an old read on a held ack keeps the flush back until then
+task automatic t_model_link_down_warmup();
+  lineaddr_t x;
+  lineaddr_t y;
+  logic [1:0] mode;
+  bit ok;
+  configure_map();
+  x = L(11);
+  y = L(40);
+  step(0, OP_LOAD, x);
+  do_store(0, x, pattern(1));
+  wait_ports(8'h01);
+  link_cfg[3].rsp_hold = 1;
+  do_op(3, OP_LOAD, y);
+  while (cache_state(3, y) == CST_I) @(posedge clk);
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+  link_cfg[0].rsp_hold = 1;
+  do_op(1, OP_RD_EXCL, x);
+  wait_req_flit(1);
+  expect_poison_for(1, x);
+  wait_cycles(30);
+  link_cfg[3].rsp_hold = 0;
+  wait_cycles(30);
+  link_down[0] = 1;
+  lose_socket(0);
+  link_cfg[0].rsp_hold = 0;
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after a link went down in warm-up, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+endtask
+
+// a host-bridge read, write and atomic of a line that the requesting socket itself holds modified
+task automatic t_model_nc_probe_requester();
+  lineaddr_t x;
+  configure_map();
+  enter_directed();
+  x = L(12);
+  step_store(2, x, 1);
+  step(2, OP_NC_READ, x);
+  step_store(2, x, 2);
+  do_nc_write(2, x, pattern(3), 64'h0000_0000_ffff_0000, 0, 0);
+  wait_idle();
+  step_store(2, x, 4);
+  do_atomic(2, addr_of(x) + 8, AOP_ADD, 1, 64'd5);
+  wait_idle();
+  step(3, OP_LOAD, x);
+endtask
+
+// the E holder stores after answering the read probe and before the bridge's data arrives
+task automatic t_model_nc_read_exclusive();
+  lineaddr_t x;
+  int probes;
+  configure_map();
+  enter_directed();
+  x = L(13);
+  step(1, OP_LOAD, x);
+  link_cfg[0].lat_min = 30;
+  link_cfg[0].lat_max = 30;
+  probes = probes_seen[1];
+  do_op(0, OP_NC_READ, x);
+  while (probes_seen[1] == probes) @(posedge clk);
+  wait_cycles(4);
+  do_store(1, x, pattern(1));
+  wait_idle();
+  if (cache_state(1, x) != CST_M) tb_error($sformatf("port 1 holds X in %s, expected M", cst_name(cache_state(1, x))));
+  step(2, OP_LOAD, x);
+endtask
+
+// a lookup picks its victim from ways read before the posted write to A wrote A's way invalid;
+// the requests are spaced 0 to 7 cycles apart to move that update across the lookup
+task automatic t_model_stale_victim();
+  model_one_way_directed();
+  for (int gap = 0; gap < 8; gap++) begin
+    lineaddr_t a;
+    lineaddr_t c;
+    a = set_line(20 + gap, 0);
+    c = set_line(20 + gap, 1);
+    step(1, OP_LOAD, a);
+    do_op(2, OP_RD_SHARED, c);
+    do_wait(3, gap);
+    do_nc_write(3, c, pattern(10 + gap), '1, 1, 1, 0);
+    do_nc_write(3, a, pattern(20 + gap), '1, 1, 1, 0);
+    wait_idle();
+  end
+endtask
+
+// an O owner upgrades in broadcast mode and must keep its own data against the memory data
+task automatic t_model_upgrade_dirty_owner();
+  lineaddr_t x;
+  line_t mine;
+  configure_map();
+  x = L(14);
+  step_store(1, x, 1);
+  step(0, OP_LOAD, x);
+  if (cache_state(1, x) != CST_O) tb_error($sformatf("port 1 holds X in %s, expected O", cst_name(cache_state(1, x))));
+  mine = pattern(1);
+  step(1, OP_UPGRADE, x);
+  if (cache_state(1, x) != CST_M || caches[1][x].data !== mine) tb_error("port 1 lost its own data on the upgrade");
+  if (mem_read(sys_to_local(x)) !== line_init(sys_to_local(x))) tb_error("memory written by the upgrade");
+endtask
+
+// a read allocated before the warm-up clear completes, on a held ack, after a miss in warm-up
+// has reserved the only way
+task automatic t_model_warmup_old_update();
+  lineaddr_t a;
+  lineaddr_t b;
+  logic [1:0] mode;
+  bit ok;
+  model_one_way_directed();
+  a = set_line(15, 1);
+  b = set_line(15, 0);
+  step(1, OP_LOAD, b);
+  link_cfg[2].rsp_hold = 1;
+  do_op(2, OP_RD_EXCL, b);
+  while (cache_state(2, b) != CST_M) @(posedge clk);
+  enter_broadcast();
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+  do_op(0, OP_RD_EXCL, a);
+  wait_req_flit(0);
+  wait_cycles(20);
+  link_cfg[2].rsp_hold = 0;
+  do_op(2, OP_EVICT, b);
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  read_mode(mode);
+  if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up, expected directed", mode));
+  ref_mode = MODE_DIRECTED;
+  mode_uncertain = 0;
+  step_store(0, a, 1);
+  step(3, OP_LOAD, a);
+  step(4, OP_LOAD, b);
+endtask
+
+// a write-back held on the link gives its data to the first probe and none to the second
+task automatic t_model_writeback_second_probe();
+  lineaddr_t x;
+  configure_map();
+  x = L(16);
+  step_store(2, x, 1);
+  link_cfg[2].req_hold = 1;
+  do_op(2, OP_EVICT, x);
+  step_store(1, x, 2);
+  step(0, OP_LOAD, x);
+  link_cfg[2].req_hold = 0;
+  wait_idle();
+  if (cache_state(1, x) != CST_O) tb_error($sformatf("port 1 holds X in %s, expected O", cst_name(cache_state(1, x))));
+  if (mem_read(sys_to_local(x)) !== line_init(sys_to_local(x))) tb_error("memory written while port 1 owns X");
+endtask
+
 task automatic run_model_test(string name, output bit found);
   found = 1;
   case (name)
+    "model_evict_posted_order": t_model_evict_posted_order();
+    "model_evict_replay": t_model_evict_replay();
+    "model_finished_eviction": t_model_finished_eviction();
+    "model_flush_done_writeback": t_model_flush_done_writeback();
+    "model_link_down_before_lookup": t_model_link_down_before_lookup();
+    "model_link_down_read_probe": t_model_link_down_read_probe();
+    "model_link_down_warmup": t_model_link_down_warmup();
+    "model_nc_probe_requester": t_model_nc_probe_requester();
+    "model_nc_read_exclusive": t_model_nc_read_exclusive();
+    "model_stale_victim": t_model_stale_victim();
+    "model_upgrade_dirty_owner": t_model_upgrade_dirty_owner();
+    "model_warmup_old_update": t_model_warmup_old_update();
+    "model_writeback_second_probe": t_model_writeback_second_probe();
     default: found = 0;
   endcase
 endtask

@@ -1,0 +1,15 @@
+# the protocol model's counterexamples, each driven through the socket models
+$(eval $(call add_test,model_evict_posted_order,model_evict_posted_order,1,,$(SMALL)))
+$(eval $(call add_test,model_evict_replay,model_evict_replay,1,,$(SMALL)))
+$(eval $(call add_test,model_finished_eviction,model_finished_eviction,1,,-GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=1 -GTRK_SWEEP_N=8 -GPF_SETS=512 -GWB_LINES=16))
+$(eval $(call add_test,model_flush_done_writeback,model_flush_done_writeback,1,,$(SMALL)))
+$(eval $(call add_test,model_link_down_before_lookup,model_link_down_before_lookup,1,,$(SMALL)))
+$(eval $(call add_test,model_link_down_read_probe,model_link_down_read_probe,1,,$(SMALL)))
+$(eval $(call add_test,model_link_down_warmup,model_link_down_warmup,1,,$(SMALL)))
+$(eval $(call add_test,model_nc_probe_requester,model_nc_probe_requester,1,,$(SMALL)))
+$(eval $(call add_test,model_nc_read_exclusive,model_nc_read_exclusive,1,,$(SMALL)))
+$(eval $(call add_test,model_stale_victim,model_stale_victim,1,,$(SMALL)))
+$(eval $(call add_test,model_upgrade_dirty_owner,model_upgrade_dirty_owner,1,,$(SMALL)))
+$(eval $(call add_test,model_warmup_old_update,model_warmup_old_update,1,,$(SMALL)))
+$(eval $(call add_test,model_writeback_second_probe,model_writeback_second_probe,1,,$(SMALL)))
+
