@@ -75,7 +75,10 @@ filter and the early release of evictions.
      - The home switches to broadcast at once (a warm-up ends in broadcast)
        and returns to directed mode only through warm-up. Logged as fatal,
        sync flood if enabled.
-     - ``pf_ecc`` covers detection in the probe filter; the switch to broadcast is not covered, because a double-bit error cannot be injected at the top-level ports
+     - ``pf_ecc`` (detection in the probe filter), ``pf_double_error_directed``
+       and ``pf_double_error_warmup`` (two tag bits of a live entry flipped in
+       the filter's RAM model, then the switch to broadcast, the error log
+       and reads of the lost line)
    * - R8
      - A socket's link goes down during warm-up before it answers flush done.
        Its answer is counted and the home enters directed mode while that
@@ -106,7 +109,9 @@ filter and the early release of evictions.
      - medium
      - 64 lines in 4 single-port banks, with new lines steered away from busy
        banks.
-     - not yet covered by a committed test
+     - ``writeback_stream``, which fails: the tracker sends one response
+       per cycle and each write-back needs a pull and a done, so the stream
+       moves 0.50 lines per cycle in ``make perf``
    * - R12
      - An epoch switch that drains the tracker stops acceptance for over 100
        cycles, and a request decoded under the old epoch can still be

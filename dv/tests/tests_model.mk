@@ -13,3 +13,8 @@ $(eval $(call add_test,model_upgrade_dirty_owner,model_upgrade_dirty_owner,1,,$(
 $(eval $(call add_test,model_warmup_old_update,model_warmup_old_update,1,,$(SMALL)))
 $(eval $(call add_test,model_writeback_second_probe,model_writeback_second_probe,1,,$(SMALL)))
 
+# design-review cases: a double-bit filter error (R7) and the write-back stream (R11)
+$(eval $(call add_test,pf_double_error_directed,pf_double_error_directed,1,,$(SMALL)))
+$(eval $(call add_test,pf_double_error_warmup,pf_double_error_warmup,1,,$(SMALL)))
+$(eval $(call add_test,writeback_stream,writeback_stream,1,,))
+PERF_TESTS += writeback_stream

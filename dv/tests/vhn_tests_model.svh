@@ -328,6 +328,158 @@ task automatic t_model_writeback_second_probe();
   if (mem_read(sys_to_local(x)) !== line_init(sys_to_local(x))) tb_error("memory written while port 1 owns X");
 endtask
 
+// design-review cases
+
+// flip two tag bits of the line's entry in way 0 of its set, in the RAM model behind the filter
+task automatic pf_flip_tag(lineaddr_t line);
+  longint set;
+  int row;
+  logic [PFE_STATE_W-1:0] state;
+  set = sys_to_local(line) % PF_SETS;
+  row = int'(set / PF_BANKS);
+  case (set % PF_BANKS)
+    0: begin
+      state = dut.u_pf.g_bank[0].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[0].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= 2'b11;
+    end
+    1: begin
+      state = dut.u_pf.g_bank[1].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[1].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= 2'b11;
+    end
+    2: begin
+      state = dut.u_pf.g_bank[2].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[2].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= 2'b11;
+    end
+    default: begin
+      state = dut.u_pf.g_bank[3].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[3].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= 2'b11;
+    end
+  endcase
+  if (state == PFS_I) tb_error($sformatf("no live entry for line %h in way 0 before the error was injected", line));
+endtask
+
+// a read meets the double-bit error: the error is logged as fatal and the home reads broadcast
+task automatic read_through_pf_error(lineaddr_t x);
+  logic [31:0] v;
+  logic [1:0] mode;
+  mode_uncertain = 1;
+  mode_epoch++;
+  step(2, OP_LOAD, x);
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after an uncorrectable filter error, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[1:0] != 2'b11) tb_error($sformatf("ERR_STATUS %h after a double-bit error, expected a fatal error", v));
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] != ERR_PF_UNCORRECTED) tb_error($sformatf("error code %0d, expected ERR_PF_UNCORRECTED", v[3:0]));
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (v != 32'(sys_to_local(x))) tb_error($sformatf("error address %h, expected local line %h", v, sys_to_local(x)));
+
+  // the lost line keeps one writer and its last value
+  step(3, OP_LOAD, x);
+  step_store(4, x, 2);
+  step(5, OP_LOAD, x);
+  step(1, OP_RD_EXCL, x);
+endtask
+
+// R7 in directed mode: a double-bit error in the tag of a live entry, then reads of its line
+task automatic t_pf_double_error_directed();
+  lineaddr_t x;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  x = L(30);
+  step_store(1, x, 1);
+  wait_cycles(20);
+  pf_flip_tag(x);
+  read_through_pf_error(x);
+  enter_directed();
+  step(6, OP_LOAD, x);
+  step_store(7, x, 3);
+  step(0, OP_LOAD, x);
+endtask
+
+// R7 in warm-up, which is held open by a socket that delays its flush done and must end in broadcast
+task automatic t_pf_double_error_warmup();
+  lineaddr_t x;
+  logic [1:0] mode;
+  bit ok;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  sock_cfg[7].flush_hold = 1;
+  idle_mask = 8'h7f;
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+  ref_mode = MODE_WARMUP;
+  mode_uncertain = 0;
+
+  // the store follows the flush of its socket, or the flush would write the line back
+  wait_cycles(50);
+  wait_ports(8'h7f);
+  x = L(31);
+  step_store(1, x, 1);
+  wait_cycles(20);
+  pf_flip_tag(x);
+  read_through_pf_error(x);
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 1000, ok);
+  if (!ok) tb_error("command still busy after the warm-up ended in broadcast");
+  sock_cfg[7].flush_hold = 0;
+  idle_mask = '1;
+  wait_idle();
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after the held flush done arrived, expected broadcast", mode));
+  enter_directed();
+  step(6, OP_LOAD, x);
+  step_store(7, x, 3);
+endtask
+
+// R11: a stream of write-backs, one line per cycle offered on every port, against 60-cycle write
+// responses; the write buffer must keep one line per cycle on W
+longint w_beats;
+always @(posedge clk) if (m_axi_wvalid && m_axi_wready) w_beats++;
+
+task automatic t_writeback_stream();
+  int lines_per_port;
+  int window;
+  longint start_beats;
+  real rate;
+  if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
+  lines_per_port = (window + 1000) / 4;
+  configure_map();
+  chk.sweep_period = 0;
+  mem_cfg.wr_lat_min = 60;
+  mem_cfg.wr_lat_max = 60;
+
+  // every socket starts with its lines modified, which broadcast mode allows without a request
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].unlimited = 1;
+    sock_cfg[p].max_outst = 64;
+    for (int i = 0; i < lines_per_port; i++) begin
+      lineaddr_t x;
+      x = L(longint'(p) * lines_per_port + i);
+      golden_set(x, pattern(p * lines_per_port + i));
+      cache_install(p, x, CST_M, pattern(p * lines_per_port + i));
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int i = 0; i < lines_per_port; i++) do_op(p, OP_EVICT, L(longint'(p) * lines_per_port + i));
+
+  wait_cycles(500);
+  start_beats = w_beats;
+  wait_cycles(window);
+  rate = real'(w_beats - start_beats) / real'(window);
+  $display("throughput of write-backs: %0d lines written in %0d cycles, %.3f per cycle (target 1.0)",
+           w_beats - start_beats, window, rate);
+  if (rate < 1.0) tb_error($sformatf("write throughput %.3f lines per cycle is below one", rate));
+  wait_idle(200000);
+endtask
+
 task automatic run_model_test(string name, output bit found);
   found = 1;
   case (name)
@@ -344,6 +496,9 @@ task automatic run_model_test(string name, output bit found);
     "model_upgrade_dirty_owner": t_model_upgrade_dirty_owner();
     "model_warmup_old_update": t_model_warmup_old_update();
     "model_writeback_second_probe": t_model_writeback_second_probe();
+    "pf_double_error_directed": t_pf_double_error_directed();
+    "pf_double_error_warmup": t_pf_double_error_warmup();
+    "writeback_stream": t_writeback_stream();
     default: found = 0;
   endcase
 endtask
