@@ -107,13 +107,7 @@ PERF_TESTS := perf_latency perf_throughput perf_probe
 # further groups of top-level tests; a group may add to PERF_TESTS
 -include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk
 
-.PHONY: test perf tb-verilator $(addprefix run-,$(TESTS))
-
-# the same testbench compiled by Verilator, for coverage; run with +TEST=NAME
-VL_TB_DIR := build/tb_vl
-tb-verilator:
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD dv/tb/tb.vlt \
-	  -f $(RTL_F) -f $(TB_F) $(CHECKERS) --top-module tb $(SMALL) -Mdir $(VL_TB_DIR) -j $(TEST_JOBS)
+.PHONY: test perf $(addprefix run-,$(TESTS))
 
 $(addprefix run-,$(TESTS)): run-%:
 	@mkdir -p $(TEST_DIR)
@@ -131,3 +125,5 @@ perf:
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(PERF_TESTS))
 	@grep -h -E '^(latency|throughput|probe traffic)' $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(PERF_TESTS))) || true
 	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(PERF_TESTS)
+
+-include dv/tests/coverage.mk

@@ -1,0 +1,45 @@
+# line and branch coverage of the RTL: the top-level testbench built by Verilator at the reduced
+# size, the top-level tests run on it, and the passing runs merged; each figure must reach 90%
+
+VL_TB_DIR := build/tb_vl
+COV_DIR := build/coverage
+COV_TARGET := 90
+VL_JOBS ?= $(TEST_JOBS)
+
+# the compiled test body and socket models are single functions of several megabytes, which the
+# compiler takes in minutes without optimization and in far longer with it
+VL_TB_FLAGS := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O0 -j $(VL_JOBS)
+
+# every top-level test runs at the reduced size whatever size it asks for, except the performance
+# measurements, whose targets hold for the shipped build, and the runs from random register
+# values, whose start is an option of the other simulator
+COV_TESTS := $(filter-out $(PERF_TESTS) %_random_start_1 %_random_start_2 %_random_start_3,\
+  $(foreach t,$(TESTS),$(if $($(t)_TOP),,$(t))))
+
+.PHONY: tb-verilator coverage $(addprefix cov-,$(COV_TESTS))
+
+tb-verilator:
+	@mkdir -p build
+	verilator $(VL_TB_FLAGS) dv/tb/tb.vlt dv/tests/coverage.vlt -f $(RTL_F) -f $(TB_F) $(CHECKERS) \
+	  --top-module tb $(SMALL) -Mdir $(VL_TB_DIR) >$(VL_TB_DIR).log 2>&1 || { tail -30 $(VL_TB_DIR).log; exit 1; }
+
+# a failing run stops at its first error and writes no coverage
+$(addprefix cov-,$(COV_TESTS)): cov-%:
+	@mkdir -p $(COV_DIR)
+	@rm -f $(COV_DIR)/$*.log $(COV_DIR)/$*.rc $(COV_DIR)/$*.dat
+	@echo "coverage run $*"
+	@$(VL_TB_DIR)/Vtb +TEST=$($*_TEST) +SEED=$($*_SEED) $($*_ARGS) +verilator+seed+$($*_SEED) \
+	  +verilator+coverage+file+$(COV_DIR)/$*.dat >$(COV_DIR)/$*.log 2>&1; echo $$? >$(COV_DIR)/$*.rc
+
+coverage: tb-verilator
+	@rm -rf $(COV_DIR)
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix cov-,$(COV_TESTS))
+	@sh dv/tests/summary.sh $(COV_DIR) $(KNOWN_ISSUES) $(COV_TESTS) || true
+	@verilator_coverage --write $(COV_DIR)/merged.dat $$(for t in $(COV_TESTS); do \
+	  if [ "$$(cat $(COV_DIR)/$$t.rc)" = 0 ] && grep -q "^PASS " $(COV_DIR)/$$t.log; then echo $(COV_DIR)/$$t.dat; fi; done)
+	@verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null
+	@verilator_coverage --report summary $(COV_DIR)/merged.dat | grep -E '^ +(line|branch) ' | tee $(COV_DIR)/summary.txt
+	@awk -v target=$(COV_TARGET) '{ sub("%", "", $$3); if ($$3 + 0 < target) low = 1 } \
+	  END { if (NR != 2) { print "coverage: line or branch figure missing"; exit 1 } \
+	  if (low) { print "coverage: below " target "%"; exit 1 } }' $(COV_DIR)/summary.txt
