@@ -161,9 +161,13 @@ the request to the tracker, which keeps the epoch in the entry.
 ``amap_busy`` is high while a request is in cycles 2 or 3.
 
 The reverse decode for back-invalidation answers one cycle after
-``bie_rev_valid``, under the current epoch's copy. It searches the four
-ranges in parallel for the one whose local window contains the line and
-reinserts the home index bits.
+``bie_rev_valid``. It searches the four ranges in parallel for the one whose
+local window contains the line and reinserts the home index bits. The fields
+of the copy in use, with the masks derived from them, are registered per
+range to keep the epoch select off this path, so a reverse decode in the
+cycle after a flip still reads the old copy. This is harmless because a range
+that sockets cache must decode the same in both copies across a flip (see
+`Reconfiguration controller`_).
 
 
 Tracker

@@ -129,14 +129,18 @@ module vhn_addr_map_chk (
   endfunction
 
   logic [AMAP_CFG_W-1:0] cfg_now;
+  logic [AMAP_CFG_W-1:0] cfg_prev;
   fwd_result_t expect_s1;
   rev_result_t expect_rev;
 
   always_comb begin
     cfg_now = rcfg_epoch ? reg_amap_cfg[2*AMAP_CFG_W-1:AMAP_CFG_W] : reg_amap_cfg[AMAP_CFG_W-1:0];
     expect_s1 = model_forward(cfg_now, 64'(ing_req_flit_s1[REQ_ADDR_LSB+:SYS_ADDR_W]));
-    expect_rev = model_reverse(cfg_now, 64'({bie_rev_lline, {LINE_OFF_W{1'b0}}}));
+    expect_rev = model_reverse(cfg_prev, 64'({bie_rev_lline, {LINE_OFF_W{1'b0}}}));
   end
+
+  // the reverse decode reads the copy that was in use one cycle earlier
+  always_ff @(posedge clk) cfg_prev <= cfg_now;
 
   // request and expected results delayed to the answer cycle
   logic [2:0] age;

@@ -257,6 +257,9 @@ module vhn_addr_map (
   wire [AMAP_RANGES-1:0] rev_hit;
   wire [AMAP_RANGES*LINE_ADDR_W-1:0] rev_line;
 
+  // The copy in use is registered per range with its masks, so that the epoch select and the
+  // mask arithmetic stay off the reverse path. It lags a flip by one cycle, which is harmless
+  // because a range that sockets cache must read the same in both copies across a flip.
   generate
     for (r = 0; r < AMAP_RANGES; r = r + 1) begin : g_rev
       localparam integer LOW = r * RANGE_CFG_W;
@@ -277,21 +280,54 @@ module vhn_addr_map (
           reg_amap_cfg[HIGH+RCFG_LOCAL_LSB+:AMAP_LOCAL_BLOCK_W] :
           reg_amap_cfg[LOW+RCFG_LOCAL_LSB+:AMAP_LOCAL_BLOCK_W];
 
-      // the local window wraps at the top of the local space, as the forward add does
-      wire [AMAP_LOCAL_BLOCK_W-1:0] relative = rev_block - local_base;
-      wire [SPAN_W-1:0] key_full = {relative, rev_inner[BLOCK_LINE_W-1-:MAX_WAYS_LOG]};
-      wire [SPAN_W-1:0] key = key_full >> (MAX_WAYS_LOG[RCFG_WAYS_W-1:0] - ways);
-
       wire [BLOCK_LINE_W-1:0] low_mask = ~({BLOCK_LINE_W{1'b1}} << gran);
       wire [RCFG_GRAN_W:0] index_top = {1'b0, gran} + {2'b00, ways};
       wire [BLOCK_LINE_W-1:0] index_mask = ~({BLOCK_LINE_W{1'b1}} << index_top) & ~low_mask;
       wire [BLOCK_LINE_W-1:0] index_field = {{(BLOCK_LINE_W - RCFG_INDEX_W) {1'b0}}, index} << gran;
-      wire [BLOCK_LINE_W-1:0] spread = rev_inner << ways;
-      wire [BLOCK_LINE_W-1:0] inner = (rev_inner & low_mask) | (index_field & index_mask) |
-          (spread & ~(low_mask | index_mask));
-      wire [AMAP_BLOCK_W-1:0] block = base + {{(AMAP_BLOCK_W - SPAN_W) {1'b0}}, key};
 
-      assign rev_hit[r] = span_ok && ({{(AMAP_BLOCK_W - SPAN_W) {1'b0}}, key} <= span);
+      // copy in use
+      reg [AMAP_BLOCK_W-1:0] span_use_q;
+      reg span_ok_use_q;
+      reg [RCFG_WAYS_W-1:0] ways_use_q;
+      reg [AMAP_BLOCK_W-1:0] base_use_q;
+      reg [AMAP_LOCAL_BLOCK_W-1:0] local_base_use_q;
+      reg [BLOCK_LINE_W-1:0] low_mask_use_q;
+      reg [BLOCK_LINE_W-1:0] index_mask_use_q;
+      reg [BLOCK_LINE_W-1:0] index_field_use_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          span_use_q <= {AMAP_BLOCK_W{1'b0}};
+          span_ok_use_q <= 1'b0;
+          ways_use_q <= {RCFG_WAYS_W{1'b0}};
+          base_use_q <= {AMAP_BLOCK_W{1'b0}};
+          local_base_use_q <= {AMAP_LOCAL_BLOCK_W{1'b0}};
+          low_mask_use_q <= {BLOCK_LINE_W{1'b0}};
+          index_mask_use_q <= {BLOCK_LINE_W{1'b0}};
+          index_field_use_q <= {BLOCK_LINE_W{1'b0}};
+        end else begin
+          span_use_q <= span;
+          span_ok_use_q <= span_ok;
+          ways_use_q <= ways;
+          base_use_q <= base;
+          local_base_use_q <= local_base;
+          low_mask_use_q <= low_mask;
+          index_mask_use_q <= index_mask & ~low_mask;
+          index_field_use_q <= index_field & index_mask;
+        end
+      end
+
+      // the local window wraps at the top of the local space, as the forward add does
+      wire [AMAP_LOCAL_BLOCK_W-1:0] relative = rev_block - local_base_use_q;
+      wire [SPAN_W-1:0] key_full = {relative, rev_inner[BLOCK_LINE_W-1-:MAX_WAYS_LOG]};
+      wire [SPAN_W-1:0] key = key_full >> (MAX_WAYS_LOG[RCFG_WAYS_W-1:0] - ways_use_q);
+
+      wire [BLOCK_LINE_W-1:0] spread = rev_inner << ways_use_q;
+      wire [BLOCK_LINE_W-1:0] inner = (rev_inner & low_mask_use_q) | index_field_use_q |
+          (spread & ~(low_mask_use_q | index_mask_use_q));
+      wire [AMAP_BLOCK_W-1:0] block = base_use_q + {{(AMAP_BLOCK_W - SPAN_W) {1'b0}}, key};
+
+      assign rev_hit[r] = span_ok_use_q && ({{(AMAP_BLOCK_W - SPAN_W) {1'b0}}, key} <= span_use_q);
       assign rev_line[r*LINE_ADDR_W+:LINE_ADDR_W] = {block, inner};
     end
   endgenerate
