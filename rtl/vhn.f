@@ -13,6 +13,7 @@ rtl/tracker/vhn_tracker.v
 rtl/tracker/vhn_trk_alloc.v
 rtl/tracker/vhn_trk_entry.v
 rtl/tracker/vhn_trk_lanes.v
+rtl/tracker/vhn_trk_order.v
 rtl/tracker/vhn_trk_outcome.v
 rtl/tracker/vhn_trk_pick.v
 rtl/tracker/vhn_trk_result.v

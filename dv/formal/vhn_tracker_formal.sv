@@ -56,7 +56,10 @@ module vhn_tracker_formal #(
     aio_done_valid,
     aio_done_tid,
     egr_rsp_ready,
-    rcfg_snap
+    rcfg_snap,
+    rcfg_epoch,
+    mem_wr_resp_valid,
+    mem_wr_resp_line
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -119,6 +122,14 @@ module vhn_tracker_formal #(
   input logic [HTAG_W-1:0] aio_done_tid;
   input logic [NUM_PORTS-1:0] egr_rsp_ready;
   input logic rcfg_snap;
+
+  // the write-buffer line of a performed write is given as the low bits of its tracker index
+  localparam integer WB_LINES = 16;
+  localparam integer WB_LINE_W = 4;
+  input logic rcfg_epoch;
+  input logic mem_wr_resp_valid;
+  input logic [WB_LINE_W-1:0] mem_wr_resp_line;
+  logic trk_flip_ok;
 
   logic trk_gen_ok;
   logic trk_wb_ok;
@@ -201,6 +212,7 @@ module vhn_tracker_formal #(
       .TRK_N      (TRK_N),
       .TRK_WB_N   (TRK_WB_N),
       .TRK_EV_N   (TRK_EV_N),
+      .WB_LINES   (WB_LINES),
       .TRK_SWEEP_N(2)
   ) dut (
       .clk                 (clk),
@@ -307,7 +319,14 @@ module vhn_tracker_formal #(
       .trk_snap_empty      (trk_snap_empty),
       .trk_err_valid       (trk_err_valid),
       .trk_err_code        (trk_err_code),
-      .trk_err_addr        (trk_err_addr)
+      .trk_err_addr        (trk_err_addr),
+      .rcfg_epoch          (rcfg_epoch),
+      .mem_wr_done_line    (mem_wr_done_tid[WB_LINE_W-1:0]),
+      .mem_wr_done_moved   (1'b0),
+      .mem_wr_done_from    ({WB_LINE_W{1'b0}}),
+      .mem_wr_resp_valid   (mem_wr_resp_valid),
+      .mem_wr_resp_line    (mem_wr_resp_line),
+      .trk_flip_ok         (trk_flip_ok)
   );
 
   // reset in the first cycle
@@ -419,6 +438,8 @@ module vhn_tracker_formal #(
   localparam [4:0] S_MWRW = 5'd11;
   localparam [4:0] S_ACK = 5'd13;
   localparam [4:0] S_UPDW = 5'd16;
+  localparam [4:0] S_FIN = 5'd17;
+  localparam [4:0] S_ORD = 5'd19;
 
   logic [4:0] state[TRK_N];
   logic [4:0] state_q[TRK_N];
@@ -511,6 +532,10 @@ module vhn_tracker_formal #(
       assume (int'(mem_wr_done_tid) < TRK_N && state[mem_wr_done_tid] == S_MWRW);
     end
     if (aio_done_valid) assume (int'(aio_done_tid) < TRK_N && merge_wait[aio_done_tid]);
+    if (mem_wr_resp_valid) begin
+      assume (int'(mem_wr_resp_line) < TRK_N && dut.ord_resp_wait[mem_wr_resp_line]
+              && dut.u_order.line_known_q[mem_wr_resp_line]);
+    end
     if (bie_release_valid) begin
       assume (int'(bie_release_tid) < TRK_N && evict_wait[bie_release_tid]);
     end
@@ -539,6 +564,7 @@ module vhn_tracker_formal #(
     logic [TRK_N-1:0] release_due;
     logic [TRK_N-1:0] pull_due;
     logic [TRK_N-1:0] ack_due;
+    logic [TRK_N-1:0] resp_due;
 
     for (g = 0; g < TRK_N; g = g + 1) begin : g_due
       wire aged = int'(g_wait[g].dwell) >= ENV_BOUND;
@@ -552,6 +578,7 @@ module vhn_tracker_formal #(
       assign read_due[g] = read_busy[g] && int'(read_age_q[g]) >= ENV_BOUND;
       assign aio_due[g] = merge_wait[g] && int'(merge_age_q[g]) >= ENV_BOUND;
       assign release_due[g] = evict_wait[g] && int'(evict_age_q[g]) >= ENV_BOUND;
+      assign resp_due[g] = (state[g] == S_FIN) && dut.ord_resp_wait[g] && aged;
     end
 
     // ready signals stay low for less than the bound
@@ -610,6 +637,7 @@ module vhn_tracker_formal #(
       assume (due_tid(write_due, mem_wr_done_valid, mem_wr_done_tid));
       assume (due_tid(aio_due, aio_done_valid, aio_done_tid));
       assume (due_tid(release_due, bie_release_valid, bie_release_tid));
+      assume (due_tid(resp_due, mem_wr_resp_valid, {{(HTAG_W - WB_LINE_W) {1'b0}}, mem_wr_resp_line}));
     end
 
     // a socket lane answers the entry that is due on it
@@ -638,7 +666,8 @@ module vhn_tracker_formal #(
     // no entry stays longer than the bound in a state of its own work
     for (g = 0; g < TRK_N; g = g + 1) begin : g_dwell
       always_comb begin
-        if (check && state[g] != S_IDLE && state[g] != S_CHAIN) begin
+        // like a chained entry, one in its order wait waits for other entries
+        if (check && state[g] != S_IDLE && state[g] != S_CHAIN && state[g] != S_ORD) begin
           assert (int'(g_wait[g].dwell) < DWELL_MAX);
         end
       end

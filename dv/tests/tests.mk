@@ -101,6 +101,11 @@ $(eval $(call add_test,trk_random_warmup,random,6,+MODE=warmup +EVICT=30 +NOPROB
 $(eval $(call add_test,trk_random_noprobe,random,7,+EVICT=40 +NOPROBE=50 +WAITER_SUCCESSORS=5,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_evict_pool_hang,evict_pool_hang,1,+WATCHDOG=6000,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_handoff_match,handoff_match,1,+WATCHDOG=5000,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_posted_evict,posted_evict,1,+WATCHDOG=6000,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_posted_random_1,random,11,+POSTED=40 +BARRIER=6 +LINES=12 +COUNT=3000 +FLIP=300,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_posted_random_2,random,12,+POSTED=40 +BARRIER=6 +MODE=broadcast,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_posted_random_3,random,13,+POSTED=30 +BARRIER=4 +EVICT=30 +WAITER_SUCCESSORS=3 +FLIP=97,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_posted_evict_late,posted_evict,1,+WATCHDOG=6000 +EV_LATE=1,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 
 PERF_TESTS := perf_latency perf_throughput perf_probe
 

@@ -68,6 +68,11 @@ module vhn_mem #(
     mem_aio_ready,
     mem_wr_done_valid,
     mem_wr_done_tid,
+    mem_wr_done_line,
+    mem_wr_done_moved,
+    mem_wr_done_from,
+    mem_wr_resp_valid,
+    mem_wr_resp_line,
     mem_err_valid,
     mem_err_code,
     mem_err_addr
@@ -155,6 +160,15 @@ module vhn_mem #(
   // a write is performed once its line is in the write buffer
   output wire mem_wr_done_valid;
   output wire [HTAG_W-1:0] mem_wr_done_tid;
+
+  // write responses by write-buffer line, for flushes; a superseded line's writes move to the
+  // line that replaced it
+  localparam integer WB_LINE_W = $clog2(WB_LINES);
+  output wire [WB_LINE_W-1:0] mem_wr_done_line;
+  output wire mem_wr_done_moved;
+  output wire [WB_LINE_W-1:0] mem_wr_done_from;
+  output wire mem_wr_resp_valid;
+  output wire [WB_LINE_W-1:0] mem_wr_resp_line;
 
   output wire mem_err_valid;
   output wire [3:0] mem_err_code;
@@ -530,6 +544,11 @@ module vhn_mem #(
       .merge_hold(merge_hold),
       .wr_done_valid(mem_wr_done_valid),
       .wr_done_tid(mem_wr_done_tid),
+      .wr_done_line(mem_wr_done_line),
+      .wr_done_moved(mem_wr_done_moved),
+      .wr_done_from(mem_wr_done_from),
+      .wr_resp_valid(mem_wr_resp_valid),
+      .wr_resp_line(mem_wr_resp_line),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),

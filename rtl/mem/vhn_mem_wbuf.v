@@ -30,6 +30,11 @@ module vhn_mem_wbuf #(
     merge_hold,
     wr_done_valid,
     wr_done_tid,
+    wr_done_line,
+    wr_done_moved,
+    wr_done_from,
+    wr_resp_valid,
+    wr_resp_line,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -96,6 +101,15 @@ module vhn_mem_wbuf #(
 
   output wire wr_done_valid;
   output wire [HTAG_W-1:0] wr_done_tid;
+
+  // the line a performed write entered, and the unsent older copy whose writes it now carries
+  output wire [LINE_W-1:0] wr_done_line;
+  output wire wr_done_moved;
+  output wire [LINE_W-1:0] wr_done_from;
+
+  // B response of a line, which completes every write the line carries
+  output wire wr_resp_valid;
+  output wire [LINE_W-1:0] wr_resp_line;
 
   output wire m_axi_awvalid;
   input wire m_axi_awready;
@@ -495,21 +509,60 @@ module vhn_mem_wbuf #(
   end
 
   // performed writes
+  reg [LINE_W-1:0] moved_line;
+  always @(*) begin
+    moved_line = {LINE_W{1'b0}};
+    for (i = 0; i < WB_LINES; i = i + 1) begin
+      if (superseded[i]) begin
+        moved_line = moved_line | i[LINE_W-1:0];
+      end
+    end
+  end
+
   reg wr_done_q;
   reg [HTAG_W-1:0] wr_done_tid_q;
+  reg [LINE_W-1:0] wr_done_line_q;
+  reg wr_done_moved_q;
+  reg [LINE_W-1:0] wr_done_from_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_done_q <= 1'b0;
       wr_done_tid_q <= {HTAG_W{1'b0}};
+      wr_done_line_q <= {LINE_W{1'b0}};
+      wr_done_moved_q <= 1'b0;
+      wr_done_from_q <= {LINE_W{1'b0}};
     end else begin
       wr_done_q <= wr_go;
+      wr_done_moved_q <= wr_go && (|superseded);
       if (wr_go) begin
-        wr_done_tid_q <= wr_tid;
+        wr_done_tid_q  <= wr_tid;
+        wr_done_line_q <= wr_line;
+        wr_done_from_q <= moved_line;
       end
     end
   end
   assign wr_done_valid = wr_done_q;
   assign wr_done_tid   = wr_done_tid_q;
+  assign wr_done_line  = wr_done_line_q;
+  assign wr_done_moved = wr_done_moved_q;
+  assign wr_done_from  = wr_done_from_q;
+
+  // write responses, reported a cycle after the handshake like the performed writes
+  reg wr_resp_q;
+  reg [LINE_W-1:0] wr_resp_line_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_resp_q <= 1'b0;
+      wr_resp_line_q <= {LINE_W{1'b0}};
+    end else begin
+      wr_resp_q <= b_fire;
+      if (b_fire) begin
+        wr_resp_line_q <= b_line;
+      end
+    end
+  end
+  assign wr_resp_valid = wr_resp_q;
+  assign wr_resp_line  = wr_resp_line_q;
 
   // AW queue and W data queue
   wire aw_pop = m_axi_awvalid && m_axi_awready;

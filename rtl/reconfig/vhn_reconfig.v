@@ -29,7 +29,8 @@ module vhn_reconfig (
     link_up,
     rcfg_err_valid,
     rcfg_err_code,
-    rcfg_err_addr
+    rcfg_err_addr,
+    trk_flip_ok
 );
 
   // the shared include files define more names than one unit uses
@@ -69,6 +70,9 @@ module vhn_reconfig (
   input wire trk_snap_empty;
   input wire amap_busy;
 
+  // no posted write of the previous epoch is left unperformed
+  input wire trk_flip_ok;
+
   // flush-cache probes and their answers
   output wire rcfg_flush_valid;
   output wire [NUM_SOCKETS-1:0] rcfg_flush_targets;
@@ -91,6 +95,7 @@ module vhn_reconfig (
   localparam [3:0] ST_WARM_FLUSH = 4'd6;
   localparam [3:0] ST_WARM_WAIT = 4'd7;
   localparam [3:0] ST_EPOCH_HOLD = 4'd8;
+  localparam [3:0] ST_EPOCH_WAIT = 4'd9;
 
   // responders see a pulse within two cycles; busy and empty are trusted after that
   localparam [1:0] SETTLE_CYCLES = 2'd2;
@@ -262,11 +267,7 @@ module vhn_reconfig (
               end
               CMD_SET_WAYS:   way_en_q <= arg_ways;
               CMD_ADD_SOCKET: socket_en_q[arg_socket] <= 1'b1;
-              default: begin
-                arb_hold_q <= 1'b1;
-                settle_q <= 2'd1;
-                state_q <= ST_EPOCH_HOLD;
-              end
+              default: state_q <= ST_EPOCH_WAIT;
             endcase
           end
         end
@@ -327,6 +328,16 @@ module vhn_reconfig (
           end else if ((flush_waiting_q & ~socket_flush_done) == {NUM_SOCKETS{1'b0}}) begin
             mode_q  <= MODE_DIRECTED;
             state_q <= ST_IDLE;
+          end
+        end
+
+        // The tracker tells the two epochs' posted writes apart by one bit, so a flip waits
+        // until the writes of the epoch before the current one have been performed.
+        ST_EPOCH_WAIT: begin
+          if (trk_flip_ok) begin
+            arb_hold_q <= 1'b1;
+            settle_q <= 2'd1;
+            state_q <= ST_EPOCH_HOLD;
           end
         end
 

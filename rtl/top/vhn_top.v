@@ -286,6 +286,13 @@ module vhn_top #(
   wire mem_aio_ready;
   wire mem_wr_done_valid;
   wire [HTAG_W-1:0] mem_wr_done_tid;
+  localparam integer WB_LINE_W = $clog2(WB_LINES);
+  wire [WB_LINE_W-1:0] mem_wr_done_line;
+  wire mem_wr_done_moved;
+  wire [WB_LINE_W-1:0] mem_wr_done_from;
+  wire mem_wr_resp_valid;
+  wire [WB_LINE_W-1:0] mem_wr_resp_line;
+  wire trk_flip_ok;
   wire mem_err_valid;
   wire [3:0] mem_err_code;
   wire [LINE_ADDR_W-1:0] mem_err_addr;
@@ -427,6 +434,7 @@ module vhn_top #(
       .TRK_N(TRK_N),
       .TRK_WB_N(TRK_WB_N),
       .TRK_EV_N(TRK_EV_N),
+      .WB_LINES(WB_LINES),
       .TRK_SWEEP_N(TRK_SWEEP_N)
   ) u_tracker (
       .clk(clk),
@@ -533,7 +541,14 @@ module vhn_top #(
       .trk_snap_empty(trk_snap_empty),
       .trk_err_valid(trk_err_valid),
       .trk_err_code(trk_err_code),
-      .trk_err_addr(trk_err_addr)
+      .trk_err_addr(trk_err_addr),
+      .rcfg_epoch(rcfg_epoch),
+      .mem_wr_done_line(mem_wr_done_line),
+      .mem_wr_done_moved(mem_wr_done_moved),
+      .mem_wr_done_from(mem_wr_done_from),
+      .mem_wr_resp_valid(mem_wr_resp_valid),
+      .mem_wr_resp_line(mem_wr_resp_line),
+      .trk_flip_ok(trk_flip_ok)
   );
 
   vhn_pf #(
@@ -717,6 +732,11 @@ module vhn_top #(
       .mem_aio_ready(mem_aio_ready),
       .mem_wr_done_valid(mem_wr_done_valid),
       .mem_wr_done_tid(mem_wr_done_tid),
+      .mem_wr_done_line(mem_wr_done_line),
+      .mem_wr_done_moved(mem_wr_done_moved),
+      .mem_wr_done_from(mem_wr_done_from),
+      .mem_wr_resp_valid(mem_wr_resp_valid),
+      .mem_wr_resp_line(mem_wr_resp_line),
       .mem_err_valid(mem_err_valid),
       .mem_err_code(mem_err_code),
       .mem_err_addr(mem_err_addr)
@@ -842,7 +862,8 @@ module vhn_top #(
       .link_up(link_up),
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
-      .rcfg_err_addr(rcfg_err_addr)
+      .rcfg_err_addr(rcfg_err_addr),
+      .trk_flip_ok(trk_flip_ok)
   );
 
   vhn_ras u_ras (

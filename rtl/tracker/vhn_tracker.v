@@ -2,6 +2,7 @@ module vhn_tracker #(
     parameter integer TRK_N = 128,
     parameter integer TRK_WB_N = 4,
     parameter integer TRK_EV_N = 20,
+    parameter integer WB_LINES = 64,
     /* verilator lint_off UNUSEDPARAM */
     // borrowing limit of the way-disable sweep
     parameter integer TRK_SWEEP_N = 32
@@ -111,7 +112,14 @@ module vhn_tracker #(
     trk_snap_empty,
     trk_err_valid,
     trk_err_code,
-    trk_err_addr
+    trk_err_addr,
+    rcfg_epoch,
+    mem_wr_done_line,
+    mem_wr_done_moved,
+    mem_wr_done_from,
+    mem_wr_resp_valid,
+    mem_wr_resp_line,
+    trk_flip_ok
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -256,6 +264,16 @@ module vhn_tracker #(
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
 
+  // posted-write order: write-buffer lines of performed writes, write responses, epoch flips
+  localparam integer WB_LINE_W = $clog2(WB_LINES);
+  input wire rcfg_epoch;
+  input wire [WB_LINE_W-1:0] mem_wr_done_line;
+  input wire mem_wr_done_moved;
+  input wire [WB_LINE_W-1:0] mem_wr_done_from;
+  input wire mem_wr_resp_valid;
+  input wire [WB_LINE_W-1:0] mem_wr_resp_line;
+  output wire trk_flip_ok;
+
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
   localparam integer EV_LO = GEN_N + TRK_WB_N;
@@ -334,13 +352,13 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_upd_owed;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // kept for posted-write ordering and the epoch fence
+  // the order unit keeps its own posted and relaxed bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_N-1:0] ent_posted;
   wire [TRK_N-1:0] ent_relaxed;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [TRK_N*STREAM_W-1:0] ent_stream;
   wire [TRK_N-1:0] ent_epoch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation and line match
   wire req_valid;
@@ -366,6 +384,7 @@ module vhn_tracker #(
   reg [3*HTAG_W-1:0] rel_tid_q;
   wire [TRK_N-1:0] splice_take;
   wire [TRK_N-1:0] splice_back;
+  wire [TRK_N-1:0] ev_match;
 
   vhn_trk_alloc #(
       .TRK_N(TRK_N),
@@ -419,7 +438,8 @@ module vhn_tracker #(
       .ev_lline(ev_lline),
       .ev_sline(ev_sline),
       .ev_way(ev_way),
-      .ev_noprobe(ev_noprobe)
+      .ev_noprobe(ev_noprobe),
+      .ev_match(ev_match)
   );
 
   // eviction entries open no data slot: they take no memory data
@@ -823,16 +843,72 @@ module vhn_tracker #(
     absent_lline_q <= absent_lline;
   end
 
+  // entries that have left their line absent from the filter: a lookup that missed, or an update
+  // that wrote it invalid, until their own update writes it back
+  reg [TRK_N-1:0] clear_q;
+  wire [TRK_N-1:0] upd_take_vec = pf_trk_upd_ready ? upd_grant : {TRK_N{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= {TRK_N{1'b0}};
+    end else begin
+      clear_q <= ((clear_q & ~upd_take_vec) | (r_absent ? r_vec : {TRK_N{1'b0}}) |
+          ((trk_pf_upd_state == PFS_I) ? upd_take_vec : {TRK_N{1'b0}})) &
+          ~req_vec & ~ev_vec;
+    end
+  end
+
+  // An eviction whose victim line was already absent when it was chained would otherwise wait for
+  // a lookup that cannot come while the head of the line waits, for example a posted write held
+  // for its order. In broadcast mode the filter is not used, so a chained eviction is not needed.
+  wire ev_clear_at_alloc = |(ev_match & clear_q);
+  wire mode_bcast = (rcfg_mode == MODE_BROADCAST);
+
   integer v;
   always @(*) begin
     ev_gone = {TRK_N{1'b0}};
     for (v = EV_LO; v < TRK_N; v = v + 1) begin
-      ev_gone[v] = ent_chained[v] && ((inval_valid_q &&
+      ev_gone[v] = (ent_chained[v] && (mode_bcast || (inval_valid_q &&
           (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == inval_lline_q) &&
           (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q)) || (absent_valid_q &&
-          (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == absent_lline_q)));
+          (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == absent_lline_q)))) ||
+          (ev_vec[v] && ev_clear_at_alloc);
     end
   end
+
+  // posted-write, fence and flush order
+  wire [TRK_N-1:0] ord_hold;
+  wire [TRK_N-1:0] ord_resp_wait;
+
+  vhn_trk_order #(
+      .TRK_N(TRK_N),
+      .WB_LINES(WB_LINES)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rcfg_epoch(rcfg_epoch),
+      .alloc_valid(req_valid),
+      .alloc_tid(req_tid),
+      .alloc_port(req_port),
+      .alloc_flit(req_flit),
+      .alloc_epoch(req_epoch),
+      .alloc_err(req_err),
+      .ent_port(ent_port),
+      .ent_stream(ent_stream),
+      .ent_epoch(ent_epoch),
+      .wr_done_valid(mem_wr_done_valid),
+      .wr_done_tid(mem_wr_done_tid),
+      .wr_done_line(mem_wr_done_line),
+      .wr_done_moved(mem_wr_done_moved),
+      .wr_done_from(mem_wr_done_from),
+      .wr_resp_valid(mem_wr_resp_valid),
+      .wr_resp_line(mem_wr_resp_line),
+      .rel_valid(rel_valid_q[1:0]),
+      .rel_tid(rel_tid_q[0+:2*HTAG_W]),
+      .ord_hold(ord_hold),
+      .ord_resp_wait(ord_resp_wait),
+      .flip_ok(trk_flip_ok)
+  );
 
   // entries
   genvar g;
@@ -913,6 +989,8 @@ module vhn_tracker #(
           .aio_done(aio_done_vec[g]),
           .ev_release(release_vec[g]),
           .retire(retire_vec[g]),
+          .ord_hold(ord_hold[g]),
+          .resp_wait(ord_resp_wait[g]),
           .valid(ent_valid[g]),
           .linked(ent_linked[g]),
           .lline(ent_lline[g*LOCAL_LINE_W+:LOCAL_LINE_W]),

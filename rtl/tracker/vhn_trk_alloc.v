@@ -50,7 +50,8 @@ module vhn_trk_alloc #(
     ev_lline,
     ev_sline,
     ev_way,
-    ev_noprobe
+    ev_noprobe,
+    ev_match
 );
 
   // each module uses only part of the shared definitions
@@ -130,6 +131,9 @@ module vhn_trk_alloc #(
   output reg [LINE_ADDR_W-1:0] ev_sline;
   output reg [PF_WAY_W-1:0] ev_way;
   output reg ev_noprobe;
+
+  // entries on the eviction's line at its handshake
+  output wire [TRK_N-1:0] ev_match;
 
   function automatic [HTAG_W-1:0] encode;
     input [TRK_N-1:0] vec;
@@ -305,6 +309,8 @@ module vhn_trk_alloc #(
   wire [TRK_N-1:0] req_pred = !(s4_valid_q && s4_linked_q) ? {TRK_N{1'b0}} :
       (req_behind_ev ? ev_vec : (req_match_q & tail_q & on_line));
   wire [TRK_N-1:0] ev_pred = ev_valid ? (ev_match_q & tail_q & on_line) : {TRK_N{1'b0}};
+
+  assign ev_match = ev_match_q;
 
   assign req_head = (req_pred == {TRK_N{1'b0}});
   assign ev_head  = (ev_pred == {TRK_N{1'b0}});

@@ -71,6 +71,8 @@ module vhn_trk_entry #(
     aio_done,
     ev_release,
     retire,
+    ord_hold,
+    resp_wait,
     valid,
     linked,
     lline,
@@ -207,6 +209,10 @@ module vhn_trk_entry #(
   input wire ev_release;
   input wire retire;
 
+  // posted-write order and write responses
+  input wire ord_hold;
+  input wire resp_wait;
+
   // entry fields
   output wire valid;
   output reg linked;
@@ -276,6 +282,7 @@ module vhn_trk_entry #(
   localparam [4:0] S_UPDW = 5'd16;
   localparam [4:0] S_FIN = 5'd17;
   localparam [4:0] S_DONE = 5'd18;
+  localparam [4:0] S_ORD = 5'd19;
 
   // steps of the completion sequence, in order
   localparam [2:0] STEP_MWR = 3'd0;
@@ -476,7 +483,7 @@ module vhn_trk_entry #(
           grant_d = CST_I;
           upg_data_d = 1'b0;
           mrd_req_d = 1'b0;
-          gone_d = 1'b0;
+          gone_d = EV && ev_gone;
           if (EV) begin
             err_d = 1'b0;
             linked_d = 1'b1;
@@ -486,8 +493,10 @@ module vhn_trk_entry #(
             linked_d = !alloc_err && !alloc_no_line;
             if (alloc_err && (alloc_opc == REQ_NC_WRITE) && alloc_flit[REQ_POSTED_BIT]) begin
               st_d = S_DONE;
-            end else if (alloc_err || alloc_no_line) begin
+            end else if (alloc_err) begin
               st_d = S_RSP;
+            end else if (alloc_no_line) begin
+              st_d = S_ORD;
             end else if (alloc_head) begin
               st_d = S_ISSUE;
               mrd_req_d = read_at_start(alloc_opc, alloc_flit[REQ_FULL_BIT], rcfg_mode);
@@ -563,7 +572,10 @@ module vhn_trk_entry #(
           dirty_d   = q_dirty;
           mwr_due_d = q_mwr_due;
           grant_d   = q_grant;
-          if (op_rd_shared || op_rd_excl || op_nc_read || op_merge || (op_upgrade && upg_data)) begin
+          if (op_posted) begin
+            st_d = (pfon_q && has_way_q) ? S_UPD : S_ORD;
+          end else if (op_rd_shared || op_rd_excl || op_nc_read || op_merge ||
+                       (op_upgrade && upg_data)) begin
             st_d = S_DATA;
           end else if (op_writeback || op_full_write) begin
             st_d = S_PULL;
@@ -575,7 +587,7 @@ module vhn_trk_entry #(
               ack_due,
               evict_d && !released_d,
               pfon_q && has_way_q,
-              mrd_req_d || mrd_busy_d
+              mrd_req_d || mrd_busy_d || resp_wait
             );
           end
         end
@@ -594,7 +606,7 @@ module vhn_trk_entry #(
               ack_due,
               evict_d && !released_d,
               pfon_q && has_way_q,
-              mrd_req_d || mrd_busy_d
+              mrd_req_d || mrd_busy_d || resp_wait
             );
           end
         end
@@ -628,7 +640,7 @@ module vhn_trk_entry #(
               ack_due,
               evict_d && !released_d,
               pfon_q && has_way_q,
-              mrd_req_d || mrd_busy_d
+              mrd_req_d || mrd_busy_d || resp_wait
             );
           end
         end else if (wr_in && (!wr_cancel || op_writeback)) begin
@@ -641,7 +653,7 @@ module vhn_trk_entry #(
             ack_due,
             evict_d && !released_d,
             pfon_q && has_way_q,
-            mrd_req_d || mrd_busy_d
+            mrd_req_d || mrd_busy_d || resp_wait
           );
         end
       end
@@ -661,7 +673,7 @@ module vhn_trk_entry #(
             ack_due,
             evict_d && !released_d,
             pfon_q && has_way_q,
-            mrd_req_d || mrd_busy_d
+            mrd_req_d || mrd_busy_d || resp_wait
           );
         end
       end
@@ -675,7 +687,7 @@ module vhn_trk_entry #(
             ack_due,
             evict_d && !released_d,
             pfon_q && has_way_q,
-            mrd_req_d || mrd_busy_d
+            mrd_req_d || mrd_busy_d || resp_wait
           );
         end
       end
@@ -689,7 +701,7 @@ module vhn_trk_entry #(
             1'b0,
             evict_d && !released_d,
             pfon_q && has_way_q,
-            mrd_req_d || mrd_busy_d
+            mrd_req_d || mrd_busy_d || resp_wait
           );
         end
       end
@@ -698,7 +710,7 @@ module vhn_trk_entry #(
       S_EVW: begin
         if (released_d) begin
           st_d = step_state(STEP_UPD, 1'b0, 1'b0, 1'b0, 1'b0, pfon_q && has_way_q,
-                            mrd_req_d || mrd_busy_d);
+                            mrd_req_d || mrd_busy_d || resp_wait);
         end
       end
 
@@ -708,15 +720,25 @@ module vhn_trk_entry #(
         end
       end
 
+      // a posted write writes its filter entry before its order wait
       S_UPDW: begin
-        if (upd_done) begin
-          st_d = (mrd_req_d || mrd_busy_d) ? S_FIN : S_DONE;
+        if (upd_done && op_posted) begin
+          st_d = S_ORD;
+          has_way_d = 1'b0;
+        end else if (upd_done) begin
+          st_d = (mrd_req_d || mrd_busy_d || resp_wait) ? S_FIN : S_DONE;
         end
       end
 
-      // the read ID is not reused until its data has returned
+      S_ORD: begin
+        if (!ord_hold) begin
+          st_d = !op_posted ? S_RSP : (op_merge ? S_DATA : S_PULL);
+        end
+      end
+
+      // the read ID is not reused until its data has returned, nor a posted write until its B
       S_FIN: begin
-        if (!mrd_req_d && !mrd_busy_d) begin
+        if (!mrd_req_d && !mrd_busy_d && !resp_wait) begin
           st_d = S_DONE;
         end
       end
@@ -737,6 +759,8 @@ module vhn_trk_entry #(
       if ((st_q == S_ISSUE) ? (bcast_targets != {NUM_SOCKETS{1'b0}}) :
           (look_targets != {NUM_SOCKETS{1'b0}})) begin
         st_d = S_PRB;
+      end else if (op_posted) begin
+        st_d = (pfon_d && has_way_d) ? S_UPD : S_ORD;
       end else if (op_rd_shared || op_rd_excl || op_nc_read || op_merge ||
                    (op_upgrade && upg_data_d)) begin
         st_d = S_DATA;
@@ -750,7 +774,7 @@ module vhn_trk_entry #(
           ack_due,
           evict_d && !released_d,
           pfon_d && has_way_d,
-          mrd_req_d || mrd_busy_d
+          mrd_req_d || mrd_busy_d || resp_wait
         );
       end
     end

@@ -166,6 +166,11 @@ module tb_tracker #(
   logic mem_rsv_ready = 1'b0;
   logic mem_wr_done_valid = 1'b0;
   logic [HTAG_W-1:0] mem_wr_done_tid = '0;
+  logic [5:0] mem_wr_done_line = '0;
+  logic mem_wr_resp_valid = 1'b0;
+  logic [5:0] mem_wr_resp_line = '0;
+  logic rcfg_epoch = 1'b0;
+  wire trk_flip_ok;
   logic [HTAG_W-1:0] aio_query_tid = '0;
   wire [LOCAL_LINE_W-1:0] trk_aio_lline;
   wire [SYS_ADDR_W-1:0] trk_aio_addr;
@@ -298,7 +303,14 @@ module tb_tracker #(
       .trk_snap_empty(trk_snap_empty),
       .trk_err_valid(trk_err_valid),
       .trk_err_code(trk_err_code),
-      .trk_err_addr(trk_err_addr)
+      .trk_err_addr(trk_err_addr),
+      .rcfg_epoch(rcfg_epoch),
+      .mem_wr_done_line(mem_wr_done_line),
+      .mem_wr_done_moved(1'b0),
+      .mem_wr_done_from(6'd0),
+      .mem_wr_resp_valid(mem_wr_resp_valid),
+      .mem_wr_resp_line(mem_wr_resp_line),
+      .trk_flip_ok(trk_flip_ok)
   );
 
   // test control

@@ -54,6 +54,10 @@ event_t prb_q[$];
 event_t mrd_q[$];
 event_t wr_q[$];
 event_t aio_q[$];
+// write-buffer lines awaiting their write response, as the tid field of an event
+event_t resp_q[$];
+bit aio_now;
+bit wb_line_busy[64];
 event_t lane_q[NUM_PORTS][$];
 int release_q[$];
 int ack_next[$];
@@ -110,13 +114,15 @@ function automatic bit chained_kind(int t);
 endfunction
 
 function automatic logic [REQ_W-1:0] make_flit(logic [3:0] opc, int rtag, lline_t l, bit posted = 1'b0,
-                                              bit full = 1'b1);
+                                              bit full = 1'b1, int stream = 0, bit relaxed = 1'b0);
   logic [REQ_W-1:0] f;
   f = '0;
   f[REQ_OPC_LSB+:REQ_OPC_W] = opc;
   f[REQ_RTAG_LSB+:RTAG_W] = rtag[RTAG_W-1:0];
   f[REQ_ADDR_LSB+:SYS_ADDR_W] = {sline_of(l), 6'd8};
   f[REQ_POSTED_BIT] = posted;
+  f[REQ_STREAM_LSB+:STREAM_W] = stream[STREAM_W-1:0];
+  f[REQ_RELAXED_BIT] = relaxed;
   f[REQ_FULL_BIT] = full;
   f[REQ_ASIZE_BIT] = 1'b1;
   return f;
@@ -273,6 +279,7 @@ function automatic string obligations(int t);
   if (ent[t].mrd && !ent[t].mrd_done) s = {s, " memory read"};
   if (ent[t].probed && !ent[t].probe_done) s = {s, " probes"};
   if (ent[t].is_ev && !ent[t].line_free) s = {s, " eviction retirement"};
+  if (!ent[t].error_case && !ent[t].is_ev && (ent[t].opc == REQ_NC_WRITE) && !ent[t].mwr) s = {s, " memory write"};
   if (ent[t].is_ev && ent[t].looked_up && (ent[t].pf_result == PFR_HIT) && !ent[t].upd_sent)
     s = {s, " victim way never written invalid"};
   if (!ent[t].error_case && !ent[t].is_ev && (ent[t].mode != MODE_BROADCAST) && is_cache_read(ent[t].opc) &&
@@ -729,6 +736,8 @@ task automatic reset_models();
   mrd_q.delete();
   wr_q.delete();
   aio_q.delete();
+  resp_q.delete();
+  for (int k = 0; k < 64; k++) wb_line_busy[k] = 1'b0;
   release_q.delete();
   bie_q.delete();
   line_ev_pending.delete();
@@ -872,11 +881,36 @@ always @(posedge clk) begin
     ent[mrd_q[i].tid].mrd_done = 1'b1;
     mrd_q.delete(i);
   end
-  i = due_index(wr_q, cycle);
+  // a merged line is performed in the cycle the merge unit reports it, like a whole line
+  mem_wr_resp_valid <= 1'b0;
+  i = due_index(resp_q, cycle);
   if (i >= 0) begin
-    mem_wr_done_valid <= 1'b1;
-    mem_wr_done_tid <= wr_q[i].tid[HTAG_W-1:0];
-    wr_q.delete(i);
+    mem_wr_resp_valid <= 1'b1;
+    mem_wr_resp_line <= resp_q[i].tid[5:0];
+    wb_line_busy[resp_q[i].tid] = 1'b0;
+    resp_q.delete(i);
+  end
+  aio_now = 1'b0;
+  i = due_index(aio_q, cycle);
+  if (i < 0) i = due_index(wr_q, cycle);
+  else i = -2;
+  if (i != -1) begin
+    int line;
+    int t;
+    line = -1;
+    for (int k = 0; k < 64; k++) if (!wb_line_busy[k] && line < 0) line = k;
+    if (line >= 0) begin
+      t = (i == -2) ? aio_q[due_index(aio_q, cycle)].tid : wr_q[i].tid;
+      wb_line_busy[line] = 1'b1;
+      resp_q.push_back('{cycle + $urandom_range(40, 3), line, 0, 0});
+      mem_wr_done_valid <= 1'b1;
+      mem_wr_done_tid <= t[HTAG_W-1:0];
+      mem_wr_done_line <= line[5:0];
+      // a performed posted write has written its filter entry already and hands its line on
+      if ((ent[t].opc == REQ_NC_WRITE) && ent[t].posted && !ent[t].is_ev) free_line(t);
+      if (i >= 0) wr_q.delete(i);
+      aio_now = (i == -2);
+    end
   end
   mem_mrd_ready <= ($urandom_range(99) < mrd_ready_pct);
   mem_mwr_ready <= ($urandom_range(99) < mwr_ready_pct);
@@ -885,7 +919,7 @@ always @(posedge clk) begin
   // merge unit model: the merged line is written into the reserved line
   aio_done_valid <= 1'b0;
   i = due_index(aio_q, cycle);
-  if (i >= 0) begin
+  if (i >= 0 && aio_now) begin
     aio_done_valid <= 1'b1;
     aio_done_tid <= aio_q[i].tid[HTAG_W-1:0];
     ent[aio_q[i].tid].mwr = 1'b1;

@@ -4,11 +4,11 @@ int rtag_next[NUM_PORTS];
 bit sock_busy[lline_t][NUM_SOCKETS];
 
 function automatic void issue(int port, logic [3:0] opc, lline_t l, logic [1:0] dec = DEC_OK, bit posted = 1'b0,
-                              bit full = 1'b1);
+                              bit full = 1'b1, int stream = 0, bit relaxed = 1'b0);
   req_t r;
   int s;
   s = socket_of_port(port);
-  r.flit = make_flit(opc, rtag_next[port], l, posted, full);
+  r.flit = make_flit(opc, rtag_next[port], l, posted, full, stream, relaxed);
   r.lline = l;
   r.dec = dec;
   rtag_next[port] = (rtag_next[port] + 1) % 256;
@@ -277,6 +277,22 @@ task automatic test_throughput();
 endtask
 
 // random mixes of legal requests
+// shares of posted writes and of fences and flushes, in percent, ahead of the other requests
+int posted_pct = 0;
+int barrier_pct = 0;
+
+// epoch flips every so many cycles, as the reconfiguration controller makes them
+int flip_every = 0;
+longint n_flips = 0;
+
+always @(posedge clk) begin
+  if (rst_n && (flip_every > 0) && (cycle % flip_every == 0) && trk_flip_ok) begin
+    rcfg_epoch <= !rcfg_epoch;
+    amap_req_epoch_s3 <= !rcfg_epoch;
+    n_flips++;
+  end
+end
+
 task automatic random_request(int lines_count);
   lline_t l;
   int p;
@@ -287,6 +303,15 @@ task automatic random_request(int lines_count);
   l = line_of(3000 + $urandom_range(lines_count - 1));
   if (!cst.exists(l)) for (int k = 0; k < NUM_SOCKETS; k++) cst[l][k] = CST_I;
   if (!wb_data.exists(l)) for (int k = 0; k < NUM_SOCKETS; k++) wb_data[l][k] = 1'b0;
+  pick = $urandom_range(99);
+  if (pick < posted_pct) begin
+    issue(p, REQ_NC_WRITE, l, DEC_OK, 1'b1, $urandom_range(1), $urandom_range(3), $urandom_range(99) < 15);
+    return;
+  end
+  if (pick < posted_pct + barrier_pct) begin
+    issue(p, $urandom_range(1) ? REQ_FLUSH : REQ_FENCE, l);
+    return;
+  end
   pick = $urandom_range(99);
   if (pick < 20) begin
     issue(p, REQ_NC_READ, l);
@@ -352,6 +377,9 @@ task automatic test_random();
   egr_ready_pct = 70;
   if (!$value$plusargs("EVICT=%d", evict_pct)) evict_pct = (mode == "broadcast") ? 0 : 15;
   if (!$value$plusargs("NOPROBE=%d", noprobe_pct)) noprobe_pct = 0;
+  if (!$value$plusargs("POSTED=%d", posted_pct)) posted_pct = 0;
+  if (!$value$plusargs("BARRIER=%d", barrier_pct)) barrier_pct = 0;
+  if (!$value$plusargs("FLIP=%d", flip_every)) flip_every = 0;
   replay_pct = (mode == "broadcast") ? 0 : 10;
   @(posedge clk);
   for (int k = 0; k < count; k++) begin
@@ -369,6 +397,7 @@ task automatic test_random();
     tb_error($sformatf("%0d eviction waiters had a successor on their line, expected at least %0d",
                        n_waiter_successors, successors_wanted));
   if ((noprobe_pct > 0) && (n_ev_noprobe == 0)) tb_error("no eviction without probes retired");
+  if ((flip_every > 0) && (n_flips < 2)) tb_error($sformatf("%0d epoch flips", n_flips));
 endtask
 
 // victims whose reverse decode failed
@@ -691,6 +720,81 @@ task automatic test_handoff_match();
   end
 endtask
 
+// A read T of line N picks V as its victim while posted writes P1 to N and P2 to V of one source
+// and stream wait in order: P2 for P1, P1 behind T, T for its eviction, and the eviction is chained
+// behind P2. The eviction is held back until P2 is allocated. With +EV_LATE=1 it is handed over only after P2 has written V invalid, so it
+// is released at its allocation rather than by the update.
+task automatic test_posted_evict();
+  lline_t victim;
+  lline_t line_n;
+  int read_t;
+  int write_1;
+  int write_2;
+  int eviction;
+  int ev_late;
+  longint since;
+  longint ev0;
+  longint early0;
+  longint write_1_done;
+  longint write_2_pull;
+  if (!$value$plusargs("EV_LATE=%d", ev_late)) ev_late = 0;
+  rcfg_mode <= MODE_DIRECTED;
+  @(posedge clk);
+
+  // V is the only line of its set with one holder, so it is the victim of a miss on N
+  victim = line_of(7000);
+  line_n = line_of(7000 + PF_WAYS);
+  place(victim, 0, 0, PFS_EM, 1, '0);
+  for (int w = 1; w < PF_WAYS; w++) place(line_of(7000 + w), 0, w, PFS_S, 0, 8'h70);
+  full_set[line_n] = 0;
+
+  hold_bie = 1'b1;
+  ev0 = n_ev;
+  early0 = n_ev_early;
+  since = alloc_seq;
+  issue(3, REQ_RD_SHARED, line_n);
+  wait_entry(read_t, line_n, 1'b0, REQ_RD_SHARED, since, "read T");
+  if (read_t < 0) return;
+  since = alloc_seq;
+  issue(2, REQ_NC_WRITE, line_n, DEC_OK, 1'b1);
+  wait_entry(write_1, line_n, 1'b0, REQ_NC_WRITE, since, "posted write P1");
+  if (write_1 < 0) return;
+  since = alloc_seq;
+  issue(2, REQ_NC_WRITE, victim, DEC_OK, 1'b1);
+  wait_entry(write_2, victim, 1'b0, REQ_NC_WRITE, since, "posted write P2");
+  if (write_2 < 0) return;
+
+  // the eviction chains behind P2, before or after P2 has written V invalid
+  if (ev_late != 0) begin
+    for (int n = 0; (n < 500) && !ent[write_2].upd_done; n++) @(negedge clk);
+    if (!ent[write_2].upd_done) tb_error("P2 did not write its filter entry before its order wait");
+    if (ent[write_2].pulled) tb_error("P2 pulled its data before P1 was performed");
+  end
+  hold_bie = 1'b0;
+  wait_entry(eviction, victim, 1'b1, '0, since, "eviction of V");
+  if (eviction < 0) return;
+  if ((ev_late == 0) && ent[write_2].upd_done) tb_error("the eviction was chained after P2's update");
+  if (n_ev - ev0 != 1) tb_error($sformatf("%0d evictions, expected the one of V", n_ev - ev0));
+
+  // nothing waits for ever, and P2 pulls only once P1 is in the write buffer
+  write_1_done = -1;
+  write_2_pull = -1;
+  for (int n = 0; (n < 3000) && !idle(); n++) begin
+    @(negedge clk);
+    if (mem_wr_done_valid && (int'(mem_wr_done_tid) == write_1) && (write_1_done < 0)) write_1_done = cycle;
+    if (trk_rsp_valid && (trk_rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_PULL) &&
+        (int'(trk_rsp_hdr[RSP_HTAG_LSB+:HTAG_W]) == write_2) && (write_2_pull < 0))
+      write_2_pull = cycle;
+  end
+  if (!idle()) tb_error("read T, P1, P2 and the eviction did not finish within 3000 cycles");
+  if ((write_1_done < 0) || (write_2_pull < 0)) tb_error("P1 was not performed or P2 not pulled");
+  else if (write_2_pull <= write_1_done)
+    tb_error($sformatf("P2 pulled in cycle %0d, before P1 was performed in cycle %0d", write_2_pull, write_1_done));
+  if (n_ev_early - early0 != 1) tb_error("the eviction of V was not released early");
+  if (!ent[read_t].responded) tb_error("read T not answered");
+  $display("%0d P1 performed in cycle %0d, P2 pulled in cycle %0d", cycle, write_1_done, write_2_pull);
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -703,6 +807,7 @@ task automatic run_test();
     "evict_modes": test_evict_modes();
     "evict_pool_hang": test_evict_pool_hang();
     "handoff_match": test_handoff_match();
+    "posted_evict": test_posted_evict();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 endtask
