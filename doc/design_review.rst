@@ -6,8 +6,9 @@ it: operations meeting on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
-protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions.
+protocol rules had been added, rows R20 and R21 on the two-port probe
+filter and the early release of evictions, and rows R22 to R25 while the
+posted-write order and the epoch fence were designed.
 
 .. list-table::
    :header-rows: 1
@@ -135,7 +136,7 @@ filter and the early release of evictions.
        its order wait, and only its pull and write wait. An eviction is
        released as soon as a transaction ahead of it writes the victim's
        entry invalid, and then completes without probing.
-     - ``trk_evict_pool_hang``, ``one_way`` (random traffic with one enabled way); the posted-write route waits for posted-write ordering, which is not built
+     - ``trk_evict_pool_hang``, ``one_way`` (random traffic with one enabled way), ``trk_posted_evict`` and ``trk_posted_evict_late`` (the posted-write route, with the eviction chained before and after P2's update)
    * - R15
      - Broadcast mode. A holds X modified with v1, B reads it shared, so A is
        O with v1 and memory has v0. A upgrades, the home reads memory and
@@ -211,3 +212,45 @@ filter and the early release of evictions.
        recomputed.
      - not yet covered: the sweep is not built (``way_disable`` is a known
        issue)
+   * - R22
+     - Directed mode. P2, a posted write of V held for its order, has
+       written V invalid before T's eviction of V is chained behind it. The
+       update came too early to release the eviction, and no lookup of V
+       follows while P2 holds the line, so T, P1, P2 and the eviction wait
+       for each other.
+     - high
+     - An entry that has found its line absent or written it invalid keeps
+       a flag while it holds the line, and an eviction allocated on such a
+       line is released at its allocation. The flag also closes the
+       one-cycle gap in which an update or a missing lookup lands in the
+       eviction's allocation cycle.
+     - ``trk_posted_evict_late``
+   * - R23
+     - The home goes from directed to broadcast mode between T's lookup and
+       P2's issue. P2 then probes by broadcast and writes no filter entry,
+       so the eviction of V chained behind it is never released.
+     - high
+     - In broadcast mode every chained eviction is released. The filter is
+       not read in that mode and is cleared before directed mode returns.
+     - not yet covered by a directed test; ``trk_evict_broadcast`` and
+       ``trk_random_2`` run evictions in broadcast mode
+   * - R24
+     - An epoch switch, then another before the posted writes decoded under
+       the first epoch are performed. With one epoch bit per entry the
+       writes of the first and third epochs look alike, so the ordering
+       either merges them or makes old writes wait for new ones.
+     - high
+     - The flip waits until no posted write of the epoch before the current
+       one is unperformed (``trk_flip_ok``). Requests are accepted meanwhile.
+     - ``trk_posted_random_3`` (flips every 97 cycles under posted writes,
+       with the posted-write checker); not yet covered at the top level
+   * - R25
+     - A write decoded under the old epoch waits while its source has
+       unperformed writes of the new epoch, which wait for it, and the
+       source's posted writes hang (found by ``epoch_switch`` on the first
+       version of the order unit).
+     - high
+     - Only a write decoded under the current epoch waits for the other
+       epoch's writes.
+     - ``epoch_switch``, ``trk_posted_random_1`` and ``trk_posted_random_3``
+       (epoch flips with the posted-write checker)

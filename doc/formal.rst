@@ -41,7 +41,10 @@ harness                       unit       sizes                             envir
                                          four values                       only to an entry whose state waits for it: lookup
                                                                            result, probe completion, update done, read data,
                                                                            write done, merge done, eviction release,
-                                                                           ``RSP_COMP_ACK`` and ``RSP_WR_DATA``. Mode, socket
+                                                                           write response, ``RSP_COMP_ACK`` and
+                                                                           ``RSP_WR_DATA``. A write response names the buffer
+                                                                           line of a performed posted write, which is the low
+                                                                           bits of its tracker index. Mode, epoch, socket
                                                                            enables, evictions and every ready are free.
 ============================  =========  ================================  =====================================================
 
@@ -122,7 +125,8 @@ in parallel on a shared machine with eight cores. The cover jobs took 15 s
      - bounded with T1
    * - T4
      - With the bounded environment, no entry stays more than
-       ``TRK_N`` + 4 = 8 cycles in one state other than idle and chained.
+       ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
+       the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
      - bounded: 16 cycles from reset at ``TRK_N`` 4, 238 s
 
@@ -148,13 +152,18 @@ unless a read is outstanding (tracker progress, caught at cycle 15).
 Bound on retirement
 -------------------
 
-An entry passes each of its 17 working states at most once, because only a
-lookup replay takes it back to an earlier state. With the dwell bound of T4
-a head therefore retires within 17 × 8 = 136 cycles at ``TRK_N`` 4. A
-chained entry becomes head two cycles after its predecessor retires or hands
-its line on, so every entry retires within ``TRK_N`` × 138 cycles of its
-allocation. This bound is derived from T4 and the state graph. It is not
-itself proved, and T4 holds only to the depth given above.
+An entry passes each of its 18 working states at most once, because only a
+lookup replay takes it back to an earlier state. T4 bounds 17 of them. The
+order wait is bounded instead by the older posted writes and barriers of the
+same source that it waits for, as a chained entry is bounded by its
+predecessor. With the dwell bound of T4 a head that does not wait for its
+order therefore retires within 17 × 8 = 136 cycles at ``TRK_N`` 4. A chained
+entry becomes head two cycles after its predecessor retires or hands its
+line on, and a held posted write or barrier leaves the order wait a few
+cycles after the last write it waits for is performed or retires, so every
+entry retires within ``TRK_N`` × 138 cycles of its allocation plus a few
+cycles per older entry. This bound is derived from T4 and the state graph.
+It is not itself proved, and T4 holds only to the depth given above.
 
 
 What is not proved
@@ -168,9 +177,10 @@ What is not proved
   A replay waits for reservations held by other lines, which the harness
   does not model. Depth 16 reaches only the states that an entry enters in
   its first few cycles.
-* Posted-write, flush and fence ordering, the epoch fence, data values and
-  the probe-filter contents are not covered. The socket protocol is
-  model-checked separately.
+* Posted-write, flush and fence ordering and the epoch fence are checked in
+  simulation by the bound checker ``vhn_trk_posted_chk``, not proved. Data
+  values and the probe-filter contents are not covered. The socket protocol
+  is model-checked separately.
 * The tracker runs at reduced sizes only. The ingress and egress run at their
   shipped port counts and buffer depths, which are localparams of
   ``vhn_msg.vh``.

@@ -409,10 +409,13 @@ Flush and fence
 ~~~~~~~~~~~~~~~
 
 ``FENCE`` is answered ``RSP_DONE`` when the posted writes that its source
-sent before it have been performed. ``FLUSH`` is answered ``RSP_DONE`` when
+sent before it have been performed, and it holds the posted writes that its
+source sends after it until then. ``FLUSH`` is answered ``RSP_DONE`` when
 the posted writes that its source sent before it have received their AXI
-write responses. Neither takes part in a line's serialization, and neither has an
-address decode error.
+write responses. A flush holds no later write. Neither takes part in a
+line's serialization, and neither has an address decode error. The home
+does not keep a performed write back from memory to combine it with later
+ones, so a flush waits only for the memory's write responses.
 
 
 Probes and the socket's answers
@@ -735,12 +738,34 @@ resource. "Free" means that either order may be seen and both are correct.
        transaction in one cycle are all counted. Data answers go to the slot
        of their own transaction, so the order in which they are written is
        free and not visible.
+   * - two posted writes of one source
+     - Performed in arrival order when both have the same stream and neither
+       has the relaxed bit. Otherwise free, unless a ``FENCE`` or an epoch
+       switch lies between them.
+   * - a posted write and a ``FENCE`` of its source
+     - A write sent before the fence is performed before the fence is
+       answered. A write sent after it is performed after every write sent
+       before it, relaxed writes and all streams included.
+   * - a posted write and a ``FLUSH`` of its source
+     - A write sent before the flush has had its AXI write response when the
+       flush is answered. A write sent after it is free, and may reach memory
+       before the flush is answered.
+   * - a posted write and a later read or non-posted write of another line
+     - Free, from one source or from several. The later request may be
+       served before the posted write is performed. On one line the two are
+       served in arrival order like any two requests.
+   * - posted writes, fences and flushes of different sources
+     - Free. A fence or flush orders only the writes of its own source.
    * - a request and an epoch switch
      - Every request is decoded wholly under one copy of the map. A request
        whose flit arrives after ``STATUS.BUSY`` has returned to 0 uses the new
        copy. One that was waiting during the switch may use either copy.
        Posted writes of a source decoded under the new epoch are performed
        after that source's posted writes decoded under the old epoch.
+   * - two epoch switches
+     - The second flips the epoch only once every posted write decoded under
+       the epoch before the first switch has been performed. Until then
+       ``STATUS.BUSY`` stays 1 and requests are accepted.
    * - a request and a change to broadcast mode
      - A transaction whose probe-filter lookup was issued before the change
        completes in directed mode. Later lookups use broadcast mode.
@@ -778,12 +803,16 @@ Ordering
 * Posted writes of one source and stream are performed in arrival order. Posted
   writes with the relaxed bit set, and posted writes of different streams, are
   not ordered with each other.
-* A ``FENCE`` holds the later posted writes of its source, in all streams,
-  until the earlier posted writes of that source are performed.
+* A ``FENCE`` holds the later posted writes of its source, in all streams
+  and relaxed or not, until the earlier posted writes of that source are
+  performed.
+* A ``FLUSH`` orders no write. It is answered once the earlier posted writes
+  of its source have had their write responses.
 * An epoch switch acts as a fence for all sources.
-* A posted write that waits for an earlier posted write or a fence may
-  already probe and invalidate the holders of its line. It sends its pull
-  only when its turn in the order has come.
+* A posted write that waits for an earlier posted write, a fence or an
+  epoch switch may already probe and invalidate the holders of its line. It
+  sends its pull only when its turn in the order has come. Later requests on
+  its line are served after it.
 * Reads and non-posted writes are not ordered with posted writes. A source
   that needs them ordered waits for the ``RSP_DONE`` of a ``FENCE`` or
   ``FLUSH``.
@@ -1117,7 +1146,9 @@ write itself completes without error in both cases. Software polls
      - 6
      - The arbiter is held until the decode stages are empty (at most 3
        cycles), ``STATUS.EPOCH`` flips, and acceptance resumes. The
-       tracker is not drained.
+       tracker is not drained. While posted writes decoded under the epoch
+       before the current one are unperformed, the command first waits for
+       them without holding the arbiter.
      - busy
    * - other
      - 7-15

@@ -151,7 +151,9 @@ borrowed by a sweep       32       8          way-disable sweep evictions, from 
 The tracker index (``tid``) is 7 bits at all sizes. It is the htag on the
 socket ports, the ARID, and the data-buffer slot number. An entry is not
 reused until its speculative read has returned, its probe-filter update has
-passed P1, and its ``RSP_COMP_ACK`` has arrived.
+passed P1, and its ``RSP_COMP_ACK`` has arrived. A posted write also keeps
+its entry until its write response, and ``FENCE`` and ``FLUSH`` take a
+general entry until they are answered.
 
 Each entry holds the request (opcode, port, rtag, attributes, system line
 address, local line address, decode epoch), its chain links, its phase, the
@@ -194,8 +196,8 @@ An entry passes through the phases its request needs, in this order:
    back-invalidation engine releases it, which gates only the probe-filter
    update of phase 9,
 3. probes, until the probe engine reports all acknowledgments,
-4. order wait, for a posted write held behind an earlier posted write or a
-   fence,
+4. order wait (``S_ORD``), for a posted write held by the posted-write
+   order, and for a ``FENCE`` or ``FLUSH`` until it may be answered,
 5. memory data, until the read has landed or been dropped,
 6. write-buffer reservation and data pull, then the merged or pulled line is
    written,
@@ -203,7 +205,13 @@ An entry passes through the phases its request needs, in this order:
 8. ``RSP_COMP_ACK`` wait,
 9. probe-filter update, written with the state that the probe answers
    established,
-10. retirement.
+10. retirement, after the speculative read has returned and, for a posted
+    write, after its write response.
+
+A posted write takes phase 9 between phases 3 and 4, so it has written the
+probe-filter entry of its line before it waits for its order. Once its write
+is performed it hands its line on and waits in phase 10 for the write
+response of the buffer line that carries it.
 
 Phases 3 and 5 overlap, and phase 2 runs beside phases 3 to 8. The
 response may therefore reach the requester before the victim's holders are
@@ -229,15 +237,72 @@ the two probe-filter schedulers let one of each leave per cycle.
 Ordering
 ~~~~~~~~
 
-Posted writes are ordered by source (port) and stream. Each posted write
-records the youngest earlier non-relaxed posted write of its source and
-stream that is not yet performed, and each fence or epoch flip records the
-set of earlier posted writes of its source (all sources for a flip). A
-posted write leaves the order wait when its predecessor has been performed
-(``mem_wr_done``) and the fences ahead of it have cleared. A relaxed posted
-write waits only for fences. A ``FENCE`` is answered when each earlier posted
-write of its source has been performed. A ``FLUSH`` is answered when each of
-them has received its AXI write response.
+The order unit ``vhn_trk_order`` keeps the posted-write order beside the
+entries. It sees each allocation in cycle 4, each performed write
+(``mem_wr_done``), each write response by write-buffer line, and the
+retirements of the previous cycle, and it gives every entry a hold
+(``ord_hold``) and a write-response wait (``ord_resp_wait``). Its state is
+built at allocation and cleared by decoded indices, so no cycle searches the
+entries.
+
+A posted write is counted from its allocation until its retirement, and is
+unperformed until ``mem_wr_done`` names it. A posted write that retires
+without having been performed leaves the order as if it had been, so a
+terminated write holds nothing. A decode error or a disabled socket drops
+the write at allocation, and it is not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - state
+     - use
+   * - stream tail, per write
+     - Marks the youngest unperformed non-relaxed posted write of its source
+       and stream. A new non-relaxed write compares its source and stream
+       with the marked entries, takes the one that matches as its
+       predecessor and the mark from it, and waits until it is performed
+       (``stream_wait``). Performing clears the mark.
+   * - last fence and last flush, per source
+     - A new posted write waits for the last fence of its source while that
+       is open (``fence_wait``). A new fence or flush waits for the previous
+       one of its kind from the same source (``barrier_wait``). The stored
+       index is checked against its entry, so a stale index of a reused
+       entry is ignored.
+   * - fence and flush tags, per write
+     - A new fence tags every unperformed posted write of its source that no
+       earlier fence has tagged, and a new flush every counted one that no
+       earlier flush has tagged. The barrier starts a count of its tagged
+       writes from the per-source count of untagged ones.
+   * - barrier count, per fence or flush entry
+     - Decremented when a tagged write is performed (fence) or retires
+       (flush). A barrier is done when its count is zero and the previous one
+       of its kind is done. One fence and one flush are picked as done per
+       cycle, and the done index clears the waits that name it.
+   * - epoch counts, per source and epoch
+     - Unperformed posted writes by decode epoch. A write of the current
+       epoch waits while its source has unperformed writes of the other one.
+       ``trk_flip_ok`` is high when no source has any.
+   * - buffer line, per write
+     - Taken from ``mem_wr_done_line``, moved with ``mem_wr_done_from`` when
+       a newer write of the same line replaces an unsent buffer line, and
+       matched against ``mem_wr_resp_line``.
+
+A posted write may pull its data when none of ``stream_wait``,
+``fence_wait`` and the epoch wait is set. A ``FENCE`` is answered when it is done, which is when every
+earlier posted write of its source has been performed. A ``FLUSH`` is
+answered when it is done, which is when every earlier posted write of its
+source has retired, and a posted write retires only after its write
+response. A flush holds no later write, so a write sent after the flush may
+be performed, and even reach memory, first. A flip of the epoch holds every
+source's later posted writes, relaxed ones included, until its earlier ones
+are performed. The epoch bit cannot tell a third epoch from the first, so the
+reconfiguration controller flips only while ``trk_flip_ok`` is high.
+
+Every wait names an older write or barrier of the same source, and older
+writes wait only for still older ones, so the order waits close no cycle.
+Because the stream tail is matched on source and stream, writes of other
+sources and streams never wait for each other.
 
 Snapshot
 ~~~~~~~~
@@ -444,7 +509,13 @@ An eviction is also released early, when a transaction ahead of it on the
 victim line writes the victim's entry invalid, or looks the victim line up and
 does not find it. The second case covers a victim written invalid after the
 waiter's lookup read it but before the eviction was chained, which the update
-alone cannot release. The eviction entry then leaves
+alone cannot release. Each entry that has found its line absent, or written
+it invalid, keeps a flag until its own update writes the line back, and an
+eviction allocated on a line where such an entry is still linked is released
+at its allocation. This covers a victim line whose head will not look it up
+again, such as a posted write held for its order. In broadcast mode every
+chained eviction is released, because the filter is not read and is cleared
+before directed mode returns. The eviction entry then leaves
 its chain at once (see `Line chains`_), sends nothing and is freed, and the
 tracker reports it retired to the engine. Because its entry is not held until
 it would have reached the head of its chain, evictions released early cannot
@@ -502,6 +573,29 @@ two forwarded reads are in flight, so reads that all hit the buffer run at
 one in three cycles. ``mem_wr_done`` pulses when a
 write has entered the buffer, which is when it is performed. A line is freed
 on its B response. Poisoned lines are written with WUSER set.
+
+The buffer holds no line back to combine it with later writes. A filled
+line is sent as soon as the AW and W queues and its bank allow, unless an
+older write of its address is on AXI, in which case it is sent after that
+write's B response. A flush therefore never waits on a parked line, and the
+lines it waits for are forced out by the normal send order.
+
+The tracker learns when a posted write has reached memory from three
+reports, each a cycle after the event:
+
+=======================  ==============================================================
+signal                   meaning
+=======================  ==============================================================
+``mem_wr_done_line``     with ``mem_wr_done``, the buffer line the write entered
+``mem_wr_done_moved``    with ``mem_wr_done``, the write replaced an unsent line of its
+                         address, whose writes it now carries
+``mem_wr_done_from``     the replaced line
+``mem_wr_resp_valid``    a B response arrived
+``mem_wr_resp_line``     its line (the BID), which completes every write the line carries
+=======================  ==============================================================
+
+A replaced line was filled and not sent, and a line with a B response was
+sent, so a move and a response never name the same line in one cycle.
 
 
 Data buffer
@@ -581,9 +675,10 @@ one flow at a time.
        poisoning each line it owns. Clear the socket's enable and release the
        port, whose later requests then get error responses.
    * - epoch switch
-     - Raise ``rcfg_arb_hold``. Wait for ``amap_busy`` to fall. Flip the epoch,
-       which the tracker treats as a fence for all sources. Release the
-       arbiter.
+     - Wait for ``trk_flip_ok``, so that no posted write of the previous
+       epoch is left unperformed. Raise ``rcfg_arb_hold``. Wait for
+       ``amap_busy`` to fall. Flip the epoch, which the tracker treats as a
+       fence for all sources. Release the arbiter.
 
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
 a warm-up or a sweep. A link going down during warm-up ends it in broadcast
@@ -651,7 +746,9 @@ A transaction waits only for the following:
 * memory read data and write responses, which the DDR5 controller always
   returns,
 * a write-buffer line, which frees on a write response,
-* its turn in the posted-write order, and
+* its turn in the posted-write order, which names only older posted writes
+  and barriers of its source,
+* a write response, for a posted write and a flush, and
 * room in an egress queue, which frees as the socket returns credits.
 
 Responses do not wait. An acknowledgment only clears a bit, and data goes to a
@@ -673,10 +770,16 @@ Two waits could close a cycle, and both are broken by rule:
   misses.
 * A posted write in the order wait would otherwise hold its line, and an
   eviction chained behind it, while its predecessor waits on a transaction
-  that waits for that eviction. A posted write therefore does its lookup,
-  probes and probe-filter update before its order wait, and only its
-  reservation, pull and write wait for the order. It reserves no write-buffer
-  line while it waits, so waiting writes cannot fill the buffer.
+  that waits for that eviction (a read T of line N, then posted writes P1 to
+  N and P2 to V from one source and stream, and T's lookup picks V as its
+  victim). A posted write therefore does its lookup, probes and probe-filter
+  update before its order wait, and only its reservation, pull and write wait
+  for the order. Its update writes V invalid, which releases the eviction, or
+  it found V absent, and an eviction allocated later on V is released at its
+  allocation. The eviction is counted as done once its victim's way is
+  invalid. In broadcast mode the posted write writes no entry, and the
+  eviction is released because the mode is broadcast. A held write reserves
+  no write-buffer line, so waiting writes cannot fill the buffer.
 
 A lookup that replays because every usable way of its set is reserved waits
 for a reservation to clear. Reservations belong to transactions that wait

@@ -36,7 +36,11 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Coherent reads (shared, exclusive, upgrade), write-backs with data pull and
   cancel, clean eviction notices, non-coherent reads and writes (full line and
   byte-masked partial), atomics (add, and, or, xor, swap, compare-and-swap on
-  4 or 8 bytes), flush and fence answered, on all eight ports.
+  4 or 8 bytes), on all eight ports.
+- Posted writes performed in arrival order per source and stream, relaxed
+  writes, fences that hold later posted writes of their source, flushes
+  answered after the write responses of the earlier posted writes, and the
+  epoch flip as a fence for every source.
 - Broadcast mode after reset, the warm-up flow to directed mode with
   flush-cache probes, directed probing from the probe filter, return to
   broadcast by command or on an uncorrectable probe-filter error.
@@ -51,8 +55,7 @@ The tools behind each make target are listed in `tools/README.rst`.
 - APB registers, command interface with refusals, error log, interrupt and
   sync-flood request.
 
-Not built yet: posted-write, flush and fence ordering beyond answering the
-request, way disable in directed mode (the sweep), socket removal and
+Not built yet: way disable in directed mode (the sweep), socket removal and
 link-down termination, timeouts and poisoning of a lost socket's lines,
 performance counters.
 
@@ -102,10 +105,13 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   cycles) is therefore not measured. A review of the two-port probe filter
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
-- Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
-  fence ordering (FLUSH and FENCE are answered at once), the epoch flip as a
-  fence, and the performance counters are not built. Flush completion needs a
-  write-response report from the memory path, which has no port yet.
+- Socket removal (`CMD_REMOVE_SOCKET` is refused) and the performance
+  counters are not built.
+- The posted-write order is checked by the tracker unit tests and a bound
+  checker. Top-level tests of it, with the reference model, are not yet
+  written, and the change from directed to broadcast mode with an eviction
+  chained behind a held posted write (design review R23) has no directed
+  test.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
   are waived with their reasons in the table, and M08 survives (it changes
