@@ -232,8 +232,7 @@ posted-write order and the epoch fence were designed.
      - high
      - In broadcast mode every chained eviction is released. The filter is
        not read in that mode and is cleared before directed mode returns.
-     - not yet covered by a directed test; ``trk_evict_broadcast`` and
-       ``trk_random_2`` run evictions in broadcast mode
+     - ``trk_posted_evict_bcast``
    * - R24
      - An epoch switch, then another before the posted writes decoded under
        the first epoch are performed. With one epoch bit per entry the

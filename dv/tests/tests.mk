@@ -106,6 +106,7 @@ $(eval $(call add_test,trk_posted_random_1,random,11,+POSTED=40 +BARRIER=6 +LINE
 $(eval $(call add_test,trk_posted_random_2,random,12,+POSTED=40 +BARRIER=6 +MODE=broadcast,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_posted_random_3,random,13,+POSTED=30 +BARRIER=4 +EVICT=30 +WAITER_SUCCESSORS=3 +FLIP=97,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_posted_evict_late,posted_evict,1,+WATCHDOG=6000 +EV_LATE=1,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
+$(eval $(call add_test,trk_posted_evict_bcast,posted_evict,1,+WATCHDOG=6000 +BCAST=1,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 
 PERF_TESTS := perf_latency perf_throughput perf_probe
 

@@ -723,7 +723,8 @@ endtask
 // A read T of line N picks V as its victim while posted writes P1 to N and P2 to V of one source
 // and stream wait in order: P2 for P1, P1 behind T, T for its eviction, and the eviction is chained
 // behind P2. The eviction is held back until P2 is allocated. With +EV_LATE=1 it is handed over only after P2 has written V invalid, so it
-// is released at its allocation rather than by the update.
+// is released at its allocation rather than by the update. With +BCAST=1 the home switches to
+// broadcast mode after T's lookup, so P2 writes no filter entry and the mode releases the eviction.
 task automatic test_posted_evict();
   lline_t victim;
   lline_t line_n;
@@ -732,12 +733,14 @@ task automatic test_posted_evict();
   int write_2;
   int eviction;
   int ev_late;
+  int bcast;
   longint since;
   longint ev0;
   longint early0;
   longint write_1_done;
   longint write_2_pull;
   if (!$value$plusargs("EV_LATE=%d", ev_late)) ev_late = 0;
+  if (!$value$plusargs("BCAST=%d", bcast)) bcast = 0;
   rcfg_mode <= MODE_DIRECTED;
   @(posedge clk);
 
@@ -759,6 +762,14 @@ task automatic test_posted_evict();
   issue(2, REQ_NC_WRITE, line_n, DEC_OK, 1'b1);
   wait_entry(write_1, line_n, 1'b0, REQ_NC_WRITE, since, "posted write P1");
   if (write_1 < 0) return;
+  if (bcast != 0) begin
+    for (int n = 0; (n < 200) && (bie_q.size() == 0); n++) @(negedge clk);
+    if (bie_q.size() == 0) tb_error("T's lookup chose no victim");
+    rcfg_mode <= MODE_BROADCAST;
+    // entries that have not looked up yet issue in broadcast mode
+    for (int t = 0; t < TRK_N; t++) if (ent[t].live && !ent[t].looked_up) ent[t].mode = MODE_BROADCAST;
+    @(posedge clk);
+  end
   since = alloc_seq;
   issue(2, REQ_NC_WRITE, victim, DEC_OK, 1'b1);
   wait_entry(write_2, victim, 1'b0, REQ_NC_WRITE, since, "posted write P2");

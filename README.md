@@ -108,10 +108,8 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - Socket removal (`CMD_REMOVE_SOCKET` is refused) and the performance
   counters are not built.
 - The posted-write order is checked by the tracker unit tests and a bound
-  checker. Top-level tests of it, with the reference model, are not yet
-  written, and the change from directed to broadcast mode with an eviction
-  chained behind a held posted write (design review R23) has no directed
-  test.
+  checker at the tracker's ports. Top-level tests of it with the reference
+  model are not yet written.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
   are waived with their reasons in the table, and M08 survives (it changes
