@@ -8,7 +8,8 @@ first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, rows R20 and R21 on the two-port probe
 filter and the early release of evictions, and rows R22 to R25 while the
-posted-write order and the epoch fence were designed.
+posted-write order and the epoch fence were designed, and R26 by the tests
+of the protocol model's cases.
 
 .. list-table::
    :header-rows: 1
@@ -253,3 +254,13 @@ posted-write order and the epoch fence were designed.
        epoch's writes.
      - ``epoch_switch``, ``trk_posted_random_1`` and ``trk_posted_random_3``
        (epoch flips with the posted-write checker)
+   * - R26
+     - With one eviction entry, as the protocol model has it, the tracker
+       offered a victim only while two eviction entries were free. No victim
+       was ever accepted, and a read that missed in a full set after an
+       eviction had been released early replayed for ever.
+     - medium
+     - The tracker offers victims while one eviction entry is free. The
+       back-invalidation engine already counts every accepted victim against
+       the pool, so each one still finds an entry.
+     - ``model_finished_eviction`` (built with one eviction entry)

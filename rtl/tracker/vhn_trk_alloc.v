@@ -212,7 +212,6 @@ module vhn_trk_alloc #(
   reg [TRK_WB_N-1:0] wb_free_q;
   reg [TRK_EV_N-1:0] ev_free_q;
   reg ev_any_q;
-  reg ev_two_q;
   reg [HTAG_W-1:0] gen_free_tid_q;
   reg [HTAG_W-1:0] wb_free_tid_q;
   reg [HTAG_W-1:0] ev_free_tid_q;
@@ -237,7 +236,6 @@ module vhn_trk_alloc #(
   wire [GEN_N-1:0] gen_first = gen_cand & (~gen_cand + 1'b1);
   wire [TRK_WB_N-1:0] wb_first = wb_cand & (~wb_cand + 1'b1);
   wire [TRK_EV_N-1:0] ev_first = ev_cand & (~ev_cand + 1'b1);
-  wire [TRK_EV_N-1:0] ev_rest = ev_cand & ~ev_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,7 +243,6 @@ module vhn_trk_alloc #(
       wb_free_q <= {TRK_WB_N{1'b0}};
       ev_free_q <= {TRK_EV_N{1'b0}};
       ev_any_q <= 1'b0;
-      ev_two_q <= 1'b0;
       gen_free_tid_q <= {HTAG_W{1'b0}};
       wb_free_tid_q <= {HTAG_W{1'b0}};
       ev_free_tid_q <= {HTAG_W{1'b0}};
@@ -254,7 +251,6 @@ module vhn_trk_alloc #(
       wb_free_q <= wb_first;
       ev_free_q <= ev_first;
       ev_any_q <= (ev_cand != {TRK_EV_N{1'b0}});
-      ev_two_q <= (ev_rest != {TRK_EV_N{1'b0}});
       gen_free_tid_q <= encode({{(TRK_N - GEN_N) {1'b0}}, gen_first});
       wb_free_tid_q <= encode({{TRK_EV_N{1'b0}}, wb_first, {GEN_N{1'b0}}});
       ev_free_tid_q <= encode({ev_first, {(GEN_N + TRK_WB_N) {1'b0}}});
@@ -263,7 +259,9 @@ module vhn_trk_alloc #(
 
   assign trk_ev_ready = ev_any_q;
   assign trk_ev_tid = ev_free_tid_q;
-  assign trk_ev_ok = ev_two_q;
+  // every victim that the filter accepts is counted against the pool by the back-invalidation
+  // engine, so one free entry is enough
+  assign trk_ev_ok = ev_any_q;
 
   // line match against the table and against this cycle's allocations
   wire s3_linked = linked_req(

@@ -610,8 +610,8 @@ task automatic test_evict_pool_hang();
     if (read[i] < 0) return;
   end
 
-  // trk_ev_ok falls while one eviction entry is still free, so the misses are sent from four
-  // ports at once and every victim is chosen before it falls
+  // the misses are sent from four ports at once, so that every victim is chosen before the last
+  // eviction entry is taken and trk_ev_ok falls
   since = alloc_seq;
   for (int i = 0; i < TRK_EV_N; i++) issue(4 + i % 4, REQ_RD_SHARED, reader[i]);
   for (int i = 0; i < TRK_EV_N; i++) begin
