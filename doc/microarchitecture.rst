@@ -242,8 +242,9 @@ entries. It sees each allocation in cycle 4, each performed write
 (``mem_wr_done``), each write response by write-buffer line, and the
 retirements of the previous cycle, and it gives every entry a hold
 (``ord_hold``) and a write-response wait (``ord_resp_wait``). Its state is
-built at allocation and cleared by decoded indices, so no cycle searches the
-entries.
+built at allocation and cleared by decoded indices. The only compare across
+the entries is the stream-tail match in the allocation cycle, a 7-bit compare
+per entry beside the line match.
 
 A posted write is counted from its allocation until its retirement, and is
 unperformed until ``mem_wr_done`` names it. A posted write that retires

@@ -167,32 +167,36 @@ module vhn_trk_order #(
   wire [EVENT_N-1:0] end_event = event_in & event_posted & event_unperformed;
   wire [1:0] retire_event = rel_valid & event_posted[2:1];
 
+  // the same, decoded per entry from its own bits to keep the event select off these paths
+  reg [TRK_N-1:0] named;
   reg [TRK_N-1:0] ended;
   reg [TRK_N-1:0] retired;
   always @(*) begin
     for (i = 0; i < TRK_N; i = i + 1) begin
-      ended[i]   = 1'b0;
+      named[i]   = 1'b0;
       retired[i] = 1'b0;
       for (j = 0; j < EVENT_N; j = j + 1) begin
-        if (end_event[j] && (event_tid[j] == i[HTAG_W-1:0])) begin
-          ended[i] = 1'b1;
+        if (event_in[j] && (event_tid[j] == i[HTAG_W-1:0])) begin
+          named[i] = 1'b1;
         end
       end
       for (j = 1; j < EVENT_N; j = j + 1) begin
-        if (retire_event[j-1] && (event_tid[j] == i[HTAG_W-1:0])) begin
-          retired[i] = 1'b1;
+        if (event_in[j] && (event_tid[j] == i[HTAG_W-1:0])) begin
+          retired[i] = posted_q[i];
         end
       end
+      ended[i] = named[i] && posted_q[i] && unperformed_q[i];
     end
   end
 
-  // the stream predecessor of a waiting write has left the order
+  // The stream predecessor of a waiting write has left the order. Its index is not reused while
+  // the write waits, so any event that names it is its performance or its retirement.
   reg [TRK_N-1:0] stream_pred_done;
   always @(*) begin
     for (i = 0; i < TRK_N; i = i + 1) begin
       stream_pred_done[i] = 1'b0;
       for (j = 0; j < EVENT_N; j = j + 1) begin
-        if (end_event[j] && (event_tid[j] == stream_pred_q[i])) begin
+        if (event_in[j] && (event_tid[j] == stream_pred_q[i])) begin
           stream_pred_done[i] = 1'b1;
         end
       end
