@@ -58,7 +58,9 @@ Properties and results
 ----------------------
 
 Run times are the wall-clock times of one ``make formal`` with all nine jobs
-in parallel on a shared machine with eight cores. The cover jobs took 15 s
+in parallel on a shared machine with eight cores. The tracker jobs were
+last run with the order unit in place, on the same machine under a load
+of 40 to 60 runnable processes, and their limit is 1,200 s. The cover jobs took 15 s
 (egress), 252 s (ingress, most of it spent writing the traces), 68 s
 (tracker) and 65 s (tracker hand-off).
 
@@ -109,8 +111,8 @@ in parallel on a shared machine with eight cores. The cover jobs took 15 s
    * - T1
      - At most one entry of a line is the head (linked and not chained).
      - ``a_one_head``
-     - bounded: 11 cycles from reset at ``TRK_N`` 8, 153 s, and
-       16 cycles at ``TRK_N`` 4, 182 s
+     - bounded: 11 cycles from reset at ``TRK_N`` 8, 350 s, and
+       16 cycles at ``TRK_N`` 4, 449 s
    * - T2
      - The head is the oldest linked entry of its line, so chained requests
        become head in allocation order. An eviction allocated in the same
@@ -128,7 +130,7 @@ in parallel on a shared machine with eight cores. The cover jobs took 15 s
        ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
        the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
-     - bounded: 16 cycles from reset at ``TRK_N`` 4, 238 s
+     - bounded: 16 cycles from reset at ``TRK_N`` 4, 550 s
 
 The harness of the egress also proves two facts about its own link model,
 that the link's free space, buffered flits and granted credits add up to its

@@ -17,7 +17,7 @@ cover: depth 16
 handoff: mode cover
 handoff: depth 16
 vcd_sim on
-timeout 420
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -87,6 +87,7 @@ and 16 write-buffer lines. Everything else is as shipped.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not measured: the way-disable sweep is not built | none |
 | timing at 400 MHz, full size | 419,694 cells and 80,194 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 20 ps to spare (RTL of an earlier revision; not laid out at full size) | `make synth` |
+| posted-write order unit alone at full size, 2,500 ps at the slow corner | 52,210 cells and 8,705 registers; the synthesis layout estimate meets 2,500 ps with 30 ps to spare (the full design has not been synthesized with it) | `make synth TOP=vhn_trk_order` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
 | routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
 
