@@ -579,7 +579,9 @@ The buffer holds no line back to combine it with later writes. A filled
 line is sent as soon as the AW and W queues and its bank allow, unless an
 older write of its address is on AXI, in which case it is sent after that
 write's B response. A flush therefore never waits on a parked line, and the
-lines it waits for are forced out by the normal send order.
+lines it waits for are forced out by the normal send order. The bound
+checker of the buffer asserts that such a line is sent within 256 cycles in
+which the AXI write queues have room.
 
 The tracker learns when a posted write has reached memory from three
 reports, each a cycle after the event:

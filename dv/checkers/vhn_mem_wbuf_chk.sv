@@ -25,7 +25,8 @@ module vhn_mem_wbuf_chk #(
     rsv_oh,
     b_oh,
     superseded,
-    wait_on
+    wait_on,
+    w_room
 );
 
   localparam int BANKS = 4;
@@ -55,6 +56,7 @@ module vhn_mem_wbuf_chk #(
   input logic [WB_LINES-1:0] b_oh;
   input logic [WB_LINES-1:0] superseded;
   input logic [WB_LINES-1:0] wait_on;
+  input logic w_room;
 
   wire [WB_LINES-1:0] free = ~(rsv_q | filled_q | sent_q);
   wire [BANKS-1:0] send_bank_oh = send_go ? send_bank_grant : '0;
@@ -114,6 +116,27 @@ module vhn_mem_wbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aio_match));
   a_merge_has_reservation :
   assert property (@(posedge clk) disable iff (!rst_n) aio_valid |-> aio_match != '0);
+
+  // No line is parked: a filled line that no older copy blocks is sent within a bound of cycles
+  // in which the AXI write queues have room, so a flush never waits on the buffer itself.
+  localparam int PARK_LIMIT = 256;
+  int park_q[WB_LINES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WB_LINES; i++) park_q[i] <= 0;
+    end else begin
+      for (int i = 0; i < WB_LINES; i++) begin
+        if (!filled_q[i] || blocked_q[i] || send_oh[i]) park_q[i] <= 0;
+        else if (w_room) park_q[i] <= park_q[i] + 1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < WB_LINES; g++) begin : g_park
+    a_not_parked :
+    assert property (@(posedge clk) disable iff (!rst_n) park_q[g] < PARK_LIMIT);
+  end
 
   wire unused_chk = ^{rsv_valid, aio_ready};
 
