@@ -111,8 +111,8 @@ of 40 to 60 runnable processes, and their limit is 1,200 s. The cover jobs took 
    * - T1
      - At most one entry of a line is the head (linked and not chained).
      - ``a_one_head``
-     - bounded: 11 cycles from reset at ``TRK_N`` 8, 350 s, and
-       16 cycles at ``TRK_N`` 4, 449 s
+     - bounded: 11 cycles from reset at ``TRK_N`` 8, 479 s, and
+       16 cycles at ``TRK_N`` 4, 664 s
    * - T2
      - The head is the oldest linked entry of its line, so chained requests
        become head in allocation order. An eviction allocated in the same
@@ -130,7 +130,7 @@ of 40 to 60 runnable processes, and their limit is 1,200 s. The cover jobs took 
        ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
        the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
-     - bounded: 16 cycles from reset at ``TRK_N`` 4, 550 s
+     - bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s
 
 The harness of the egress also proves two facts about its own link model,
 that the link's free space, buffered flits and granted credits add up to its
