@@ -754,6 +754,9 @@ resource. "Free" means that either order may be seen and both are correct.
      - Free, from one source or from several. The later request may be
        served before the posted write is performed. On one line the two are
        served in arrival order like any two requests.
+   * - two fences or flushes of one source
+     - Each is answered once its own condition holds. The order of the two
+       ``RSP_DONE`` is free.
    * - posted writes, fences and flushes of different sources
      - Free. A fence or flush orders only the writes of its own source.
    * - a request and an epoch switch

@@ -283,21 +283,22 @@ the write at allocation, and it is not counted.
    * - epoch counts, per source and epoch
      - Unperformed posted writes by decode epoch. A write of the current
        epoch waits while its source has unperformed writes of the other one.
-       ``trk_flip_ok`` is high when no source has any.
+       ``trk_flip_ok`` is high when no source has unperformed writes of the
+       epoch before the current one.
    * - buffer line, per write
      - Taken from ``mem_wr_done_line``, moved with ``mem_wr_done_from`` when
        a newer write of the same line replaces an unsent buffer line, and
        matched against ``mem_wr_resp_line``.
 
 A posted write may pull its data when none of ``stream_wait``,
-``fence_wait`` and the epoch wait is set. A ``FENCE`` is answered when it is done, which is when every
-earlier posted write of its source has been performed. A ``FLUSH`` is
-answered when it is done, which is when every earlier posted write of its
-source has retired, and a posted write retires only after its write
-response. A flush holds no later write, so a write sent after the flush may
-be performed, and even reach memory, first. A flip of the epoch holds every
-source's later posted writes, relaxed ones included, until its earlier ones
-are performed. The epoch bit cannot tell a third epoch from the first, so the
+``fence_wait`` and the epoch wait is set. A ``FENCE`` is answered when it is
+done, which is when every earlier posted write of its source has been
+performed. A ``FLUSH`` is answered when it is done, which is when every
+earlier posted write of its source has retired, and a posted write retires
+only after its write response. A flush holds no later write, so a write sent
+after the flush may be performed, and even reach memory, first. A flip of the
+epoch holds the later posted writes of every source, relaxed ones included,
+until the earlier ones of the same source are performed. The epoch bit cannot tell a third epoch from the first, so the
 reconfiguration controller flips only while ``trk_flip_ok`` is high.
 
 Every wait names an older write or barrier of the same source, and older
