@@ -77,7 +77,10 @@ of the protocol model's cases.
      - The home switches to broadcast at once (a warm-up ends in broadcast)
        and returns to directed mode only through warm-up. Logged as fatal,
        sync flood if enabled.
-     - ``pf_ecc`` covers detection in the probe filter; the switch to broadcast is not covered, because a double-bit error cannot be injected at the top-level ports
+     - ``pf_ecc`` (detection in the probe filter), ``pf_double_error_directed``
+       and ``pf_double_error_warmup`` (two tag bits of a live entry flipped in
+       the filter's RAM model, then the switch to broadcast, the error log
+       and reads of the lost line)
    * - R8
      - A socket's link goes down during warm-up before it answers flush done.
        Its answer is counted and the home enters directed mode while that
@@ -108,7 +111,9 @@ of the protocol model's cases.
      - medium
      - 64 lines in 4 single-port banks, with new lines steered away from busy
        banks.
-     - not yet covered by a committed test
+     - ``writeback_stream``, which fails: the tracker sends one response
+       per cycle and each write-back needs a pull and a done, so the stream
+       moves 0.50 lines per cycle in ``make perf``
    * - R12
      - An epoch switch that drains the tracker stops acceptance for over 100
        cycles, and a request decoded under the old epoch can still be
@@ -117,7 +122,7 @@ of the protocol model's cases.
      - The arbiter is held only until the decode stages are empty. Entries
        keep their decode epoch, and the flip acts as a fence on every
        source's posted writes.
-     - ``epoch_switch`` (order and acceptance gap)
+     - ``epoch_switch`` (acceptance gap), ``epoch_fence`` and ``epoch_move`` (order with the reference model)
    * - R13
      - Warm-up is accepted with every way disabled, after which every miss
        replays its lookup forever.
@@ -137,7 +142,7 @@ of the protocol model's cases.
        its order wait, and only its pull and write wait. An eviction is
        released as soon as a transaction ahead of it writes the victim's
        entry invalid, and then completes without probing.
-     - ``trk_evict_pool_hang``, ``one_way`` (random traffic with one enabled way), ``trk_posted_evict`` and ``trk_posted_evict_late`` (the posted-write route, with the eviction chained before and after P2's update)
+     - ``trk_evict_pool_hang``, ``one_way`` (random traffic with one enabled way), ``order_evict_deadlock``, ``trk_posted_evict`` and ``trk_posted_evict_late`` (the posted-write route, with the eviction chained before and after P2's update)
    * - R15
      - Broadcast mode. A holds X modified with v1, B reads it shared, so A is
        O with v1 and memory has v0. A upgrades, the home reads memory and

@@ -237,7 +237,11 @@ module tb #(
       .pslverr(pslverr)
   );
 
-  vhn_global_chk chk (.clk(clk));
+  vhn_global_chk #(
+      .PF_SETS(PF_SETS)
+  ) chk (
+      .clk(clk)
+  );
 
   string test_name;
   longint watchdog_limit;
@@ -313,7 +317,9 @@ module tb #(
     apb.write_ok(copy + AMAP_RANGE_LIMIT_OFS, 32'(limit_block));
     apb.write_ok(copy + AMAP_RANGE_LOCAL_OFS, 32'(local_block));
     apb.write_ok(copy + AMAP_RANGE_CTRL_OFS, 32'h1);
+    order_epoch_begin();
     expect_command(CMD_EPOCH_SWITCH, 16'd0);
+    order_epoch_end();
     apb.read_ok(REG_STATUS, st);
     if (st[STATUS_EPOCH_BIT] != (copy == REG_AMAP1_BASE))
       tb_error("STATUS.EPOCH did not flip on the epoch switch");
@@ -438,25 +444,42 @@ module tb #(
   endfunction
 
   // wait until the sockets have finished their commands and their requests have retired
+  // the wait runs in a process of its own and the task only hands it over, because a compiler that
+  // inlines every task call would otherwise copy this body into each of the many call sites
+  logic [NUM_PORTS-1:0] ports_wait_mask;
+  int ports_wait_limit;
+  int unsigned ports_wait_asked = 0;
+  int unsigned ports_wait_done = 0;
+
   task automatic wait_ports(logic [NUM_PORTS-1:0] mask, int limit = 50000);
-    longint start;
-    start = cycle;
-    @(posedge clk);
-    @(posedge clk);
-    while (!all_idle(mask) && cycle - start < limit) @(posedge clk);
-    if (!all_idle(mask)) begin
-      tb_error($sformatf("sockets still busy after %0d cycles", limit));
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        int keys[$];
-        outst_keys(p, keys);
-        foreach (keys[k])
-          $display("  port %0d rtag %0d %s line %h issued at %0d pulled %0d wrote %0d", p, keys[k],
-                   req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, outst[p][keys[k]].issued,
-                   outst[p][keys[k]].pulled, outst[p][keys[k]].wrote);
-      end
-    end
-    repeat (4) @(posedge clk);
+    ports_wait_mask = mask;
+    ports_wait_limit = limit;
+    ports_wait_asked++;
+    wait (ports_wait_done == ports_wait_asked);
   endtask
+
+  initial
+    forever begin
+      longint start;
+      wait (ports_wait_done != ports_wait_asked);
+      start = cycle;
+      @(posedge clk);
+      @(posedge clk);
+      while (!all_idle(ports_wait_mask) && cycle - start < ports_wait_limit) @(posedge clk);
+      if (!all_idle(ports_wait_mask)) begin
+        tb_error($sformatf("sockets still busy after %0d cycles", ports_wait_limit));
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          int keys[$];
+          outst_keys(p, keys);
+          foreach (keys[k])
+            $display("  port %0d rtag %0d %s line %h issued at %0d pulled %0d wrote %0d", p, keys[k],
+                     req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, outst[p][keys[k]].issued,
+                     outst[p][keys[k]].pulled, outst[p][keys[k]].wrote);
+        end
+      end
+      repeat (4) @(posedge clk);
+      ports_wait_done = ports_wait_asked;
+    end
 
   task automatic wait_idle(int limit = 50000);
     wait_ports(idle_mask, limit);
@@ -490,6 +513,12 @@ module tb #(
     final_check();
     $display("%0d requests, %0d probes, %0d responses, %0d reads checked, %0d AXI reads, %0d AXI writes",
              stat_req_in, stat_prb_out, stat_rsp_out, stat_reads_checked, stat_ar, stat_aw);
+    if (order_checks)
+      $display("%0d posted-write pulls and %0d fence or flush answers checked for order", stat_order_pulls,
+               stat_order_done);
+    else $display("posted-write order not checked in this test");
+    $display("%0d probe-filter inclusion checks of holders in %0d directed-mode sweeps", chk.inclusion_checked,
+             chk.inclusion_sweeps);
     if (errors == 0) $display("PASS %s", test_name);
     else begin
       $display("FAIL %s: %0d errors", test_name, errors);
@@ -510,6 +539,7 @@ module tb #(
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 0;
     if (!$value$plusargs("TRACE=%h", trace_line)) trace_line = -1;
+    void'($value$plusargs("ORDER_CHECKS=%d", order_checks));
     $display("test %s seed %0d TRK_N %0d PF_SETS %0d WB_LINES %0d", test_name, seed, TRK_N, PF_SETS,
              WB_LINES);
     for (int p = 0; p < NUM_PORTS; p++) port_active[p] = 1;

@@ -113,6 +113,7 @@ module vhn_tracker #(
     trk_err_valid,
     trk_err_code,
     trk_err_addr,
+    trk_prb_bcast,
     rcfg_epoch,
     mem_wr_done_line,
     mem_wr_done_moved,
@@ -263,6 +264,9 @@ module vhn_tracker #(
   output wire trk_err_valid;
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
+
+  // the picked probe job goes to every enabled socket, for the performance counters
+  output wire trk_prb_bcast;
 
   // posted-write order: write-buffer lines of performed writes, write responses, epoch flips
   localparam integer WB_LINE_W = $clog2(WB_LINES);
@@ -1247,5 +1251,8 @@ module vhn_tracker #(
   assign trk_err_valid = err_valid_q;
   assign trk_err_code  = err_code_q;
   assign trk_err_addr  = err_addr_q;
+
+  // probe class
+  assign trk_prb_bcast = |(prb_grant & ent_bcast);
 
 endmodule

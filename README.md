@@ -53,11 +53,11 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
 - APB registers, command interface with refusals, error log, interrupt and
-  sync-flood request.
+  sync-flood request, 21 performance counters of 48 bits with freeze, clear
+  and a tear-free read of both halves.
 
 Not built yet: way disable in directed mode (the sweep), socket removal and
-link-down termination, timeouts and poisoning of a lost socket's lines,
-performance counters.
+link-down termination, timeouts and poisoning of a lost socket's lines.
 
 ## Building and testing
 
@@ -106,15 +106,16 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   cycles) is therefore not measured. A review of the two-port probe filter
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
-- Socket removal (`CMD_REMOVE_SOCKET` is refused) and the performance
-  counters are not built.
-- The posted-write order is checked by the tracker unit tests and a bound
-  checker at the tracker's ports. Top-level tests of it with the reference
-  model are not yet written.
+- Socket removal (`CMD_REMOVE_SOCKET` is refused) is not built.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
-  their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
-  are waived with their reasons in the table, and M08 survives (it changes
+  their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
+  is waived with its reason in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
+- The performance counters are checked by the `apb` test (one load in
+  broadcast mode, freeze, clear, and a carry between the two halves of a
+  preset counter) and by a bound checker that recounts every counter from its
+  event signals in every test. No top-level test yet compares every counter
+  with the testbench's own count of the events.
 - Line and branch coverage is not measured: the testbench's Verilator build
   generates its C++ but did not compile to a binary in the time tried.
 - The routed netlist is not proved equal to the RTL: the equivalence check
@@ -123,8 +124,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
   input delay against the clock-tree spread. The port delays must be agreed
   with the neighbouring blocks.
-- Each ingress response buffer is 8 by 576 bits, just over the 4,096-bit limit
-  for flops, so it takes three RAM macros per port in layout.
 - A response that carries data for a tracker index that does not expect it
   still writes that index's data slot, because the ingress cannot see which
   answers the tracker expects. The header is dropped and logged.
