@@ -41,7 +41,10 @@ harness                       unit       sizes                             envir
                                          four values                       only to an entry whose state waits for it: lookup
                                                                            result, probe completion, update done, read data,
                                                                            write done, merge done, eviction release,
-                                                                           ``RSP_COMP_ACK`` and ``RSP_WR_DATA``. Mode, socket
+                                                                           write response, ``RSP_COMP_ACK`` and
+                                                                           ``RSP_WR_DATA``. A write response names the buffer
+                                                                           line of a performed posted write, which is the low
+                                                                           bits of its tracker index. Mode, epoch, socket
                                                                            enables, evictions and every ready are free.
 ============================  =========  ================================  =====================================================
 
@@ -55,7 +58,9 @@ Properties and results
 ----------------------
 
 Run times are the wall-clock times of one ``make formal`` with all nine jobs
-in parallel on a shared machine with eight cores. The cover jobs took 15 s
+in parallel on a shared machine with eight cores. The tracker jobs were
+last run with the order unit in place, on the same machine under a load
+of 40 to 60 runnable processes, and their limit is 1,200 s. The cover jobs took 15 s
 (egress), 252 s (ingress, most of it spent writing the traces), 68 s
 (tracker) and 65 s (tracker hand-off). The ingress jobs were run again alone
 after the RSP buffer was rebuilt from flops. They took 33 s (prove) and 101 s
@@ -112,8 +117,8 @@ after the RSP buffer was rebuilt from flops. They took 33 s (prove) and 101 s
    * - T1
      - At most one entry of a line is the head (linked and not chained).
      - ``a_one_head``
-     - bounded: 11 cycles from reset at ``TRK_N`` 8, 153 s, and
-       16 cycles at ``TRK_N`` 4, 182 s
+     - bounded: 11 cycles from reset at ``TRK_N`` 8, 479 s, and
+       16 cycles at ``TRK_N`` 4, 664 s
    * - T2
      - The head is the oldest linked entry of its line, so chained requests
        become head in allocation order. An eviction allocated in the same
@@ -128,9 +133,10 @@ after the RSP buffer was rebuilt from flops. They took 33 s (prove) and 101 s
      - bounded with T1
    * - T4
      - With the bounded environment, no entry stays more than
-       ``TRK_N`` + 4 = 8 cycles in one state other than idle and chained.
+       ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
+       the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
-     - bounded: 16 cycles from reset at ``TRK_N`` 4, 238 s
+     - bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s
 
 The harness of the egress also proves two facts about its own link model,
 that the link's free space, buffered flits and granted credits add up to its
@@ -156,13 +162,18 @@ unless a read is outstanding (tracker progress, caught at cycle 15).
 Bound on retirement
 -------------------
 
-An entry passes each of its 17 working states at most once, because only a
-lookup replay takes it back to an earlier state. With the dwell bound of T4
-a head therefore retires within 17 × 8 = 136 cycles at ``TRK_N`` 4. A
-chained entry becomes head two cycles after its predecessor retires or hands
-its line on, so every entry retires within ``TRK_N`` × 138 cycles of its
-allocation. This bound is derived from T4 and the state graph. It is not
-itself proved, and T4 holds only to the depth given above.
+An entry passes each of its 18 working states at most once, because only a
+lookup replay takes it back to an earlier state. T4 bounds 17 of them. The
+order wait is bounded instead by the older posted writes and barriers of the
+same source that it waits for, as a chained entry is bounded by its
+predecessor. With the dwell bound of T4 a head that does not wait for its
+order therefore retires within 17 × 8 = 136 cycles at ``TRK_N`` 4. A chained
+entry becomes head two cycles after its predecessor retires or hands its
+line on, and a held posted write or barrier leaves the order wait a few
+cycles after the last write it waits for is performed or retires, so every
+entry retires within ``TRK_N`` × 138 cycles of its allocation plus a few
+cycles per older entry. This bound is derived from T4 and the state graph.
+It is not itself proved, and T4 holds only to the depth given above.
 
 
 What is not proved
@@ -176,9 +187,10 @@ What is not proved
   A replay waits for reservations held by other lines, which the harness
   does not model. Depth 16 reaches only the states that an entry enters in
   its first few cycles.
-* Posted-write, flush and fence ordering, the epoch fence, data values and
-  the probe-filter contents are not covered. The socket protocol is
-  model-checked separately.
+* Posted-write, flush and fence ordering and the epoch fence are checked in
+  simulation by the bound checker ``vhn_trk_posted_chk``, not proved. Data
+  values and the probe-filter contents are not covered. The socket protocol
+  is model-checked separately.
 * The tracker runs at reduced sizes only. The ingress and egress run at their
   shipped port counts and buffer depths, which are localparams of
   ``vhn_msg.vh``.

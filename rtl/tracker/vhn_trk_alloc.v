@@ -50,7 +50,8 @@ module vhn_trk_alloc #(
     ev_lline,
     ev_sline,
     ev_way,
-    ev_noprobe
+    ev_noprobe,
+    ev_match
 );
 
   // each module uses only part of the shared definitions
@@ -131,6 +132,9 @@ module vhn_trk_alloc #(
   output reg [PF_WAY_W-1:0] ev_way;
   output reg ev_noprobe;
 
+  // entries on the eviction's line at its handshake
+  output wire [TRK_N-1:0] ev_match;
+
   function automatic [HTAG_W-1:0] encode;
     input [TRK_N-1:0] vec;
     integer k;
@@ -208,7 +212,6 @@ module vhn_trk_alloc #(
   reg [TRK_WB_N-1:0] wb_free_q;
   reg [TRK_EV_N-1:0] ev_free_q;
   reg ev_any_q;
-  reg ev_two_q;
   reg [HTAG_W-1:0] gen_free_tid_q;
   reg [HTAG_W-1:0] wb_free_tid_q;
   reg [HTAG_W-1:0] ev_free_tid_q;
@@ -233,7 +236,6 @@ module vhn_trk_alloc #(
   wire [GEN_N-1:0] gen_first = gen_cand & (~gen_cand + 1'b1);
   wire [TRK_WB_N-1:0] wb_first = wb_cand & (~wb_cand + 1'b1);
   wire [TRK_EV_N-1:0] ev_first = ev_cand & (~ev_cand + 1'b1);
-  wire [TRK_EV_N-1:0] ev_rest = ev_cand & ~ev_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,7 +243,6 @@ module vhn_trk_alloc #(
       wb_free_q <= {TRK_WB_N{1'b0}};
       ev_free_q <= {TRK_EV_N{1'b0}};
       ev_any_q <= 1'b0;
-      ev_two_q <= 1'b0;
       gen_free_tid_q <= {HTAG_W{1'b0}};
       wb_free_tid_q <= {HTAG_W{1'b0}};
       ev_free_tid_q <= {HTAG_W{1'b0}};
@@ -250,7 +251,6 @@ module vhn_trk_alloc #(
       wb_free_q <= wb_first;
       ev_free_q <= ev_first;
       ev_any_q <= (ev_cand != {TRK_EV_N{1'b0}});
-      ev_two_q <= (ev_rest != {TRK_EV_N{1'b0}});
       gen_free_tid_q <= encode({{(TRK_N - GEN_N) {1'b0}}, gen_first});
       wb_free_tid_q <= encode({{TRK_EV_N{1'b0}}, wb_first, {GEN_N{1'b0}}});
       ev_free_tid_q <= encode({ev_first, {(GEN_N + TRK_WB_N) {1'b0}}});
@@ -259,7 +259,9 @@ module vhn_trk_alloc #(
 
   assign trk_ev_ready = ev_any_q;
   assign trk_ev_tid = ev_free_tid_q;
-  assign trk_ev_ok = ev_two_q;
+  // every victim that the filter accepts is counted against the pool by the back-invalidation
+  // engine, so one free entry is enough
+  assign trk_ev_ok = ev_any_q;
 
   // line match against the table and against this cycle's allocations
   wire s3_linked = linked_req(
@@ -305,6 +307,8 @@ module vhn_trk_alloc #(
   wire [TRK_N-1:0] req_pred = !(s4_valid_q && s4_linked_q) ? {TRK_N{1'b0}} :
       (req_behind_ev ? ev_vec : (req_match_q & tail_q & on_line));
   wire [TRK_N-1:0] ev_pred = ev_valid ? (ev_match_q & tail_q & on_line) : {TRK_N{1'b0}};
+
+  assign ev_match = ev_match_q;
 
   assign req_head = (req_pred == {TRK_N{1'b0}});
   assign ev_head  = (ev_pred == {TRK_N{1'b0}});

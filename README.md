@@ -36,7 +36,11 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Coherent reads (shared, exclusive, upgrade), write-backs with data pull and
   cancel, clean eviction notices, non-coherent reads and writes (full line and
   byte-masked partial), atomics (add, and, or, xor, swap, compare-and-swap on
-  4 or 8 bytes), flush and fence answered, on all eight ports.
+  4 or 8 bytes), on all eight ports.
+- Posted writes performed in arrival order per source and stream, relaxed
+  writes, fences that hold later posted writes of their source, flushes
+  answered after the write responses of the earlier posted writes, and the
+  epoch flip as a fence for every source.
 - Broadcast mode after reset, the warm-up flow to directed mode with
   flush-cache probes, directed probing from the probe filter, return to
   broadcast by command or on an uncorrectable probe-filter error.
@@ -52,8 +56,7 @@ The tools behind each make target are listed in `tools/README.rst`.
   sync-flood request, 21 performance counters of 48 bits with freeze, clear
   and a tear-free read of both halves.
 
-Not built yet: posted-write, flush and fence ordering beyond answering the
-request, way disable in directed mode (the sweep), socket removal and
+Not built yet: way disable in directed mode (the sweep), socket removal and
 link-down termination, timeouts and poisoning of a lost socket's lines.
 
 ## Building and testing
@@ -84,6 +87,7 @@ and 16 write-buffer lines. Everything else is as shipped.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not measured: the way-disable sweep is not built | none |
 | timing at 400 MHz, full size | 419,694 cells and 80,194 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 20 ps to spare (RTL of an earlier revision; not laid out at full size) | `make synth` |
+| posted-write order unit alone at full size, 2,500 ps at the slow corner | 52,210 cells and 8,705 registers; the synthesis layout estimate meets 2,500 ps with 30 ps to spare (the full design has not been synthesized with it) | `make synth TOP=vhn_trk_order` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
 | routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
 
@@ -102,10 +106,7 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   cycles) is therefore not measured. A review of the two-port probe filter
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
-- Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
-  fence ordering (FLUSH and FENCE are answered at once) and the epoch flip as
-  a fence are not built. Flush completion needs a write-response report from
-  the memory path, which has no port yet.
+- Socket removal (`CMD_REMOVE_SOCKET` is refused) is not built.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
   is waived with its reason in the table, and M08 survives (it changes
