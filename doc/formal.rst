@@ -57,9 +57,11 @@ Properties and results
 Run times are the wall-clock times of one ``make formal`` with all nine jobs
 in parallel on a shared machine with eight cores. The cover jobs took 15 s
 (egress), 252 s (ingress, most of it spent writing the traces), 68 s
-(tracker) and 65 s (tracker hand-off). The ingress jobs were run again alone
-after the RSP buffer was rebuilt from flops. They took 33 s (prove) and 101 s
-(cover).
+(tracker) and 65 s (tracker hand-off). After the RSP buffer was rebuilt from
+flops, the ingress jobs were run again on a machine loaded far beyond its
+cores. The proof took between 33 s and 116 s and the cover 328 s. In a full
+``make formal`` at that load the ingress cover and the tracker progress job
+passed the 420-second timeout, and both passed when run again two at a time.
 
 .. list-table::
    :header-rows: 1
