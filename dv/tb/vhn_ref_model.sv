@@ -324,6 +324,7 @@ package vhn_ref_pkg;
     caches[p].delete();
     wbbuf[p].delete();
     grant_window[p].delete();
+    order_forget(p);
     socket_enabled[p] = 0;
     socket_leaving[p] = 0;
   endfunction
