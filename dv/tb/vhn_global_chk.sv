@@ -170,9 +170,10 @@ module vhn_global_chk #(
       order_write_responded(aw_line[int'(tb.m_axi_bid)], aw_at[int'(tb.m_axi_bid)]);
   end
 
+  // a test that turns the sweeps off for speed still gets an inclusion check every 1,024 cycles
   always @(negedge clk) begin
     check_touched();
-    if (sweep_period > 0 && cycle % sweep_period == 0) inclusion_sweep();
+    if (cycle % (sweep_period > 0 ? sweep_period : 1024) == 0) inclusion_sweep();
   end
 
   always @(posedge clk) begin
