@@ -6,6 +6,7 @@ $(eval $(call add_test,order_random_directed_1,order_random,2,+MODE=directed,$(S
 $(eval $(call add_test,order_random_directed_2,order_random,3,+MODE=directed +LINES=16,$(SMALL)))
 $(eval $(call add_test,order_random_mixed_1,order_random,4,+MODE=mixed,$(SMALL)))
 $(eval $(call add_test,order_evict_deadlock,order_evict_deadlock,1,,-GPF_SETS=8 -GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=4 -GTRK_SWEEP_N=8 -GWB_LINES=16))
+$(eval $(call add_test,flush_alone,flush_alone,1,,$(SMALL)))
 $(eval $(call add_test,epoch_fence,epoch_fence,1,+WATCHDOG=120000,$(SMALL)))
 $(eval $(call add_test,epoch_move,epoch_move,1,,$(SMALL)))
 $(eval $(call add_test,removal_broadcast,removal_broadcast,1,,$(SMALL)))

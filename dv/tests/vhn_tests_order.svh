@@ -334,6 +334,29 @@ task automatic t_order_evict_deadlock();
   if (hits == 0) tb_error("no round built the case");
 endtask
 
+// a flush behind a lone posted write: the buffered line is forced out, so the flush is answered
+// within a bound even though no other write comes to push it
+task automatic t_flush_alone();
+  configure_map();
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1) enter_directed();
+    for (int i = 0; i < 16; i++) begin
+      longint start;
+      int p;
+      p = i % 4;
+      if (i % 2 == 1) op_wait(4 + p, OP_LOAD, L(400 + round * 32 + i));
+      post(p, L(400 + round * 32 + i), pattern(6000 + round * 100 + i), i % 3, i % 4 == 3);
+      do_op(p, OP_FLUSH, L(0));
+      start = cycle;
+      wait_quiet(1 << p, 2000);
+      if (cycle - start > 1000)
+        tb_error($sformatf("flush behind one posted write answered after %0d cycles", cycle - start));
+      if (tag_of(mem_read(sys_to_local(L(400 + round * 32 + i)))) != 6000 + round * 100 + i)
+        tb_error($sformatf("line %h not in memory when its flush was answered", L(400 + round * 32 + i)));
+    end
+  end
+endtask
+
 // cycles from the command write until STATUS.BUSY reads zero
 task automatic timed_epoch_switch(output longint took);
   longint start;
@@ -886,6 +909,7 @@ task automatic run_order_test(string name, output bit found);
     "order_posted": t_order_posted();
     "order_random": t_order_random();
     "order_evict_deadlock": t_order_evict_deadlock();
+    "flush_alone": t_flush_alone();
     "epoch_fence": t_epoch_fence();
     "epoch_move": t_epoch_move();
     "removal_broadcast": t_remove_broadcast();
