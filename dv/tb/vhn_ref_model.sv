@@ -298,7 +298,7 @@ package vhn_ref_pkg;
   endfunction
 
   function automatic bit inclusion_port(int p);
-    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p];
+    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p] && !link_discard[p];
   endfunction
 
   function automatic void grants_forget();
@@ -870,6 +870,8 @@ package vhn_ref_pkg;
     wbbuf[p].delete();
     outst[p].delete();
     pull_map[p].delete();
+    grant_window[p].delete();
+    order_forget(p);
     socket_enabled[p] = 0;
   endfunction
 
