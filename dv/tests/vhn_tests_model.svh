@@ -77,8 +77,7 @@ task automatic t_model_evict_replay();
   step(5, OP_LOAD, v);
 endtask
 
-// a miss on C takes the only eviction entry for A, which a write-back of A finishes early,
-// and the following read of A must find that entry free
+// a write-back of A finishes early the eviction that a miss on C started, then a read of A misses
 task automatic t_model_finished_eviction();
   lineaddr_t a;
   lineaddr_t b;
@@ -169,8 +168,7 @@ task automatic t_model_link_down_read_probe();
   if (!mem_poison.exists(sys_to_local(x))) tb_error("X not written to memory poisoned after the link went down");
 endtask
 
-// s0's dirty probe ack and flush done are held on its link when it goes down in warm-up, after a
-// read of its line was probed by broadcast; an old read on a held ack keeps the flush back until then
+// s0's link goes down in warm-up while its dirty ack to a broadcast-probed read is held on it
 task automatic t_model_link_down_warmup();
   lineaddr_t x;
   lineaddr_t y;
@@ -182,6 +180,7 @@ task automatic t_model_link_down_warmup();
   step(0, OP_LOAD, x);
   do_store(0, x, pattern(1));
   wait_ports(8'h01);
+  // an old read whose ack is held keeps the flush-cache probes back
   link_cfg[3].rsp_hold = 1;
   do_op(3, OP_LOAD, y);
   while (cache_state(3, y) == CST_I) @(posedge clk);
@@ -244,8 +243,7 @@ task automatic t_model_nc_read_exclusive();
   step(2, OP_LOAD, x);
 endtask
 
-// a lookup picks its victim from ways read before the posted write to A wrote A's way invalid;
-// the requests are spaced 0 to 7 cycles apart to move that update across the lookup
+// a posted write to A clears A's way while a miss on C reads the set, spaced 0 to 7 cycles apart
 task automatic t_model_stale_victim();
   model_one_way_directed();
   for (int gap = 0; gap < 8; gap++) begin
@@ -277,8 +275,7 @@ task automatic t_model_upgrade_dirty_owner();
   if (mem_read(sys_to_local(x)) !== line_init(sys_to_local(x))) tb_error("memory written by the upgrade");
 endtask
 
-// a read allocated before the warm-up clear completes, on a held ack, after a miss in warm-up
-// has reserved the only way
+// a read allocated before the warm-up clear completes after a warm-up miss reserved the only way
 task automatic t_model_warmup_old_update();
   lineaddr_t a;
   lineaddr_t b;
