@@ -44,14 +44,17 @@ always @(posedge clk) for (int p = 0; p < NUM_PORTS; p++) if (prb_out_valid[p]) 
 task automatic t_model_evict_posted_order();
   lineaddr_t n;
   lineaddr_t v;
+  int probes;
   model_one_way_directed();
   n = set_line(5, 1);
   v = set_line(5, 0);
   step_store(1, v, 1);
+  probes = probes_seen[1];
   do_op(2, OP_RD_SHARED, n);
   do_nc_write(3, n, pattern(2), '1, 1, 1, 0);
   do_nc_write(3, v, pattern(3), '1, 1, 1, 0);
   wait_idle();
+  if (probes_seen[1] != probes + 1) tb_error($sformatf("%0d probes to the holder of V, expected one", probes_seen[1] - probes));
   step(4, OP_LOAD, n);
   step(4, OP_LOAD, v);
 endtask
@@ -209,10 +212,12 @@ endtask
 // a host-bridge read, write and atomic of a line that the requesting socket itself holds modified
 task automatic t_model_nc_probe_requester();
   lineaddr_t x;
+  int probes;
   configure_map();
   enter_directed();
   x = L(12);
   step_store(2, x, 1);
+  probes = probes_seen[2];
   step(2, OP_NC_READ, x);
   step_store(2, x, 2);
   do_nc_write(2, x, pattern(3), 64'h0000_0000_ffff_0000, 0, 0);
@@ -220,6 +225,7 @@ task automatic t_model_nc_probe_requester();
   step_store(2, x, 4);
   do_atomic(2, addr_of(x) + 8, AOP_ADD, 1, 64'd5);
   wait_idle();
+  if (probes_seen[2] - probes != 3) tb_error($sformatf("%0d probes to the requester, expected one each for its read, write and atomic", probes_seen[2] - probes));
   step(3, OP_LOAD, x);
 endtask
 
