@@ -266,6 +266,27 @@ task automatic t_model_stale_victim();
   end
 endtask
 
+// the posted write to A clears A's way after a miss on C chose A, across a range of answer delays
+task automatic t_model_queued_eviction();
+  model_one_way_directed();
+  for (int round = 0; round < 24; round++) begin
+    lineaddr_t a;
+    lineaddr_t c;
+    a = set_line(40 + round, 0);
+    c = set_line(40 + round, 1);
+    step(1, OP_LOAD, a);
+    link_cfg[1].lat_min = 1 + round / 3;
+    link_cfg[1].lat_max = 1 + round / 3;
+    do_op(2, OP_RD_SHARED, c);
+    do_wait(3, 1 + round % 3);
+    do_nc_write(3, c, pattern(30 + round), '1, 1, 1, 0);
+    do_nc_write(3, a, pattern(60 + round), '1, 1, 1, 0);
+    wait_idle();
+    link_cfg[1].lat_min = 1;
+    link_cfg[1].lat_max = 1;
+  end
+endtask
+
 // an O owner upgrades in broadcast mode and must keep its own data against the memory data
 task automatic t_model_upgrade_dirty_owner();
   lineaddr_t x;
@@ -496,6 +517,7 @@ task automatic run_model_test(string name, output bit found);
     "model_nc_probe_requester": t_model_nc_probe_requester();
     "model_nc_read_exclusive": t_model_nc_read_exclusive();
     "model_stale_victim": t_model_stale_victim();
+    "model_queued_eviction": t_model_queued_eviction();
     "model_upgrade_dirty_owner": t_model_upgrade_dirty_owner();
     "model_warmup_old_update": t_model_warmup_old_update();
     "model_writeback_second_probe": t_model_writeback_second_probe();
