@@ -67,8 +67,9 @@ make lint test elab formal mutants
 through `bash .ci/run`, which runs each target in turn and ends with a line
 `N passed, N failed` over them. `make test` runs the top-level and unit tests on fixed seeds and prints
 one line per test and its own `N passed, N failed` line. Other targets:
-`make perf` (latency, throughput and probe-traffic measurements),
-`make model` (outside CI), `make synth`
+`make perf` (latency, throughput, write-back stream and probe-traffic
+measurements), `make coverage` (line and branch coverage of the RTL, outside
+CI), `make model` (outside CI), `make synth`
 (full-size synthesis at the slow corner) and `make pnr`.
 
 `make pnr` builds the reduced configuration that the open flow can take:
@@ -82,6 +83,8 @@ and 16 write-buffer lines. Everything else is as shipped.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
+| write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 0.50 lines per cycle (2,008 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
+| line and branch coverage of the RTL, at least 90% each | 91.0% of line points (514 of 565) and 90.7% of branch points (950 of 1,047), reduced build, merged from the 39 passing top-level runs (performance measurements and random-start runs not included) | `make coverage` |
 | 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not measured: the way-disable sweep is not built | none |
 | timing at 400 MHz, full size | 419,694 cells and 80,194 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 20 ps to spare (RTL of an earlier revision; not laid out at full size) | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
@@ -110,8 +113,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
   are waived with their reasons in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
-- Line and branch coverage is not measured: the testbench's Verilator build
-  generates its C++ but did not compile to a binary in the time tried.
+- `writeback_stream` fails: the tracker sends one response per cycle and each
+  write-back needs a pull and a done, so a stream of write-backs moves 0.50
+  lines per cycle against the one line per cycle of the write-bandwidth
+  budget.
 - The routed netlist is not proved equal to the RTL: the equivalence check
   gave no answer within its 3,000-second budget at the reduced size. It needs
   a unit-by-unit check with the hierarchy kept.
@@ -127,12 +132,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   unpoisoned, because the merge unit does not see the old line's status.
 - Only one unexpected response per cycle is logged by the tracker and by the
   probe engine; the others in that cycle are dropped without a count.
-- The double-bit ECC path is tested in the probe-filter unit test only: no
-  top-level test injects an error, because the filter's RAM is not reachable
-  from the ports.
-- Design review case R11 (write-back stream at one line per cycle against
-  60-cycle write responses) has no committed test.
 - The protocol model check (`make model`) is not finished: the protocol model
-  still reports an error or runs past five minutes, no document describes the
-  models yet, and the cases it found, written as step lists in
-  `dv/tests/cases/model_*.txt`, are not yet committed tests.
+  still reports an error or runs past five minutes, and no document describes
+  the models yet. The cases it found, written as step lists in
+  `dv/tests/cases/model_*.txt`, are top-level tests (`model_*`). Four of them
+  fail: the three link-down cases, because link-down termination is not
+  built, and `model_finished_eviction`, where with one eviction entry a read
+  that misses after a write-back finished the set's eviction early is never
+  answered.
