@@ -49,12 +49,12 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
 - APB registers, command interface with refusals, error log, interrupt and
-  sync-flood request.
+  sync-flood request, 21 performance counters of 48 bits with freeze, clear
+  and a tear-free read of both halves.
 
 Not built yet: posted-write, flush and fence ordering beyond answering the
 request, way disable in directed mode (the sweep), socket removal and
-link-down termination, timeouts and poisoning of a lost socket's lines,
-performance counters.
+link-down termination, timeouts and poisoning of a lost socket's lines.
 
 ## Building and testing
 
@@ -106,25 +106,28 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
 - Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
-  fence ordering (FLUSH and FENCE are answered at once), the epoch flip as a
-  fence, and the performance counters are not built. Flush completion needs a
-  write-response report from the memory path, which has no port yet.
+  fence ordering (FLUSH and FENCE are answered at once) and the epoch flip as
+  a fence are not built. Flush completion needs a write-response report from
+  the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
-  their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
-  are waived with their reasons in the table, and M08 survives (it changes
+  their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
+  is waived with its reason in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
 - `writeback_stream` fails: the tracker sends one response per cycle and each
   write-back needs a pull and a done, so a stream of write-backs moves 0.50
   lines per cycle against the one line per cycle of the write-bandwidth
   budget.
+- The performance counters are checked by the `apb` test (one load in
+  broadcast mode, freeze, clear, and a carry between the two halves of a
+  preset counter) and by a bound checker that recounts every counter from its
+  event signals in every test. No top-level test yet compares every counter
+  with the testbench's own count of the events.
 - The routed netlist is not proved equal to the RTL: the equivalence check
   gave no answer within its 3,000-second budget at the reduced size. It needs
   a unit-by-unit check with the hierarchy kept.
 - The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
   input delay against the clock-tree spread. The port delays must be agreed
   with the neighbouring blocks.
-- Each ingress response buffer is 8 by 576 bits, just over the 4,096-bit limit
-  for flops, so it takes three RAM macros per port in layout.
 - A response that carries data for a tracker index that does not expect it
   still writes that index's data slot, because the ingress cannot see which
   answers the tracker expects. The header is dropped and logged.
