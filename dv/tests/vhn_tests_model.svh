@@ -44,14 +44,17 @@ always @(posedge clk) for (int p = 0; p < NUM_PORTS; p++) if (prb_out_valid[p]) 
 task automatic t_model_evict_posted_order();
   lineaddr_t n;
   lineaddr_t v;
+  int probes;
   model_one_way_directed();
   n = set_line(5, 1);
   v = set_line(5, 0);
   step_store(1, v, 1);
+  probes = probes_seen[1];
   do_op(2, OP_RD_SHARED, n);
   do_nc_write(3, n, pattern(2), '1, 1, 1, 0);
   do_nc_write(3, v, pattern(3), '1, 1, 1, 0);
   wait_idle();
+  if (probes_seen[1] != probes + 1) tb_error($sformatf("%0d probes to the holder of V, expected one", probes_seen[1] - probes));
   step(4, OP_LOAD, n);
   step(4, OP_LOAD, v);
 endtask
@@ -77,8 +80,7 @@ task automatic t_model_evict_replay();
   step(5, OP_LOAD, v);
 endtask
 
-// a miss on C takes the only eviction entry for A, which a write-back of A finishes early,
-// and the following read of A must find that entry free
+// a write-back of A finishes early the eviction that a miss on C started, then a read of A misses
 task automatic t_model_finished_eviction();
   lineaddr_t a;
   lineaddr_t b;
@@ -169,8 +171,7 @@ task automatic t_model_link_down_read_probe();
   if (!mem_poison.exists(sys_to_local(x))) tb_error("X not written to memory poisoned after the link went down");
 endtask
 
-// s0's dirty probe ack and flush done are held on its link when it goes down in warm-up, after a
-// read of its line was probed by broadcast; an old read on a held ack keeps the flush back until then
+// s0's link goes down in warm-up while its dirty ack to a broadcast-probed read is held on it
 task automatic t_model_link_down_warmup();
   lineaddr_t x;
   lineaddr_t y;
@@ -182,6 +183,7 @@ task automatic t_model_link_down_warmup();
   step(0, OP_LOAD, x);
   do_store(0, x, pattern(1));
   wait_ports(8'h01);
+  // an old read whose ack is held keeps the flush-cache probes back
   link_cfg[3].rsp_hold = 1;
   do_op(3, OP_LOAD, y);
   while (cache_state(3, y) == CST_I) @(posedge clk);
@@ -210,10 +212,12 @@ endtask
 // a host-bridge read, write and atomic of a line that the requesting socket itself holds modified
 task automatic t_model_nc_probe_requester();
   lineaddr_t x;
+  int probes;
   configure_map();
   enter_directed();
   x = L(12);
   step_store(2, x, 1);
+  probes = probes_seen[2];
   step(2, OP_NC_READ, x);
   step_store(2, x, 2);
   do_nc_write(2, x, pattern(3), 64'h0000_0000_ffff_0000, 0, 0);
@@ -221,6 +225,7 @@ task automatic t_model_nc_probe_requester();
   step_store(2, x, 4);
   do_atomic(2, addr_of(x) + 8, AOP_ADD, 1, 64'd5);
   wait_idle();
+  if (probes_seen[2] - probes != 3) tb_error($sformatf("%0d probes to the requester, expected one each for its read, write and atomic", probes_seen[2] - probes));
   step(3, OP_LOAD, x);
 endtask
 
@@ -244,8 +249,7 @@ task automatic t_model_nc_read_exclusive();
   step(2, OP_LOAD, x);
 endtask
 
-// a lookup picks its victim from ways read before the posted write to A wrote A's way invalid;
-// the requests are spaced 0 to 7 cycles apart to move that update across the lookup
+// a posted write to A clears A's way while a miss on C reads the set, spaced 0 to 7 cycles apart
 task automatic t_model_stale_victim();
   model_one_way_directed();
   for (int gap = 0; gap < 8; gap++) begin
@@ -259,6 +263,27 @@ task automatic t_model_stale_victim();
     do_nc_write(3, c, pattern(10 + gap), '1, 1, 1, 0);
     do_nc_write(3, a, pattern(20 + gap), '1, 1, 1, 0);
     wait_idle();
+  end
+endtask
+
+// the posted write to A clears A's way after a miss on C chose A, across a range of answer delays
+task automatic t_model_queued_eviction();
+  model_one_way_directed();
+  for (int round = 0; round < 24; round++) begin
+    lineaddr_t a;
+    lineaddr_t c;
+    a = set_line(40 + round, 0);
+    c = set_line(40 + round, 1);
+    step(1, OP_LOAD, a);
+    link_cfg[1].lat_min = 1 + round / 3;
+    link_cfg[1].lat_max = 1 + round / 3;
+    do_op(2, OP_RD_SHARED, c);
+    do_wait(3, 1 + round % 3);
+    do_nc_write(3, c, pattern(30 + round), '1, 1, 1, 0);
+    do_nc_write(3, a, pattern(60 + round), '1, 1, 1, 0);
+    wait_idle();
+    link_cfg[1].lat_min = 1;
+    link_cfg[1].lat_max = 1;
   end
 endtask
 
@@ -277,8 +302,7 @@ task automatic t_model_upgrade_dirty_owner();
   if (mem_read(sys_to_local(x)) !== line_init(sys_to_local(x))) tb_error("memory written by the upgrade");
 endtask
 
-// a read allocated before the warm-up clear completes, on a held ack, after a miss in warm-up
-// has reserved the only way
+// a read allocated before the warm-up clear completes after a warm-up miss reserved the only way
 task automatic t_model_warmup_old_update();
   lineaddr_t a;
   lineaddr_t b;
@@ -493,6 +517,7 @@ task automatic run_model_test(string name, output bit found);
     "model_nc_probe_requester": t_model_nc_probe_requester();
     "model_nc_read_exclusive": t_model_nc_read_exclusive();
     "model_stale_victim": t_model_stale_victim();
+    "model_queued_eviction": t_model_queued_eviction();
     "model_upgrade_dirty_owner": t_model_upgrade_dirty_owner();
     "model_warmup_old_update": t_model_warmup_old_update();
     "model_writeback_second_probe": t_model_writeback_second_probe();
