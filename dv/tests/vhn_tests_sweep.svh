@@ -748,6 +748,8 @@ task automatic t_sync_flood();
 endtask
 
 // responses that no transaction expects, several in one cycle, some with data for a live transaction
+logic [RSP_HDR_W-1:0] first_unexpected[NUM_PORTS];
+
 function automatic void inject_unexpected(int p, logic [3:0] opc, int htag, bit with_data, longint due);
   rsp_msg_t m;
   flit_t f;
@@ -762,11 +764,13 @@ function automatic void inject_unexpected(int p, logic [3:0] opc, int htag, bit 
   f.mask = with_data ? '1 : '0;
   f.due = due;
   rsp_inject_q[p].push_back(f);
+  if (stat_rsp_injected == 0 && rsp_inject_q[p].size() == 1) first_unexpected[p] = f.hdr;
 endfunction
 
 task automatic t_unexpected_responses();
   lineaddr_t x;
   logic [31:0] v;
+  int port;
   int h;
   int sent;
   longint due;
@@ -813,62 +817,138 @@ task automatic t_unexpected_responses();
   expect_error_log(ERR_UNEXPECTED, 0, "unexpected responses");
   apb.read_ok(REG_ERR_COUNT, v);
   if (v[15:0] != sent) tb_error($sformatf("ERR_COUNT.ERRORS %0d after %0d unexpected responses", v[15:0], sent));
-  apb.read_ok(REG_ERR_ADDR_LO, v);
-  if (!(v[2:0] inside {3'd2, 3'd3, 3'd4, 3'd6})) tb_error($sformatf("first unexpected response logged on port %0d", v[2:0]));
-endtask
+  expect_class(ERR_UNEXPECTED, sent, "unexpected responses");
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (!v[ERR_STATUS_OVERFLOW_BIT]) tb_error("ERR_STATUS.OVERFLOW clear after several unexpected responses");
 
-// each wait has a bound: a probe answer, a data pull and a link credit
-task automatic wait_for_timeout(int socket, int max_reads);
-  logic [31:0] v;
-  bit ok;
-  apb.poll(REG_ERR_INFO, 32'hf, 32'(ERR_PROBE_TIMEOUT), max_reads, ok);
-  if (!ok) begin
-    apb.read_ok(REG_ERR_INFO, v);
-    tb_error($sformatf("no timeout logged for socket %0d, error code %0d", socket, v[3:0]));
-    return;
+  // the first burst went out in one cycle, so any of its four may be the logged one
+  apb.read_ok(REG_ERR_INFO, v);
+  port = int'(v[ERR_INFO_PORT_LSB+:3]);
+  if (!(port inside {2, 3, 4, 6})) tb_error($sformatf("first unexpected response logged on port %0d", port));
+  else begin
+    if (v[ERR_INFO_TID_LSB+:HTAG_W] != first_unexpected[port][RSP_HTAG_LSB+:HTAG_W])
+      tb_error($sformatf("ERR_INFO.TID %0d, the response on port %0d had htag %0d", v[ERR_INFO_TID_LSB+:HTAG_W], port,
+                         first_unexpected[port][RSP_HTAG_LSB+:HTAG_W]));
+    apb.read_ok(REG_ERR_ADDR_LO, v);
+    if (v[2:0] != 3'(port) || v[31:6] != 26'(first_unexpected[port]))
+      tb_error($sformatf("ERR_ADDR_LO %h, expected port %0d and header %h", v, port, first_unexpected[port]));
   end
-  expect_error_log(ERR_PROBE_TIMEOUT, 1, "timeout");
-  apb.read_ok(REG_ERR_ADDR_LO, v);
-  if (v[2:0] != 3'(socket)) tb_error($sformatf("timeout logged for socket %0d, expected %0d", v[2:0], socket));
 endtask
 
+// count of one error code in ERR_CLASS
+task automatic read_class(logic [3:0] code, output int count);
+  logic [31:0] v;
+  apb.read_ok(REG_ERR_CLASS_BASE + 12'(4 * ((code - 1) / 2)), v);
+  count = (code % 2) ? int'(v[15:0]) : int'(v[31:16]);
+endtask
+
+task automatic expect_class(logic [3:0] code, int count, string where);
+  int seen;
+  read_class(code, seen);
+  if (seen != count) tb_error($sformatf("%s: ERR_CLASS count of code %0d is %0d, expected %0d", where, code, seen, count));
+endtask
+
+// cycle of the last flit of each kind to each port, for timing the waits on a socket
+longint last_probe_to[NUM_PORTS];
+longint last_rsp_to[NUM_PORTS][16];
+always @(posedge clk)
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (prb_out_valid[p]) last_probe_to[p] = cycle;
+    if (rsp_out_valid[p]) begin
+      rsp_msg_t m;
+      m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+      last_rsp_to[p][m.opc] = cycle;
+    end
+  end
+
+// each wait on a socket has a bound: a probe answer, a data pull, a completion acknowledgment and a link credit
 task automatic t_timeout();
   string kind;
+  int prescale;
   int limit;
+  int tick;
+  int field;
+  longint issued;
+  longint start;
+  longint fired;
+  logic [31:0] v;
   lineaddr_t x;
   if (!$value$plusargs("KIND=%s", kind)) kind = "probe";
-  if (!$value$plusargs("TIMEOUT_READS=%d", limit)) limit = 20000;
+  if (!$value$plusargs("PRESCALE=%d", prescale)) prescale = 0;
+  if (!$value$plusargs("LIMIT=%d", limit)) limit = 4;
+  tick = 1 << (prescale + TICK_BASE_LOG2);
+  field = kind == "probe" ? TIMEOUT_PROBE_LSB : kind == "credit" ? TIMEOUT_CREDIT_LSB : TIMEOUT_PULL_LSB;
   configure_map();
   enter_directed();
+
+  // only the limit under test is on
+  apb.read_ok(REG_TIMEOUT, v);
+  if (v != 32'(TIMEOUT_RESET)) tb_error($sformatf("TIMEOUT %h after reset", v));
+  apb.write_ok(REG_TIMEOUT, 32'(prescale) << TIMEOUT_PRESCALE_LSB | 32'(limit) << field);
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
   x = L(1100);
+  issued = cycle;
   case (kind)
     "probe": begin
       step(7, OP_LOAD, x);
       step(0, OP_LOAD, x);
       link_cfg[7].rsp_hold = 1;
+      issued = cycle;
       do_op(1, OP_RD_EXCL, x);
+      while (last_probe_to[7] <= issued && cycle - issued < 2000) @(posedge clk);
+      start = last_probe_to[7];
     end
     "pull": begin
       link_cfg[7].rsp_hold = 1;
       do_nc_write(7, x, pattern(2400), 64'h00ff, 0, 0);
       do_op(1, OP_LOAD, x);
+      while (last_rsp_to[7][RSP_PULL] <= issued && cycle - issued < 2000) @(posedge clk);
+      start = last_rsp_to[7][RSP_PULL];
+    end
+    "ack": begin
+      link_cfg[7].rsp_hold = 1;
+      do_op(7, OP_LOAD, x);
+      do_op(1, OP_LOAD, x);
+      while (last_rsp_to[7][RSP_DATA] <= issued && cycle - issued < 2000) @(posedge clk);
+      start = last_rsp_to[7][RSP_DATA];
     end
     default: begin
-      // socket 7 holds the line and stops granting probe credits
+      // socket 7 stops granting probe credits while broadcast probes keep coming
       enter_broadcast();
       step(7, OP_LOAD, x);
       link_cfg[7].prb_depth = 0;
-      for (int i = 0; i < 8; i++) do_op(1 + i % 3, OP_LOAD, L(1101 + i));
+      issued = cycle;
+      for (int i = 0; i < 12; i++) do_op(1 + i % 3, OP_LOAD, L(1101 + i));
+      wait_cycles(40);
+      start = last_probe_to[7];
     end
   endcase
-  wait_for_timeout(7, limit);
+
+  // the interrupt marks the cycle in which the timeout is logged
+  while (!irq_error && cycle - start < 4 * limit * tick + 2000) @(posedge clk);
+  fired = cycle;
+  if (!irq_error) tb_error($sformatf("%s wait of socket 7 not timed out %0d cycles after it began", kind, cycle - start));
+  else begin
+    $display("%0d %s timeout after %0d cycles, limit %0d ticks of %0d cycles", cycle, kind, fired - start, limit, tick);
+    if (fired - start > limit * tick + 32 || fired - start < (limit - 1) * tick - 16)
+      tb_error($sformatf("%s timeout fired %0d cycles after the wait began, limit %0d x %0d", kind, fired - start, limit, tick));
+  end
+  expect_error_log(ERR_PROBE_TIMEOUT, 1, "timeout");
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (v[2:0] != 3'd7) tb_error($sformatf("timeout logged for socket %0d, expected 7", v[2:0]));
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[ERR_INFO_PORT_LSB+:3] != 3'd7) tb_error($sformatf("timeout logged on port %0d, expected 7", v[ERR_INFO_PORT_LSB+:3]));
+  expect_class(ERR_PROBE_TIMEOUT, 1, "timeout");
+
   give_up_socket(7, ref_mode == MODE_DIRECTED);
   link_cfg[7].rsp_hold = 0;
   expect_socket_en(8'h7f, "after the timeout");
   wait_ports(8'h7f);
+  drain_memory();
   step(2, OP_NC_READ, x);
   step_store(3, x, 2410);
+  apb.write_ok(REG_CTRL, 32'h0);
   idle_mask = '1;
 endtask
 
@@ -888,6 +968,9 @@ task automatic t_error_log();
   if (v != unmapped(1)[31:0]) tb_error($sformatf("error address %h, expected the first error's %h", v, unmapped(1)[31:0]));
   apb.read_ok(REG_ERR_COUNT, v);
   if (v[15:0] != 2) tb_error($sformatf("ERR_COUNT %0d after two errors", v[15:0]));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (!v[ERR_STATUS_OVERFLOW_BIT]) tb_error("ERR_STATUS.OVERFLOW clear after a second error");
+  expect_class(ERR_DECODE, 2, "two decode errors");
   if (irq_error) tb_error("irq_error high with IRQ_EN clear");
   apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
   wait_cycles(2);
@@ -897,6 +980,8 @@ task automatic t_error_log();
   lose_link(7, 0, owned);
   wait_cycles(300);
   expect_error_log(ERR_LINK_DOWN, 1, "fatal after non-fatal");
+  expect_class(ERR_LINK_DOWN, 1, "fatal after non-fatal");
+  expect_class(ERR_DECODE, 2, "fatal after non-fatal");
 
   // clear while one socket keeps sending requests that fail decode
   sock_cfg[4].random_en = 1;
@@ -916,7 +1001,8 @@ task automatic t_error_log();
   wait_ports(8'h7f);
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.read_ok(REG_ERR_STATUS, v);
-  if (v[0]) tb_error("log valid after a clear with no error arriving");
+  if (v != 0) tb_error($sformatf("ERR_STATUS %h after a clear with no error arriving", v));
+  for (int code = 1; code < ERR_CLASSES + 1; code++) expect_class(4'(code), 0, "after a clear");
   wait_cycles(2);
   if (irq_error) tb_error("irq_error high after a clear");
   apb.write_ok(REG_CTRL, 32'h0);
