@@ -1,3 +1,44 @@
+// registers of the error-log, timeout and counter extensions, as the interface specification gives them
+localparam logic [11:0] TB_REG_TIMEOUT = 12'h044;
+localparam logic [11:0] TB_REG_ERR_CLASS_BASE = 12'h050;
+localparam logic [11:0] TB_REG_PERF_BASE = 12'h300;
+localparam int TB_ERR_CLASSES = 9;
+localparam int TB_ERR_OVERFLOW_BIT = 2;
+localparam int TB_ERR_PORT_LSB = 8;
+localparam int TB_ERR_TID_LSB = 16;
+localparam int TB_TIMEOUT_PRESCALE_LSB = 0;
+localparam int TB_TIMEOUT_PROBE_LSB = 8;
+localparam int TB_TIMEOUT_PULL_LSB = 12;
+localparam int TB_TIMEOUT_CREDIT_LSB = 16;
+localparam logic [31:0] TB_TIMEOUT_RESET = 32'h000f_ff06;
+localparam int TB_TICK_BASE_LOG2 = 4;
+localparam int TB_PERF_W = 48;
+
+typedef enum int {
+  PC_RD_SHARED,
+  PC_RD_EXCL,
+  PC_UPGRADE,
+  PC_WRITEBACK,
+  PC_EVICT_CLEAN,
+  PC_NC_READ,
+  PC_NC_WRITE,
+  PC_ATOMIC,
+  PC_FLUSH_FENCE,
+  PC_PRB_DIRECTED,
+  PC_PRB_BCAST,
+  PC_PF_HIT,
+  PC_PF_MISS,
+  PC_PF_EVICT,
+  PC_SPEC_DROP,
+  PC_AXI_READ,
+  PC_AXI_WRITE,
+  PC_WB_MERGE,
+  PC_WB_FWD,
+  PC_TRK_FULL,
+  PC_REQ_STALL,
+  PC_NUM
+} perf_counter_e;
+
 // probe-filter set of a line, from its local line address
 function automatic int pf_set_of(lineaddr_t line);
   return int'(sys_to_local(line) % PF_SETS);
@@ -819,15 +860,15 @@ task automatic t_unexpected_responses();
   if (v[15:0] != sent) tb_error($sformatf("ERR_COUNT.ERRORS %0d after %0d unexpected responses", v[15:0], sent));
   expect_class(ERR_UNEXPECTED, sent, "unexpected responses");
   apb.read_ok(REG_ERR_STATUS, v);
-  if (!v[ERR_STATUS_OVERFLOW_BIT]) tb_error("ERR_STATUS.OVERFLOW clear after several unexpected responses");
+  if (!v[TB_ERR_OVERFLOW_BIT]) tb_error("ERR_STATUS.OVERFLOW clear after several unexpected responses");
 
   // the first burst went out in one cycle, so any of its four may be the logged one
   apb.read_ok(REG_ERR_INFO, v);
-  port = int'(v[ERR_INFO_PORT_LSB+:3]);
+  port = int'(v[TB_ERR_PORT_LSB+:3]);
   if (!(port inside {2, 3, 4, 6})) tb_error($sformatf("first unexpected response logged on port %0d", port));
   else begin
-    if (v[ERR_INFO_TID_LSB+:HTAG_W] != first_unexpected[port][RSP_HTAG_LSB+:HTAG_W])
-      tb_error($sformatf("ERR_INFO.TID %0d, the response on port %0d had htag %0d", v[ERR_INFO_TID_LSB+:HTAG_W], port,
+    if (v[TB_ERR_TID_LSB+:HTAG_W] != first_unexpected[port][RSP_HTAG_LSB+:HTAG_W])
+      tb_error($sformatf("ERR_INFO.TID %0d, the response on port %0d had htag %0d", v[TB_ERR_TID_LSB+:HTAG_W], port,
                          first_unexpected[port][RSP_HTAG_LSB+:HTAG_W]));
     apb.read_ok(REG_ERR_ADDR_LO, v);
     if (v[2:0] != 3'(port) || v[31:6] != 26'(first_unexpected[port]))
@@ -838,7 +879,7 @@ endtask
 // count of one error code in ERR_CLASS
 task automatic read_class(logic [3:0] code, output int count);
   logic [31:0] v;
-  apb.read_ok(REG_ERR_CLASS_BASE + 12'(4 * ((code - 1) / 2)), v);
+  apb.read_ok(TB_REG_ERR_CLASS_BASE + 12'(4 * ((code - 1) / 2)), v);
   count = (code % 2) ? int'(v[15:0]) : int'(v[31:16]);
 endtask
 
@@ -876,15 +917,15 @@ task automatic t_timeout();
   if (!$value$plusargs("KIND=%s", kind)) kind = "probe";
   if (!$value$plusargs("PRESCALE=%d", prescale)) prescale = 0;
   if (!$value$plusargs("LIMIT=%d", limit)) limit = 4;
-  tick = 1 << (prescale + TICK_BASE_LOG2);
-  field = kind == "probe" ? TIMEOUT_PROBE_LSB : kind == "credit" ? TIMEOUT_CREDIT_LSB : TIMEOUT_PULL_LSB;
+  tick = 1 << (prescale + TB_TICK_BASE_LOG2);
+  field = kind == "probe" ? TB_TIMEOUT_PROBE_LSB : kind == "credit" ? TB_TIMEOUT_CREDIT_LSB : TB_TIMEOUT_PULL_LSB;
   configure_map();
   enter_directed();
 
   // only the limit under test is on
-  apb.read_ok(REG_TIMEOUT, v);
-  if (v != 32'(TIMEOUT_RESET)) tb_error($sformatf("TIMEOUT %h after reset", v));
-  apb.write_ok(REG_TIMEOUT, 32'(prescale) << TIMEOUT_PRESCALE_LSB | 32'(limit) << field);
+  apb.read_ok(TB_REG_TIMEOUT, v);
+  if (v != 32'(TB_TIMEOUT_RESET)) tb_error($sformatf("TIMEOUT %h after reset", v));
+  apb.write_ok(TB_REG_TIMEOUT, 32'(prescale) << TB_TIMEOUT_PRESCALE_LSB | 32'(limit) << field);
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
   x = L(1100);
@@ -938,7 +979,7 @@ task automatic t_timeout();
   apb.read_ok(REG_ERR_ADDR_LO, v);
   if (v[2:0] != 3'd7) tb_error($sformatf("timeout logged for socket %0d, expected 7", v[2:0]));
   apb.read_ok(REG_ERR_INFO, v);
-  if (v[ERR_INFO_PORT_LSB+:3] != 3'd7) tb_error($sformatf("timeout logged on port %0d, expected 7", v[ERR_INFO_PORT_LSB+:3]));
+  if (v[TB_ERR_PORT_LSB+:3] != 3'd7) tb_error($sformatf("timeout logged on port %0d, expected 7", v[TB_ERR_PORT_LSB+:3]));
   expect_class(ERR_PROBE_TIMEOUT, 1, "timeout");
 
   give_up_socket(7, ref_mode == MODE_DIRECTED);
@@ -969,7 +1010,7 @@ task automatic t_error_log();
   apb.read_ok(REG_ERR_COUNT, v);
   if (v[15:0] != 2) tb_error($sformatf("ERR_COUNT %0d after two errors", v[15:0]));
   apb.read_ok(REG_ERR_STATUS, v);
-  if (!v[ERR_STATUS_OVERFLOW_BIT]) tb_error("ERR_STATUS.OVERFLOW clear after a second error");
+  if (!v[TB_ERR_OVERFLOW_BIT]) tb_error("ERR_STATUS.OVERFLOW clear after a second error");
   expect_class(ERR_DECODE, 2, "two decode errors");
   if (irq_error) tb_error("irq_error high with IRQ_EN clear");
   apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
@@ -1002,7 +1043,7 @@ task automatic t_error_log();
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.read_ok(REG_ERR_STATUS, v);
   if (v != 0) tb_error($sformatf("ERR_STATUS %h after a clear with no error arriving", v));
-  for (int code = 1; code < ERR_CLASSES + 1; code++) expect_class(4'(code), 0, "after a clear");
+  for (int code = 1; code < TB_ERR_CLASSES + 1; code++) expect_class(4'(code), 0, "after a clear");
   wait_cycles(2);
   if (irq_error) tb_error("irq_error high after a clear");
   apb.write_ok(REG_CTRL, 32'h0);
@@ -1048,32 +1089,122 @@ task automatic t_poison_paths();
   mem_poison.delete();
 endtask
 
-// performance counters against the testbench's own counts
-logic [31:0] perf_start[8];
+// requests and probes as the links saw them
+longint req_flits[16];
+longint prb_flits;
+always @(posedge clk)
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (req_in_valid[p]) req_flits[unpack_req(req_in_flit[p*REQ_W+:REQ_W]).opc]++;
+    if (prb_out_valid[p] && unpack_prb(prb_out_flit[p*PRB_W+:PRB_W]).opc != PRB_FLUSH_CACHE) prb_flits++;
+  end
 
-task automatic read_perf(output logic [31:0] value[8]);
-  for (int i = 0; i < 8; i++) apb.read_ok(REG_PERF_BASE + 12'(4 * i), value[i]);
+// every counter, low half first so that the high half is its copy
+task automatic perf_snapshot(output longint value[PC_NUM]);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  for (int n = 0; n < PC_NUM; n++) begin
+    apb.read_ok(TB_REG_PERF_BASE + 12'(8 * n), lo);
+    apb.read_ok(TB_REG_PERF_BASE + 12'(8 * n + 4), hi);
+    value[n] = {hi[15:0], lo};
+  end
 endtask
 
+// testbench counts at the start of a phase
+longint tb_req0[16];
+longint tb_prb0;
+longint tb_ar0;
+longint tb_aw0;
+longint perf0[PC_NUM];
+
+task automatic perf_phase_begin();
+  quiesce();
+  tb_req0 = req_flits;
+  tb_prb0 = prb_flits;
+  tb_ar0 = stat_ar;
+  tb_aw0 = stat_aw;
+  perf_snapshot(perf0);
+endtask
+
+// expected[n] < 0 leaves counter n to the caller
+task automatic perf_phase_end(string phase, bit directed, longint expected[PC_NUM], output longint delta[PC_NUM]);
+  longint now[PC_NUM];
+  quiesce();
+  perf_snapshot(now);
+  for (int n = 0; n < PC_NUM; n++) delta[n] = (now[n] - perf0[n]) & ((64'd1 << TB_PERF_W) - 1);
+  for (int op = 0; op < 8; op++) if (expected[op] == -2) expected[op] = req_flits[op] - tb_req0[op];
+  if (expected[PC_FLUSH_FENCE] == -2)
+    expected[PC_FLUSH_FENCE] = req_flits[REQ_FLUSH] - tb_req0[REQ_FLUSH] + req_flits[REQ_FENCE] - tb_req0[REQ_FENCE];
+  expected[directed ? PC_PRB_DIRECTED : PC_PRB_BCAST] = prb_flits - tb_prb0;
+  expected[directed ? PC_PRB_BCAST : PC_PRB_DIRECTED] = 0;
+  expected[PC_AXI_READ] = stat_ar - tb_ar0;
+  expected[PC_AXI_WRITE] = stat_aw - tb_aw0;
+  for (int n = 0; n < PC_NUM; n++) begin
+    if (expected[n] < 0) continue;
+    if (delta[n] != expected[n]) tb_error($sformatf("%s: counter %0d counted %0d, expected %0d", phase, n, delta[n], expected[n]));
+  end
+  $display("%0d %s: counters %p", cycle, phase, delta);
+endtask
+
+// every counter against the testbench's own count of its events
 task automatic t_perf_counters();
-  logic [31:0] after[8];
-  longint req0;
-  longint prb0;
-  longint ar0;
-  longint aw0;
+  longint expected[PC_NUM];
+  longint delta[PC_NUM];
   longint hits;
   longint misses;
   longint lines;
+  longint requests;
+  longint start;
   configure_map();
-  enter_directed();
   all_unlimited();
 
-  // sockets 1 and 2 read more distinct lines than the filter holds, one at a time; only evictions invalidate
-  read_perf(perf_start);
-  req0 = stat_req_in;
-  prb0 = stat_prb_out;
-  ar0 = stat_ar;
-  aw0 = stat_aw;
+  // broadcast: an owner's dirty data beats a slow memory read, so the read is dropped
+  mem_cfg.rd_lat_min = 200;
+  mem_cfg.rd_lat_max = 200;
+  perf_phase_begin();
+  for (int i = 0; i < 8; i++) begin
+    longint ar_before;
+    step_store(1, L(3000 + i), 2600 + i);
+    ar_before = stat_ar;
+    step(2, OP_LOAD, L(3000 + i));
+    if (stat_ar == ar_before) tb_error($sformatf("no memory read for a load of line %h in broadcast mode", L(3000 + i)));
+  end
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = 0;
+  expected[PC_SPEC_DROP] = 8;
+  expected[PC_REQ_STALL] = -1;
+  perf_phase_end("dropped memory reads", 0, expected, delta);
+  if (delta[PC_REQ_STALL] > 4 * requests_in(delta))
+    tb_error($sformatf("REQ_STALL counted %0d cycles for %0d requests sent one at a time", delta[PC_REQ_STALL], requests_in(delta)));
+  mem_cfg.rd_lat_min = 20;
+  mem_cfg.rd_lat_max = 20;
+
+  // broadcast: writes wait in the write buffer while AW is held, merge, and serve reads
+  mem_cfg.aw_ready_pct = 0;
+  perf_phase_begin();
+  for (int i = 0; i < 4; i++) begin
+    do_nc_write(3, L(3100 + i), pattern(2700 + i), '1, 0, 1);
+    wait_ports(8'h08);
+    do_nc_write(4, L(3100 + i), pattern(2710 + i), '1, 0, 1);
+    wait_ports(8'h10);
+    step(5, OP_NC_READ, L(3100 + i));
+  end
+  if (stat_ar != tb_ar0) tb_error($sformatf("%0d memory reads of lines held in the write buffer", stat_ar - tb_ar0));
+
+  // two writes of a line that leave as one AXI write were merged
+  mem_cfg.aw_ready_pct = 100;
+  drain_memory();
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = 0;
+  expected[PC_WB_MERGE] = 8 - (stat_aw - tb_aw0);
+  expected[PC_WB_FWD] = 4;
+  expected[PC_REQ_STALL] = -1;
+  perf_phase_end("write buffer", 0, expected, delta);
+  if (delta[PC_WB_MERGE] == 0) tb_error("no write merged in the write buffer while AW was held");
+
+  // directed: two sockets read more distinct lines than the filter holds, one at a time, so only
+  // evictions invalidate and every lookup's result is known
+  enter_directed();
+  perf_phase_begin();
   inv_lines.delete();
   hits = 0;
   misses = 0;
@@ -1092,41 +1223,48 @@ task automatic t_perf_counters();
     else misses++;
     step(r, OP_LOAD, x);
   end
-  wait_idle();
-  drain_memory();
-  read_perf(after);
-  $display("%0d counters: %0d requests, %0d probes, %0d hits, %0d misses, %0d evictions, %0d AR, %0d AW", cycle,
-           after[0] - perf_start[0], after[1] - perf_start[1], after[2] - perf_start[2], after[3] - perf_start[3],
-           after[4] - perf_start[4], after[5] - perf_start[5], after[6] - perf_start[6]);
-  if (after[0] - perf_start[0] != 32'(stat_req_in - req0))
-    tb_error($sformatf("PERF0 counted %0d requests, %0d sent", after[0] - perf_start[0], stat_req_in - req0));
-  if (after[1] - perf_start[1] != 32'(stat_prb_out - prb0))
-    tb_error($sformatf("PERF1 counted %0d probes, %0d seen", after[1] - perf_start[1], stat_prb_out - prb0));
-  if (after[2] - perf_start[2] != 32'(hits)) tb_error($sformatf("PERF2 counted %0d hits, expected %0d", after[2] - perf_start[2], hits));
-  if (after[3] - perf_start[3] != 32'(misses)) tb_error($sformatf("PERF3 counted %0d misses, expected %0d", after[3] - perf_start[3], misses));
-  if (after[4] - perf_start[4] != 32'(inv_lines.size()))
-    tb_error($sformatf("PERF4 counted %0d evictions, %0d lines invalidated", after[4] - perf_start[4], inv_lines.size()));
-  if (after[5] - perf_start[5] != 32'(stat_ar - ar0)) tb_error($sformatf("PERF5 counted %0d AR, %0d seen", after[5] - perf_start[5], stat_ar - ar0));
-  if (after[6] - perf_start[6] != 32'(stat_aw - aw0)) tb_error($sformatf("PERF6 counted %0d AW, %0d seen", after[6] - perf_start[6], stat_aw - aw0));
-  if (after[7] != perf_start[7]) tb_error($sformatf("PERF7 counted %0d pool-full cycles with one request at a time", after[7] - perf_start[7]));
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = 0;
+  expected[PC_PF_HIT] = hits + inv_lines.size();
+  expected[PC_PF_MISS] = misses;
+  expected[PC_PF_EVICT] = inv_lines.size();
+  expected[PC_REQ_STALL] = -1;
+  perf_phase_end("lookups", 1, expected, delta);
   if (inv_lines.size() < 40) tb_error($sformatf("only %0d evictions for 40 lines beyond the filter's size", inv_lines.size()));
+  enter_broadcast();
 
-  // the general pool fills while memory holds back its read data
-  read_perf(perf_start);
+  // broadcast: more reads than the general pool holds wait on a slow memory
   mem_cfg.rd_lat_min = 3000;
   mem_cfg.rd_lat_max = 3000;
+  perf_phase_begin();
+  start = cycle;
   for (int p = 0; p < NUM_PORTS; p++) begin
     sock_cfg[p].max_outst = 32;
     for (int i = 0; i < 32; i++) do_op(p, OP_NC_READ, L(20000 + p * 64 + i));
   end
-  wait_cycles(2500);
-  read_perf(after);
-  if (after[7] - perf_start[7] < 1000)
-    tb_error($sformatf("PERF7 counted %0d cycles with 256 reads waiting on memory", after[7] - perf_start[7]));
+  wait_idle();
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = 0;
+  expected[PC_TRK_FULL] = -1;
+  expected[PC_REQ_STALL] = -1;
+  perf_phase_end("full pool", 0, expected, delta);
+  requests = 8 * 32;
+  // the pool holds 104 entries, so 152 reads wait for a whole memory latency
+  if (delta[PC_TRK_FULL] < 2500 || delta[PC_TRK_FULL] > cycle - start)
+    tb_error($sformatf("TRK_FULL counted %0d cycles while %0d reads waited %0d cycles on memory", delta[PC_TRK_FULL],
+                       requests, cycle - start));
+  if (delta[PC_REQ_STALL] < 2500 || delta[PC_REQ_STALL] > cycle - start)
+    tb_error($sformatf("REQ_STALL counted %0d cycles while the pool was full", delta[PC_REQ_STALL]));
   mem_cfg.rd_lat_min = 20;
   mem_cfg.rd_lat_max = 20;
-  wait_idle();
 endtask
+
+function automatic longint requests_in(longint delta[PC_NUM]);
+  longint sum;
+  sum = 0;
+  for (int n = 0; n <= PC_FLUSH_FENCE; n++) sum += delta[n];
+  return sum;
+endfunction
 
 task automatic run_sweep_test(string name, output bit found);
   found = 1;
