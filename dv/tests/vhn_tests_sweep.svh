@@ -1,4 +1,4 @@
-// registers of the error-log, timeout and counter extensions, as the interface specification gives them
+// error-log, timeout and counter registers
 localparam logic [11:0] TB_REG_TIMEOUT = 12'h044;
 localparam logic [11:0] TB_REG_ERR_CLASS_BASE = 12'h050;
 localparam logic [11:0] TB_REG_PERF_BASE = 12'h300;
@@ -83,8 +83,8 @@ task automatic check_set_occupancy(logic [15:0] ways, string where);
   foreach (count[s]) begin
     if (count[s] > worst) worst = count[s];
     if (count[s] > limit) begin
+      if (errors < 4) show_set(s);
       tb_error($sformatf("%s: set %0d caches %0d lines with %0d ways enabled", where, s, count[s], limit));
-      show_set(s);
     end
   end
   $display("%0d %s: at most %0d lines cached per set, %0d ways enabled", cycle, where, worst, limit);
@@ -117,16 +117,16 @@ endtask
 // the sockets are idle, and the home has sent no probe and issued no memory access for a while, so a grant
 // whose victim is still being evicted has settled
 task automatic quiesce();
-  longint marks[3];
+  longint activity;
   longint quiet_since;
   stop_random();
   wait_idle();
   quiet_since = cycle;
-  marks = '{stat_prb_out, stat_ar, stat_aw};
-  while (cycle - quiet_since < 300 && cycle - quiet_since >= 0) begin
+  activity = stat_prb_out + stat_ar + stat_aw;
+  while (cycle - quiet_since < 300) begin
     @(posedge clk);
-    if (marks != '{stat_prb_out, stat_ar, stat_aw}) begin
-      marks = '{stat_prb_out, stat_ar, stat_aw};
+    if (stat_prb_out + stat_ar + stat_aw != activity) begin
+      activity = stat_prb_out + stat_ar + stat_aw;
       quiet_since = cycle;
     end
   end
@@ -1125,7 +1125,7 @@ task automatic perf_phase_begin();
   perf_snapshot(perf0);
 endtask
 
-// expected[n] < 0 leaves counter n to the caller
+// expected[n] of -2 takes the links' request count, -1 leaves counter n to the caller
 task automatic perf_phase_end(string phase, bit directed, longint expected[PC_NUM], output longint delta[PC_NUM]);
   longint now[PC_NUM];
   quiesce();
