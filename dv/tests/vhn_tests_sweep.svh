@@ -533,24 +533,25 @@ function automatic void drop_undelivered(int p, bit owned_poisoned);
   end
 endfunction
 
-// a write-back whose data had not reached the home is written poisoned, so reads after the loss
-// expect poison at once
-function automatic void poison_lost_writebacks(int p);
+// a write-back that the home had pulled and whose data went with the socket is written poisoned
+function automatic void owed_writebacks(int p, ref lineaddr_t owed[$]);
   int keys[$];
+  owed.delete();
   outst_keys(p, keys);
   foreach (keys[k])
-    if (outst[p][keys[k]].req.opc == REQ_WRITEBACK && !outst[p][keys[k]].wrote &&
-        wbbuf[p].exists(outst[p][keys[k]].line) && !wbbuf[p][outst[p][keys[k]].line].given)
-      mem_poison[sys_to_local(outst[p][keys[k]].line)] = 1;
+    if (outst[p][keys[k]].req.opc == REQ_WRITEBACK && outst[p][keys[k]].pulled && !outst[p][keys[k]].wrote)
+      owed.push_back(outst[p][keys[k]].line);
 endfunction
 
 // the link of port p falls; the testbench drops the socket with everything it held
 task automatic lose_link(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
+  lineaddr_t owed[$];
   sock_cfg[p].random_en = 0;
   link_down[p] = 1;
   drop_undelivered(p, owned_poisoned);
-  poison_lost_writebacks(p);
+  owed_writebacks(p, owed);
   socket_lost(p, owned_poisoned, owned);
+  foreach (owed[i]) owned.push_back(owed[i]);
   port_restart(p);
   idle_mask[p] = 0;
 endtask
@@ -558,11 +559,13 @@ endtask
 // the home gave up on a socket whose link is still up
 task automatic give_up_socket(int p, bit owned_poisoned);
   lineaddr_t owned[$];
+  lineaddr_t owed[$];
   sock_cfg[p].random_en = 0;
   link_discard[p] = 1;
   drop_undelivered(p, owned_poisoned);
-  poison_lost_writebacks(p);
+  owed_writebacks(p, owed);
   socket_lost(p, owned_poisoned, owned);
+  foreach (owed[i]) owned.push_back(owed[i]);
   port_restart(p);
   idle_mask[p] = 0;
 endtask
@@ -600,7 +603,7 @@ task automatic t_link_down_broadcast();
   if (v[STATUS_SYNC_FLOOD_BIT] || sync_flood_req) tb_error("sync flood raised while it is not enabled");
   wait_cycles(3000);
   quiesce();
-  drain_memory();
+  expect_poisoned(owned, "link down in broadcast mode");
   for (int i = 0; i < 24; i++) step(i % 7, OP_NC_READ, L(1000 + i));
 
   // the removed socket gets error responses once its link is back
@@ -750,6 +753,7 @@ task automatic t_sync_flood();
   apb.write_ok(REG_CTRL, 32'(flood) << CTRL_SYNC_FLOOD_EN_BIT | 32'h1 << CTRL_IRQ_EN_BIT);
   random_knobs(40, 0);
   for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].w_nc_write = 30;
+  private_knobs(7, 1000, 24);
   wait_cycles(2000);
   if (irq_error) tb_error("irq_error high with an empty log");
   lose_link(7, 0, owned);
@@ -764,6 +768,7 @@ task automatic t_sync_flood();
     // traffic goes on and completes
     wait_cycles(3000);
     quiesce();
+    expect_poisoned(owned, "no sync flood");
     link_down[7] = 0;
     idle_mask = '1;
     return;
