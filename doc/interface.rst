@@ -496,9 +496,9 @@ credit pulse it receives. A credit pulse is one cycle of the credit signal
 high and returns one credit.
 
 The home's REQ and RSP buffers hold ``REQ_BUF_DEPTH`` = 8 and
-``RSP_BUF_DEPTH`` = 8 flits per port. In the first 16 cycles after
-``home_ready`` rises, the home pulses ``req_in_credit`` and ``rsp_in_credit``
-of each port 8 times, at most once per cycle. From then on it returns
+``RSP_BUF_DEPTH`` = 7 flits per port. In the first 16 cycles after
+``home_ready`` rises, the home pulses ``req_in_credit`` of each port 8 times
+and ``rsp_in_credit`` of each port 7 times, at most once per cycle. From then on it returns
 one credit each time it removes a flit from a buffer. The home starts with
 zero PRB and RSP credits toward each port. The link layer grants its own
 buffer depth on ``prb_out_credit`` and ``rsp_out_credit`` once it sees
@@ -604,7 +604,15 @@ state       meaning
 
 The owner is not also set in the sharer vector. An entry may list a socket
 that has silently dropped a clean line. In directed mode it does not omit a
-socket that holds the line.
+socket that holds the line, either valid in its cache or as the dirty data of
+a pending write-back.
+
+The one exception is the requester of a cache read or upgrade. Its entry is
+written only after its ``RSP_COMP_ACK``, so from the cycle in which
+``RSP_DATA`` or ``RSP_UPG_GRANT`` reaches the socket until the transaction's
+probe-filter update has been written, the entry may still show the line as
+before the transaction. No later transaction on the line is probed or answered
+in that window, because the line stays busy until the update is written.
 
 The entry is written once, when the transaction completes. Its new value is
 derived from each socket's state after the transaction:
@@ -913,15 +921,16 @@ address      register             access  reset          use
 0x018        ``WAY_EN``           RO      0x0000_FFFF    enabled probe-filter ways
 0x01C        ``CMD``              WO                     reconfiguration command
 0x020        ``CMD_STATUS``       RO      0x0000_0000    state of the last command
+0x024        ``PERF_CTRL``        RW      0x0000_0000    performance counter freeze and clear
 0x028        ``ERR_STATUS``       RO      0x0000_0000    error log state
 0x02C        ``ERR_INFO``         RO      0x0000_0000    error code
 0x030        ``ERR_ADDR_LO``      RO      0x0000_0000    error address bits 31:0
 0x034        ``ERR_ADDR_HI``      RO      0x0000_0000    error address bits 39:32
 0x038        ``ERR_CLEAR``        WO                     clears the log and counts
 0x03C        ``ERR_COUNT``        RO      0x0000_0000    error counts
-0x080-0x09C  ``PERF0``-``PERF7``  RO      0x0000_0000    performance counters
 0x100-0x14C  address map copy 0   RW      0              see `Address map registers`_
 0x200-0x24C  address map copy 1   RW      0              see `Address map registers`_
+0x300-0x3A4  performance counters RO      0              see `Performance counters`_
 ===========  ===================  ======  =============  ==============================
 
 Fields
@@ -1029,24 +1038,98 @@ Fields
      - 31:16
      - ``CORRECTED``
      - corrected probe-filter ECC errors since the last clear, saturating
+   * - ``PERF_CTRL``
+     - 0
+     - ``FREEZE``
+     - the counters hold their values while set, and events are not counted
+   * -
+     - 1
+     - ``CLEAR``
+     - writing 1 zeroes every counter; reads as zero
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 
-The counters are 32 bits, wrap, and are cleared only by reset.
+The home has 21 counters of 48 bits. They are zero after reset, count up and
+wrap. A counter that advances by 8 in every cycle wraps after about 24 hours
+at 400 MHz, and one that advances by 1 after about 8 days. Counter n is read
+as two registers:
 
-=======  ===========  =====================================================
-address  register     counts
-=======  ===========  =====================================================
-0x080    ``PERF0``    requests allocated a tracker entry
-0x084    ``PERF1``    probe flits sent, one per port
-0x088    ``PERF2``    probe-filter lookups that hit
-0x08C    ``PERF3``    probe-filter lookups that missed
-0x090    ``PERF4``    evictions, including those of a way-disable sweep
-0x094    ``PERF5``    AXI read addresses
-0x098    ``PERF6``    AXI write addresses
-0x09C    ``PERF7``    cycles in which the general pool had no free entry
-=======  ===========  =====================================================
+==============  ===================  =====================================
+address         register             bits
+==============  ===================  =====================================
+0x300 + 8n      ``PERF_LO``\ n       31:0 hold counter bits 31:0
+0x304 + 8n      ``PERF_HI``\ n       15:0 hold counter bits 47:32
+==============  ===================  =====================================
+
+A read of ``PERF_LO``\ n also copies bits 47:32 of the same counter, from the
+same cycle, into a holding register. A read of ``PERF_HI``\ n returns that copy
+when the last ``PERF_LO`` read since reset or the last clear was of counter n,
+and the current bits 47:32 otherwise. Reading ``PERF_LO``\ n and then
+``PERF_HI``\ n therefore gives one consistent 48-bit value. Setting
+``PERF_CTRL.FREEZE`` stops all counters, so that a set of counters can be read
+from one instant.
+
+An event is counted two cycles after the cycle in which it occurs. A write to
+``PERF_CTRL`` takes effect as follows, where A is the access phase of the
+write:
+
+* Setting ``FREEZE`` leaves out every event of cycle A and later until
+  ``FREEZE`` is cleared. Clearing it counts events again from cycle A on.
+* ``CLEAR`` zeroes the counters so that they hold exactly the events of
+  cycle A + 1 and later. Events of cycle A are lost. A clear while ``FREEZE``
+  is set zeroes the counters as well.
+
+Addresses from 0x3A8 to 0x3FC and from 0x080 to 0x0FC are not in the map.
+
+===  =====================  ==============================================================
+n    counter                counts
+===  =====================  ==============================================================
+0    ``RD_SHARED``          ``RD_SHARED`` requests accepted
+1    ``RD_EXCL``            ``RD_EXCL`` requests accepted
+2    ``UPGRADE``            ``UPGRADE`` requests accepted
+3    ``WRITEBACK``          ``WRITEBACK`` requests accepted
+4    ``EVICT_CLEAN``        ``EVICT_CLEAN`` requests accepted
+5    ``NC_READ``            ``NC_READ`` requests accepted
+6    ``NC_WRITE``           ``NC_WRITE`` requests accepted
+7    ``ATOMIC``             ``ATOMIC`` requests accepted
+8    ``FLUSH_FENCE``        ``FLUSH`` and ``FENCE`` requests accepted
+9    ``PRB_DIRECTED``       probes of transactions that chose their targets from the
+                            probe filter, one per target socket
+10   ``PRB_BCAST``          probes of transactions issued in broadcast or warm-up mode,
+                            which go to every enabled socket, one per target socket
+11   ``PF_HIT``             probe-filter lookups that found the line
+12   ``PF_MISS``            probe-filter lookups that did not find the line, with or
+                            without a victim
+13   ``PF_EVICT``           evictions that the back-invalidation engine hands to the
+                            tracker
+14   ``SPEC_DROP``          speculative memory reads (or lines forwarded from the write
+                            buffer) dropped because socket data had reached the slot first
+15   ``AXI_READ``           AR handshakes
+16   ``AXI_WRITE``          AW handshakes
+17   ``WB_MERGE``           writes that replaced an unsent write of the same line in the
+                            write buffer, so that both leave as one AXI write
+18   ``WB_FWD``             memory reads answered from the write buffer
+19   ``TRK_FULL``           cycles with ``home_ready`` high in which the general pool could
+                            not take another request
+20   ``REQ_STALL``          cycles with ``home_ready`` high in which a REQ buffer holds a
+                            request and no request is picked
+===  =====================  ==============================================================
+
+A request is counted when the ingress picks it from its REQ buffer, which
+frees the credit that is then returned for it. Requests with a reserved opcode are not
+counted. A request that fails to decode is counted by its opcode.
+
+Probes are counted when the probe engine takes a probe job from the tracker,
+so a target socket whose link is down is counted although no flit is sent.
+Probes of eviction entries are counted like those of requests. A transaction
+whose lookup returned an uncorrectable ECC error probes every enabled socket
+but is counted under ``PRB_DIRECTED``. Flush-cache probes of the warm-up and
+socket-removal flows are not counted.
+
+Every lookup is counted under ``PF_HIT`` or ``PF_MISS``, including the
+lookups of eviction entries. A lookup that must be repeated because every
+usable way of its set is reserved is counted only when it is repeated.
 
 Address map registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1306,7 +1389,7 @@ general entries borrowed by a way-disable sweep        up to 32
 probe-filter sets, ways, banks                         8,192, 16, 4
 write-buffer lines                                     64
 outstanding AXI reads, writes                          128, 64
-REQ and RSP buffer per port, initial credits           8 and 8
+REQ and RSP buffer per port, initial credits           8 and 7
 credits a link may grant the home per channel          at most 31
 probe-filter clear after reset                         2,048 cycles
 ``home_ready`` after ``rst_n`` rises                   at most 2,082 cycles
