@@ -17,7 +17,7 @@ type
   QueueCount: 0..QUEUE_DEPTH;
 
   Kind: enum { READ, WRITEBACK, POSTED_WRITE, EVICTION };
-  EntryState: enum { FREE, CHAINED, ISSUE, LOOKUP, WORK, RELEASE_WAIT, ISSUE_UPDATE, UPDATE, HOLD };
+  EntryState: enum { FREE, QUEUED, CHAINED, ISSUE, LOOKUP, WORK, RELEASE_WAIT, ISSUE_UPDATE, UPDATE, HOLD };
   PfOp: enum { OP_LOOKUP, OP_UPDATE };
 
   WayState: record
@@ -92,7 +92,7 @@ var
 begin
   tail := NO_TID;
   for t: Tid do
-    if active(t) & entry[t].line = l then
+    if active(t) & entry[t].state != QUEUED & entry[t].line = l then
       if !exists u: Tid do active(u) & entry[u].pred = t endexists then
         tail := t;
       endif;
@@ -121,9 +121,10 @@ begin
   return exists w: Way do sram[w].valid & sram[w].tag = l endexists;
 end;
 
-function lookup_in_pipe(): boolean;
+-- the lookup now in P1 or P2 will be in P2 or P3 when the next op enters P1
+function lookup_ahead(): boolean;
 begin
-  return (p1.valid & p1.op = OP_LOOKUP) | (p2.valid & p2.op = OP_LOOKUP) | (p3.valid & p3.op = OP_LOOKUP);
+  return (p1.valid & p1.op = OP_LOOKUP) | (p2.valid & p2.op = OP_LOOKUP);
 end;
 
 procedure retire(t: Tid);
@@ -158,13 +159,18 @@ begin
   return active(EVICT_TID) & entry[EVICT_TID].waiter = t;
 end;
 
--- an eviction still chained is finished once its victim's way is written invalid
+-- an eviction not yet at its turn is finished once its victim's way is written
+-- invalid, whether it is chained yet or still on its way to the tracker
 procedure victim_gone(w: Way; l: Line);
 begin
-  if active(EVICT_TID) & entry[EVICT_TID].state = CHAINED
-     & entry[EVICT_TID].line = l & entry[EVICT_TID].way = w then
-    cover "chained eviction finished by its victim's invalidation" true;
-    retire(EVICT_TID);
+  if active(EVICT_TID) & entry[EVICT_TID].line = l & entry[EVICT_TID].way = w then
+    if entry[EVICT_TID].state = QUEUED then
+      cover "queued eviction finished by its victim's invalidation" true;
+      retire(EVICT_TID);
+    elsif entry[EVICT_TID].state = CHAINED then
+      cover "chained eviction finished by its victim's invalidation" true;
+      retire(EVICT_TID);
+    endif;
   endif;
 end;
 
@@ -355,6 +361,22 @@ ruleset t: Tid do
 
 endruleset;
 
+-- the back-invalidation engine hands the victim to the tracker some cycles after P3
+rule "eviction chained"
+  entry[EVICT_TID].state = QUEUED
+==>
+var
+  pred: TidOrNone;
+begin
+  pred := tail_of(entry[EVICT_TID].line);
+  entry[EVICT_TID].pred := pred;
+  if pred = NO_TID then
+    entry[EVICT_TID].state := ISSUE;
+  else
+    entry[EVICT_TID].state := CHAINED;
+  endif;
+endrule;
+
 -- one clock cycle of the bank; the tracker issues at most one op (issue = NO_TID for none)
 ruleset issue: TidOrNone; victim: Way do
 
@@ -372,7 +394,6 @@ ruleset issue: TidOrNone; victim: Way do
     l: Line;
     found: boolean;
     way: Way;
-    pred: TidOrNone;
     head_moves: boolean;
   begin
     -- P2: pending-allocation match on the set
@@ -455,21 +476,15 @@ ruleset issue: TidOrNone; victim: Way do
         entry[t].reserved := true;
         entry[t].state := WORK;
 
-        l := p3.read[victim].tag;
-        pred := tail_of(l);
         undefine entry[EVICT_TID];
         entry[EVICT_TID].kind := EVICTION;
-        entry[EVICT_TID].line := l;
+        entry[EVICT_TID].line := p3.read[victim].tag;
         entry[EVICT_TID].way := victim;
         entry[EVICT_TID].waiter := t;
         entry[EVICT_TID].order_pred := NO_TID;
         entry[EVICT_TID].reserved := false;
-        entry[EVICT_TID].pred := pred;
-        if pred = NO_TID then
-          entry[EVICT_TID].state := ISSUE;
-        else
-          entry[EVICT_TID].state := CHAINED;
-        endif;
+        entry[EVICT_TID].pred := NO_TID;
+        entry[EVICT_TID].state := QUEUED;
       else
         cover "lookup replays" true;
         entry[t].state := ISSUE;
@@ -500,9 +515,9 @@ ruleset issue: TidOrNone; victim: Way do
       endif;
     endif;
 
-    -- P0: a lookup waits while an older lookup of the set is in P1 to P3
+    -- P0: a lookup waits while an older lookup of the set is in P2 or P3
     head_moves := queue_count > 0;
-    if head_moves & queue[0].op = OP_LOOKUP & lookup_in_pipe() then
+    if head_moves & queue[0].op = OP_LOOKUP & lookup_ahead() then
       head_moves := false;
     endif;
 

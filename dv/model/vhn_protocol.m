@@ -2,13 +2,14 @@ const
   SOCKET_COUNT: 3;
   LINE_COUNT: 2;
   VALUE_COUNT: 2;
-  REQUEST_LIMIT: 2;
 
-  -- scope of a run; the whole protocol at this size takes too long for one
+  -- scope of a run, set per run by make model, because the whole protocol at
+  -- this size does not finish in five minutes
   START_DIRECTED: true;
   MODE_CHANGES: false;
-  HOST_BRIDGE: true;
-  LINK_DOWN: true;
+  HOST_BRIDGE: false;
+  LINK_DOWN: false;
+  REQUEST_LIMIT: 2;
 
 type
   Socket: scalarset(SOCKET_COUNT);
