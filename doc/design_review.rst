@@ -6,8 +6,9 @@ it: operations meeting on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
-protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions.
+protocol rules had been added, rows R20 and R21 on the two-port probe
+filter and the early release of evictions, and rows R22 to R26 by the
+protocol and pipeline models (see the protocol model check).
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +212,65 @@ filter and the early release of evictions.
        recomputed.
      - not yet covered: the sweep is not built (``way_disable`` is a known
        issue)
+   * - R22
+     - Directed mode, one enabled way holding A. A read of C, a posted write
+       to C and a posted write to A of that source and stream are allocated
+       in this order. The write to A writes A's way invalid while the read's
+       lookup is in P2. The read evicts A from the ways it read, and the
+       eviction is chained behind the write to A, which waits for the write
+       to C, which waits for the read. No lookup of A follows, so nothing
+       releases the eviction and the four wait for each other.
+     - high
+     - A lookup returns ``PFR_REPLAY`` when its victim way was written by an
+       update in P1 while the lookup was in P2 or P3.
+     - ``make model-vhn_pf_pipe``; no top-level test yet (step list
+       ``model_stale_victim``)
+   * - R23
+     - As R22, but the write to A passes P1 after the read's P3 and before
+       the back-invalidation engine has handed the eviction to the tracker.
+       The eviction is then chained behind the write to A with nothing left
+       to release it.
+     - high
+     - An update that writes the victim's way invalid after the waiter's P3
+       releases the eviction whether it is chained yet or still queued in
+       the engine.
+     - ``make model-vhn_pf_pipe``; no top-level test yet (step list
+       ``model_queued_eviction``)
+   * - R24
+     - A read that looked up in directed mode completes after the switch to
+       broadcast and the warm-up clear, and writes its old way, which a
+       warm-up read of another line has reserved meanwhile. A write-back
+       then hits the stale entry and writes the way invalid after the new
+       line's update, so directed mode begins with a cached line that no
+       entry lists.
+     - high
+     - A transaction allocated before the warm-up clear writes no entry
+       after the clear and only frees the way it reserved. The flush-cache
+       probes wait for it, so the lines it leaves cached are flushed.
+     - ``make model-vhn_protocol-modes``; no top-level test yet (step list
+       ``model_warmup_old_update``)
+   * - R25
+     - A read exclusive that began in warm-up probes by broadcast, and the
+       socket holding the line modified has not answered when directed mode
+       begins. That socket's link goes down with its answer. The filter was
+       cleared at warm-up and names no owner, so the answer counts as state
+       I and the reader gets stale memory with status OK.
+     - high
+     - A transaction looked up in broadcast or warm-up mode poisons its line
+       for a probe answer lost with a link, and for a lost requester of an
+       ``UPGRADE`` or ``WRITEBACK``, unless another socket answered with the
+       dirty data.
+     - ``make model-vhn_protocol-modes``; no top-level test yet (step list
+       ``model_link_down_warmup``; link-down termination is not built)
+   * - R26
+     - A socket's write-back waits for a REQ credit when the flush-cache
+       probe arrives. The socket no longer holds the line, so the flush
+       issues nothing for it and flush done is sent at once. Directed mode
+       begins, and a read of the line misses and returns stale memory before
+       the write-back arrives. The rule of R17 covers only the requests that
+       the flush itself caused.
+     - high
+     - Flush done also waits for the done of every write-back and clean
+       eviction notice that was outstanding when the probe arrived.
+     - ``make model-vhn_protocol-modes``; no top-level test yet (step list
+       ``model_flush_done_writeback``)

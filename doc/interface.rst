@@ -449,7 +449,10 @@ and the socket is no longer a holder.
 ``PRB_FLUSH_CACHE`` asks the socket to issue a ``WRITEBACK`` for each dirty
 line of this home that it holds when the probe arrives and an
 ``EVICT_CLEAN`` for each clean one. The socket sends ``RSP_FLUSH_DONE`` only
-after the home has answered all of these requests with ``RSP_DONE``.
+after the home has answered all of these requests with ``RSP_DONE``, and also
+every ``WRITEBACK`` and ``EVICT_CLEAN`` that was already outstanding when the
+probe arrived. A write-back still waiting for a REQ credit holds a dirty line
+that no probe-filter entry will list once directed mode begins.
 It may keep issuing other requests meanwhile, and lines granted to it after
 the probe arrived need not be flushed.
 
@@ -578,7 +581,10 @@ first.
   ``RSP_UPG_GRANT``. In all other cases an upgrade is answered ``RSP_DATA``
   with state M, from dirty probe data or memory.
 * ``NC_READ`` leaves the holders' states unchanged, except that a pending
-  write-back's data is written to memory.
+  write-back's data is written to memory. A holder in E or M keeps its write
+  permission, so the read is ordered at that holder's probe answer. A store
+  that the holder makes after answering is not seen by the read, even when
+  the read's data arrives later.
 
 The home writes a line to memory for a write-back that was not cancelled, for
 each ``NC_WRITE`` and ``ATOMIC``, for an eviction that collected dirty data,
@@ -747,8 +753,13 @@ resource. "Free" means that either order may be seen and both are correct.
    * - a request and warm-up
      - Transactions looked up while the mode reads broadcast probe by
        broadcast and write no entry. Those looked up in warm-up probe by
-       broadcast and write entries. The flush-cache probes are sent only
-       after all transactions allocated before warm-up began have completed.
+       broadcast and write entries. A transaction allocated before the
+       warm-up clear writes no entry after the clear, whatever mode it was
+       looked up in, and only frees the way it had reserved, because that
+       way may since have been reserved or written for another line. The
+       flush-cache probes are sent only after all transactions allocated
+       before warm-up began have completed, so the lines they leave cached
+       are flushed.
    * - a request and a way disable
      - Free-way and victim choice stop using the ways when the command is
        accepted. A request that had already reserved a disabled way completes
@@ -1255,9 +1266,18 @@ the transactions waiting on that socket complete at once:
 * its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
 * in directed mode, a line whose entry names it as owner is written to memory
   poisoned and returned to the requester with ``STS_POISON``,
+* a transaction that was looked up in broadcast or warm-up mode and is still
+  running in directed mode cannot rely on the entry, which the warm-up
+  cleared. Its line is poisoned when it still waits for the lost socket's
+  probe answer, or when the lost socket is its requester and it is an
+  ``UPGRADE`` or ``WRITEBACK``. While the transaction still collects probe
+  answers, a dirty-data answer from another socket replaces the poison,
 * a data pull it owes cancels its transaction. A write-back from it is
   treated as above, and an atomic or write from it is not performed,
-* an ``RSP_COMP_ACK`` it owes counts as received, and
+* an ``RSP_COMP_ACK`` it owes counts as received,
+* a transaction whose requester it is still collects its other probe
+  answers and, if the requester had not yet been answered, writes any dirty
+  data it collected to memory, and
 * responses to it may be dropped by the home or discarded by its link layer.
 
 The controller then removes the socket as in `Socket removal`_ without

@@ -335,9 +335,16 @@ The table has one row per tracker entry holding the set and way it reserved.
 A row is entered at P3 and cleared once that entry's update has passed P1. A
 reserved way is excluded from free-way and victim choice. The entry is
 written only at completion, with the exact state its probe answers
-established. An update of a way that an older lookup read stale can only
-mislead victim choice, which is safe because the eviction looks the victim up
-again at its turn.
+established.
+
+A lookup has read its set in P1, so an update that writes a way while the
+lookup is in P2 or P3 is not in what the lookup sees. Such a stale way is
+harmless as a hit or a free way, because the chain and the pending table
+keep those ways from changing. As a victim it is not: the victim's entry may
+already be invalid, and the eviction would then wait for a release that no
+update or lookup brings. The lookup therefore returns ``PFR_REPLAY`` when the
+victim it would choose is a way that an update wrote in P1 while the lookup
+was in P2 or P3.
 
 ECC
 ~~~
@@ -400,6 +407,12 @@ a switch to broadcast, which is why it has a broadcast form. A lookup that
 reports an uncorrectable error is probed by broadcast, and at completion it
 only writes invalid into a way it had reserved.
 
+A transaction allocated before the warm-up clear (marked by the warm-up
+snapshot) writes no entry after the clear, and its update, if it had
+reserved a way, only clears its pending row. Its way may by then hold or be reserved for another line. The lines it
+leaves cached are flushed, because the flush-cache probes wait for the
+snapshot.
+
 
 Probe engine
 ------------
@@ -440,16 +453,18 @@ retires. ``trk_ev_retire`` is pulsed in the cycle after the entry is freed,
 and on it the engine pulses ``bie_release`` for the
 waiting entry, which may then complete and write its reserved way.
 
-An eviction is also released early, when a transaction ahead of it on the
-victim line writes the victim's entry invalid, or looks the victim line up and
-does not find it. The second case covers a victim written invalid after the
-waiter's lookup read it but before the eviction was chained, which the update
-alone cannot release. The eviction entry then leaves
-its chain at once (see `Line chains`_), sends nothing and is freed, and the
-tracker reports it retired to the engine. Because its entry is not held until
-it would have reached the head of its chain, evictions released early cannot
-fill the pool while they wait behind transactions that need an eviction
-entry themselves.
+An eviction is also released early, when an update writes the victim's way
+invalid after the waiter's P3, or when a transaction ahead of it looks the
+victim line up and does not find it. The update releases the eviction whether
+it is already chained or still on its way from the engine's queue to the
+tracker, because a transaction that has done its update may hold the victim
+line for a long time (a posted write in the order wait) and need not look the
+line up again. An eviction released early is dropped from the queue, or
+leaves its chain at once (see `Line chains`_), sends nothing and is freed,
+and the waiting entry is released as when the eviction retires. Because its
+entry is not held until it would have reached the head of its chain,
+evictions released early cannot fill the pool while they wait behind
+transactions that need an eviction entry themselves.
 
 A reverse decode that fails is logged as ``ERR_DECODE``, and the eviction is
 handed to the tracker with ``bie_ev_noprobe`` set, because the victim's system
@@ -670,7 +685,9 @@ Two waits could close a cycle, and both are broken by rule:
   the victim line could miss, need the reserved way and replay forever. The
   eviction is therefore released as soon as the victim's entry is invalid,
   that is on the invalidating update or on a lookup of the victim line that
-  misses.
+  misses. A victim whose way was written while the waiter's lookup was in P2
+  or P3 is never chosen (the lookup replays), so every invalidating update
+  that the eviction needs comes after the waiter's P3 and releases it.
 * A posted write in the order wait would otherwise hold its line, and an
   eviction chained behind it, while its predecessor waits on a transaction
   that waits for that eviction. A posted write therefore does its lookup,
