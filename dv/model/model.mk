@@ -1,12 +1,13 @@
 MODEL_DIR := build/model
 
-# protocol model scopes: START_DIRECTED MODE_CHANGES HOST_BRIDGE LINK_DOWN REQUEST_LIMIT
-PROTOCOL_SCOPE_directed := true false false false 2
-PROTOCOL_SCOPE_directed_io := true false true false 1
-PROTOCOL_SCOPE_link_down := true false false true 1
-PROTOCOL_SCOPE_modes := false true false true 2
-PROTOCOL_SCOPE_broadcast_io := false false true false 2
-PROTOCOL_SCOPES := directed directed_io link_down modes broadcast_io
+# protocol model scopes: START_DIRECTED MODE_CHANGES HOST_BRIDGE LINK_DOWN REQUEST_LIMIT CROSS_WRITEBACK
+PROTOCOL_SCOPE_directed := true 0 false 0 2 false
+PROTOCOL_SCOPE_directed_io := true 0 true 0 1 false
+PROTOCOL_SCOPE_link_down := true 0 false 1 1 false
+PROTOCOL_SCOPE_warm_up := false 1 false 2 1 false
+PROTOCOL_SCOPE_mode_return := true 2 false 0 1 false
+PROTOCOL_SCOPE_broadcast := false 0 false 0 2 true
+PROTOCOL_SCOPES := directed directed_io link_down warm_up mode_return broadcast
 
 MODEL_RUNS := $(addprefix vhn_protocol-,$(PROTOCOL_SCOPES)) vhn_pf_pipe
 
@@ -21,8 +22,9 @@ $(MODEL_DIR)/vhn_protocol-%.m: dv/model/vhn_protocol.m
 	mkdir -p $(MODEL_DIR)
 	set -- $(PROTOCOL_SCOPE_$*); sed -e "s/^  START_DIRECTED:.*/  START_DIRECTED: $$1;/" \
 	  -e "s/^  MODE_CHANGES:.*/  MODE_CHANGES: $$2;/" -e "s/^  HOST_BRIDGE:.*/  HOST_BRIDGE: $$3;/" \
-	  -e "s/^  LINK_DOWN:.*/  LINK_DOWN: $$4;/" -e "s/^  REQUEST_LIMIT:.*/  REQUEST_LIMIT: $$5;/" $< > $@
-	test `grep -cE '^  (START_DIRECTED|MODE_CHANGES|HOST_BRIDGE|LINK_DOWN|REQUEST_LIMIT):' $@` = 5
+	  -e "s/^  LINK_DOWN:.*/  LINK_DOWN: $$4;/" -e "s/^  REQUEST_LIMIT:.*/  REQUEST_LIMIT: $$5;/" \
+	  -e "s/^  CROSS_WRITEBACK:.*/  CROSS_WRITEBACK: $$6;/" $< > $@
+	test `grep -cE '^  (START_DIRECTED|MODE_CHANGES|HOST_BRIDGE|LINK_DOWN|REQUEST_LIMIT|CROSS_WRITEBACK):' $@` = 6
 
 $(MODEL_DIR)/vhn_pf_pipe.m: dv/model/vhn_pf_pipe.m
 	mkdir -p $(MODEL_DIR)

@@ -6,10 +6,16 @@ const
   -- scope of a run, set per run by make model, because the whole protocol at
   -- this size does not finish in five minutes
   START_DIRECTED: true;
-  MODE_CHANGES: false;
+  -- 0 none, 1 warm-up into directed mode, 2 one return to broadcast mode and
+  -- a warm-up from there
+  MODE_CHANGES: 0;
   HOST_BRIDGE: false;
-  LINK_DOWN: false;
   REQUEST_LIMIT: 2;
+  -- a second request outstanding must be a write-back or cross one
+  CROSS_WRITEBACK: false;
+  -- 0 never, 1 at any time, 2 only for a socket that a transaction looked up
+  -- before directed mode began still waits on or was requested by
+  LINK_DOWN: 0;
 
 type
   Socket: scalarset(SOCKET_COUNT);
@@ -137,6 +143,7 @@ var
   flush_wait: array [Socket] of boolean;
   memory: array [Line] of Data;
   flood: boolean;
+  returned: boolean;
 
   -- ghost: value of the last write in each line's serialization order
   last: array [Line] of Value;
@@ -610,9 +617,19 @@ begin
   return count;
 end;
 
-function may_request(s: Socket): boolean;
+function writeback_pending(): boolean;
 begin
-  return sock[s].up & !socket_busy(s) & busy_sockets() < REQUEST_LIMIT;
+  return exists u: Socket do exists l: Line do
+    sock[u].up & sock[u].line[l].pending & sock[u].line[l].op = REQ_WRITEBACK
+  endexists endexists;
+end;
+
+function may_request(s: Socket; writeback: boolean): boolean;
+begin
+  if !sock[s].up | socket_busy(s) then return false; endif;
+  if busy_sockets() = 0 then return true; endif;
+  if busy_sockets() >= REQUEST_LIMIT then return false; endif;
+  return !CROSS_WRITEBACK | writeback | writeback_pending();
 end;
 
 function bridge_busy(): boolean;
@@ -620,16 +637,15 @@ begin
   return exists s: Socket do sock[s].up & sock[s].bridge.busy endexists;
 end;
 
--- to keep the model small, requests go one at a time during warm-up, after a link
--- down and beside a host-bridge request, and none is issued while the flush-cache
--- probes are out
-function may_issue(s: Socket): boolean;
+-- to keep the model small, no request is issued during warm-up, and requests go
+-- one at a time after a link down and beside a host-bridge request
+function may_issue(s: Socket; writeback: boolean): boolean;
 begin
-  if flow = FLOW_FLUSH then return false; endif;
-  if flow = FLOW_DRAIN | bridge_busy() | exists u: Socket do !sock[u].up endexists then
+  if flow != FLOW_IDLE then return false; endif;
+  if bridge_busy() | exists u: Socket do !sock[u].up endexists then
     return sock[s].up & busy_sockets() = 0;
   endif;
-  return may_request(s);
+  return may_request(s, writeback);
 end;
 
 function flush_done_ready(s: Socket): boolean;
@@ -647,7 +663,8 @@ function flush_eviction_ready(s: Socket; l: Line): boolean;
 begin
   if !sock[s].up then return false; endif;
   if !sock[s].line[l].flush then return false; endif;
-  return sock[s].line[l].state != CST_I & may_request(s);
+  return sock[s].line[l].state != CST_I
+    & may_request(s, sock[s].line[l].state = CST_M | sock[s].line[l].state = CST_O);
 end;
 
 function lookup_ready(l: Line): boolean;
@@ -768,6 +785,7 @@ begin
   if START_DIRECTED then mode := DIRECTED; else mode := BROADCAST; endif;
   flow := FLOW_IDLE;
   flood := false;
+  returned := false;
 end;
 
 -- sockets: requests and stores
@@ -777,7 +795,7 @@ ruleset s: Socket; l: Line do
   alias c: sock[s].line[l] do
 
   rule "read shared"
-    may_issue(s) & c.state = CST_I
+    may_issue(s, false) & c.state = CST_I
   ==>
   begin
     c.pending := true;
@@ -787,7 +805,7 @@ ruleset s: Socket; l: Line do
   endrule;
 
   rule "read exclusive"
-    may_issue(s) & c.state = CST_I
+    may_issue(s, false) & c.state = CST_I
   ==>
   begin
     c.pending := true;
@@ -797,7 +815,7 @@ ruleset s: Socket; l: Line do
   endrule;
 
   rule "upgrade"
-    may_issue(s) & (c.state = CST_S | c.state = CST_O)
+    may_issue(s, false) & (c.state = CST_S | c.state = CST_O)
   ==>
   begin
     c.pending := true;
@@ -807,7 +825,7 @@ ruleset s: Socket; l: Line do
   endrule;
 
   rule "write back"
-    (may_issue(s) | flush_eviction_ready(s, l)) & (c.state = CST_M | c.state = CST_O)
+    (may_issue(s, true) | flush_eviction_ready(s, l)) & (c.state = CST_M | c.state = CST_O)
   ==>
   begin
     c.writeback := WB_HELD;
@@ -822,7 +840,7 @@ ruleset s: Socket; l: Line do
   endrule;
 
   rule "clean eviction notice"
-    (may_issue(s) | flush_eviction_ready(s, l)) & (c.state = CST_E | c.state = CST_S)
+    (may_issue(s, false) | flush_eviction_ready(s, l)) & (c.state = CST_E | c.state = CST_S)
   ==>
   begin
     c.state := CST_I;
@@ -848,7 +866,7 @@ ruleset s: Socket; l: Line do
   endalias;
 
   rule "bridge reads"
-    HOST_BRIDGE & may_issue(s) & busy_sockets() = 0
+    HOST_BRIDGE & may_issue(s, false) & busy_sockets() = 0
   ==>
   begin
     sock[s].bridge.busy := true;
@@ -860,7 +878,7 @@ ruleset s: Socket; l: Line do
   endrule;
 
   rule "bridge writes"
-    HOST_BRIDGE & may_issue(s) & busy_sockets() = 0
+    HOST_BRIDGE & may_issue(s, false) & busy_sockets() = 0
   ==>
   begin
     sock[s].bridge.busy := true;
@@ -1109,19 +1127,7 @@ endruleset;
 
 -- modes and warm-up
 
--- the filter is neither read nor written in broadcast mode, so the model clears it
--- on the switch instead of letting it go stale
-rule "enter broadcast"
-  MODE_CHANGES & !flood & mode = DIRECTED
-==>
-begin
-  mode := BROADCAST;
-  invalidate_entry();
-endrule;
-
-rule "start warm-up"
-  MODE_CHANGES & !flood & mode = BROADCAST & flow = FLOW_IDLE
-==>
+procedure start_warmup();
 begin
   mode := WARMUP;
   flow := FLOW_DRAIN;
@@ -1130,6 +1136,24 @@ begin
     if tx[l].active then tx[l].old := true; endif;
     if eviction[l].pending then eviction[l].old := true; endif;
   endfor;
+end;
+
+-- to keep the model small, a return from directed mode warms up again at once,
+-- so that no lookup is made in broadcast mode between the two, and the mode
+-- stays as it is after a link down
+rule "start warm-up"
+  MODE_CHANGES = 1 & !flood & mode = BROADCAST & flow = FLOW_IDLE & forall u: Socket do sock[u].up endforall
+==>
+begin
+  start_warmup();
+endrule;
+
+rule "return to broadcast and warm up"
+  MODE_CHANGES = 2 & !returned & !flood & mode = DIRECTED & forall u: Socket do sock[u].up endforall
+==>
+begin
+  returned := true;
+  start_warmup();
 endrule;
 
 rule "send flush-cache probes"
@@ -1171,7 +1195,13 @@ endrule;
 
 ruleset s: Socket do
   rule "link down"
-    LINK_DOWN & !flood & forall u: Socket do sock[u].up endforall
+    !flood & forall u: Socket do sock[u].up endforall
+    & (LINK_DOWN = 1
+       | (LINK_DOWN = 2 & exists l: Line do
+            tx[l].active & tx[l].phase != PH_LOOKUP & tx[l].mode != DIRECTED
+            & (tx[l].ack[s] = ACK_WAIT
+               | (tx[l].op != EVICTION & !tx[l].bridge & tx[l].requester = s))
+          endexists))
   ==>
   var
     owned: boolean;
@@ -1282,16 +1312,15 @@ invariant "directed mode lists every holder"
 -- cannot move without one
 invariant "unfinished work can progress" quiet() | progress_possible();
 
--- scenarios that the run must reach
-
+-- a covered situation that a scope cannot reach is waived for that scope
 cover "second probe of a write-back already given"
-  (START_DIRECTED & !MODE_CHANGES)
+  (START_DIRECTED & MODE_CHANGES = 0) | REQUEST_LIMIT < 2
   | exists l: Line do exists s: Socket do
       tx[l].active & tx[l].ack[s] = ACK_WAIT & sock[s].up & sock[s].line[l].writeback = WB_GIVEN
     endexists endexists;
 
 cover "upgrade keeps its own dirty data"
-  (START_DIRECTED & !MODE_CHANGES)
+  (START_DIRECTED & MODE_CHANGES = 0)
   | exists l: Line do
       tx[l].active & tx[l].op = REQ_UPGRADE & tx[l].phase = PH_COMP & !tx[l].listed
       & sock[tx[l].requester].up & sock[tx[l].requester].line[l].state != CST_I
@@ -1300,13 +1329,13 @@ cover "upgrade keeps its own dirty data"
     endexists;
 
 cover "flush waits for a write-back"
-  !MODE_CHANGES
+  MODE_CHANGES = 0
   | exists s: Socket do exists l: Line do
       sock[s].up & sock[s].flushing & sock[s].line[l].pending & sock[s].line[l].op = REQ_WRITEBACK
     endexists endexists;
 
 cover "directed mode entered while a warm-up transaction runs"
-  !MODE_CHANGES
+  MODE_CHANGES = 0
   | (mode = DIRECTED & exists l: Line do tx[l].active & tx[l].phase != PH_LOOKUP & tx[l].mode = WARMUP endexists);
 
 cover "non-coherent request probes its own modified copy"
@@ -1316,11 +1345,11 @@ cover "non-coherent request probes its own modified copy"
     endexists;
 
 cover "link down poisons an owned line"
-  !LINK_DOWN
+  LINK_DOWN = 0
   | exists l: Line do
       (memory[l].poison | (tx[l].active & tx[l].dirty & tx[l].data.poison))
     endexists;
 
 cover "allocation waited for its eviction"
-  (!START_DIRECTED & !MODE_CHANGES)
+  (!START_DIRECTED & MODE_CHANGES = 0)
   | exists l: Line do tx[l].active & tx[l].phase = PH_RELEASE endexists;
