@@ -247,8 +247,8 @@ protocol and pipeline models (see the protocol model check).
      - A transaction allocated before the warm-up clear writes no entry
        after the clear and only frees the way it reserved. The flush-cache
        probes wait for it, so the lines it leaves cached are flushed.
-     - ``make model-vhn_protocol-modes``; no top-level test yet (step list
-       ``model_warmup_old_update``)
+     - ``make model-vhn_protocol-mode_return``; no top-level test yet (step
+       list ``model_warmup_old_update``)
    * - R25
      - A read exclusive that began in warm-up probes by broadcast, and the
        socket holding the line modified has not answered when directed mode
@@ -260,7 +260,7 @@ protocol and pipeline models (see the protocol model check).
        for a probe answer lost with a link, and for a lost requester of an
        ``UPGRADE`` or ``WRITEBACK``, unless another socket answered with the
        dirty data.
-     - ``make model-vhn_protocol-modes``; no top-level test yet (step list
+     - ``make model-vhn_protocol-warm_up``; no top-level test yet (step list
        ``model_link_down_warmup``; link-down termination is not built)
    * - R26
      - A socket's write-back waits for a REQ credit when the flush-cache
@@ -272,5 +272,5 @@ protocol and pipeline models (see the protocol model check).
      - high
      - Flush done also waits for the done of every write-back and clean
        eviction notice that was outstanding when the probe arrived.
-     - ``make model-vhn_protocol-modes``; no top-level test yet (step list
+     - ``make model-vhn_protocol-warm_up``; no top-level test yet (step list
        ``model_flush_done_writeback``)

@@ -10,8 +10,10 @@ warm-up between the two, and the mode, enabled ways, sockets and address map
 can change while traffic runs.
 
 The interface specification is the authority for verification. The
-microarchitecture describes how the units meet it, and the design review
-lists the cases that shaped the design.
+microarchitecture describes how the units meet it, the design review lists
+the cases that shaped the design, and the protocol model check gives what
+the models of the socket protocol and the probe-filter pipeline cover and
+found.
 
 .. toctree::
    :maxdepth: 2
@@ -19,4 +21,5 @@ lists the cases that shaped the design.
    interface
    microarchitecture
    design_review
+   model_check
    formal

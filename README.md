@@ -132,7 +132,9 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   from the ports.
 - Design review case R11 (write-back stream at one line per cycle against
   60-cycle write responses) has no committed test.
-- The protocol model check (`make model`) is not finished: the protocol model
-  still reports an error or runs past five minutes, no document describes the
-  models yet, and the cases it found, written as step lists in
-  `dv/tests/cases/model_*.txt`, are not yet committed tests.
+- The protocol model runs in six scopes, because the whole protocol at its
+  size does not finish in five minutes. What the scopes leave out is listed
+  in the protocol model check (`doc/model_check.rst`). The counterexamples,
+  kept as step lists in `dv/tests/cases/model_*.txt`, are not yet all
+  committed tests, and the RTL has not been checked against the rules that
+  the models added to the specification (design review R22 to R26).
