@@ -218,9 +218,9 @@ protocol and pipeline models (see the protocol model check).
      - not yet covered: the sweep is not built (``way_disable`` is a known
        issue)
    * - R22
-     - Directed mode, one enabled way holding A. A read of C, a posted write
-       to C and a posted write to A of that source and stream are allocated
-       in this order. The write to A writes A's way invalid while the read's
+     - Directed mode, one enabled way holding A. A read of C, then a posted
+       write to C and a posted write to A of one source and stream, are
+       allocated in this order. The write to A writes A's way invalid while the read's
        lookup is in P2. The read evicts A from the ways it read, and the
        eviction is chained behind the write to A, which waits for the write
        to C, which waits for the read. No lookup of A follows, so nothing
@@ -228,8 +228,7 @@ protocol and pipeline models (see the protocol model check).
      - high
      - A lookup returns ``PFR_REPLAY`` when its victim way was written by an
        update in P1 while the lookup was in P2 or P3.
-     - ``make model-vhn_pf_pipe``; no top-level test yet (step list
-       ``model_stale_victim``)
+     - ``make model-vhn_pf_pipe``, ``model_stale_victim``
    * - R23
      - As R22, but the write to A passes P1 after the read's P3 and before
        the back-invalidation engine has handed the eviction to the tracker.
@@ -239,12 +238,12 @@ protocol and pipeline models (see the protocol model check).
      - An update that writes the victim's way invalid after the waiter's P3
        releases the eviction whether it is chained yet or still queued in
        the engine.
-     - ``make model-vhn_pf_pipe``; no top-level test yet (step list
-       ``model_queued_eviction``)
+     - ``make model-vhn_pf_pipe``; not yet covered by a top-level test (step
+       list ``model_queued_eviction``)
    * - R24
      - A read that looked up in directed mode completes after the switch to
-       broadcast and the warm-up clear, and writes its old way, which a
-       warm-up read of another line has reserved meanwhile. A write-back
+       broadcast and the warm-up clear, and writes its old way, which a read
+       of another line looked up in warm-up has reserved meanwhile. A write-back
        then hits the stale entry and writes the way invalid after the new
        line's update, so directed mode begins with a cached line that no
        entry lists.
@@ -252,8 +251,7 @@ protocol and pipeline models (see the protocol model check).
      - A transaction allocated before the warm-up clear writes no entry
        after the clear and only frees the way it reserved. The flush-cache
        probes wait for it, so the lines it leaves cached are flushed.
-     - ``make model-vhn_protocol-mode_return``; no top-level test yet (step
-       list ``model_warmup_old_update``)
+     - ``make model-vhn_protocol-mode_return``, ``model_warmup_old_update``
    * - R25
      - A read exclusive that began in warm-up probes by broadcast, and the
        socket holding the line modified has not answered when directed mode
@@ -265,8 +263,8 @@ protocol and pipeline models (see the protocol model check).
        for a probe answer lost with a link, and for a lost requester of an
        ``UPGRADE`` or ``WRITEBACK``, unless another socket answered with the
        dirty data.
-     - ``make model-vhn_protocol-warm_up``; no top-level test yet (step list
-       ``model_link_down_warmup``; link-down termination is not built)
+     - ``make model-vhn_protocol-warm_up``; ``model_link_down_warmup`` is a
+       known issue, because link-down termination is not built
    * - R26
      - A socket's write-back waits for a REQ credit when the flush-cache
        probe arrives. The socket no longer holds the line, so the flush
@@ -277,5 +275,4 @@ protocol and pipeline models (see the protocol model check).
      - high
      - Flush done also waits for the done of every write-back and clean
        eviction notice that was outstanding when the probe arrived.
-     - ``make model-vhn_protocol-warm_up``; no top-level test yet (step list
-       ``model_flush_done_writeback``)
+     - ``make model-vhn_protocol-warm_up``, ``model_flush_done_writeback``

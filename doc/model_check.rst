@@ -387,8 +387,21 @@ protocol, broadcast    1,215,474   276 s    85 to 115     ``make model-vhn_proto
 pipeline               1,681,013   190 s    about 95      ``make model-vhn_pf_pipe``
 =====================  ==========  =======  ============  ===========================================
 
-The pipeline model without the early release of a queued eviction reports a
-deadlock after 666,502 states (the case ``model_queued_eviction.txt``).
+Each rule below was removed from a copy of a model, which was then run in
+the scope named, to show that the scope finds the failure the rule prevents.
+
+=============================================  ============  ==================================  ========
+rule removed                                   scope         failure                             states
+=============================================  ============  ==================================  ========
+replay on a stale victim (R22)                 pipeline      deadlock                            583,198
+early release of a queued eviction (R23)       pipeline      deadlock                            666,502
+no filter writes after the warm-up clear from  mode_return   directed mode lists every holder    495,113
+older transactions (R24)
+poison for a transaction that probed by        warm_up       read returned a stale value         153,197
+broadcast (R25)
+flush done waits for earlier write-backs       warm_up       directed mode lists every holder    45,946
+(R26)
+=============================================  ============  ==================================  ========
 
 
 Running
