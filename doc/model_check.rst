@@ -267,9 +267,9 @@ interface specification or the microarchitecture.
   requester of an upgrade or write-back, unless another socket supplied the
   dirty data.
 * A transaction whose requester goes down still collects its answers,
-  writes any dirty data it holds to memory, sends nothing and retires. A
-  pull it waits for cancels it, and a non-coherent write is then not
-  performed.
+  sends nothing and retires. Dirty data it collected is written to memory,
+  poisoned if the requester had already been granted E or M. A pull it
+  waits for cancels it, and a non-coherent write is then not performed.
 * A transaction allocated before the warm-up clear writes no probe-filter
   entry after the clear, and only frees its reservation.
 * An eviction writes invalid the way in which its lookup found the victim.
@@ -360,8 +360,8 @@ specification.
      - Flush done waits for it (R26).
      - ``model_flush_done_writeback.txt``
 
-The rules of design review rows R15, R16 and R18 were in the protocol model
-from the start, and their covers show that each situation is reached. Their
+The rules of design review rows R15, R16 and R18 are in the protocol model,
+and their covers show that each situation is reached. Their
 step lists are ``model_upgrade_dirty_owner.txt`` (R15),
 ``model_writeback_second_probe.txt`` (R16) and ``model_nc_probe_requester.txt``
 (R18).
