@@ -387,6 +387,11 @@ protocol, broadcast    1,215,474   276 s    85 to 115     ``make model-vhn_proto
 pipeline               1,681,013   190 s    about 95      ``make model-vhn_pf_pipe``
 =====================  ==========  =======  ============  ===========================================
 
+Repeats of the directed_io and link_down runs at load averages of 135 to 170
+reached the same states in 127 s and 152 s. The warm_up and broadcast runs,
+which took over 270 s, can therefore pass the five-minute limit on a host
+busier than the one they were measured on.
+
 Each rule below was removed from a copy of a model, which was then run in
 the scope named, to show that the scope finds the failure the rule prevents.
 
