@@ -7,7 +7,7 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, rows R20 and R21 on the two-port probe
-filter and the early release of evictions, and rows R22 to R26 by the
+filter and the early release of evictions, and rows R27 to R31 by the
 protocol and pipeline models (see the protocol model check).
 
 .. list-table::
@@ -217,7 +217,7 @@ protocol and pipeline models (see the protocol model check).
        recomputed.
      - not yet covered: the sweep is not built (``way_disable`` is a known
        issue)
-   * - R22
+   * - R27
      - Directed mode, one enabled way holding A. A read of C, then a posted
        write to C and a posted write to A of one source and stream, are
        allocated in this order. The write to A writes A's way invalid while the read's
@@ -229,8 +229,8 @@ protocol and pipeline models (see the protocol model check).
      - A lookup returns ``PFR_REPLAY`` when its victim way was written by an
        update in P1 while the lookup was in P2 or P3.
      - ``make model-vhn_pf_pipe``, ``model_stale_victim``
-   * - R23
-     - As R22, but the write to A passes P1 after the read's P3 and before
+   * - R28
+     - As R27, but the write to A passes P1 after the read's P3 and before
        the back-invalidation engine has handed the eviction to the tracker.
        The eviction is then chained behind the write to A with nothing left
        to release it.
@@ -240,7 +240,7 @@ protocol and pipeline models (see the protocol model check).
        the engine.
      - ``make model-vhn_pf_pipe``; not yet covered by a top-level test (step
        list ``model_queued_eviction``)
-   * - R24
+   * - R29
      - A read that looked up in directed mode completes after the switch to
        broadcast and the warm-up clear, and writes its old way, which a read
        of another line looked up in warm-up has reserved meanwhile. A write-back
@@ -252,7 +252,7 @@ protocol and pipeline models (see the protocol model check).
        after the clear and only frees the way it reserved. The flush-cache
        probes wait for it, so the lines it leaves cached are flushed.
      - ``make model-vhn_protocol-mode_return``, ``model_warmup_old_update``
-   * - R25
+   * - R30
      - A read exclusive that began in warm-up probes by broadcast, and the
        socket holding the line modified has not answered when directed mode
        begins. That socket's link goes down with its answer. The filter was
@@ -265,7 +265,7 @@ protocol and pipeline models (see the protocol model check).
        dirty data.
      - ``make model-vhn_protocol-warm_up``; ``model_link_down_warmup`` is a
        known issue, because link-down termination is not built
-   * - R26
+   * - R31
      - A socket's write-back waits for a REQ credit when the flush-cache
        probe arrives. The socket no longer holds the line, so the flush
        issues nothing for it and flush done is sent at once. Directed mode

@@ -312,11 +312,11 @@ specification.
      - ``model_evict_posted_order.txt``
    * - A held posted write clears the victim's way between the read's P1 and
        its P3, and the read evicts from stale ways.
-     - The lookup replays (R22).
+     - The lookup replays (R27).
      - ``model_stale_victim.txt``
    * - A held posted write clears the victim's way after the read's P3 but
        before the eviction is chained.
-     - The update releases a queued eviction too (R23).
+     - The update releases a queued eviction too (R28).
      - ``model_queued_eviction.txt``
    * - An eviction finished early but kept in its chain until its turn holds
        the only eviction entry behind a read of the victim line that needs
@@ -345,19 +345,19 @@ specification.
        for the answer of a socket whose dirty data was in it. The link went
        down and the read returned stale data with status OK.
      - A transaction that probed by broadcast poisons its data for a lost
-       answer (R25).
+       answer (R30).
      - ``model_link_down_warmup.txt``
    * - A read that hit way 0 in directed mode completed after the warm-up
        clear and wrote way 0, which a warm-up read of another line had
        reserved. A write-back then wrote way 0 invalid after the new line's
        update.
      - Transactions allocated before the clear write no entry after it
-       (R24).
+       (R29).
      - ``model_warmup_old_update.txt``
    * - Flush done was sent while a write-back issued before the flush-cache
        probe was still outstanding, and directed mode began with its line
        listed nowhere.
-     - Flush done waits for it (R26).
+     - Flush done waits for it (R31).
      - ``model_flush_done_writeback.txt``
 
 The rules of design review rows R15, R16 and R18 are in the protocol model,
@@ -398,14 +398,14 @@ the scope named, to show that the scope finds the failure the rule prevents.
 =============================================  ============  ==================================  ========
 rule removed                                   scope         failure                             states
 =============================================  ============  ==================================  ========
-replay on a stale victim (R22)                 pipeline      deadlock                            583,198
-early release of a queued eviction (R23)       pipeline      deadlock                            666,502
+replay on a stale victim (R27)                 pipeline      deadlock                            583,198
+early release of a queued eviction (R28)       pipeline      deadlock                            666,502
 no filter writes after the warm-up clear from  mode_return   directed mode lists every holder    495,113
-older transactions (R24)
+older transactions (R29)
 poison for a transaction that probed by        warm_up       read returned a stale value         153,197
-broadcast (R25)
+broadcast (R30)
 flush done waits for earlier write-backs       warm_up       directed mode lists every holder    45,946
-(R26)
+(R31)
 =============================================  ============  ==================================  ========
 
 

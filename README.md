@@ -138,6 +138,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The protocol model runs in six scopes, because the whole protocol at its
   size does not finish in five minutes. What the scopes leave out is listed
   in the protocol model check (`doc/model_check.rst`). The step list
-  `model_queued_eviction` (design review R23) is not yet a committed test,
+  `model_queued_eviction` (design review R28) is not yet a committed test,
   and the RTL has not been reviewed against the rules that the models added
-  to the specification (design review R22 to R26).
+  to the specification (design review R27 to R31).
