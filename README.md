@@ -144,3 +144,14 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   built, and `model_finished_eviction`, where with one eviction entry a read
   that misses after a write-back finished the set's eviction early is never
   answered.
+- The double-bit ECC path is tested in the probe-filter unit test only: no
+  top-level test injects an error, because the filter's RAM is not reachable
+  from the ports.
+- Design review case R11 (write-back stream at one line per cycle against
+  60-cycle write responses) has no committed test.
+- The protocol model runs in six scopes, because the whole protocol at its
+  size does not finish in five minutes. What the scopes leave out is listed
+  in the protocol model check (`doc/model_check.rst`). The step list
+  `model_queued_eviction` (design review R28) is not yet a committed test,
+  and the RTL has not been reviewed against the rules that the models added
+  to the specification (design review R27 to R31).
