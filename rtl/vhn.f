@@ -27,5 +27,6 @@ rtl/databuf/vhn_databuf.v
 rtl/atomic_io/vhn_atomic_io.v
 rtl/reconfig/vhn_reconfig.v
 rtl/ras/vhn_ras.v
+rtl/ras/vhn_ras_timer.v
 rtl/regs/vhn_regs.v
 rtl/top/vhn_top.v

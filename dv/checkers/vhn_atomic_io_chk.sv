@@ -30,7 +30,11 @@ module vhn_atomic_io_chk (
     ent_ready_q,
     head_ptr_q,
     head_go,
-    arr_go
+    arr_go,
+    trk_aio_poison,
+    trk_mw_cancel_valid,
+    trk_mw_cancel_tid,
+    aio_cancel_ready
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -72,8 +76,13 @@ module vhn_atomic_io_chk (
   input logic [ENT_W-1:0] head_ptr_q;
   input logic head_go;
   input logic arr_go;
+  input logic trk_aio_poison;
+  input logic trk_mw_cancel_valid;
+  input logic [HTAG_W-1:0] trk_mw_cancel_tid;
+  input logic aio_cancel_ready;
 
   wire ing_fire = ing_mw_valid && aio_ing_ready;
+  wire cancel_fire = trk_mw_cancel_valid && aio_cancel_ready;
   wire dr_fire = aio_dr_valid && dbuf_aio_rready;
   wire mwr_fire = aio_mwr_valid && mem_aio_ready;
 
@@ -110,15 +119,15 @@ module vhn_atomic_io_chk (
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n) used_q <= ENTRIES && unissued_q <= used_q);
   a_no_alloc_full :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_fire |-> used_q < ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) (ing_fire || cancel_fire) |-> used_q < ENTRIES);
+  a_cancel_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_fire |-> !ing_mw_valid);
   a_issue_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) aio_dr_valid |-> unissued_q != 0);
   a_head_ready :
   assert property (@(posedge clk) disable iff (!rst_n) head_go |-> ent_ready_q[head_ptr_q]);
   a_data_timing :
   assert property (@(posedge clk) disable iff (!rst_n) dbuf_aio_rvalid == arr_go);
-  a_no_poison :
-  assert property (@(posedge clk) disable iff (!rst_n) aio_mwr_valid |-> !aio_mwr_poison);
 
   // completion follows the accepted line
   a_done_follows :
@@ -139,6 +148,8 @@ module vhn_atomic_io_chk (
   logic atomic_q[2**HTAG_W];
   logic [REQ_AOP_W-1:0] aop_q[2**HTAG_W];
   logic wide_q[2**HTAG_W];
+  logic cancel_q[2**HTAG_W];
+  logic poison_q[2**HTAG_W];
   int read_tid_q[$];
 
   function automatic logic [LINE_BITS-1:0] reference(input logic [LINE_BITS-1:0] old_line,
@@ -151,6 +162,7 @@ module vhn_atomic_io_chk (
     logic [63:0] swap;
     logic [63:0] result;
     line = old_line;
+    if (cancel_q[tid]) return line;
     if (!atomic_q[tid]) begin
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (mask_q[tid][b]) line[8*b+:8] = new_q[tid][8*b+:8];
@@ -189,6 +201,11 @@ module vhn_atomic_io_chk (
         open_q[ing_mw_tid] <= 1'b1;
         new_q[ing_mw_tid]  <= ing_mw_data;
         mask_q[ing_mw_tid] <= ing_mw_mask;
+        cancel_q[ing_mw_tid] <= 1'b0;
+      end
+      if (cancel_fire) begin
+        open_q[trk_mw_cancel_tid] <= 1'b1;
+        cancel_q[trk_mw_cancel_tid] <= 1'b1;
       end
       if (dr_fire) begin
         read_tid_q.push_back(int'(aio_dr_slot));
@@ -197,6 +214,7 @@ module vhn_atomic_io_chk (
         atomic_q[aio_dr_slot] <= (trk_aio_opc == REQ_ATOMIC);
         aop_q[aio_dr_slot] <= trk_aio_aop;
         wide_q[aio_dr_slot] <= trk_aio_asize;
+        poison_q[aio_dr_slot] <= trk_aio_poison;
       end
       if (dbuf_aio_rvalid && read_tid_q.size() > 0) begin
         automatic int tid = read_tid_q.pop_front();
@@ -208,6 +226,12 @@ module vhn_atomic_io_chk (
 
   a_tid_once :
   assert property (@(posedge clk) disable iff (!rst_n) ing_fire |-> !open_q[ing_mw_tid]);
+  a_cancel_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_fire |-> !open_q[trk_mw_cancel_tid]);
+  // the merged line keeps the poison of the line it was merged into
+  a_merged_poison :
+  assert property (@(posedge clk) disable iff (!rst_n) aio_mwr_valid |->
+      aio_mwr_poison == poison_q[aio_mwr_tid]);
   a_read_open :
   assert property (@(posedge clk) disable iff (!rst_n) aio_dr_valid |-> open_q[aio_dr_slot]);
   a_write_open :

@@ -20,7 +20,11 @@ module vhn_egress_chk (
     egr_dr_slot,
     dbuf_egr_rready,
     dbuf_egr_rvalid,
-    dbuf_egr_rdata
+    dbuf_egr_rdata,
+    ras_port_lost,
+    sync_flood_req,
+    prb_leave,
+    rsp_leave
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,6 +32,10 @@ module vhn_egress_chk (
   /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
+  input logic [NUM_PORTS-1:0] ras_port_lost;
+  input logic sync_flood_req;
+  input logic [NUM_PORTS-1:0] prb_leave;
+  input logic [NUM_PORTS-1:0] rsp_leave;
   input logic rst_n;
   input logic rcfg_home_ready;
   input logic [NUM_PORTS-1:0] prb_out_valid;
@@ -166,6 +174,11 @@ module vhn_egress_chk (
             void'(prb_q[p].pop_front());
           end
         end
+        // flits for a lost port leave without a credit and are not sent
+        if (prb_leave[p] && ras_port_lost[p]) begin
+          if (prb_q[p].size() == 0) $error("egress: probe dropped on port %0d that was never queued", p);
+          else void'(prb_q[p].pop_front());
+        end
         if (prb_egr_valid[p] && egr_prb_ready[p]) begin
           prb_q[p].push_back(prb_egr_flit);
         end
@@ -190,6 +203,17 @@ module vhn_egress_chk (
                 end
                 void'(line_q[p].pop_front());
               end
+            end
+            void'(rsp_q[p].pop_front());
+          end
+        end
+        if (rsp_leave[p] && ras_port_lost[p]) begin
+          if (rsp_q[p].size() == 0) begin
+            $error("egress: response dropped on port %0d that was never accepted", p);
+          end else begin
+            if (reads_slot(rsp_q[p][0])) begin
+              if (line_q[p].size() == 0) $error("egress: port %0d dropped a response before its line", p);
+              else void'(line_q[p].pop_front());
             end
             void'(rsp_q[p].pop_front());
           end
@@ -228,12 +252,20 @@ module vhn_egress_chk (
     end
   end
 
+  a_flood_no_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(sync_flood_req) |-> prb_out_valid == '0);
+
   // a port with work and credit sends within two cycles, whatever the other ports do
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_progress
     a_prb_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rcfg_home_ready && prb_count[p] > 0 && prb_credit[p] >= 2
-        |-> ##[0:1] (prb_out_valid[p] || !rcfg_home_ready));
+        rcfg_home_ready && prb_count[p] > 0 && prb_credit[p] >= 2 && !sync_flood_req &&
+        !ras_port_lost[p] |-> ##[0:1] (prb_out_valid[p] || !rcfg_home_ready || sync_flood_req ||
+        ras_port_lost[p]));
+
+    a_lost_silent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ras_port_lost[p] && $past(ras_port_lost[p]) |-> !prb_out_valid[p] && !rsp_out_valid[p]);
   end
 
 endmodule

@@ -30,7 +30,12 @@ module vhn_ingress_chk #(
     ing_mw_tid,
     ing_mw_data,
     ing_mw_mask,
-    aio_ing_ready
+    aio_ing_ready,
+    ras_port_lost,
+    trk_wr_open,
+    prb_ack_open,
+    req_drain,
+    rsp_drain
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -38,6 +43,11 @@ module vhn_ingress_chk #(
   /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
+  input logic [NUM_PORTS-1:0] ras_port_lost;
+  input logic [NUM_PORTS-1:0] trk_wr_open;
+  input logic [NUM_PORTS-1:0] prb_ack_open;
+  input logic [NUM_PORTS-1:0] req_drain;
+  input logic [NUM_PORTS-1:0] rsp_drain;
   input logic rst_n;
   input logic [NUM_PORTS-1:0] req_in_valid;
   input logic [NUM_PORTS*REQ_W-1:0] req_in_flit;
@@ -155,8 +165,9 @@ module vhn_ingress_chk #(
           req_credit[p] <= req_credit[p] + int'(req_in_credit[p]) - int'(req_in_valid[p]);
           rsp_credit[p] <= rsp_credit[p] + int'(rsp_in_credit[p]) - int'(rsp_in_valid[p]);
           req_held[p] <= req_held[p] + int'(req_in_valid[p])
-              - int'(ing_req_valid_s1 && int'(ing_req_port_s1) == p);
-          rsp_held[p] <= rsp_held[p] + int'(rsp_in_valid[p]) - int'(ing_rsp_valid[p]);
+              - int'(ing_req_valid_s1 && int'(ing_req_port_s1) == p) - int'(req_drain[p]);
+          rsp_held[p] <= rsp_held[p] + int'(rsp_in_valid[p]) - int'(ing_rsp_valid[p])
+              - int'(rsp_drain[p]);
         end
       end
     end
@@ -316,7 +327,11 @@ module vhn_ingress_chk #(
               $error("ingress: lane %0d header %h, expected %h", p,
                      ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W], head.hdr);
             end
-            if (head.hdr[RSP_DATA_BIT]) begin
+            if (head.hdr[RSP_DATA_BIT] && !(trk_wr_open[p] || prb_ack_open[p])) begin
+              if (dw_fire || mw_fire) begin
+                $error("ingress: lane %0d data that nothing expects was written", p);
+              end
+            end else if (head.hdr[RSP_DATA_BIT]) begin
               if (head.hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_WR_DATA && merging(htag)) begin
                 if (!mw_fire || ing_mw_tid !== htag || ing_mw_data !== head.data
                     || ing_mw_mask !== head.mask) begin
@@ -328,6 +343,21 @@ module vhn_ingress_chk #(
             end
             void'(rsp_q[p].pop_front());
           end
+        end
+        if (rsp_drain[p]) begin
+          // a line of the port still in the output register stays ahead of the drained flit
+          if (out_valid_q && int'(out_port_q) == p && !ing_rsp_valid[p]) begin
+            if (rsp_q[p].size() < 2) $error("ingress: lane %0d drained with nothing buffered", p);
+            else rsp_q[p].delete(1);
+          end else if (rsp_q[p].size() == 0) begin
+            $error("ingress: lane %0d drained with nothing buffered", p);
+          end else begin
+            void'(rsp_q[p].pop_front());
+          end
+        end
+        if (req_drain[p]) begin
+          if (req_q[p].size() == 0) $error("ingress: port %0d request drained from an empty buffer", p);
+          else void'(req_q[p].pop_front());
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -353,10 +383,16 @@ module vhn_ingress_chk #(
     end
   end
 
+  // a drained port shows nothing, and an unexpected line writes nothing
+  a_lost_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ras_port_lost & (ing_rsp_valid & ~data_lane)) == '0);
+
   a_data_lane :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(data_lane));
   a_data_lane_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) (dw_fire || mw_fire) == (data_lane != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dw_fire || mw_fire) == ((data_lane & (trk_wr_open | prb_ack_open)) != '0));
 
 endmodule
 

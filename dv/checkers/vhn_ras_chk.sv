@@ -29,7 +29,14 @@ module vhn_ras_chk (
     ras_log_count,
     ras_cerr_count,
     irq_error,
-    sync_flood_req
+    sync_flood_req,
+    rcfg_mode,
+    trk_unexp_count,
+    prb_unexp_count,
+    timeout_valid,
+    timeout_addr,
+    ras_log_overflow,
+    ras_class_count
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,6 +76,13 @@ module vhn_ras_chk (
   input logic [15:0] ras_cerr_count;
   input logic irq_error;
   input logic sync_flood_req;
+  input logic [1:0] rcfg_mode;
+  input logic [PORT_W:0] trk_unexp_count;
+  input logic [PORT_W:0] prb_unexp_count;
+  input logic timeout_valid;
+  input logic [LINE_ADDR_W-1:0] timeout_addr;
+  input logic ras_log_overflow;
+  input logic [ERR_CLASSES*ERR_CLASS_W-1:0] ras_class_count;
 
 
   typedef struct packed {
@@ -78,11 +92,18 @@ module vhn_ras_chk (
   } report_t;
 
   function automatic bit is_fatal(input logic [3:0] code);
-    return code == ERR_PF_UNCORRECTED || code == ERR_PROBE_TIMEOUT || code == ERR_LINK_DOWN;
+    return code == ERR_PF_UNCORRECTED || code == ERR_PROBE_TIMEOUT ||
+        (code == ERR_LINK_DOWN && rcfg_mode != MODE_DIRECTED);
+  endfunction
+
+  // unexpected responses of the tracker and probe engine are counted from their counts
+  function automatic bit self_counted(input int k, input logic [3:0] code);
+    return (k == 1 || k == 3) && code == ERR_UNEXPECTED;
   endfunction
 
   // this cycle's events, uncorrectable ECC first and corrected ECC last
-  report_t reports[7];
+  localparam int REPORTS = 8;
+  report_t reports[REPORTS];
   always_comb begin
     reports[0] = '{pf_ecc_uerr, ERR_PF_UNCORRECTED, LINE_ADDR_W'(pf_ecc_lline)};
     reports[1] = '{trk_err_valid, trk_err_code, trk_err_addr};
@@ -90,7 +111,8 @@ module vhn_ras_chk (
     reports[3] = '{prb_err_valid, prb_err_code, prb_err_addr};
     reports[4] = '{bie_err_valid, bie_err_code, bie_err_addr};
     reports[5] = '{rcfg_err_valid, rcfg_err_code, rcfg_err_addr};
-    reports[6] = '{pf_ecc_cerr, ERR_PF_CORRECTED, LINE_ADDR_W'(pf_ecc_lline)};
+    reports[6] = '{timeout_valid, ERR_PROBE_TIMEOUT, timeout_addr};
+    reports[7] = '{pf_ecc_cerr, ERR_PF_CORRECTED, LINE_ADDR_W'(pf_ecc_lline)};
   end
 
   // reference log
@@ -101,6 +123,8 @@ module vhn_ras_chk (
   int unsigned model_count;
   int unsigned model_cerr;
   logic model_flood;
+  logic model_overflow;
+  int unsigned model_class[ERR_CLASSES];
   logic started;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,6 +136,8 @@ module vhn_ras_chk (
       model_count <= 0;
       model_cerr <= 0;
       model_flood <= 1'b0;
+      model_overflow <= 1'b0;
+      for (int c = 0; c < ERR_CLASSES; c++) model_class[c] <= 0;
       started <= 1'b0;
     end else begin
       automatic logic valid = model_valid && !reg_err_clear;
@@ -120,9 +146,14 @@ module vhn_ras_chk (
       automatic logic [LINE_ADDR_W-1:0] addr = reg_err_clear ? '0 : model_addr;
       automatic int unsigned count = reg_err_clear ? 0 : model_count;
       automatic int unsigned cerr = reg_err_clear ? 0 : model_cerr;
+      automatic int unsigned arrived = trk_unexp_count + prb_unexp_count;
+      automatic bit was_empty = !valid;
+      automatic int unsigned klass[ERR_CLASSES];
+      for (int c = 0; c < ERR_CLASSES; c++) klass[c] = reg_err_clear ? 0 : model_class[c];
+      klass[ERR_UNEXPECTED-1] += trk_unexp_count + prb_unexp_count;
       started <= 1'b1;
       for (int pass = 0; pass < 2; pass++) begin
-        for (int k = 0; k < 7; k++) begin
+        for (int k = 0; k < REPORTS; k++) begin
           if (reports[k].valid && (pass == 1 || is_fatal(reports[k].code))) begin
             if (!valid || (is_fatal(reports[k].code) && !fatal)) begin
               valid = 1'b1;
@@ -133,8 +164,11 @@ module vhn_ras_chk (
           end
         end
       end
-      for (int k = 0; k < 7; k++) begin
-        if (reports[k].valid) count = count + 1;
+      for (int k = 0; k < REPORTS; k++) begin
+        if (reports[k].valid && !self_counted(k, reports[k].code)) begin
+          arrived++;
+          if (reports[k].code != ERR_NONE && reports[k].code <= ERR_CLASSES) klass[reports[k].code-1]++;
+        end
         if (reports[k].valid && is_fatal(reports[k].code) && reg_sync_flood_en) model_flood <= 1'b1;
       end
       if (pf_ecc_cerr) cerr = cerr + 1;
@@ -142,6 +176,9 @@ module vhn_ras_chk (
       model_fatal <= fatal;
       model_code  <= code;
       model_addr  <= addr;
+      count += arrived;
+      model_overflow <= (model_overflow && !reg_err_clear) || (was_empty ? arrived > 1 : arrived > 0);
+      for (int c = 0; c < ERR_CLASSES; c++) model_class[c] <= (klass[c] > 'hffff) ? 'hffff : klass[c];
       model_count <= (count > 'hffff) ? 'hffff : count;
       model_cerr  <= (cerr > 'hffff) ? 'hffff : cerr;
     end
@@ -158,6 +195,21 @@ module vhn_ras_chk (
   a_counts_match :
   assert property (@(posedge clk) disable iff (!rst_n)
     started |-> 32'(ras_log_count) == model_count && 32'(ras_cerr_count) == model_cerr);
+
+  a_overflow_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> ras_log_overflow == model_overflow);
+
+  a_class_counts_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> ras_class_count[ERR_CLASS_W*0+:ERR_CLASS_W] == model_class[0][15:0] &&
+      ras_class_count[ERR_CLASS_W*1+:ERR_CLASS_W] == model_class[1][15:0] &&
+      ras_class_count[ERR_CLASS_W*2+:ERR_CLASS_W] == model_class[2][15:0] &&
+      ras_class_count[ERR_CLASS_W*3+:ERR_CLASS_W] == model_class[3][15:0] &&
+      ras_class_count[ERR_CLASS_W*4+:ERR_CLASS_W] == model_class[4][15:0] &&
+      ras_class_count[ERR_CLASS_W*5+:ERR_CLASS_W] == model_class[5][15:0] &&
+      ras_class_count[ERR_CLASS_W*6+:ERR_CLASS_W] == model_class[6][15:0] &&
+      ras_class_count[ERR_CLASS_W*7+:ERR_CLASS_W] == model_class[7][15:0] &&
+      ras_class_count[ERR_CLASS_W*8+:ERR_CLASS_W] == model_class[8][15:0]);
 
   a_flood_matches :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> sync_flood_req == model_flood);
@@ -177,6 +229,10 @@ module vhn_ras_chk (
   c_many :
   cover property (@(posedge clk) disable iff (!rst_n)
     trk_err_valid && mem_err_valid && prb_err_valid && pf_ecc_cerr);
+  c_unexpected_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n) trk_unexp_count > 1 || prb_unexp_count > 1);
+  c_overflow_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_log_overflow && reg_err_clear);
   c_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) ras_log_count == 16'hffff);
 

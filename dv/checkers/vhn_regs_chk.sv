@@ -31,7 +31,12 @@ module vhn_regs_chk (
     ras_log_addr,
     ras_log_count,
     ras_cerr_count,
-    sync_flood_req
+    sync_flood_req,
+    ras_log_overflow,
+    ras_log_port,
+    ras_log_tid,
+    ras_class_count,
+    reg_timeout
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -58,6 +63,11 @@ module vhn_regs_chk (
   input logic [CMD_OP_W-1:0] reg_cmd_op;
   input logic [CMD_ARG_W-1:0] reg_cmd_arg;
   input logic reg_err_clear;
+  input logic ras_log_overflow;
+  input logic [PORT_W-1:0] ras_log_port;
+  input logic [HTAG_W-1:0] ras_log_tid;
+  input logic [ERR_CLASSES*ERR_CLASS_W-1:0] ras_class_count;
+  input logic [TIMEOUT_W-1:0] reg_timeout;
   input logic rcfg_home_ready;
   input logic [1:0] rcfg_mode;
   input logic rcfg_epoch;
@@ -144,8 +154,14 @@ module vhn_regs_chk (
       REG_SOCKET_EN: expect_read = {24'd0, rcfg_socket_en};
       REG_WAY_EN: expect_read = {16'd0, rcfg_way_en};
       REG_CMD_STATUS: expect_read = {24'd0, rcfg_last_op, 2'd0, rcfg_refused, rcfg_busy};
-      REG_ERR_STATUS: expect_read = {30'd0, ras_log_fatal, ras_log_valid};
-      REG_ERR_INFO: expect_read = {28'd0, ras_log_code};
+      REG_ERR_STATUS: expect_read = {29'd0, ras_log_overflow, ras_log_fatal, ras_log_valid};
+      REG_ERR_INFO: expect_read = {9'd0, ras_log_tid, 5'd0, ras_log_port, 4'd0, ras_log_code};
+      REG_TIMEOUT: expect_read = {12'd0, reg_timeout};
+      12'h050: expect_read = ras_class_count[0+:32];
+      12'h054: expect_read = ras_class_count[32+:32];
+      12'h058: expect_read = ras_class_count[64+:32];
+      12'h05c: expect_read = ras_class_count[96+:32];
+      12'h060: expect_read = {16'd0, ras_class_count[128+:16]};
       REG_ERR_ADDR_LO: expect_read = ras_log_addr[31:0];
       REG_ERR_ADDR_HI: expect_read = {24'd0, ras_log_addr[39:32]};
       REG_ERR_COUNT: expect_read = {ras_cerr_count, ras_log_count};
@@ -202,7 +218,7 @@ module vhn_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     done && pwrite && (paddr == REG_ID || paddr == REG_STATUS || paddr == REG_SOCKET_EN ||
       paddr == REG_WAY_EN || paddr == REG_CMD_STATUS || paddr == REG_ERR_STATUS ||
-      paddr == REG_ERR_COUNT) |-> pslverr);
+      paddr == REG_ERR_COUNT || (paddr >= REG_ERR_CLASS_BASE && paddr <= 12'h060)) |-> pslverr);
 
   a_id_value :
   assert property (@(posedge clk) disable iff (!rst_n)

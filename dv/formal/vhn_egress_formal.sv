@@ -77,7 +77,10 @@ module vhn_egress_formal (
       .egr_dr_slot    (egr_dr_slot),
       .dbuf_egr_rready(dbuf_egr_rready),
       .dbuf_egr_rvalid(dbuf_egr_rvalid),
-      .dbuf_egr_rdata (dbuf_egr_rdata)
+      .dbuf_egr_rdata (dbuf_egr_rdata),
+      .ras_port_lost  ('0),
+      .sync_flood_req (1'b0),
+      .egr_credit_wait()
   );
 
   // reset in the first cycle

@@ -88,7 +88,10 @@ module vhn_ingress_formal (
       .ing_mw_tid      (ing_mw_tid),
       .ing_mw_data     (ing_mw_data),
       .ing_mw_mask     (ing_mw_mask),
-      .aio_ing_ready   (aio_ing_ready)
+      .aio_ing_ready   (aio_ing_ready),
+      .ras_port_lost   ('0),
+      .trk_wr_open     ('1),
+      .prb_ack_open    ('1)
   );
 
   // reset in the first cycle

@@ -307,7 +307,17 @@ module vhn_tracker_formal #(
       .trk_snap_empty      (trk_snap_empty),
       .trk_err_valid       (trk_err_valid),
       .trk_err_code        (trk_err_code),
-      .trk_err_addr        (trk_err_addr)
+      .trk_err_addr        (trk_err_addr),
+      .ras_port_lost       ('0),
+      .prb_done_lost       ('0),
+      .trk_unexp_count     (),
+      .trk_sock_wait       (),
+      .trk_ent_port        (),
+      .trk_wr_open         (),
+      .trk_aio_poison      (),
+      .trk_mw_cancel_valid (),
+      .trk_mw_cancel_tid   (),
+      .aio_cancel_ready    (1'b1)
   );
 
   // reset in the first cycle

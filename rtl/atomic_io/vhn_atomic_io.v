@@ -29,7 +29,11 @@ module vhn_atomic_io #(
     aio_mwr_poison,
     mem_aio_ready,
     aio_done_valid,
-    aio_done_tid
+    aio_done_tid,
+    trk_aio_poison,
+    trk_mw_cancel_valid,
+    trk_mw_cancel_tid,
+    aio_cancel_ready
 );
 
   // the shared definitions cover every unit
@@ -72,6 +76,12 @@ module vhn_atomic_io #(
 
   output wire aio_done_valid;
   output wire [HTAG_W-1:0] aio_done_tid;
+
+  // poison of the old line, and merges whose pulled data will never arrive
+  input wire trk_aio_poison;
+  input wire trk_mw_cancel_valid;
+  input wire [HTAG_W-1:0] trk_mw_cancel_tid;
+  output wire aio_cancel_ready;
 
   // an entry lives from the pulled data to the result stage, five cycles at one merge per cycle
   localparam integer ENTRIES = 5;
@@ -127,6 +137,8 @@ module vhn_atomic_io #(
   reg [63:0] ent_operand_q[0:ENTRIES-1];
   reg [63:0] ent_swap_q[0:ENTRIES-1];
   reg [ENTRIES-1:0] ent_ready_q;
+  reg [ENTRIES-1:0] ent_cancel_q;
+  reg [ENTRIES-1:0] ent_poison_q;
 
   reg [ENT_W-1:0] alloc_ptr_q;
   reg [ENT_W-1:0] issue_ptr_q;
@@ -136,6 +148,12 @@ module vhn_atomic_io #(
 
   assign aio_ing_ready = live_q && (used_q != ENT_COUNT);
   wire ing_go = ing_mw_valid && aio_ing_ready;
+
+  // a cancelled merge takes an entry with an empty mask and no operation, so the old line is
+  // written back unchanged and the tracker sees the usual completion
+  assign aio_cancel_ready = aio_ing_ready && !ing_mw_valid;
+  wire cancel_go = trk_mw_cancel_valid && aio_cancel_ready;
+  wire alloc_go = ing_go || cancel_go;
 
   // old line read, with the entry's fields from the tracker
   assign aio_dr_valid = (unissued_q != {ENT_W{1'b0}});
@@ -179,6 +197,8 @@ module vhn_atomic_io #(
   reg head_wide;
   reg head_atomic;
   reg head_ready;
+  reg head_cancel;
+  reg head_poison;
   always @(*) begin
     issue_tid = {HTAG_W{1'b0}};
     arr_new = {LINE_BITS{1'b0}};
@@ -197,6 +217,8 @@ module vhn_atomic_io #(
     head_wide = 1'b0;
     head_atomic = 1'b0;
     head_ready = 1'b0;
+    head_cancel = 1'b0;
+    head_poison = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (issue_ptr_q == i[ENT_W-1:0]) begin
         issue_tid = ent_tid_q[i];
@@ -220,6 +242,8 @@ module vhn_atomic_io #(
         head_wide = ent_wide_q[i];
         head_atomic = ent_atomic_q[i];
         head_ready = ent_ready_q[i];
+        head_cancel = ent_cancel_q[i];
+        head_poison = ent_poison_q[i];
       end
     end
   end
@@ -258,7 +282,7 @@ module vhn_atomic_io #(
   reg [LINE_BITS-1:0] head_line;
   always @(*) begin
     for (j = 0; j < LINE_BYTES; j = j + 1) begin
-      if (head_atomic && (head_wide ? (j[5:3] == head_word[WORD_W-1:1]) : (j[5:2] == head_word))) begin
+      if (head_atomic && !head_cancel && (head_wide ? (j[5:3] == head_word[WORD_W-1:1]) : (j[5:2] == head_word))) begin
         head_line[8*j+:8] = head_wide ? alu_result[8*(j%8)+:8] : alu_result[8*(j%4)+:8];
       end else begin
         head_line[8*j+:8] = head_stored[8*j+:8];
@@ -271,6 +295,7 @@ module vhn_atomic_io #(
   reg [HTAG_W-1:0] out_tid_q;
   reg [LOCAL_LINE_W-1:0] out_lline_q;
   reg [LINE_BITS-1:0] out_line_q;
+  reg out_poison_q;
 
   wire out_go = aio_mwr_valid && mem_aio_ready;
   wire head_go = head_ready && (!out_valid_q || mem_aio_ready);
@@ -279,7 +304,7 @@ module vhn_atomic_io #(
   assign aio_mwr_tid = out_tid_q;
   assign aio_mwr_lline = out_lline_q;
   assign aio_mwr_data = out_line_q;
-  assign aio_mwr_poison = 1'b0;
+  assign aio_mwr_poison = out_poison_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,7 +316,7 @@ module vhn_atomic_io #(
       ent_ready_q <= {ENTRIES{1'b0}};
       out_valid_q <= 1'b0;
     end else begin
-      if (ing_go) begin
+      if (alloc_go) begin
         alloc_ptr_q <= next_ent(alloc_ptr_q);
       end
       if (dr_go) begin
@@ -300,8 +325,9 @@ module vhn_atomic_io #(
       if (head_go) begin
         head_ptr_q <= next_ent(head_ptr_q);
       end
-      used_q <= used_q + {{(ENT_W - 1) {1'b0}}, ing_go} - {{(ENT_W - 1) {1'b0}}, head_go};
-      unissued_q <= unissued_q + {{(ENT_W - 1) {1'b0}}, ing_go} - {{(ENT_W - 1) {1'b0}}, dr_go};
+      used_q <= used_q + {{(ENT_W - 1) {1'b0}}, alloc_go} - {{(ENT_W - 1) {1'b0}}, head_go};
+      unissued_q <= unissued_q + {{(ENT_W - 1) {1'b0}}, alloc_go} -
+          {{(ENT_W - 1) {1'b0}}, dr_go};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
           ent_ready_q[i] <= 1'b1;
@@ -319,12 +345,14 @@ module vhn_atomic_io #(
 
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (ing_go && (alloc_ptr_q == i[ENT_W-1:0])) begin
-        ent_tid_q[i]  <= ing_mw_tid;
-        ent_line_q[i] <= ing_mw_data;
-        ent_mask_q[i] <= ing_mw_mask;
+      if (alloc_go && (alloc_ptr_q == i[ENT_W-1:0])) begin
+        ent_tid_q[i] <= ing_go ? ing_mw_tid : trk_mw_cancel_tid;
+        ent_line_q[i] <= ing_go ? ing_mw_data : {LINE_BITS{1'b0}};
+        ent_mask_q[i] <= ing_go ? ing_mw_mask : {LINE_BYTES{1'b0}};
+        ent_cancel_q[i] <= !ing_go;
       end
       if (dr_go && (issue_ptr_q == i[ENT_W-1:0])) begin
+        ent_poison_q[i] <= trk_aio_poison;
         ent_lline_q[i] <= trk_aio_lline;
         ent_word_q[i] <= trk_aio_addr[LINE_OFF_W-1:WORD_LSB];
         ent_wide_q[i] <= trk_aio_asize;
@@ -342,6 +370,7 @@ module vhn_atomic_io #(
       out_tid_q   <= head_tid;
       out_lline_q <= head_lline;
       out_line_q  <= head_line;
+      out_poison_q <= head_poison;
     end
   end
 

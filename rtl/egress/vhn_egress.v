@@ -20,7 +20,10 @@ module vhn_egress (
     egr_dr_slot,
     dbuf_egr_rready,
     dbuf_egr_rvalid,
-    dbuf_egr_rdata
+    dbuf_egr_rdata,
+    ras_port_lost,
+    sync_flood_req,
+    egr_credit_wait
 );
 
   // the shared definitions hold more names than this unit needs
@@ -59,6 +62,11 @@ module vhn_egress (
   input wire dbuf_egr_rvalid;
   input wire [LINE_BITS-1:0] dbuf_egr_rdata;
 
+  // flits to a lost port leave without a credit and are dropped; sync flood stops probes
+  input wire [NUM_PORTS-1:0] ras_port_lost;
+  input wire sync_flood_req;
+  output wire [NUM_PORTS-1:0] egr_credit_wait;
+
   localparam integer PRB_DEPTH = 4;
   localparam integer PRB_LEVEL_W = 3;
   localparam integer RSP_DEPTH = 2;
@@ -86,6 +94,8 @@ module vhn_egress (
   wire [NUM_PORTS-1:0] prb_push;
   wire [NUM_PORTS-1:0] prb_pop;
   wire [NUM_PORTS-1:0] prb_send;
+  wire [NUM_PORTS-1:0] prb_leave;
+  wire [NUM_PORTS-1:0] prb_starved;
   wire [NUM_PORTS-1:0] prb_empty;
   wire [NUM_PORTS-1:0] prb_full;
   reg [NUM_PORTS-1:0] prb_out_valid_q;
@@ -100,8 +110,11 @@ module vhn_egress (
 
       assign egr_prb_ready[p] = live && !prb_full[p];
       assign prb_push[p] = prb_egr_valid[p] && egr_prb_ready[p];
-      assign prb_send[p] = live && !prb_empty[p] && (credit_q != {CREDIT_W{1'b0}});
-      assign prb_pop[p] = prb_send[p] || (!live && !prb_empty[p]);
+      assign prb_leave[p] = live && !prb_empty[p] && !sync_flood_req &&
+          (ras_port_lost[p] || (credit_q != {CREDIT_W{1'b0}}));
+      assign prb_send[p] = prb_leave[p] && !ras_port_lost[p];
+      assign prb_starved[p] = live && !prb_empty[p] && (credit_q == {CREDIT_W{1'b0}});
+      assign prb_pop[p] = prb_leave[p] || (!live && !prb_empty[p]);
 
       vhn_fifo #(
           .WIDTH  (PRB_W),
@@ -222,6 +235,8 @@ module vhn_egress (
 
   // per-port response queues
   wire [NUM_PORTS-1:0] rsp_send;
+  wire [NUM_PORTS-1:0] rsp_leave;
+  wire [NUM_PORTS-1:0] rsp_starved;
   reg [NUM_PORTS-1:0] rsp_out_valid_q;
   reg [RSP_HDR_W-1:0] rsp_out_hdr_q[0:NUM_PORTS-1];
   reg [LINE_BITS-1:0] rsp_out_data_q[0:NUM_PORTS-1];
@@ -234,8 +249,11 @@ module vhn_egress (
       reg [CREDIT_W-1:0] credit_q;
 
       assign egr_rsp_ready[p] = live && !ent_busy_q[tail_tag];
-      assign rsp_send[p] = live && ent_busy_q[head_tag] && ent_full_q[head_tag]
-          && (credit_q != {CREDIT_W{1'b0}});
+      assign rsp_leave[p] = live && ent_busy_q[head_tag] && ent_full_q[head_tag]
+          && (ras_port_lost[p] || (credit_q != {CREDIT_W{1'b0}}));
+      assign rsp_send[p] = rsp_leave[p] && !ras_port_lost[p];
+      assign rsp_starved[p] = live && ent_busy_q[head_tag] && ent_full_q[head_tag] &&
+          (credit_q == {CREDIT_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -248,7 +266,7 @@ module vhn_egress (
           if (accept_here) begin
             alloc_ptr_q[p] <= alloc_ptr_q[p] + 1'b1;
           end
-          if (rsp_send[p]) begin
+          if (rsp_leave[p]) begin
             head_ptr_q[p] <= head_ptr_q[p] + 1'b1;
           end
         end
@@ -296,7 +314,7 @@ module vhn_egress (
       wire fill = ret_valid && (ret_tag == k);
       localparam integer PORT = k / RSP_DEPTH;
       localparam integer ENTRY = k % RSP_DEPTH;
-      wire leave = rsp_send[PORT] && (head_ptr_q[PORT] == ENTRY[ENT_W-1:0]);
+      wire leave = rsp_leave[PORT] && (head_ptr_q[PORT] == ENTRY[ENT_W-1:0]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -329,6 +347,8 @@ module vhn_egress (
       end
     end
   endgenerate
+
+  assign egr_credit_wait = (prb_starved | rsp_starved) & ~ras_port_lost;
 
   assign idle = (&prb_empty) && rdq_empty && !(|ent_busy_q) && !(|rd_pipe_valid_q);
 

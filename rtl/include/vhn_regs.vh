@@ -105,3 +105,22 @@ localparam [3:0] ERR_UNEXPECTED = 4'd6;
 localparam [3:0] ERR_PROBE_TIMEOUT = 4'd7;
 localparam [3:0] ERR_LINK_DOWN = 4'd8;
 localparam [3:0] ERR_REFUSED = 4'd9;
+
+// timeouts and error-log extensions
+localparam [11:0] REG_TIMEOUT = 12'h044;
+localparam [11:0] REG_ERR_CLASS_BASE = 12'h050;
+localparam integer ERR_CLASSES = 9;
+localparam integer ERR_CLASS_W = 16;
+localparam integer ERR_CLASS_REGS = 5;
+localparam integer TIMEOUT_PRESCALE_LSB = 0;
+localparam integer TIMEOUT_PRESCALE_W = 4;
+localparam integer TIMEOUT_PROBE_LSB = 8;
+localparam integer TIMEOUT_PULL_LSB = 12;
+localparam integer TIMEOUT_CREDIT_LSB = 16;
+localparam integer TIMEOUT_LIMIT_W = 4;
+localparam integer TIMEOUT_W = 20;
+localparam [TIMEOUT_W-1:0] TIMEOUT_RESET = 20'hfff06;
+localparam integer TICK_BASE_LOG2 = 4;
+localparam integer ERR_STATUS_OVERFLOW_BIT = 2;
+localparam integer ERR_INFO_PORT_LSB = 8;
+localparam integer ERR_INFO_TID_LSB = 16;

@@ -30,7 +30,10 @@ module vhn_ingress #(
     ing_mw_tid,
     ing_mw_data,
     ing_mw_mask,
-    aio_ing_ready
+    aio_ing_ready,
+    ras_port_lost,
+    trk_wr_open,
+    prb_ack_open
 );
 
   // the shared definitions hold more names than this unit needs
@@ -83,6 +86,11 @@ module vhn_ingress #(
   output wire [LINE_BYTES-1:0] ing_mw_mask;
   input wire aio_ing_ready;
 
+  // lost ports are drained, and a line is written only where its header is expected
+  input wire [NUM_PORTS-1:0] ras_port_lost;
+  input wire [NUM_PORTS-1:0] trk_wr_open;
+  input wire [NUM_PORTS-1:0] prb_ack_open;
+
   localparam integer REQ_LEVEL_W = $clog2(REQ_BUF_DEPTH + 1);
   localparam integer RSP_LEVEL_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam integer TAG_SPACE = 1 << HTAG_W;
@@ -108,6 +116,7 @@ module vhn_ingress #(
   wire [NUM_PORTS*REQ_W-1:0] req_head;
   wire [NUM_PORTS-1:0] req_eligible;
   wire [NUM_PORTS-1:0] req_grant;
+  wire [NUM_PORTS-1:0] req_drain = {NUM_PORTS{live}} & ras_port_lost & ~req_empty;
 
   genvar p;
   generate
@@ -117,9 +126,9 @@ module vhn_ingress #(
       wire pool_ok = trk_gen_ok || (trk_wb_ok && (opc == REQ_WRITEBACK));
 
       assign req_push[p] = req_in_valid[p] && live;
-      assign req_pop[p] = req_grant[p] || (!live && !req_empty[p]);
+      assign req_pop[p] = req_grant[p] || req_drain[p] || (!live && !req_empty[p]);
       assign req_eligible[p] = live && !req_empty[p] && rcfg_port_req_en[p] && !rcfg_arb_hold
-          && pool_ok;
+          && pool_ok && !ras_port_lost[p];
 
       vhn_fifo #(
           .WIDTH  (REQ_W),
@@ -206,6 +215,7 @@ module vhn_ingress #(
   wire [NUM_PORTS-1:0] line_req;
   wire [NUM_PORTS-1:0] line_grant;
   wire [NUM_PORTS-1:0] line_take;
+  wire [NUM_PORTS-1:0] rsp_drain;
   reg [RSP_HDR_W-1:0] out_hdr_q;
 
   generate
@@ -232,9 +242,13 @@ module vhn_ingress #(
 
       // a plain header waits while a line of its own port is in the output register, which keeps
       // the port's order and one header per lane
-      assign plain_go[p] = live && rsp_head_valid[p] && !head_hdr[RSP_DATA_BIT] && !out_here;
-      assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT] && rsp_line_valid[p];
-      assign rsp_pop[p] = plain_go[p] || line_take[p];
+      assign plain_go[p] = live && rsp_head_valid[p] && !head_hdr[RSP_DATA_BIT] && !out_here &&
+          !ras_port_lost[p];
+      assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT] && rsp_line_valid[p]
+          && !ras_port_lost[p];
+      assign rsp_drain[p] = live && ras_port_lost[p] && rsp_head_valid[p] &&
+          (!head_hdr[RSP_DATA_BIT] || rsp_line_valid[p]);
+      assign rsp_pop[p] = plain_go[p] || line_take[p] || rsp_drain[p];
 
       assign ing_rsp_valid[p] = plain_go[p] || (out_fire && (out_port_q == p));
       assign ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W] = out_here ? out_hdr_q : head_hdr;
@@ -246,7 +260,10 @@ module vhn_ingress #(
   reg [LINE_BITS-1:0] out_data_q;
   reg [LINE_BYTES-1:0] out_mask_q;
 
-  assign out_fire = live && out_valid_q && (out_merge_q ? aio_ing_ready : dbuf_ing_ready);
+  wire out_expected;
+
+  assign out_fire = live && out_valid_q &&
+      (!out_expected || (out_merge_q ? aio_ing_ready : dbuf_ing_ready));
 
   wire out_open = live && (!out_valid_q || out_fire);
   wire out_load = out_open && (|line_req);
@@ -317,10 +334,14 @@ module vhn_ingress #(
     end
   end
 
-  assign ing_dw_valid = live && out_valid_q && !out_merge_q;
+  // data-slot guard: a line that no transaction expects is dropped here and reported as unexpected
+  // by the tracker or the probe engine, which see its header in the same cycle
+  assign out_expected = trk_wr_open[out_port_q] || prb_ack_open[out_port_q];
+
+  assign ing_dw_valid = live && out_valid_q && !out_merge_q && out_expected;
   assign ing_dw_slot = out_hdr_q[RSP_HTAG_LSB+:HTAG_W];
   assign ing_dw_data = out_data_q;
-  assign ing_mw_valid = live && out_valid_q && out_merge_q;
+  assign ing_mw_valid = live && out_valid_q && out_merge_q && out_expected;
   assign ing_mw_tid = out_hdr_q[RSP_HTAG_LSB+:HTAG_W];
   assign ing_mw_data = out_data_q;
   assign ing_mw_mask = out_mask_q;
@@ -354,7 +375,7 @@ module vhn_ingress #(
           req_credit_q <= 1'b0;
           rsp_credit_q <= 1'b0;
         end else begin
-          req_owed_q <= req_owed_q + {{(REQ_LEVEL_W - 1) {1'b0}}, req_grant[p]}
+          req_owed_q <= req_owed_q + {{(REQ_LEVEL_W - 1) {1'b0}}, req_grant[p] || req_drain[p]}
               - {{(REQ_LEVEL_W - 1) {1'b0}}, req_give};
           rsp_owed_q <= rsp_owed_q + {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_pop[p]}
               - {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_give};

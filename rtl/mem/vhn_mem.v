@@ -70,7 +70,8 @@ module vhn_mem #(
     mem_wr_done_tid,
     mem_err_valid,
     mem_err_code,
-    mem_err_addr
+    mem_err_addr,
+    sync_flood_req
 );
 
   // the shared definitions cover every unit
@@ -159,6 +160,8 @@ module vhn_mem #(
   output wire mem_err_valid;
   output wire [3:0] mem_err_code;
   output wire [LINE_ADDR_W-1:0] mem_err_addr;
+
+  input wire sync_flood_req;
 
   localparam integer LINE_W = $clog2(WB_LINES);
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
@@ -504,6 +507,7 @@ module vhn_mem #(
       .clk(clk),
       .rst_n(rst_n),
       .wb_live(live_q),
+      .sync_flood(sync_flood_req),
       .rd_lline_s6(rd_lline_s6_q),
       .rd_hit_s6(rd_hit_s6),
       .rd_line_s6(rd_line_s6),

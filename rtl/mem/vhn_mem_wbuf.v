@@ -4,6 +4,7 @@ module vhn_mem_wbuf #(
     clk,
     rst_n,
     wb_live,
+    sync_flood,
     rd_lline_s6,
     rd_hit_s6,
     rd_line_s6,
@@ -63,6 +64,7 @@ module vhn_mem_wbuf #(
   input wire clk;
   input wire rst_n;
   input wire wb_live;
+  input wire sync_flood;
 
   // read match in cycle 6, forwarding read in cycle 7, data in cycle 8
   input wire [LOCAL_LINE_W-1:0] rd_lline_s6;
@@ -260,7 +262,7 @@ module vhn_mem_wbuf #(
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      send_bank_ok[b] = wb_live && w_room && (|send_row[b]) && !fwd_bank_oh[b] && !merge_wait_q[b];
+      send_bank_ok[b] = wb_live && !sync_flood && w_room && (|send_row[b]) && !fwd_bank_oh[b] && !merge_wait_q[b];
       bank_advance[b] = send_bank_grant[b];
     end
   end
@@ -530,7 +532,25 @@ module vhn_mem_wbuf #(
       .level(aw_level)
   );
 
-  assign m_axi_awvalid = !aw_empty;
+  // under sync flood only a write already presented or with its address accepted goes on
+  reg aw_shown_q;
+  reg w_shown_q;
+  reg signed [4:0] aw_ahead_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_shown_q <= 1'b0;
+      w_shown_q  <= 1'b0;
+      aw_ahead_q <= 5'sd0;
+    end else begin
+      aw_shown_q <= m_axi_awvalid && !m_axi_awready;
+      w_shown_q  <= m_axi_wvalid && !m_axi_wready;
+      aw_ahead_q <= aw_ahead_q + $signed({4'd0, aw_pop}) -
+          $signed({4'd0, m_axi_wvalid && m_axi_wready});
+    end
+  end
+
+  assign m_axi_awvalid = !aw_empty && (!sync_flood || aw_shown_q);
   assign m_axi_awid = {{(AXI_ID_W - LINE_W) {1'b0}}, aw_head[LINE_W+LOCAL_LINE_W-1:LOCAL_LINE_W]};
   assign m_axi_awaddr = {aw_head[LOCAL_LINE_W-1:0], {LINE_OFF_W{1'b0}}};
 
@@ -566,7 +586,7 @@ module vhn_mem_wbuf #(
       .level(w_level)
   );
 
-  assign m_axi_wvalid = !w_empty;
+  assign m_axi_wvalid = !w_empty && (!sync_flood || w_shown_q || (aw_ahead_q > 5'sd0));
   assign m_axi_wdata  = w_head[LINE_BITS-1:0];
   assign m_axi_wuser  = w_head[LINE_BITS];
 

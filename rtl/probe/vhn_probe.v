@@ -5,6 +5,9 @@ module vhn_probe #(
     rst_n,
     reg_port_socket,
     link_up,
+    ras_port_lost,
+    ras_tick,
+    reg_probe_limit,
     trk_prb_valid,
     trk_prb_tid,
     trk_prb_opc,
@@ -25,6 +28,10 @@ module vhn_probe #(
     prb_done_holders,
     prb_done_owner_valid,
     prb_done_owner,
+    prb_done_lost,
+    prb_ack_open,
+    prb_unexp_count,
+    prb_timeout_sockets,
     prb_err_valid,
     prb_err_code,
     prb_err_addr
@@ -42,6 +49,9 @@ module vhn_probe #(
   // configuration
   input wire [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
   input wire [NUM_PORTS-1:0] link_up;
+  input wire [NUM_PORTS-1:0] ras_port_lost;
+  input wire ras_tick;
+  input wire [TIMEOUT_LIMIT_W-1:0] reg_probe_limit;
 
   // probe work from the tracker; targets are sockets
   input wire trk_prb_valid;
@@ -73,6 +83,15 @@ module vhn_probe #(
   output wire prb_done_owner_valid;
   output wire [SOCKET_W-1:0] prb_done_owner;
 
+  // targets answered for by the loss of their socket rather than by an acknowledgment
+  output wire [NUM_SOCKETS-1:0] prb_done_lost;
+
+  // per lane, whether a data acknowledgment with the lane's header is expected
+  output wire [NUM_PORTS-1:0] prb_ack_open;
+
+  output wire [PORT_W:0] prb_unexp_count;
+  output wire [NUM_SOCKETS-1:0] prb_timeout_sockets;
+
   output wire prb_err_valid;
   output wire [3:0] prb_err_code;
   output wire [LINE_ADDR_W-1:0] prb_err_addr;
@@ -81,6 +100,7 @@ module vhn_probe #(
   localparam integer SLOTS = 4;
 
   // socket of each port, and the sockets that have a live port
+  wire [NUM_PORTS-1:0] port_live = link_up & ~ras_port_lost;
   reg [NUM_SOCKETS-1:0] port_socket_hot[0:NUM_PORTS-1];
   reg [NUM_SOCKETS-1:0] live_sockets;
   integer p;
@@ -90,7 +110,7 @@ module vhn_probe #(
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       port_socket_hot[p] = {NUM_SOCKETS{1'b0}};
       port_socket_hot[p][reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
-      if (link_up[p]) begin
+      if (port_live[p]) begin
         live_sockets = live_sockets | port_socket_hot[p];
       end
     end
@@ -124,7 +144,7 @@ module vhn_probe #(
 
   always @* begin
     for (j = 0; j < NUM_PORTS; j = j + 1) begin
-      job_ports[j] = link_up[j] && (|(job_targets & port_socket_hot[j]));
+      job_ports[j] = port_live[j] && (|(job_targets & port_socket_hot[j]));
     end
   end
 
@@ -146,7 +166,7 @@ module vhn_probe #(
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      slot_can[s] = slot_valid_q[s] && (|(slot_ports_q[s] & egr_prb_ready & link_up));
+      slot_can[s] = slot_valid_q[s] && (|(slot_ports_q[s] & egr_prb_ready & port_live));
     end
     issue_lanes = {NUM_PORTS{1'b0}};
     issue_flit  = {PRB_W{1'b0}};
@@ -158,14 +178,14 @@ module vhn_probe #(
         end
       end
       if (slot_pick[s]) begin
-        issue_lanes = issue_lanes | (slot_ports_q[s] & egr_prb_ready & link_up);
+        issue_lanes = issue_lanes | (slot_ports_q[s] & egr_prb_ready & port_live);
         issue_flit  = issue_flit | {slot_sline_q[s], slot_htag_q[s], slot_opc_q[s]};
       end
     end
 
     // lanes whose link went down are dropped without a flit
     for (s = 0; s < SLOTS; s = s + 1) begin
-      slot_left[s] = slot_ports_q[s] & link_up & ~(slot_pick[s] ? egr_prb_ready : {NUM_PORTS{1'b0}});
+      slot_left[s] = slot_ports_q[s] & port_live & ~(slot_pick[s] ? egr_prb_ready : {NUM_PORTS{1'b0}});
     end
   end
 
@@ -349,7 +369,51 @@ module vhn_probe #(
     end
   end
 
+  // targets answered by a loss, and the age of each wait for the timeout
+  reg [NUM_SOCKETS-1:0] lost_q[0:TRK_N-1];
+  reg [TIMEOUT_LIMIT_W-1:0] age_q[0:TRK_N-1];
+  reg [NUM_SOCKETS-1:0] expired_sockets;
+  reg [NUM_SOCKETS-1:0] timeout_q;
   integer t;
+
+  always @* begin
+    expired_sockets = {NUM_SOCKETS{1'b0}};
+    for (t = 0; t < TRK_N; t = t + 1) begin
+      if (active_q[t] && ras_tick && (reg_probe_limit != {TIMEOUT_LIMIT_W{1'b0}}) &&
+          (age_q[t] == reg_probe_limit - 1'b1)) begin
+        expired_sockets = expired_sockets | pending_q[t];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_q <= {NUM_SOCKETS{1'b0}};
+      for (t = 0; t < TRK_N; t = t + 1) begin
+        lost_q[t] <= {NUM_SOCKETS{1'b0}};
+        age_q[t]  <= {TIMEOUT_LIMIT_W{1'b0}};
+      end
+    end else begin
+      timeout_q <= expired_sockets;
+      for (t = 0; t < TRK_N; t = t + 1) begin
+        if (take_trk && (job_row == t[TID_W-1:0])) begin
+          lost_q[t] <= trk_prb_targets & ~live_sockets;
+          age_q[t]  <= {TIMEOUT_LIMIT_W{1'b0}};
+        end else begin
+          if (active_q[t]) begin
+            lost_q[t] <= lost_q[t] | (pending_q[t] & ~ack_clear[t] & ~live_sockets);
+          end
+          if (!active_q[t]) begin
+            age_q[t] <= {TIMEOUT_LIMIT_W{1'b0}};
+          end else if (ras_tick && (age_q[t] != {TIMEOUT_LIMIT_W{1'b1}})) begin
+            age_q[t] <= age_q[t] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign prb_timeout_sockets = timeout_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,6 +467,7 @@ module vhn_probe #(
   reg [NUM_SOCKETS-1:0] done_holders_q;
   reg done_owner_valid_q;
   reg [SOCKET_W-1:0] done_owner_q;
+  reg [NUM_SOCKETS-1:0] done_lost_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,6 +489,7 @@ module vhn_probe #(
       done_holders_q <= holders_q[pick_row_q];
       done_owner_valid_q <= owner_valid_q[pick_row_q];
       done_owner_q <= owner_q[pick_row_q];
+      done_lost_q <= lost_q[pick_row_q];
     end
   end
 
@@ -433,9 +499,30 @@ module vhn_probe #(
   assign prb_done_holders = done_holders_q;
   assign prb_done_owner_valid = done_owner_valid_q;
   assign prb_done_owner = done_owner_q;
+  assign prb_done_lost = done_lost_q;
 
-  // unexpected acks are dropped, and only the lowest such lane of a cycle is reported
+  // data-slot guard: the lane's header alone decides, so that the write enable does not wait
+  // for the lane's valid
+  reg [NUM_PORTS-1:0] ack_open;
+  integer g;
+
+  reg [HTAG_W-1:0] open_tid;
+
+  always @* begin
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin
+      open_tid = ing_rsp_hdr[g*RSP_HDR_W+RSP_HTAG_LSB+:HTAG_W];
+      ack_open[g] = (ing_rsp_hdr[g*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W] == RSP_PRB_ACK_DATA) &&
+          ({1'b0, open_tid} < TRK_N[HTAG_W:0]) &&
+          (|(pending_q[open_tid[TID_W-1:0]] & port_socket_hot[g]));
+    end
+  end
+
+  assign prb_ack_open = ack_open;
+
+  // unexpected acks are dropped; the lowest such lane of a cycle is reported and all are counted
   reg err_valid_q;
+  reg [PORT_W:0] unexp_count_q;
+  reg [PORT_W:0] unexp_count;
   reg [PORT_W-1:0] err_port_q;
   reg [RSP_HDR_W-1:0] err_hdr_q;
   reg [NUM_PORTS-1:0] unexpected;
@@ -445,18 +532,22 @@ module vhn_probe #(
   always @* begin
     unexpected = ack_valid & ~ack_expected;
     unexpected_port = {PORT_W{1'b0}};
+    unexp_count = {(PORT_W + 1) {1'b0}};
     for (u = NUM_PORTS - 1; u >= 0; u = u - 1) begin
       if (unexpected[u]) begin
         unexpected_port = u[PORT_W-1:0];
       end
+      unexp_count = unexp_count + {{PORT_W{1'b0}}, unexpected[u]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
+      unexp_count_q <= {(PORT_W + 1) {1'b0}};
     end else begin
       err_valid_q <= |unexpected;
+      unexp_count_q <= unexp_count;
     end
   end
 
@@ -467,6 +558,7 @@ module vhn_probe #(
     end
   end
 
+  assign prb_unexp_count = unexp_count_q;
   assign prb_err_valid = err_valid_q;
   assign prb_err_code  = ERR_UNEXPECTED;
   assign prb_err_addr  = {{(LINE_ADDR_W - RSP_HDR_W - 6) {1'b0}}, err_hdr_q, 3'b000, err_port_q};

@@ -31,7 +31,12 @@ module vhn_regs (
     ras_log_addr,
     ras_log_count,
     ras_cerr_count,
-    sync_flood_req
+    sync_flood_req,
+    ras_log_overflow,
+    ras_log_port,
+    ras_log_tid,
+    ras_class_count,
+    reg_timeout
 );
 
   // the shared include files define more names than one unit uses
@@ -83,6 +88,13 @@ module vhn_regs (
   input wire [15:0] ras_cerr_count;
   input wire sync_flood_req;
 
+  // error log extensions and timeouts
+  input wire ras_log_overflow;
+  input wire [PORT_W-1:0] ras_log_port;
+  input wire [HTAG_W-1:0] ras_log_tid;
+  input wire [ERR_CLASSES*ERR_CLASS_W-1:0] ras_class_count;
+  output wire [TIMEOUT_W-1:0] reg_timeout;
+
   localparam integer PERF_COUNT = 8;
   localparam [11:0] AMAP_COPY_MASK = 12'hf00;
   localparam integer AMAP_END = {20'd0, AMAP_MMIO_OFS} + AMAP_MMIO * {20'd0, AMAP_MMIO_STRIDE};
@@ -101,6 +113,7 @@ module vhn_regs (
   reg sync_flood_en_q;
   reg [NUM_PORTS*SOCKET_W-1:0] port_socket_q;
   reg [2*AMAP_CFG_W-1:0] amap_cfg_q;
+  reg [TIMEOUT_W-1:0] timeout_q;
 
   // address decode
   wire aligned = paddr[1:0] == 2'b00;
@@ -113,6 +126,12 @@ module vhn_regs (
   wire [1:0] amap_reg = paddr[3:2];
   wire amap_mmio = paddr[MMIO_REG_W];
   wire perf_hit = aligned && word_addr >= REG_PERF_BASE && word_addr < PERF_END[11:0];
+  wire [11:0] class_offset = word_addr - REG_ERR_CLASS_BASE;
+  wire class_hit = aligned && word_addr >= REG_ERR_CLASS_BASE &&
+      class_offset < 12'd4 * ERR_CLASS_REGS[11:0];
+  wire [ERR_CLASS_REGS*2*ERR_CLASS_W-1:0] class_padded = {
+    {(ERR_CLASS_REGS * 2 - ERR_CLASSES) * ERR_CLASS_W{1'b0}}, ras_class_count
+  };
 
   reg mapped;
   reg writable;
@@ -122,7 +141,7 @@ module vhn_regs (
     writable = 1'b0;
     if (amap_hit) begin
       writable = 1'b1;
-    end else if (perf_hit) begin
+    end else if (perf_hit || class_hit) begin
       writable = 1'b0;
     end else if (!aligned) begin
       mapped = 1'b0;
@@ -131,7 +150,7 @@ module vhn_regs (
         REG_ID, REG_STATUS, REG_SOCKET_EN, REG_WAY_EN, REG_CMD_STATUS: writable = 1'b0;
         REG_ERR_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_COUNT:
         writable = 1'b0;
-        REG_CTRL, REG_PORT_SOCKET, REG_CMD, REG_ERR_CLEAR: writable = 1'b1;
+        REG_CTRL, REG_PORT_SOCKET, REG_CMD, REG_ERR_CLEAR, REG_TIMEOUT: writable = 1'b1;
         default: mapped = 1'b0;
       endcase
     end
@@ -168,6 +187,8 @@ module vhn_regs (
     read_value = 32'd0;
     if (amap_hit) begin
       read_value = amap_read;
+    end else if (class_hit) begin
+      read_value = class_padded[class_offset[4:2]*32+:32];
     end else begin
       case (word_addr)
         REG_ID: read_value = VHN_ID_VALUE;
@@ -190,8 +211,16 @@ module vhn_regs (
           read_value[CMDST_REFUSED_BIT] = rcfg_refused;
           read_value[CMDST_OP_LSB+:CMD_OP_W] = rcfg_last_op;
         end
-        REG_ERR_STATUS: read_value[1:0] = {ras_log_fatal, ras_log_valid};
-        REG_ERR_INFO: read_value[3:0] = ras_log_code;
+        REG_ERR_STATUS: begin
+          read_value[1:0] = {ras_log_fatal, ras_log_valid};
+          read_value[ERR_STATUS_OVERFLOW_BIT] = ras_log_overflow;
+        end
+        REG_ERR_INFO: begin
+          read_value[3:0] = ras_log_code;
+          read_value[ERR_INFO_PORT_LSB+:PORT_W] = ras_log_port;
+          read_value[ERR_INFO_TID_LSB+:HTAG_W] = ras_log_tid;
+        end
+        REG_TIMEOUT: read_value[TIMEOUT_W-1:0] = timeout_q;
         REG_ERR_ADDR_LO: read_value = ras_log_addr[31:0];
         REG_ERR_ADDR_HI: read_value[LINE_ADDR_W-33:0] = ras_log_addr[LINE_ADDR_W-1:32];
         REG_ERR_COUNT: read_value = {ras_cerr_count, ras_log_count};
@@ -243,6 +272,7 @@ module vhn_regs (
       irq_en_q <= 1'b0;
       sync_flood_en_q <= 1'b0;
       port_socket_q <= PORT_SOCKET_RESET;
+      timeout_q <= TIMEOUT_RESET;
     end else if (write_ok) begin
       if (word_addr == REG_CTRL) begin
         irq_en_q <= pwdata[CTRL_IRQ_EN_BIT];
@@ -250,6 +280,9 @@ module vhn_regs (
       end
       if (word_addr == REG_PORT_SOCKET) begin
         port_socket_q <= pwdata[NUM_PORTS*SOCKET_W-1:0];
+      end
+      if (word_addr == REG_TIMEOUT) begin
+        timeout_q <= pwdata[TIMEOUT_W-1:0];
       end
     end
   end
@@ -330,5 +363,6 @@ module vhn_regs (
   assign reg_cmd_op = cmd_op_q;
   assign reg_cmd_arg = cmd_arg_q;
   assign reg_err_clear = err_clear_q;
+  assign reg_timeout = timeout_q;
 
 endmodule

@@ -350,6 +350,29 @@ module vhn_top #(
   wire [15:0] ras_log_count;
   wire [15:0] ras_cerr_count;
 
+  // loss of a socket, timeouts and the error-log extensions
+  wire ras_tick;
+  wire [NUM_PORTS-1:0] ras_port_lost;
+  wire [NUM_SOCKETS-1:0] ras_socket_lost;
+  wire ras_log_overflow;
+  wire [PORT_W-1:0] ras_log_port;
+  wire [HTAG_W-1:0] ras_log_tid;
+  wire [ERR_CLASSES*ERR_CLASS_W-1:0] ras_class_count;
+  wire [TIMEOUT_W-1:0] reg_timeout;
+  wire [PORT_W:0] trk_unexp_count;
+  wire [TRK_N-1:0] trk_sock_wait;
+  wire [TRK_N*PORT_W-1:0] trk_ent_port;
+  wire [NUM_PORTS-1:0] trk_wr_open;
+  wire trk_aio_poison;
+  wire trk_mw_cancel_valid;
+  wire [HTAG_W-1:0] trk_mw_cancel_tid;
+  wire aio_cancel_ready;
+  wire [NUM_SOCKETS-1:0] prb_done_lost;
+  wire [NUM_PORTS-1:0] prb_ack_open;
+  wire [PORT_W:0] prb_unexp_count;
+  wire [NUM_SOCKETS-1:0] prb_timeout_sockets;
+  wire [NUM_PORTS-1:0] egr_credit_wait;
+
   // regs
   wire [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
   wire [2*AMAP_CFG_W-1:0] reg_amap_cfg;
@@ -398,7 +421,10 @@ module vhn_top #(
       .ing_mw_tid(ing_mw_tid),
       .ing_mw_data(ing_mw_data),
       .ing_mw_mask(ing_mw_mask),
-      .aio_ing_ready(aio_ing_ready)
+      .aio_ing_ready(aio_ing_ready),
+      .ras_port_lost(ras_port_lost),
+      .trk_wr_open(trk_wr_open),
+      .prb_ack_open(prb_ack_open)
   );
 
   vhn_addr_map u_addr_map (
@@ -533,7 +559,17 @@ module vhn_top #(
       .trk_snap_empty(trk_snap_empty),
       .trk_err_valid(trk_err_valid),
       .trk_err_code(trk_err_code),
-      .trk_err_addr(trk_err_addr)
+      .trk_err_addr(trk_err_addr),
+      .ras_port_lost(ras_port_lost),
+      .prb_done_lost(prb_done_lost),
+      .trk_unexp_count(trk_unexp_count),
+      .trk_sock_wait(trk_sock_wait),
+      .trk_ent_port(trk_ent_port),
+      .trk_wr_open(trk_wr_open),
+      .trk_aio_poison(trk_aio_poison),
+      .trk_mw_cancel_valid(trk_mw_cancel_valid),
+      .trk_mw_cancel_tid(trk_mw_cancel_tid),
+      .aio_cancel_ready(aio_cancel_ready)
   );
 
   vhn_pf #(
@@ -622,6 +658,9 @@ module vhn_top #(
       .rst_n(rst_sync_n),
       .reg_port_socket(reg_port_socket),
       .link_up(link_up),
+      .ras_port_lost(ras_port_lost),
+      .ras_tick(ras_tick),
+      .reg_probe_limit(reg_timeout[TIMEOUT_PROBE_LSB+:TIMEOUT_LIMIT_W]),
       .trk_prb_valid(trk_prb_valid),
       .trk_prb_tid(trk_prb_tid),
       .trk_prb_opc(trk_prb_opc),
@@ -642,6 +681,10 @@ module vhn_top #(
       .prb_done_holders(prb_done_holders),
       .prb_done_owner_valid(prb_done_owner_valid),
       .prb_done_owner(prb_done_owner),
+      .prb_done_lost(prb_done_lost),
+      .prb_ack_open(prb_ack_open),
+      .prb_unexp_count(prb_unexp_count),
+      .prb_timeout_sockets(prb_timeout_sockets),
       .prb_err_valid(prb_err_valid),
       .prb_err_code(prb_err_code),
       .prb_err_addr(prb_err_addr)
@@ -719,7 +762,8 @@ module vhn_top #(
       .mem_wr_done_tid(mem_wr_done_tid),
       .mem_err_valid(mem_err_valid),
       .mem_err_code(mem_err_code),
-      .mem_err_addr(mem_err_addr)
+      .mem_err_addr(mem_err_addr),
+      .sync_flood_req(sync_flood_req)
   );
 
   vhn_databuf #(
@@ -783,7 +827,11 @@ module vhn_top #(
       .aio_mwr_poison(aio_mwr_poison),
       .mem_aio_ready(mem_aio_ready),
       .aio_done_valid(aio_done_valid),
-      .aio_done_tid(aio_done_tid)
+      .aio_done_tid(aio_done_tid),
+      .trk_aio_poison(trk_aio_poison),
+      .trk_mw_cancel_valid(trk_mw_cancel_valid),
+      .trk_mw_cancel_tid(trk_mw_cancel_tid),
+      .aio_cancel_ready(aio_cancel_ready)
   );
 
   vhn_egress u_egress (
@@ -808,7 +856,10 @@ module vhn_top #(
       .egr_dr_slot(egr_dr_slot),
       .dbuf_egr_rready(dbuf_egr_rready),
       .dbuf_egr_rvalid(dbuf_egr_rvalid),
-      .dbuf_egr_rdata(dbuf_egr_rdata)
+      .dbuf_egr_rdata(dbuf_egr_rdata),
+      .ras_port_lost(ras_port_lost),
+      .sync_flood_req(sync_flood_req),
+      .egr_credit_wait(egr_credit_wait)
   );
 
   vhn_reconfig u_reconfig (
@@ -845,12 +896,32 @@ module vhn_top #(
       .rcfg_err_addr(rcfg_err_addr)
   );
 
-  vhn_ras u_ras (
+  vhn_ras #(
+      .TRK_N(TRK_N)
+  ) u_ras (
       .clk(clk),
       .rst_n(rst_sync_n),
       .reg_irq_en(reg_irq_en),
       .reg_sync_flood_en(reg_sync_flood_en),
       .reg_err_clear(reg_err_clear),
+      .reg_timeout(reg_timeout),
+      .reg_port_socket(reg_port_socket),
+      .rcfg_mode(rcfg_mode),
+      .rcfg_socket_en(rcfg_socket_en),
+      .link_up(link_up),
+      .trk_unexp_count(trk_unexp_count),
+      .trk_sock_wait(trk_sock_wait),
+      .trk_ent_port(trk_ent_port),
+      .prb_unexp_count(prb_unexp_count),
+      .prb_timeout_sockets(prb_timeout_sockets),
+      .egr_credit_wait(egr_credit_wait),
+      .ras_tick(ras_tick),
+      .ras_port_lost(ras_port_lost),
+      .ras_socket_lost(ras_socket_lost),
+      .ras_log_overflow(ras_log_overflow),
+      .ras_log_port(ras_log_port),
+      .ras_log_tid(ras_log_tid),
+      .ras_class_count(ras_class_count),
       .trk_err_valid(trk_err_valid),
       .trk_err_code(trk_err_code),
       .trk_err_addr(trk_err_addr),
@@ -912,8 +983,16 @@ module vhn_top #(
       .ras_log_addr(ras_log_addr),
       .ras_log_count(ras_log_count),
       .ras_cerr_count(ras_cerr_count),
-      .sync_flood_req(sync_flood_req)
+      .sync_flood_req(sync_flood_req),
+      .ras_log_overflow(ras_log_overflow),
+      .ras_log_port(ras_log_port),
+      .ras_log_tid(ras_log_tid),
+      .ras_class_count(ras_class_count),
+      .reg_timeout(reg_timeout)
   );
+
+  // the removal that follows a lost socket is started by the reconfiguration controller
+  wire unused_socket_lost = ^ras_socket_lost;
 
   assign home_ready = rcfg_home_ready;
   assign reconfig_busy = rcfg_busy;

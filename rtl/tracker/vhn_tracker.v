@@ -111,7 +111,17 @@ module vhn_tracker #(
     trk_snap_empty,
     trk_err_valid,
     trk_err_code,
-    trk_err_addr
+    trk_err_addr,
+    ras_port_lost,
+    prb_done_lost,
+    trk_unexp_count,
+    trk_sock_wait,
+    trk_ent_port,
+    trk_wr_open,
+    trk_aio_poison,
+    trk_mw_cancel_valid,
+    trk_mw_cancel_tid,
+    aio_cancel_ready
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -256,6 +266,17 @@ module vhn_tracker #(
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
 
+  // loss of a socket: termination, timeouts and the data-slot guard
+  input wire [NUM_PORTS-1:0] ras_port_lost;
+  input wire [NUM_SOCKETS-1:0] prb_done_lost;
+  output wire [PORT_W:0] trk_unexp_count;
+  output wire [TRK_N-1:0] trk_sock_wait;
+  output wire [TRK_N*PORT_W-1:0] trk_ent_port;
+  output wire [NUM_PORTS-1:0] trk_wr_open;
+  output wire trk_aio_poison;
+  output wire trk_mw_cancel_valid;
+  output wire [HTAG_W-1:0] trk_mw_cancel_tid;
+  input wire aio_cancel_ready;
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
   localparam integer EV_LO = GEN_N + TRK_WB_N;
@@ -320,6 +341,9 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_ack_open;
   wire [TRK_N-1:0] ent_pull_open;
   wire [TRK_N-1:0] ent_cancel_ok;
+  wire [TRK_N-1:0] ent_data_poison;
+  wire [TRK_N-1:0] ent_cancel_req;
+  wire [TRK_N-1:0] cancel_take;
   wire [TRK_N-1:0] ent_done;
   wire [TRK_N-1:0] ent_chained;
   wire [TRK_N*HTAG_W-1:0] ent_prev;
@@ -586,6 +610,7 @@ module vhn_tracker #(
   wire [PFE_SHARERS_W-1:0] r_upd_sharers;
   wire [TRK_N-1:0] q_vec;
   wire q_dirty;
+  wire q_poison;
   wire q_mwr_due;
   wire [2:0] q_grant;
   wire [1:0] q_upd_state;
@@ -613,6 +638,7 @@ module vhn_tracker #(
       .prb_done_holders(prb_done_holders),
       .prb_done_owner_valid(prb_done_owner_valid),
       .prb_done_owner(prb_done_owner),
+      .prb_done_lost(prb_done_lost),
       .ent_opc(ent_opc),
       .ent_socket(ent_socket),
       .ent_bcast(ent_bcast),
@@ -640,6 +666,7 @@ module vhn_tracker #(
       .r_upd_sharers(r_upd_sharers),
       .q_vec(q_vec),
       .q_dirty(q_dirty),
+      .q_poison(q_poison),
       .q_mwr_due(q_mwr_due),
       .q_grant(q_grant),
       .q_upd_state(q_upd_state),
@@ -655,6 +682,7 @@ module vhn_tracker #(
   wire [TRK_N-1:0] prb_poison;
   wire unexp_valid;
   wire [LINE_ADDR_W-1:0] unexp_addr;
+  wire [PORT_W:0] unexp_count;
 
   vhn_trk_lanes #(
       .TRK_N(TRK_N)
@@ -672,7 +700,9 @@ module vhn_tracker #(
       .wr_poison(wr_poison),
       .prb_poison(prb_poison),
       .unexp_valid(unexp_valid),
-      .unexp_addr(unexp_addr)
+      .unexp_addr(unexp_addr),
+      .unexp_count(unexp_count),
+      .wr_open(trk_wr_open)
   );
 
   // completions addressed by tracker index
@@ -958,7 +988,12 @@ module vhn_tracker #(
           .prev(ent_prev[g*HTAG_W+:HTAG_W]),
           .handoff(ent_handoff[g]),
           .upd_owed(ent_upd_owed[g]),
-          .done(ent_done[g])
+          .done(ent_done[g]),
+          .lost(ras_port_lost[ent_port[g*PORT_W+:PORT_W]]),
+          .q_poison(q_poison),
+          .cancel_take(cancel_take[g]),
+          .data_poison(ent_data_poison[g]),
+          .cancel_req(ent_cancel_req[g])
       );
     end
   endgenerate
@@ -1103,6 +1138,7 @@ module vhn_tracker #(
   reg [3:0] aio_opc;
   reg [REQ_AOP_W-1:0] aio_aop;
   reg aio_asize;
+  reg aio_poison;
   wire [TRK_N-1:0] aio_sel = decode(1'b1, aio_query_tid);
   always @(*) begin
     aio_lline = {LOCAL_LINE_W{1'b0}};
@@ -1110,6 +1146,7 @@ module vhn_tracker #(
     aio_opc   = 4'd0;
     aio_aop   = {REQ_AOP_W{1'b0}};
     aio_asize = 1'b0;
+    aio_poison = 1'b0;
     for (i = 0; i < TRK_N; i = i + 1) begin
       if (aio_sel[i]) begin
         aio_lline = aio_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
@@ -1117,6 +1154,7 @@ module vhn_tracker #(
         aio_opc   = aio_opc | ent_opc[i*4+:4];
         aio_aop   = aio_aop | ent_aop[i*REQ_AOP_W+:REQ_AOP_W];
         aio_asize = aio_asize | ent_asize[i];
+        aio_poison = aio_poison | ent_data_poison[i];
       end
     end
   end
@@ -1126,6 +1164,18 @@ module vhn_tracker #(
   assign trk_aio_opc   = aio_opc;
   assign trk_aio_aop   = aio_aop;
   assign trk_aio_asize = aio_asize;
+  assign trk_aio_poison = aio_poison;
+
+  // merges whose pull died with the requester's socket are sent to atomics and I/O as empty
+  // merges, one per cycle, lowest index first
+  wire [TRK_N-1:0] cancel_pick = ent_cancel_req & (~ent_cancel_req + 1'b1);
+  assign cancel_take = aio_cancel_ready ? cancel_pick : {TRK_N{1'b0}};
+
+  assign trk_mw_cancel_valid = |ent_cancel_req;
+  assign trk_mw_cancel_tid = encode(cancel_pick);
+
+  assign trk_sock_wait = ent_pull_open | ent_ack_open;
+  assign trk_ent_port = ent_port;
 
   // snapshot of the entries older than a mode change
   reg [TRK_N-1:0] snap_q;
@@ -1148,13 +1198,16 @@ module vhn_tracker #(
   reg err_valid_q;
   reg [3:0] err_code_q;
   reg [LINE_ADDR_W-1:0] err_addr_q;
+  reg [PORT_W:0] unexp_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
       err_code_q  <= ERR_NONE;
       err_addr_q  <= {LINE_ADDR_W{1'b0}};
+      unexp_count_q <= {(PORT_W + 1) {1'b0}};
     end else begin
+      unexp_count_q <= unexp_count;
       err_valid_q <= req_dec_err || unexp_valid;
       if (req_dec_err) begin
         err_code_q <= ERR_DECODE;
@@ -1166,6 +1219,7 @@ module vhn_tracker #(
     end
   end
 
+  assign trk_unexp_count = unexp_count_q;
   assign trk_err_valid = err_valid_q;
   assign trk_err_code  = err_code_q;
   assign trk_err_addr  = err_addr_q;

@@ -116,7 +116,12 @@ module vhn_trk_entry #(
     prev,
     handoff,
     upd_owed,
-    done
+    done,
+    lost,
+    q_poison,
+    cancel_take,
+    data_poison,
+    cancel_req
 );
 
   // each module uses only part of the shared definitions
@@ -257,6 +262,13 @@ module vhn_trk_entry #(
   output wire upd_owed;
   output wire done;
 
+  // loss of the requester's socket, poison of a lost owner's line, merges cancelled for a loss
+  input wire lost;
+  input wire q_poison;
+  input wire cancel_take;
+  output wire data_poison;
+  output wire cancel_req;
+
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_CHAIN = 5'd1;
   localparam [4:0] S_ISSUE = 5'd2;
@@ -308,6 +320,7 @@ module vhn_trk_entry #(
   reg gone_q;
   reg handoff_q;
   reg noprobe_q;
+  reg merge_poison_q;
 
   // next values of the flags
   reg linked_d;
@@ -561,6 +574,10 @@ module vhn_trk_entry #(
       S_PRBW: begin
         if (q_hit) begin
           dirty_d   = q_dirty;
+          if (q_poison) begin
+            mem_poison_d  = 1'b1;
+            sock_poison_d = 1'b1;
+          end
           mwr_due_d = q_mwr_due;
           grant_d   = q_grant;
           if (op_rd_shared || op_rd_excl || op_nc_read || op_merge || (op_upgrade && upg_data)) begin
@@ -616,7 +633,7 @@ module vhn_trk_entry #(
       // merged data goes to atomics and I/O, a whole line to the slot
       S_PULLW: begin
         if (op_merge) begin
-          if (wr_in && !wr_cancel) begin
+          if ((wr_in && !wr_cancel) || cancel_take) begin
             wr_seen_d = 1'b1;
           end
           if (aio_done) begin
@@ -634,6 +651,19 @@ module vhn_trk_entry #(
         end else if (wr_in && (!wr_cancel || op_writeback)) begin
           mwr_due_d = !wr_cancel;
           sock_poison_d = !wr_cancel && wr_poison;
+          st_d = step_state(
+            STEP_MWR,
+            mwr_due_d,
+            rsp_due,
+            ack_due,
+            evict_d && !released_d,
+            pfon_q && has_way_q,
+            mrd_req_d || mrd_busy_d
+          );
+        end else if (lost) begin
+          // a lost write-back's line is written poisoned, because its data went with the socket
+          mwr_due_d = op_writeback;
+          sock_poison_d = op_writeback;
           st_d = step_state(
             STEP_MWR,
             mwr_due_d,
@@ -681,7 +711,7 @@ module vhn_trk_entry #(
       end
 
       S_ACK: begin
-        if (ack_in) begin
+        if (ack_in || lost) begin
           st_d = step_state(
             STEP_EVW,
             1'b0,
@@ -781,6 +811,7 @@ module vhn_trk_entry #(
       gone_q <= 1'b0;
       handoff_q <= 1'b0;
       noprobe_q <= 1'b0;
+      merge_poison_q <= 1'b0;
     end else begin
       st_q <= st_d;
       linked <= linked_d && (st_d != S_IDLE) && !handoff_take && !splice_take;
@@ -807,6 +838,11 @@ module vhn_trk_entry #(
           (linked && (st_d == S_FIN) && (st_q != S_FIN) && (st_q != S_IDLE));
       if (alloc && (st_q == S_IDLE)) begin
         noprobe_q <= EV && alloc_noprobe;
+      end
+      if (alloc && (st_q == S_IDLE)) begin
+        merge_poison_q <= 1'b0;
+      end else if ((st_q == S_PULLW) && op_merge && wr_in && !wr_cancel && wr_poison) begin
+        merge_poison_q <= 1'b1;
       end
     end
   end
@@ -894,6 +930,8 @@ module vhn_trk_entry #(
   assign handoff = handoff_q;
   assign upd_owed = pfon_q && has_way_q && (st_q != S_IDLE) && (st_q != S_FIN) && (st_q != S_DONE);
   assign done = (st_q == S_DONE) && !handoff_q;
+  assign data_poison = (dirty_q ? sock_poison_q : mem_poison_q) || merge_poison_q;
+  assign cancel_req = (st_q == S_PULLW) && op_merge && !wr_seen_q && lost;
 
   // response header fields
   always @(*) begin

@@ -14,7 +14,9 @@ module vhn_trk_lanes #(
     wr_poison,
     prb_poison,
     unexp_valid,
-    unexp_addr
+    unexp_addr,
+    unexp_count,
+    wr_open
 );
 
   // each module uses only part of the shared definitions
@@ -42,6 +44,10 @@ module vhn_trk_lanes #(
   // the first lane whose response nothing expects
   output reg unexp_valid;
   output reg [LINE_ADDR_W-1:0] unexp_addr;
+  output reg [PORT_W:0] unexp_count;
+
+  // per lane, whether write data with the lane's header is expected, without the lane's valid
+  output reg [NUM_PORTS-1:0] wr_open;
 
   reg [RSP_HDR_W-1:0] hdr;
   reg [3:0] opc;
@@ -64,6 +70,7 @@ module vhn_trk_lanes #(
     prb_poison = {TRK_N{1'b0}};
     unexp_valid = 1'b0;
     unexp_addr = {LINE_ADDR_W{1'b0}};
+    unexp_count = {(PORT_W + 1) {1'b0}};
     for (p = NUM_PORTS - 1; p >= 0; p = p - 1) begin
       hdr = ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W];
       opc = hdr[RSP_OPC_LSB+:RSP_OPC_W];
@@ -98,11 +105,31 @@ module vhn_trk_lanes #(
         default: bad = 1'b1;
       endcase
       if (ing_rsp_valid[p] && bad) begin
+        unexp_count = unexp_count + 1'b1;
         unexp_valid = 1'b1;
         unexp_addr = {LINE_ADDR_W{1'b0}};
         unexp_addr[PORT_W-1:0] = p[PORT_W-1:0];
         unexp_addr[6+:RSP_HDR_W] = hdr;
       end
+    end
+  end
+
+  // the data-slot guard reads the header alone, apart from the lane valid
+  reg [RSP_HDR_W-1:0] open_hdr;
+  reg [TRK_N-1:0] named;
+  integer q;
+  integer n;
+
+  always @(*) begin
+    wr_open = {NUM_PORTS{1'b0}};
+    for (q = 0; q < NUM_PORTS; q = q + 1) begin
+      open_hdr = ing_rsp_hdr[q*RSP_HDR_W+:RSP_HDR_W];
+      for (n = 0; n < TRK_N; n = n + 1) begin
+        named[n] = (open_hdr[RSP_HTAG_LSB+:HTAG_W] == n[HTAG_W-1:0]) && ent_valid[n] &&
+            (ent_port[n*PORT_W+:PORT_W] == q[PORT_W-1:0]);
+      end
+      wr_open[q] = (open_hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_WR_DATA) && !open_hdr[RSP_CANCEL_BIT] &&
+          (|(named & ent_pull_open));
     end
   end
 

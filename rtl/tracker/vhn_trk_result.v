@@ -19,6 +19,7 @@ module vhn_trk_result #(
     prb_done_holders,
     prb_done_owner_valid,
     prb_done_owner,
+    prb_done_lost,
     ent_opc,
     ent_socket,
     ent_bcast,
@@ -46,6 +47,7 @@ module vhn_trk_result #(
     r_upd_sharers,
     q_vec,
     q_dirty,
+    q_poison,
     q_mwr_due,
     q_grant,
     q_upd_state,
@@ -80,6 +82,7 @@ module vhn_trk_result #(
   input wire [NUM_SOCKETS-1:0] prb_done_holders;
   input wire prb_done_owner_valid;
   input wire [SOCKET_W-1:0] prb_done_owner;
+  input wire [NUM_SOCKETS-1:0] prb_done_lost;
 
   input wire [TRK_N*4-1:0] ent_opc;
   input wire [TRK_N*SOCKET_W-1:0] ent_socket;
@@ -112,6 +115,7 @@ module vhn_trk_result #(
   // probe completion, one cycle after prb_done
   output wire [TRK_N-1:0] q_vec;
   output wire q_dirty;
+  output wire q_poison;
   output wire q_mwr_due;
   output wire [2:0] q_grant;
   output wire [1:0] q_upd_state;
@@ -133,6 +137,7 @@ module vhn_trk_result #(
   reg [NUM_SOCKETS-1:0] q_holders_q;
   reg q_owner_valid_q;
   reg [SOCKET_W-1:0] q_owner_q;
+  reg [NUM_SOCKETS-1:0] q_lost_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,6 +162,7 @@ module vhn_trk_result #(
     q_holders_q <= prb_done_holders;
     q_owner_valid_q <= prb_done_owner_valid;
     q_owner_q <= prb_done_owner;
+    q_lost_q <= prb_done_lost;
   end
 
   // entry fields of the two results
@@ -287,7 +293,13 @@ module vhn_trk_result #(
       .mwr_due(r_mwr_due)
   );
 
-  // probe completion
+  // probe completion; a listed owner whose socket was lost leaves the line poisoned unless
+  // another socket supplied dirty data
+  wire q_has_owner = (q_lst_state == PFS_EM) || (q_lst_state == PFS_O);
+  wire [NUM_SOCKETS-1:0] q_owner_oh = q_has_owner ?
+      ({{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << q_lst_owner) : {NUM_SOCKETS{1'b0}};
+
+  assign q_poison = !q_dirty_q && (|(q_lost_q & q_owner_oh));
   assign q_dirty = q_dirty_q;
 
   vhn_trk_outcome u_q_outcome (
@@ -302,7 +314,7 @@ module vhn_trk_result #(
       .holders(q_holders_q),
       .owner_valid(q_owner_valid_q),
       .owner(q_owner_q),
-      .dirty(q_dirty_q),
+      .dirty(q_dirty_q || q_poison),
       .grant(q_grant),
       .upd_state(q_upd_state),
       .upd_owner(q_upd_owner),

@@ -1,0 +1,131 @@
+module vhn_ras_timer #(
+    parameter integer TRK_N = 128
+) (
+    clk,
+    rst_n,
+    reg_timeout,
+    trk_sock_wait,
+    trk_ent_port,
+    egr_credit_wait,
+    ras_tick,
+    pull_expired,
+    credit_expired
+);
+
+  // each module uses only part of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  // the probe limit is used by the probe engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TIMEOUT_W-1:0] reg_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // entries waiting on their requester (pull data or completion acknowledgment)
+  input wire [TRK_N-1:0] trk_sock_wait;
+  input wire [TRK_N*PORT_W-1:0] trk_ent_port;
+
+  // ports whose egress holds a flit for lack of a credit
+  input wire [NUM_PORTS-1:0] egr_credit_wait;
+
+  output wire ras_tick;
+  output wire [NUM_PORTS-1:0] pull_expired;
+  output wire [NUM_PORTS-1:0] credit_expired;
+
+  localparam integer PRESCALE_W = TICK_BASE_LOG2 + (1 << TIMEOUT_PRESCALE_W);
+  localparam integer AGE_W = TIMEOUT_LIMIT_W;
+
+  // shared tick
+  reg [PRESCALE_W-1:0] prescale_q;
+  reg tick_q;
+
+  wire [TIMEOUT_PRESCALE_W-1:0] prescale = reg_timeout[TIMEOUT_PRESCALE_LSB+:TIMEOUT_PRESCALE_W];
+  wire [PRESCALE_W-1:0] tick_mask = ~({PRESCALE_W{1'b1}} << ({1'b0, prescale} + TICK_BASE_LOG2[4:0]));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_q <= {PRESCALE_W{1'b0}};
+      tick_q <= 1'b0;
+    end else begin
+      prescale_q <= prescale_q + 1'b1;
+      tick_q <= (prescale_q & tick_mask) == tick_mask;
+    end
+  end
+
+  assign ras_tick = tick_q;
+
+  wire [AGE_W-1:0] pull_limit = reg_timeout[TIMEOUT_PULL_LSB+:TIMEOUT_LIMIT_W];
+  wire [AGE_W-1:0] credit_limit = reg_timeout[TIMEOUT_CREDIT_LSB+:TIMEOUT_LIMIT_W];
+
+  // a wait expires on the tick that brings its age to the limit; a zero limit never expires
+  wire [TRK_N-1:0] entry_expired;
+  reg [NUM_PORTS-1:0] pull_expired_q;
+  reg [NUM_PORTS-1:0] pull_ports;
+  integer t;
+
+  genvar g;
+  generate
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_entry
+      reg [AGE_W-1:0] age_q;
+
+      assign entry_expired[g] = trk_sock_wait[g] && tick_q && (pull_limit != {AGE_W{1'b0}}) &&
+          (age_q == pull_limit - 1'b1);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q <= {AGE_W{1'b0}};
+        end else if (!trk_sock_wait[g]) begin
+          age_q <= {AGE_W{1'b0}};
+        end else if (tick_q && (age_q != {AGE_W{1'b1}})) begin
+          age_q <= age_q + 1'b1;
+        end
+      end
+    end
+
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_port
+      reg [AGE_W-1:0] age_q;
+      reg expired_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q <= {AGE_W{1'b0}};
+          expired_q <= 1'b0;
+        end else begin
+          expired_q <= egr_credit_wait[g] && tick_q && (credit_limit != {AGE_W{1'b0}}) &&
+              (age_q == credit_limit - 1'b1);
+          if (!egr_credit_wait[g]) begin
+            age_q <= {AGE_W{1'b0}};
+          end else if (tick_q && (age_q != {AGE_W{1'b1}})) begin
+            age_q <= age_q + 1'b1;
+          end
+        end
+      end
+
+      assign credit_expired[g] = expired_q;
+    end
+  endgenerate
+
+  always @(*) begin
+    pull_ports = {NUM_PORTS{1'b0}};
+    for (t = 0; t < TRK_N; t = t + 1) begin
+      if (entry_expired[t]) begin
+        pull_ports[trk_ent_port[t*PORT_W+:PORT_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_expired_q <= {NUM_PORTS{1'b0}};
+    end else begin
+      pull_expired_q <= pull_ports;
+    end
+  end
+
+  assign pull_expired = pull_expired_q;
+
+endmodule
