@@ -105,7 +105,7 @@ $(eval $(call add_test,trk_handoff_match,handoff_match,1,+WATCHDOG=5000,$(TRK_SM
 PERF_TESTS := perf_latency perf_throughput perf_probe
 
 # further groups of top-level tests; a group may add to PERF_TESTS
--include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk
+-include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk dv/tests/tests_ras.mk
 
 .PHONY: test perf tb-verilator $(addprefix run-,$(TESTS))
 

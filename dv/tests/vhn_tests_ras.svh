@@ -1,0 +1,297 @@
+// a response flit placed straight on a port's link, outside the socket model
+task automatic inject_rsp(int p, logic [3:0] opc, int htag, bit with_data, line_t data, longint due);
+  rsp_msg_t m;
+  flit_t f;
+  m = '{default: '0};
+  m.opc = opc;
+  m.htag = htag[HTAG_W-1:0];
+  m.has_data = with_data;
+  f = '{default: '0};
+  f.hdr = pack_rsp(m);
+  f.data = data;
+  f.mask = with_data ? '1 : '0;
+  f.due = due;
+  rsp_txq[p].push_back(f);
+endtask
+
+// a socket treated as gone leaves its transactions behind in the testbench
+function automatic void forget_port(int p);
+  outst[p].delete();
+  pull_map[p].delete();
+endfunction
+
+function automatic int class_of(logic [31:0] words[ERR_CLASS_REGS], logic [3:0] code);
+  return int'(words[(code - 1) / 2][((code - 1) % 2)*16+:16]);
+endfunction
+
+task automatic read_classes(output logic [31:0] words[ERR_CLASS_REGS]);
+  for (int r = 0; r < ERR_CLASS_REGS; r++) apb.read_ok(REG_ERR_CLASS_BASE + 12'(4 * r), words[r]);
+endtask
+
+task automatic expect_log(logic [1:0] status, logic [3:0] code, int addr, int port, string what);
+  logic [31:0] v;
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[1:0] != status) tb_error($sformatf("%s: ERR_STATUS %h, expected %b", what, v, status));
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] != code) tb_error($sformatf("%s: error code %0d, expected %0d", what, v[3:0], code));
+  if (port >= 0 && v[ERR_INFO_PORT_LSB+:PORT_W] != port[PORT_W-1:0])
+    tb_error($sformatf("%s: ERR_INFO port %0d, expected %0d", what, v[ERR_INFO_PORT_LSB+:PORT_W], port));
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (addr >= 0 && v != 32'(addr)) tb_error($sformatf("%s: error address %h, expected %h", what, v, addr));
+endtask
+
+// partial writes and atomics on a poisoned line write it back poisoned; a full write cleans it
+task automatic t_ras_poison_merge();
+  longint ln[4];
+  configure_map();
+  for (int i = 0; i < 4; i++) ln[i] = sys_to_local(L(40 + i));
+  for (int i = 0; i < 4; i++) mem_poison[ln[i]] = 1;
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  do_nc_write(1, L(40), pattern(41), 64'h0000_0000_ffff_0000, 0, 0);
+  do_atomic(2, addr_of(L(41)) + 8, AOP_ADD, 1, 64'd5);
+  do_nc_write(3, L(42), pattern(43), 64'h1, 1, 0);
+  do_nc_write(4, L(43), pattern(44), '1, 0, 1);
+  wait_idle();
+  drain_memory();
+  for (int i = 0; i < 3; i++)
+    if (!mem_poison.exists(ln[i])) tb_error($sformatf("line %0d lost its poison in a merge", 40 + i));
+  if (mem_poison.exists(ln[3])) tb_error("a full-line write left its line poisoned");
+
+  // reads see the poison that the merges kept, in both modes
+  step(5, OP_NC_READ, L(40));
+  step(6, OP_LOAD, L(41));
+  enter_directed();
+  do_atomic(0, addr_of(L(42)), AOP_SWAP, 0, 64'd9);
+  wait_idle();
+  drain_memory();
+  if (!mem_poison.exists(ln[2])) tb_error("an atomic in directed mode cleaned a poisoned line");
+  step(7, OP_NC_READ, L(43));
+  mem_poison.delete();
+endtask
+
+// stray data responses on three ports in the same cycles, for every index, while reads wait on a
+// slow memory; none may reach a live transaction's data slot, and every one is counted
+task automatic t_ras_unexpected();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  longint due;
+  int sent;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  mem_cfg.rd_lat_min = 400;
+  mem_cfg.rd_lat_max = 400;
+  for (int i = 0; i < 8; i++) do_op(i % 4, OP_LOAD, L(600 + i));
+  wait_cycles(150);
+  due = cycle + 5;
+  sent = 0;
+  for (int t = 0; t < TRK_N; t++)
+    for (int p = 5; p < 8; p++) begin
+      inject_rsp(p, RSP_PRB_ACK_DATA, t, 1, pattern(7000 + t), due);
+      sent++;
+    end
+  wait_idle();
+  mem_cfg.rd_lat_min = 20;
+  mem_cfg.rd_lat_max = 20;
+  for (int i = 0; i < 8; i++) step(4 + i % 4, OP_NC_READ, L(600 + i));
+
+  // dataless answers reach the probe engine and the tracker on all eight lanes in one cycle
+  due = cycle + 5;
+  for (int t = 0; t < 4; t++)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      inject_rsp(p, (p < 4) ? RSP_PRB_ACK : RSP_COMP_ACK, 3 * t + p, 0, '0, due);
+      sent++;
+    end
+  wait_idle();
+
+  read_classes(classes);
+  if (class_of(classes, ERR_UNEXPECTED) != sent)
+    tb_error($sformatf("%0d unexpected responses counted, %0d sent", class_of(classes, ERR_UNEXPECTED), sent));
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v[15:0] != 16'(sent)) tb_error($sformatf("ERR_COUNT %0d, expected %0d", v[15:0], sent));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[2:0] != 3'b101) tb_error($sformatf("ERR_STATUS %h, expected valid and overflow", v));
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] != ERR_UNEXPECTED) tb_error($sformatf("error code %0d, expected ERR_UNEXPECTED", v[3:0]));
+  if (v[ERR_INFO_PORT_LSB+:PORT_W] < 5) tb_error($sformatf("ERR_INFO port %0d", v[ERR_INFO_PORT_LSB+:PORT_W]));
+endtask
+
+// the log keeps the first error, sets the overflow, counts by class and clears under traffic
+task automatic t_ras_error_log();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  bit err;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.read_ok(REG_TIMEOUT, v);
+  if (v != 32'h000f_ff06) tb_error($sformatf("TIMEOUT %h after reset", v));
+
+  // one error, no overflow, no interrupt until enabled
+  step(1, OP_LOAD, unmapped(1));
+  expect_log(2'b01, ERR_DECODE, -1, -1, "first decode error");
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[ERR_STATUS_OVERFLOW_BIT]) tb_error("overflow set after one error");
+  if (irq_error) tb_error("irq_error high while CTRL.IRQ_EN is clear");
+  apb.write_ok(REG_CTRL, 32'h1);
+  wait_cycles(2);
+  if (!irq_error) tb_error("irq_error low with an error logged and CTRL.IRQ_EN set");
+  apb.write_ok(REG_CTRL, 32'h0);
+  wait_cycles(2);
+  if (irq_error) tb_error("irq_error high after CTRL.IRQ_EN was cleared");
+
+  // a second error of another class keeps the first and sets the overflow
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, 4'd9});
+  wait_cycles(4);
+  expect_log(2'b01, ERR_DECODE, -1, -1, "after a refused command");
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (!v[ERR_STATUS_OVERFLOW_BIT]) tb_error("overflow clear after a second error");
+  read_classes(classes);
+  if (class_of(classes, ERR_DECODE) != 1 || class_of(classes, ERR_REFUSED) != 1)
+    tb_error($sformatf("class counts %h %h %h %h %h", classes[0], classes[1], classes[2], classes[3], classes[4]));
+  apb.write(REG_ERR_CLASS_BASE, 32'h0, err);
+  if (!err) tb_error("write to a class count accepted");
+
+  // clears while decode errors keep arriving: the log is never left stale and counts restart
+  for (int i = 0; i < 24; i++) do_op(2 + i % 3, OP_LOAD, unmapped(10 + i));
+  for (int i = 0; i < 6; i++) begin
+    wait_cycles(7 * i + 3);
+    apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  end
+  wait_idle();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  wait_cycles(4);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v != 0) tb_error($sformatf("ERR_STATUS %h after a final clear", v));
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v != 0) tb_error($sformatf("ERR_COUNT %h after a final clear", v));
+  read_classes(classes);
+  foreach (classes[r]) if (classes[r] != 0) tb_error($sformatf("class count word %0d %h after a clear", r, classes[r]));
+  step(3, OP_LOAD, unmapped(50));
+  expect_log(2'b01, ERR_DECODE, -1, -1, "after the clears");
+  read_classes(classes);
+  if (class_of(classes, ERR_DECODE) != 1) tb_error($sformatf("decode count %0d after one more error", class_of(classes, ERR_DECODE)));
+endtask
+
+// short timeouts: tick every 16 cycles, a wait expires on its fourth tick
+localparam logic [31:0] SHORT_TIMEOUT = 32'h0004_4440;
+
+// a socket that holds its probe answers times out, and the transaction completes without it
+task automatic t_ras_timeout_probe();
+  logic [31:0] v;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  step(1, OP_LOAD, L(700));
+  apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+  link_cfg[5].rsp_hold = 1;
+  step(2, OP_LOAD, L(701));
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 5, 5, "probe timeout");
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+
+  // the lost socket's late answers are dropped, and traffic goes on without it
+  link_cfg[5].rsp_hold = 0;
+  idle_mask = 8'hdf;
+  for (int i = 0; i < 8; i++) if (i != 5) step(i, OP_LOAD, L(702 + i));
+  step_store(3, L(700), 7);
+  step(4, OP_LOAD, L(700));
+  idle_mask = '1;
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v[15:0] != 1) tb_error($sformatf("ERR_COUNT %0d, expected the one timeout", v[15:0]));
+endtask
+
+// requesters that never send the data they were pulled for time out; a full-line write and an
+// atomic from them are not performed
+task automatic t_ras_timeout_pull();
+  logic [31:0] classes[ERR_CLASS_REGS];
+  configure_map();
+  step_store(0, L(720), 1);
+  step(0, OP_EVICT, L(720));
+  step_store(0, L(722), 2);
+  step(0, OP_EVICT, L(722));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+  link_cfg[4].rsp_hold = 1;
+  link_cfg[3].rsp_hold = 1;
+  do_nc_write(4, L(720), pattern(721), '1, 0, 1);
+  do_atomic(3, addr_of(L(722)) + 16, AOP_AND, 1, 64'd0);
+  wait_cycles(400);
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, -1, -1, "pull timeout");
+  read_classes(classes);
+  if (class_of(classes, ERR_PROBE_TIMEOUT) != 2)
+    tb_error($sformatf("%0d timeouts counted, expected 2", class_of(classes, ERR_PROBE_TIMEOUT)));
+
+  // the sockets are treated as gone, so the testbench forgets their transactions
+  for (int p = 3; p < 5; p++) begin
+    port_restart(p);
+    forget_port(p);
+    link_cfg[p].rsp_hold = 0;
+  end
+  step(1, OP_NC_READ, L(720));
+  step(2, OP_LOAD, L(722));
+  step(5, OP_LOAD, L(721));
+endtask
+
+// a port that gets no probe credits back times out
+task automatic t_ras_timeout_credit();
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+  link_cfg[6].credit_pct = 0;
+  for (int i = 0; i < 12; i++) do_op(1 + i % 3, OP_LOAD, L(740 + i));
+  idle_mask = 8'hbf;
+  wait_idle();
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 6, 6, "credit timeout");
+  link_cfg[6].credit_pct = 100;
+  for (int i = 0; i < 4; i++) step(2, OP_NC_READ, L(740 + i));
+  idle_mask = '1;
+endtask
+
+// with sync flood enabled a fatal error stops memory writes and probes and holds the log
+task automatic t_ras_sync_flood();
+  logic [31:0] v;
+  longint aw_before;
+  longint prb_before;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.write_ok(REG_CTRL, 32'h2);
+  step_store(1, L(760), 3);
+  apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+  link_cfg[5].rsp_hold = 1;
+  step(2, OP_LOAD, L(761));
+  if (!sync_flood_req) tb_error("sync_flood_req low after a timeout with CTRL.SYNC_FLOOD_EN set");
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_SYNC_FLOOD_BIT]) tb_error("STATUS.SYNC_FLOOD clear");
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 5, 5, "sync flood");
+
+  // nothing more leaves for memory or the sockets
+  wait_cycles(20);
+  aw_before = stat_aw;
+  prb_before = stat_prb_out;
+  do_nc_write(3, L(762), pattern(763), '1, 1, 1);
+  do_op(4, OP_LOAD, L(760));
+  wait_cycles(2000);
+  if (stat_aw != aw_before) tb_error($sformatf("%0d AXI writes after sync flood", stat_aw - aw_before));
+  if (stat_prb_out != prb_before) tb_error($sformatf("%0d probes after sync flood", stat_prb_out - prb_before));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_SYNC_FLOOD_BIT]) tb_error("sync flood dropped by a log clear");
+
+  // the home stays held until reset; the testbench restarts it to end the test
+  link_cfg[5].rsp_hold = 0;
+  reset_home(10);
+  configure_map();
+  step(2, OP_LOAD, L(764));
+endtask
+
+task automatic run_ras_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "ras_poison_merge": t_ras_poison_merge();
+    "ras_unexpected": t_ras_unexpected();
+    "ras_error_log": t_ras_error_log();
+    "ras_timeout_probe": t_ras_timeout_probe();
+    "ras_timeout_pull": t_ras_timeout_pull();
+    "ras_timeout_credit": t_ras_timeout_credit();
+    "ras_sync_flood": t_ras_sync_flood();
+    default: found = 0;
+  endcase
+endtask
