@@ -37,7 +37,8 @@ module vhn_ras #(
     egr_credit_wait,
     ras_tick,
     ras_port_lost,
-    ras_socket_lost,
+    ras_lost_valid,
+    ras_lost_socket,
     ras_log_valid,
     ras_log_fatal,
     ras_log_overflow,
@@ -100,7 +101,8 @@ module vhn_ras #(
   // lost sockets
   output wire ras_tick;
   output wire [NUM_PORTS-1:0] ras_port_lost;
-  output wire [NUM_SOCKETS-1:0] ras_socket_lost;
+  output wire ras_lost_valid;
+  output wire [SOCKET_W-1:0] ras_lost_socket;
 
   // error log: first error held until cleared, every error counted
   output wire ras_log_valid;
@@ -147,7 +149,7 @@ module vhn_ras #(
   reg [NUM_PORTS-1:0] lost_q;
   reg [NUM_PORTS-1:0] port_enabled;
   reg [NUM_PORTS-1:0] port_timeout;
-  reg [NUM_SOCKETS-1:0] lost_rise;
+  reg [NUM_SOCKETS-1:0] timeout_rise;
 
   always @(*) begin
     for (i = 0; i < NUM_PORTS; i = i + 1) begin
@@ -161,17 +163,32 @@ module vhn_ras #(
   wire [NUM_PORTS-1:0] lost_set = ~link_up | port_timeout;
   wire [NUM_PORTS-1:0] lost_d = (lost_q | lost_set) & ~(lost_q & link_up & ~port_enabled);
 
+  // the reconfiguration controller sees a link fall itself, so it is told only of timeouts
   always @(*) begin
-    lost_rise = {NUM_SOCKETS{1'b0}};
+    timeout_rise = {NUM_SOCKETS{1'b0}};
     for (i = 0; i < NUM_PORTS; i = i + 1) begin
-      if (lost_d[i] && !lost_q[i] && port_enabled[i]) begin
-        lost_rise[reg_port_socket[i*SOCKET_W+:SOCKET_W]] = 1'b1;
+      if (port_timeout[i] && port_enabled[i]) begin
+        timeout_rise[reg_port_socket[i*SOCKET_W+:SOCKET_W]] = 1'b1;
       end
     end
   end
 
-  reg [NUM_SOCKETS-1:0] socket_lost_q;
+  reg [NUM_SOCKETS-1:0] tell_pending_q;
+  reg tell_valid_q;
+  reg [SOCKET_W-1:0] tell_socket_q;
+  reg [SOCKET_W-1:0] tell_pick_id;
   reg [NUM_PORTS-1:0] timeout_pending_q;
+
+  wire [NUM_SOCKETS-1:0] tell_pick = tell_pending_q & (~tell_pending_q + 1'b1);
+
+  always @(*) begin
+    tell_pick_id = {SOCKET_W{1'b0}};
+    for (i = 0; i < NUM_SOCKETS; i = i + 1) begin
+      if (tell_pick[i]) begin
+        tell_pick_id = i[SOCKET_W-1:0];
+      end
+    end
+  end
 
   wire [NUM_PORTS-1:0] timeout_pick = timeout_pending_q & (~timeout_pending_q + 1'b1);
   reg [PORT_W-1:0] timeout_port;
@@ -193,17 +210,24 @@ module vhn_ras #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_q <= {NUM_PORTS{1'b0}};
-      socket_lost_q <= {NUM_SOCKETS{1'b0}};
+      tell_pending_q <= {NUM_SOCKETS{1'b0}};
+      tell_valid_q <= 1'b0;
+      tell_socket_q <= {SOCKET_W{1'b0}};
       timeout_pending_q <= {NUM_PORTS{1'b0}};
     end else begin
       lost_q <= lost_d;
-      socket_lost_q <= lost_rise;
+      tell_pending_q <= (tell_pending_q & ~tell_pick) | timeout_rise;
+      tell_valid_q <= |tell_pending_q;
+      if (|tell_pending_q) begin
+        tell_socket_q <= tell_pick_id;
+      end
       timeout_pending_q <= (timeout_pending_q & ~timeout_pick) | port_timeout;
     end
   end
 
   assign ras_port_lost   = lost_q;
-  assign ras_socket_lost = socket_lost_q;
+  assign ras_lost_valid  = tell_valid_q;
+  assign ras_lost_socket = tell_socket_q;
 
   // event sources in priority order among equals: uncorrectable ECC first, corrected ECC last
   wire [LINE_ADDR_W-1:0] ecc_addr = {{(LINE_ADDR_W - LOCAL_LINE_W) {1'b0}}, pf_ecc_lline};

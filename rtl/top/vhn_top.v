@@ -353,7 +353,8 @@ module vhn_top #(
   // loss of a socket, timeouts and the error-log extensions
   wire ras_tick;
   wire [NUM_PORTS-1:0] ras_port_lost;
-  wire [NUM_SOCKETS-1:0] ras_socket_lost;
+  wire ras_lost_valid;
+  wire [SOCKET_W-1:0] ras_lost_socket;
   wire ras_log_overflow;
   wire [PORT_W-1:0] ras_log_port;
   wire [HTAG_W-1:0] ras_log_tid;
@@ -917,7 +918,8 @@ module vhn_top #(
       .egr_credit_wait(egr_credit_wait),
       .ras_tick(ras_tick),
       .ras_port_lost(ras_port_lost),
-      .ras_socket_lost(ras_socket_lost),
+      .ras_lost_valid(ras_lost_valid),
+      .ras_lost_socket(ras_lost_socket),
       .ras_log_overflow(ras_log_overflow),
       .ras_log_port(ras_log_port),
       .ras_log_tid(ras_log_tid),
@@ -991,8 +993,8 @@ module vhn_top #(
       .reg_timeout(reg_timeout)
   );
 
-  // the removal that follows a lost socket is started by the reconfiguration controller
-  wire unused_socket_lost = ^ras_socket_lost;
+  // the removal that follows a timeout is started by the reconfiguration controller
+  wire unused_lost = ^{ras_lost_valid, ras_lost_socket};
 
   assign home_ready = rcfg_home_ready;
   assign reconfig_busy = rcfg_busy;
