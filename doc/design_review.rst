@@ -7,7 +7,8 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions.
+filter and the early release of evictions. Rows R22 to R28 were found while the
+RAS unit was built.
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +212,68 @@ filter and the early release of evictions.
        recomputed.
      - not yet covered: the sweep is not built (``way_disable`` is a known
        issue)
+   * - R22
+     - A socket sends a data response with an htag that expects no data from
+       it, while a read at that index waits for memory. The line is written
+       into the index's slot and sets its landed bit, the memory data is then
+       dropped, and the read returns the stray line.
+     - high
+     - The ingress data lane has one write enable, gated by ``trk_wr_open``
+       or ``prb_ack_open`` decoded from the header. An unexpected line is
+       dropped and reported.
+     - ``ras_unexpected``
+   * - R23
+     - A partial write or atomic on a line read poisoned writes the merged
+       line with ``m_axi_wuser`` low, and later reads take it as good data.
+     - high
+     - The tracker returns the poison of the old line and of the pulled data
+       with the entry fields, and the merge unit writes it with the line.
+     - ``ras_poison_merge``, ``a_merged_poison`` in the merge-unit checker
+   * - R24
+     - Unexpected responses on several lanes in one cycle: only the lowest is
+       logged and the others are not counted.
+     - low
+     - The tracker and the probe engine give the number of each cycle, which
+       the RAS unit adds to the total and to the code's count.
+     - ``ras_unexpected``, ``a_class_counts_match`` in the RAS checker
+   * - R25
+     - A partial write or atomic whose requester is lost after the write
+       buffer reserved its line waits for ever for its pulled data. It keeps
+       the reservation and its chain, and the removal's snapshot never
+       empties.
+     - high
+     - The tracker sends such an entry to the merge unit as a cancelled
+       merge, which writes the old line back unchanged and completes as
+       usual.
+     - ``ras_timeout_pull`` (it hangs without the cancelled merge)
+   * - R26
+     - A lost port with queued responses and no credits holds its egress
+       queue, so the tracker's entries that answer it never leave the
+       response step.
+     - high
+     - Egress drops the flits of a lost port without a credit. A port that
+       waits on a credit times out.
+     - ``ras_timeout_credit``
+   * - R27
+     - Under sync flood, stopping new lines at the write buffer alone is not
+       enough. An address already presented cannot be withdrawn, and write
+       data may be presented before its address, so the slave could take a
+       beat whose address never follows.
+     - medium
+     - An address already presented stays valid until accepted, one not yet
+       presented is held, and write data is presented only for addresses
+       already accepted or data already presented.
+     - ``ras_sync_flood`` checks that no write address follows. The write
+       data rule is not checked by a test.
+   * - R28
+     - In directed mode a link falls while a transaction's probe to the owner
+       named by the filter is outstanding. The answer counts as state I
+       without data, and the requester gets the stale memory line as good
+       data.
+     - high
+     - The probe engine reports the targets answered by a loss. If they
+       include the listed owner and no other socket gave dirty data, the line
+       is returned poisoned and written back poisoned unless the requester
+       takes M.
+     - not yet covered: the testbench's coherence checks do not yet take a
+       lost socket's cache out of the system

@@ -532,7 +532,8 @@ Probe targets and grants
 
 The probe mode decides which sockets are probed. Only enabled sockets
 (``SOCKET_EN``) are probed, and a probe to a socket whose port has
-``link_up`` low counts as answered with ``RSP_PRB_ACK`` state I at once.
+``link_up`` low, or whose socket is lost (see `Loss of a socket`_), counts as
+answered with ``RSP_PRB_ACK`` state I at once.
 Sockets map to ports through ``PORT_SOCKET``, and a request's source socket is
 the socket of the port it arrived on.
 
@@ -919,6 +920,8 @@ address      register             access  reset          use
 0x034        ``ERR_ADDR_HI``      RO      0x0000_0000    error address bits 39:32
 0x038        ``ERR_CLEAR``        WO                     clears the log and counts
 0x03C        ``ERR_COUNT``        RO      0x0000_0000    error counts
+0x044        ``TIMEOUT``          RW      0x000F_FF06    timeout tick and limits
+0x050-0x060  ``ERR_CLASS0``-4     RO      0x0000_0000    error counts per code
 0x080-0x09C  ``PERF0``-``PERF7``  RO      0x0000_0000    performance counters
 0x100-0x14C  address map copy 0   RW      0              see `Address map registers`_
 0x200-0x24C  address map copy 1   RW      0              see `Address map registers`_
@@ -1005,10 +1008,22 @@ Fields
      - 1
      - ``FATAL``
      - the logged error is fatal
+   * -
+     - 2
+     - ``OVERFLOW``
+     - an error arrived that the log did not keep
    * - ``ERR_INFO``
      - 3:0
      - ``CODE``
      - error code (``ERR_*``)
+   * -
+     - 10:8
+     - ``PORT``
+     - port of the logged error, where it has one
+   * -
+     - 22:16
+     - ``TID``
+     - tracker index (htag) of the logged error, where it has one
    * - ``ERR_ADDR_LO``
      - 31:0
      - ``ADDR``
@@ -1020,7 +1035,7 @@ Fields
    * - ``ERR_CLEAR``
      - 0
      - ``CLEAR``
-     - writing 1 empties the log and zeroes ``ERR_COUNT``
+     - writing 1 empties the log and zeroes ``ERR_COUNT`` and ``ERR_CLASS``\ n
    * - ``ERR_COUNT``
      - 15:0
      - ``ERRORS``
@@ -1029,6 +1044,31 @@ Fields
      - 31:16
      - ``CORRECTED``
      - corrected probe-filter ECC errors since the last clear, saturating
+   * - ``TIMEOUT``
+     - 3:0
+     - ``PRESCALE``
+     - the tick period is 2^(``PRESCALE`` + 4) cycles
+   * -
+     - 11:8
+     - ``PROBE``
+     - probe answer limit in ticks, 0 for none
+   * -
+     - 15:12
+     - ``PULL``
+     - pulled data and completion acknowledgment limit in ticks, 0 for none
+   * -
+     - 19:16
+     - ``CREDIT``
+     - egress credit limit in ticks, 0 for none
+   * - ``ERR_CLASS``\ n
+     - 15:0
+     - ``COUNT``\ 2n+1
+     - errors with code 2n+1 since the last clear, saturating
+   * -
+     - 31:16
+     - ``COUNT``\ 2n+2
+     - errors with code 2n+2 since the last clear, saturating (zero in
+       ``ERR_CLASS4``)
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -1176,15 +1216,22 @@ without flush.
 Errors
 ------
 
-Every error is counted in ``ERR_COUNT.ERRORS``. The log captures the first
-error after a clear, and a fatal error replaces a non-fatal one that is
-already logged. ``irq_error`` is high while the log holds an error and
-``CTRL.IRQ_EN`` is set. A fatal error with ``CTRL.SYNC_FLOOD_EN`` set raises
-``sync_flood_req``, which stays high until reset.
+Every error is counted in ``ERR_COUNT.ERRORS`` and in the count of its code
+(``ERR_CLASS0`` to ``ERR_CLASS4``). Every unexpected response is counted on
+its own, including several that arrive in one cycle. The log captures the
+first error after a clear with its code, address field, port and tracker
+index, and a fatal error replaces a non-fatal one that is already logged.
+``ERR_STATUS.OVERFLOW`` is set when an error arrives that the log does not
+keep, whether it replaces the logged one or not. A clear empties the log,
+the overflow bit and all counts. Errors that arrive in the cycle of the clear
+are kept, so a clear never hides an error that arrives while it takes effect.
+``irq_error`` is high while the log holds an error and ``CTRL.IRQ_EN`` is set.
+A fatal error with ``CTRL.SYNC_FLOOD_EN`` set raises ``sync_flood_req``,
+which stays high until reset.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 6 36 34
+   :widths: 24 10 36 30
 
    * - code
      - fatal
@@ -1221,21 +1268,27 @@ already logged. ``irq_error`` is high while the log holds an error and
      - no
      - A response whose htag, port, opcode or state no transaction expects,
        or a ``RSP_FLUSH_DONE`` with no flush outstanding to that socket. It is
-       dropped with no effect other than its credit.
+       dropped with no effect other than its credit. Its data, if any, is
+       not written anywhere.
      - port in bits 2:0, response header in bits 31:6
    * - ``ERR_PROBE_TIMEOUT`` (7)
      - yes
-     - A probe, pull or link credit wait exceeded its limit. The socket is
-       treated as if its link went down.
+     - A probe, pull, acknowledgment or link credit wait exceeded its limit
+       (see `Timeouts`_). The socket is treated as lost.
      - socket ID in bits 2:0
    * - ``ERR_LINK_DOWN`` (8)
-     - yes
-     - ``link_up`` of an enabled socket's port fell.
+     - outside directed mode
+     - ``link_up`` of an enabled socket's port fell. The socket is treated as
+       lost.
      - socket ID in bits 2:0
    * - ``ERR_REFUSED`` (9)
      - no
      - A refused command.
      - the command word
+
+``ERR_INFO.PORT`` and ``ERR_INFO.TID`` hold the port and htag of a logged
+``ERR_UNEXPECTED``, and the port of a logged ``ERR_PROBE_TIMEOUT``. They are
+zero for the other codes.
 
 Poison
 ~~~~~~
@@ -1243,40 +1296,97 @@ Poison
 A line read from memory with ``m_axi_ruser`` high or an error response, or
 delivered by a socket with ``STS_POISON``, is poisoned. A requester receives
 it with ``STS_POISON`` and the granted state. Dirty data from a probe that
-wins over a poisoned memory read is not poisoned. A poisoned line that is
-merged or written back is written with ``m_axi_wuser`` high.
+wins over a poisoned memory read is not poisoned.
+
+A poisoned line keeps its poison through every merge. A partial
+``NC_WRITE`` or an ``ATOMIC`` on a poisoned line writes the merged line with
+``m_axi_wuser`` high, and a partial ``NC_WRITE`` whose pulled data has
+``STS_POISON`` does the same. An ``ATOMIC`` on a poisoned line is answered
+with ``STS_POISON``, and its result is written although the old value it used
+is undefined. Only a full-line ``NC_WRITE`` or a write-back of clean data
+writes the line unpoisoned. Every other poisoned line that is written back is
+written with ``m_axi_wuser`` high.
 
 Loss of a socket
 ~~~~~~~~~~~~~~~~
 
-When ``link_up`` of an enabled socket's port falls, or the socket times out,
-the transactions waiting on that socket complete at once:
+A socket is lost when ``link_up`` of its port falls or when one of its waits
+times out. A lost port stays lost until its ``link_up`` is high and its socket
+is no longer in ``SOCKET_EN``. The transactions waiting on a lost socket
+complete at once:
 
 * its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
-* in directed mode, a line whose entry names it as owner is written to memory
-  poisoned and returned to the requester with ``STS_POISON``,
-* a data pull it owes cancels its transaction. A write-back from it is
-  treated as above, and an atomic or write from it is not performed,
-* an ``RSP_COMP_ACK`` it owes counts as received, and
-* responses to it may be dropped by the home or discarded by its link layer.
+* in directed mode, a transaction whose lookup named the lost socket as
+  owner (``PFS_EM`` or ``PFS_O``), and that got no dirty data from another
+  socket, writes the line to memory poisoned and returns it with
+  ``STS_POISON``, or passes it poisoned to a requester granted M,
+* a data pull it owes cancels its transaction. A write-back from it writes
+  its line poisoned, because the dirty data went with the socket. A full-line
+  or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed, and the
+  line in memory keeps its value,
+* an ``RSP_COMP_ACK`` it owes counts as received,
+* responses and probes to it are dropped without a credit, and
+* the flits in its REQ and RSP buffers are dropped and their credits
+  returned, as are flits that arrive from it while it is lost.
 
-The controller then removes the socket as in `Socket removal`_ without
-flush, once no other flow is running. In broadcast and warm-up modes the
-lines it owned cannot be found, which is why the loss is a fatal error.
+Its requests are dropped without a response while it is lost. In broadcast and warm-up
+modes the lines it owned cannot be found, which is why ``ERR_LINK_DOWN`` is
+fatal outside directed mode. A timeout is fatal in every mode.
+
+When an enabled socket becomes lost, the reconfiguration controller is told
+once, and removes the socket as in `Socket removal`_ without flush as soon as
+no other flow is running. In directed mode that removal poisons the lines
+that the socket still owns in the probe filter.
 
 Sync flood
 ~~~~~~~~~~
 
 From the cycle after ``sync_flood_req`` rises, the home presents no new AXI
-write address and sends no new probe. A write whose address was accepted
-completes its data beat. The state is held for the error log until reset.
+write address and sends no new probe. A write address already presented
+stays valid until it is accepted, and write data is presented only for write
+addresses already accepted or data already presented. Requests are still
+accepted and memory reads still issued, but nothing reaches memory or the
+sockets' caches. The state, including the error log, is held until reset.
 
 Timeouts
 ~~~~~~~~
 
-Timeouts use a shared prescaled tick and an age count per tracker entry. Their
-values are not yet specified. Until they are, no timeout fires and a
-transaction waits for its responses indefinitely.
+A shared tick pulses once every 2^(``TIMEOUT.PRESCALE`` + 4) cycles, which
+is the tick period T. Each tracker entry keeps a 4-bit age for its waits on a
+socket, and each port keeps one for its egress. An age counts ticks while
+its wait lasts and restarts at zero when the wait ends. A wait times out on
+the tick that brings its age to its limit, so it lasts between (LIMIT - 1) x
+T + 1 and LIMIT x T cycles. A limit of zero turns that timeout off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - limit
+     - field
+     - wait
+   * - probe
+     - ``TIMEOUT.PROBE``
+     - an entry's probe answers, from the probe engine accepting the probe
+   * - pull
+     - ``TIMEOUT.PULL``
+     - the requester's ``RSP_WR_DATA`` after ``RSP_PULL``, and its
+       ``RSP_COMP_ACK``
+   * - credit
+     - ``TIMEOUT.CREDIT``
+     - a port's probe or response flit that is ready but has no credit
+
+A timed-out socket is logged as ``ERR_PROBE_TIMEOUT`` and treated as lost
+(see `Loss of a socket`_). At reset T is 1,024 cycles and every limit is 15,
+so no wait on a socket lasts more than 15,360 cycles.
+
+Every wait of an entry is bounded. A wait on a socket ends within its limit.
+A wait for a probe-filter port, the memory path or egress space ends because
+the schedulers are round-robin and those units drain at a fixed rate once
+their own waits have ended. A wait on memory ends when the AXI slave answers.
+An entry that is the head of its line therefore retires within (PROBE + 2 x
+PULL + 2 x CREDIT) x T cycles plus its memory accesses and scheduling. An
+entry behind k others on its line waits at most k such periods first.
 
 
 Reset of the home alone

@@ -28,7 +28,8 @@ data buffer            ``vhn_databuf``      one line slot per tracker entry
 atomics and I/O        ``vhn_atomic_io``    byte merge and atomic ALU
 egress                 ``vhn_egress``       PRB and RSP queues, credit counters, flit format
 reconfiguration        ``vhn_reconfig``     modes, ways, sockets, epoch, flows
-RAS                    ``vhn_ras``          error log, counts, interrupt, sync flood
+RAS                    ``vhn_ras``          error log, counts, timeouts, loss of a socket,
+                                            sync flood
 registers              ``vhn_regs``         APB register file
 =====================  ===================  ==================================================
 
@@ -113,6 +114,20 @@ the tracker cannot see an acknowledgment before its data. The data buffer
 and the merge unit can stall the data lane, and the RSP buffers absorb the
 stall. Dataless responses are not stalled.
 
+The data lane has a single write enable for both destinations, and a line is
+written only if its header is expected. ``trk_wr_open`` (an entry of that
+htag waits for pulled data from that port) and ``prb_ack_open`` (an entry of
+that htag waits for that port's socket) are decoded from the header alone in
+the same cycle. An unexpected line leaves the output register without a
+write, and its header still goes to the tracker and probe engine, which
+report it. Without the guard a stray line would land in the slot of a live
+transaction and win over its memory data.
+
+A lost port (``ras_port_lost``) is drained. Its REQ head and RSP head are
+popped one per cycle without being offered, and their credits are returned
+as for any other pop, so the link keeps its full credit count. A line of the
+port already in the output register is still written if expected.
+
 
 Address map
 -----------
@@ -155,8 +170,9 @@ passed P1, and its ``RSP_COMP_ACK`` has arrived.
 
 Each entry holds the request (opcode, port, rtag, attributes, system line
 address, local line address, decode epoch), its chain links, its phase, the
-probe-filter way and the state read at lookup, the flags of the work it
-still waits for, and its age for the timeouts.
+probe-filter way and the state read at lookup, and the flags of the work it
+still waits for. The ages of its waits on the requester are kept in the RAS
+unit.
 
 Line chains
 ~~~~~~~~~~~
@@ -408,7 +424,17 @@ The tracker passes a probe opcode, the system line address and a socket
 target vector. The probe engine maps sockets to ports through
 ``reg_port_socket`` and offers the same flit on each target port's lane. A
 port whose egress queue is full is retried later without holding back the
-others. A target whose ``link_up`` is low is counted as answered at once.
+others. A target whose ``link_up`` is low, or whose port is lost, is counted
+as answered at once, and a pending bit of a socket that becomes lost is
+cleared in the same way. Such bits are also recorded per entry and reported
+with the completion (``prb_done_lost``), so that the tracker can poison a
+line whose listed owner was lost.
+
+Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
+tick that brings it to the probe limit the entry's pending sockets are
+reported on ``prb_timeout_sockets``. All lanes that carry an unexpected
+acknowledgment in one cycle are counted (``prb_unexp_count``), and the
+lowest is logged.
 
 Each entry has an 8-bit pending vector. Each ingress lane clears only its own
 socket's bit, so eight acknowledgments to one entry land in one cycle. The
@@ -529,10 +555,15 @@ line from the slot, merges the masked bytes or computes the atomic, and
 writes the new line to the reserved write-buffer line (``aio_mwr_*``). The
 slot keeps the old line, which is the atomic's response. ``aio_done`` then
 tells the tracker that the write is complete. The pipeline takes one line
-per cycle. The merged line is written unpoisoned (``aio_mwr_poison`` is 0),
-because the unit does not see the old line's status. A partial write or
-atomic on a poisoned line therefore clears the poison, which is listed as a
-known issue.
+per cycle. The tracker also returns the poison of the old line and of the
+pulled data (``trk_aio_poison``), and the merged line is written with it.
+
+A merge whose requester is lost before its data arrived is sent by the
+tracker as a cancelled merge (``trk_mw_cancel_*``), taken only in a cycle
+without pulled data. It takes an entry with an empty mask and no operation,
+so the old line is written back unchanged into the reserved write-buffer
+line, and the tracker completes as usual. This avoids a second way of
+releasing a write-buffer reservation.
 
 
 Egress
@@ -546,6 +577,12 @@ against a credit. A port out of credits holds only its own queues.
 ``egr_prb_ready`` and ``egr_rsp_ready`` tell the probe engine and the tracker
 which ports can take another flit. Nothing is sent before
 ``rcfg_home_ready``.
+
+The queues of a lost port drain without credits, and their flits are
+dropped. A data response still reads its slot first, so the slot reads keep
+their order. ``egr_credit_wait`` flags a port whose ready probe or response
+has no credit, for the credit timeout. While ``sync_flood_req`` is high no
+probe leaves.
 
 
 Reconfiguration controller
@@ -595,16 +632,53 @@ RAS
 ---
 
 The RAS unit collects error events from the tracker, probe filter, memory
-path, probe engine, back-invalidation engine and reconfiguration controller.
-It holds the first error (code, address field, fatal bit) until software
-clears it, lets a fatal error replace a non-fatal one, and counts all errors
-and corrected ECC errors in saturating 16-bit counters. It drives
-``irq_error`` and, on a fatal error with the enable set, ``sync_flood_req``
-until reset. Fatal codes are ``ERR_PF_UNCORRECTED``, ``ERR_PROBE_TIMEOUT``
-and ``ERR_LINK_DOWN``.
+path, probe engine, back-invalidation engine and reconfiguration controller,
+and its own timeouts. It holds the first error (code, address field, port,
+tracker index, fatal bit) until software clears it, lets a fatal error
+replace a non-fatal one, sets an overflow bit for every error it does not
+keep, and counts all errors, corrected ECC errors and each code in
+saturating 16-bit counters. The tracker and the probe engine give the number
+of unexpected responses of each cycle (``trk_unexp_count``,
+``prb_unexp_count``) beside the one they log, so several in one cycle are
+all counted. The unit drives ``irq_error`` and, on a fatal error with the
+enable set, ``sync_flood_req`` until reset. Fatal codes are
+``ERR_PF_UNCORRECTED``, ``ERR_PROBE_TIMEOUT``, and ``ERR_LINK_DOWN`` outside
+directed mode.
 
-Timeouts count a shared prescaled tick in a small age field per tracker entry
-and per flow. Their values are not yet specified.
+``ras_port_lost`` is the per-port loss state. A port becomes lost when its
+``link_up`` is low or its socket times out, and stays lost until its link is
+up and its socket is no longer enabled. The probe engine, tracker, ingress
+and egress read it directly. The reconfiguration controller sees a falling
+``link_up`` itself. A socket that times out while enabled is named to it once
+on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle, for the
+removal.
+
+``vhn_ras_timer`` divides the clock into the shared tick and keeps a 4-bit
+age for each tracker entry that waits on its requester (``trk_sock_wait``,
+pulled data or ``RSP_COMP_ACK``) and for each port whose egress waits on a
+credit (``egr_credit_wait``). Probe ages are kept in the probe engine. An age
+that reaches its limit names a port, and the port's socket is logged as
+``ERR_PROBE_TIMEOUT``, one per cycle through a pending vector.
+
+Termination
+~~~~~~~~~~~
+
+The tracker gives each entry the loss state of its requester's port. An
+entry in the acknowledgment wait takes the loss as its ``RSP_COMP_ACK``. An
+entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
+writes its line poisoned, a full-line write skips its memory write, and a
+merge asks for a cancelled merge. Responses to the lost port are dropped by
+egress, so an entry never waits for a credit of a lost port.
+
+A probe completion whose lost sockets include the owner named by the lookup
+(``q_poison`` in ``vhn_trk_result``), with no dirty data from another
+socket, marks the entry's data poisoned. The completion is treated as dirty
+for the memory-write decision, so a read that leaves nobody as owner writes
+the memory line back poisoned.
+
+Under sync flood the write buffer stops sending lines to the AW and W
+queues, holds back an AW entry not yet presented, and presents W data only
+for addresses already accepted. The probe queues in egress stop.
 
 
 Registers

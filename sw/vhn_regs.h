@@ -16,6 +16,8 @@
 #define VHN_REG_ERR_ADDR_HI   0x034u
 #define VHN_REG_ERR_CLEAR     0x038u
 #define VHN_REG_ERR_COUNT     0x03cu
+#define VHN_REG_TIMEOUT       0x044u
+#define VHN_REG_ERR_CLASS_BASE 0x050u
 #define VHN_REG_PERF_BASE     0x080u
 #define VHN_REG_AMAP0_BASE    0x100u
 #define VHN_REG_AMAP1_BASE    0x200u
@@ -91,14 +93,37 @@
 #define VHN_ERRST_VALID_MASK         (0x1u << VHN_ERRST_VALID_SHIFT)
 #define VHN_ERRST_FATAL_SHIFT        1u
 #define VHN_ERRST_FATAL_MASK         (0x1u << VHN_ERRST_FATAL_SHIFT)
+#define VHN_ERRST_OVERFLOW_SHIFT     2u
+#define VHN_ERRST_OVERFLOW_MASK      (0x1u << VHN_ERRST_OVERFLOW_SHIFT)
 #define VHN_ERRINFO_CODE_SHIFT       0u
 #define VHN_ERRINFO_CODE_MASK        (0xfu << VHN_ERRINFO_CODE_SHIFT)
+#define VHN_ERRINFO_PORT_SHIFT       8u
+#define VHN_ERRINFO_PORT_MASK        (0x7u << VHN_ERRINFO_PORT_SHIFT)
+#define VHN_ERRINFO_TID_SHIFT        16u
+#define VHN_ERRINFO_TID_MASK         (0x7fu << VHN_ERRINFO_TID_SHIFT)
 #define VHN_ERR_ADDR_HI_MASK         0xffu
 #define VHN_ERR_CLEAR_MASK           0x1u
 #define VHN_ERRCNT_ERRORS_SHIFT      0u
 #define VHN_ERRCNT_ERRORS_MASK       (0xffffu << VHN_ERRCNT_ERRORS_SHIFT)
 #define VHN_ERRCNT_CORRECTED_SHIFT   16u
 #define VHN_ERRCNT_CORRECTED_MASK    (0xffffu << VHN_ERRCNT_CORRECTED_SHIFT)
+
+/* ERR_CLASS0-4: a 16-bit count per error code, code c in register (c - 1) / 2 */
+#define VHN_ERR_CLASS_REGS           5u
+#define VHN_REG_ERR_CLASS(code)      (VHN_REG_ERR_CLASS_BASE + 4u * (((code) - 1u) / 2u))
+#define VHN_ERR_CLASS_SHIFT(code)    (16u * (((code) - 1u) % 2u))
+#define VHN_ERR_CLASS_MASK(code)     (0xffffu << VHN_ERR_CLASS_SHIFT(code))
+
+/* TIMEOUT: tick every 2^(PRESCALE + 4) cycles, limits in ticks, 0 for none */
+#define VHN_TIMEOUT_PRESCALE_SHIFT   0u
+#define VHN_TIMEOUT_PRESCALE_MASK    (0xfu << VHN_TIMEOUT_PRESCALE_SHIFT)
+#define VHN_TIMEOUT_PROBE_SHIFT      8u
+#define VHN_TIMEOUT_PROBE_MASK       (0xfu << VHN_TIMEOUT_PROBE_SHIFT)
+#define VHN_TIMEOUT_PULL_SHIFT       12u
+#define VHN_TIMEOUT_PULL_MASK        (0xfu << VHN_TIMEOUT_PULL_SHIFT)
+#define VHN_TIMEOUT_CREDIT_SHIFT     16u
+#define VHN_TIMEOUT_CREDIT_MASK      (0xfu << VHN_TIMEOUT_CREDIT_SHIFT)
+#define VHN_TIMEOUT_RESET            0x000fff06u
 
 /* error codes, in ERR_INFO.CODE */
 #define VHN_ERR_NONE            0u

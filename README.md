@@ -48,13 +48,17 @@ The tools behind each make target are listed in `tools/README.rst`.
   64-line write buffer with forwarding and at most one write per line on AXI.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
-- APB registers, command interface with refusals, error log, interrupt and
-  sync-flood request.
+- APB registers, command interface with refusals, interrupt, an error log
+  with overflow, port, tracker index and a count per error code.
+- RAS: timeouts on probe answers, pulls, acknowledgments and link credits on a
+  programmable prescaled tick, termination of a lost socket's transactions,
+  poisoning of lines whose owner was lost in flight and through every merge,
+  a guard that keeps unexpected data out of the data slots, and a sync flood
+  that stops memory writes and probes.
 
 Not built yet: posted-write, flush and fence ordering beyond answering the
-request, way disable in directed mode (the sweep), socket removal and
-link-down termination, timeouts and poisoning of a lost socket's lines,
-performance counters.
+request, way disable in directed mode (the sweep), socket removal (including
+the removal that follows a lost socket), performance counters.
 
 ## Building and testing
 
@@ -94,8 +98,9 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 `make test` reports as known.
 
 - `link_down` fails: the removal that follows a lost link is not built, so
-  `SOCKET_EN` keeps the lost socket. Link-down termination, poisoning of the
-  lines a lost socket owned and timeouts are not built either.
+  `SOCKET_EN` keeps the lost socket. The lost socket's transactions are
+  terminated, but the lines it owns with no transaction in flight are
+  poisoned only by that removal.
 - `way_disable` fails: `CMD_SET_WAYS` that disables a way is refused in
   directed mode, because the way-disable sweep is not built. The
   reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over 64
@@ -120,13 +125,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   with the neighbouring blocks.
 - Each ingress response buffer is 8 by 576 bits, just over the 4,096-bit limit
   for flops, so it takes three RAM macros per port in layout.
-- A response that carries data for a tracker index that does not expect it
-  still writes that index's data slot, because the ingress cannot see which
-  answers the tracker expects. The header is dropped and logged.
-- A partial write or atomic on a poisoned line writes the merged line
-  unpoisoned, because the merge unit does not see the old line's status.
-- Only one unexpected response per cycle is logged by the tracker and by the
-  probe engine; the others in that cycle are dropped without a count.
 - The double-bit ECC path is tested in the probe-filter unit test only: no
   top-level test injects an error, because the filter's RAM is not reachable
   from the ports.
