@@ -260,9 +260,8 @@ RAS unit was built.
        data may be presented before its address, so the slave could take a
        beat whose address never follows.
      - medium
-     - An address already presented stays valid until accepted, one not yet
-       presented is held, and write data is presented only for addresses
-       already accepted or data already presented.
+     - A write whose address or data was already presented is completed,
+       and no other write address or data is presented.
      - ``ras_sync_flood`` checks that no write address follows. The write
        data rule is not checked by a test.
    * - R28

@@ -45,6 +45,12 @@ harness                       unit       sizes                             envir
                                                                            enables, evictions and every ready are free.
 ============================  =========  ================================  =====================================================
 
+No port is lost in any harness (``ras_port_lost`` is zero), sync flood is
+low, every line that reaches the ingress data lane is expected, the tracker
+sees no probe answer forced by a loss, and the merge unit always takes a
+cancelled merge. The termination of a lost socket's transactions and the
+data-slot guard are therefore covered by simulation only.
+
 For the progress job the tracker harness is built with ``ENV_BOUND`` = 1. Each
 answer then comes at most one cycle after its entry starts to wait for it,
 every ready is high while its request is valid, every egress response queue

@@ -1341,10 +1341,10 @@ that the socket still owns in the probe filter.
 Sync flood
 ~~~~~~~~~~
 
-From the cycle after ``sync_flood_req`` rises, the home presents no new AXI
-write address and sends no new probe. A write address already presented
-stays valid until it is accepted, and write data is presented only for write
-addresses already accepted or data already presented. Requests are still
+From the cycle after ``sync_flood_req`` rises, the home starts no new AXI
+write and sends no new probe. A write whose address or data had already
+been presented is completed, address and data, and no other write address
+or data is presented. Requests are still
 accepted and memory reads still issued, but nothing reaches memory or the
 sockets' caches. The state, including the error log, is held until reset.
 

@@ -677,8 +677,10 @@ for the memory-write decision, so a read that leaves nobody as owner writes
 the memory line back poisoned.
 
 Under sync flood the write buffer stops sending lines to the AW and W
-queues, holds back an AW entry not yet presented, and presents W data only
-for addresses already accepted. The probe queues in egress stop.
+queues. A count of accepted addresses less accepted data beats decides what
+may still be presented: an address whose data went first, and data whose
+address was accepted, besides a transfer already presented. The probe
+queues in egress stop.
 
 
 Registers

@@ -326,8 +326,7 @@ module vhn_atomic_io #(
         head_ptr_q <= next_ent(head_ptr_q);
       end
       used_q <= used_q + {{(ENT_W - 1) {1'b0}}, alloc_go} - {{(ENT_W - 1) {1'b0}}, head_go};
-      unissued_q <= unissued_q + {{(ENT_W - 1) {1'b0}}, alloc_go} -
-          {{(ENT_W - 1) {1'b0}}, dr_go};
+      unissued_q <= unissued_q + {{(ENT_W - 1) {1'b0}}, alloc_go} - {{(ENT_W - 1) {1'b0}}, dr_go};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
           ent_ready_q[i] <= 1'b1;
@@ -367,9 +366,9 @@ module vhn_atomic_io #(
       end
     end
     if (head_go) begin
-      out_tid_q   <= head_tid;
+      out_tid_q <= head_tid;
       out_lline_q <= head_lline;
-      out_line_q  <= head_line;
+      out_line_q <= head_line;
       out_poison_q <= head_poison;
     end
   end

@@ -62,7 +62,7 @@ module vhn_egress (
   input wire dbuf_egr_rvalid;
   input wire [LINE_BITS-1:0] dbuf_egr_rdata;
 
-  // flits to a lost port leave without a credit and are dropped; sync flood stops probes
+  // lost ports and sync flood
   input wire [NUM_PORTS-1:0] ras_port_lost;
   input wire sync_flood_req;
   output wire [NUM_PORTS-1:0] egr_credit_wait;

@@ -334,8 +334,8 @@ module vhn_ingress #(
     end
   end
 
-  // data-slot guard: a line that no transaction expects is dropped here and reported as unexpected
-  // by the tracker or the probe engine, which see its header in the same cycle
+  // A line that no transaction expects is dropped here. The tracker or the probe engine sees its
+  // header in the same cycle and reports it.
   assign out_expected = trk_wr_open[out_port_q] || prb_ack_open[out_port_q];
 
   assign ing_dw_valid = live && out_valid_q && !out_merge_q && out_expected;

@@ -532,7 +532,7 @@ module vhn_mem_wbuf #(
       .level(aw_level)
   );
 
-  // under sync flood only a write already presented or with its address accepted goes on
+  // under sync flood only a write whose address or data has been presented goes on
   reg aw_shown_q;
   reg w_shown_q;
   reg signed [4:0] aw_ahead_q;
@@ -544,13 +544,16 @@ module vhn_mem_wbuf #(
       aw_ahead_q <= 5'sd0;
     end else begin
       aw_shown_q <= m_axi_awvalid && !m_axi_awready;
-      w_shown_q  <= m_axi_wvalid && !m_axi_wready;
-      aw_ahead_q <= aw_ahead_q + $signed({4'd0, aw_pop}) -
-          $signed({4'd0, m_axi_wvalid && m_axi_wready});
+      w_shown_q <= m_axi_wvalid && !m_axi_wready;
+      aw_ahead_q <= aw_ahead_q + $signed(
+          {4'd0, aw_pop}
+      ) - $signed(
+          {4'd0, m_axi_wvalid && m_axi_wready}
+      );
     end
   end
 
-  assign m_axi_awvalid = !aw_empty && (!sync_flood || aw_shown_q);
+  assign m_axi_awvalid = !aw_empty && (!sync_flood || aw_shown_q || (aw_ahead_q < 5'sd0));
   assign m_axi_awid = {{(AXI_ID_W - LINE_W) {1'b0}}, aw_head[LINE_W+LOCAL_LINE_W-1:LOCAL_LINE_W]};
   assign m_axi_awaddr = {aw_head[LOCAL_LINE_W-1:0], {LINE_OFF_W{1'b0}}};
 

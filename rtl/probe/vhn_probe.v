@@ -501,8 +501,7 @@ module vhn_probe #(
   assign prb_done_owner = done_owner_q;
   assign prb_done_lost = done_lost_q;
 
-  // data-slot guard: the lane's header alone decides, so that the write enable does not wait
-  // for the lane's valid
+  // the header alone decides, so the data-slot guard does not depend on the lane valid
   reg [NUM_PORTS-1:0] ack_open;
   integer g;
 
@@ -519,7 +518,7 @@ module vhn_probe #(
 
   assign prb_ack_open = ack_open;
 
-  // unexpected acks are dropped; the lowest such lane of a cycle is reported and all are counted
+  // unexpected acks are dropped, all are counted and the lowest lane is reported
   reg err_valid_q;
   reg [PORT_W:0] unexp_count_q;
   reg [PORT_W:0] unexp_count;
@@ -543,10 +542,10 @@ module vhn_probe #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid_q <= 1'b0;
+      err_valid_q   <= 1'b0;
       unexp_count_q <= {(PORT_W + 1) {1'b0}};
     end else begin
-      err_valid_q <= |unexpected;
+      err_valid_q   <= |unexpected;
       unexp_count_q <= unexp_count;
     end
   end
@@ -560,7 +559,7 @@ module vhn_probe #(
 
   assign prb_unexp_count = unexp_count_q;
   assign prb_err_valid = err_valid_q;
-  assign prb_err_code  = ERR_UNEXPECTED;
-  assign prb_err_addr  = {{(LINE_ADDR_W - RSP_HDR_W - 6) {1'b0}}, err_hdr_q, 3'b000, err_port_q};
+  assign prb_err_code = ERR_UNEXPECTED;
+  assign prb_err_addr = {{(LINE_ADDR_W - RSP_HDR_W - 6) {1'b0}}, err_hdr_q, 3'b000, err_port_q};
 
 endmodule

@@ -146,9 +146,9 @@ module vhn_ras #(
   );
 
   // per-port view of sockets, links and timeouts
-  reg [NUM_PORTS-1:0] lost_q;
-  reg [NUM_PORTS-1:0] port_enabled;
-  reg [NUM_PORTS-1:0] port_timeout;
+  reg [  NUM_PORTS-1:0] lost_q;
+  reg [  NUM_PORTS-1:0] port_enabled;
+  reg [  NUM_PORTS-1:0] port_timeout;
   reg [NUM_SOCKETS-1:0] timeout_rise;
 
   always @(*) begin
@@ -386,7 +386,7 @@ module vhn_ras #(
       end
       log_overflow_q <= (log_overflow_q && !reg_err_clear) || overflow;
 
-      log_count_q  <= count_sum[COUNT_W] ? {COUNT_W{1'b1}} : count_sum[COUNT_W-1:0];
+      log_count_q <= count_sum[COUNT_W] ? {COUNT_W{1'b1}} : count_sum[COUNT_W-1:0];
       cerr_count_q <= cerr_sum[COUNT_W] ? {COUNT_W{1'b1}} : cerr_sum[COUNT_W-1:0];
 
       if (|event_fatal && reg_sync_flood_en) begin

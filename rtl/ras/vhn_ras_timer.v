@@ -61,7 +61,7 @@ module vhn_ras_timer #(
   wire [AGE_W-1:0] pull_limit = reg_timeout[TIMEOUT_PULL_LSB+:TIMEOUT_LIMIT_W];
   wire [AGE_W-1:0] credit_limit = reg_timeout[TIMEOUT_CREDIT_LSB+:TIMEOUT_LIMIT_W];
 
-  // a wait expires on the tick that brings its age to the limit; a zero limit never expires
+  // a wait expires on the tick that brings its age to the limit, and a zero limit never does
   wire [TRK_N-1:0] entry_expired;
   reg [NUM_PORTS-1:0] pull_expired_q;
   reg [NUM_PORTS-1:0] pull_ports;

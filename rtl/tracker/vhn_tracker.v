@@ -266,7 +266,7 @@ module vhn_tracker #(
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
 
-  // loss of a socket: termination, timeouts and the data-slot guard
+  // loss of a socket, timeouts and the data-slot guard
   input wire [NUM_PORTS-1:0] ras_port_lost;
   input wire [NUM_SOCKETS-1:0] prb_done_lost;
   output wire [PORT_W:0] trk_unexp_count;
@@ -1138,7 +1138,6 @@ module vhn_tracker #(
   reg [3:0] aio_opc;
   reg [REQ_AOP_W-1:0] aio_aop;
   reg aio_asize;
-  reg aio_poison;
   wire [TRK_N-1:0] aio_sel = decode(1'b1, aio_query_tid);
   always @(*) begin
     aio_lline = {LOCAL_LINE_W{1'b0}};
@@ -1146,7 +1145,6 @@ module vhn_tracker #(
     aio_opc   = 4'd0;
     aio_aop   = {REQ_AOP_W{1'b0}};
     aio_asize = 1'b0;
-    aio_poison = 1'b0;
     for (i = 0; i < TRK_N; i = i + 1) begin
       if (aio_sel[i]) begin
         aio_lline = aio_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
@@ -1154,7 +1152,6 @@ module vhn_tracker #(
         aio_opc   = aio_opc | ent_opc[i*4+:4];
         aio_aop   = aio_aop | ent_aop[i*REQ_AOP_W+:REQ_AOP_W];
         aio_asize = aio_asize | ent_asize[i];
-        aio_poison = aio_poison | ent_data_poison[i];
       end
     end
   end
@@ -1164,6 +1161,18 @@ module vhn_tracker #(
   assign trk_aio_opc   = aio_opc;
   assign trk_aio_aop   = aio_aop;
   assign trk_aio_asize = aio_asize;
+
+  // poison of the line that a merge reads
+  reg aio_poison;
+  integer j;
+
+  always @(*) begin
+    aio_poison = 1'b0;
+    for (j = 0; j < TRK_N; j = j + 1) begin
+      aio_poison = aio_poison || (aio_sel[j] && ent_data_poison[j]);
+    end
+  end
+
   assign trk_aio_poison = aio_poison;
 
   // merges whose pull died with the requester's socket are sent to atomics and I/O as empty
@@ -1198,16 +1207,13 @@ module vhn_tracker #(
   reg err_valid_q;
   reg [3:0] err_code_q;
   reg [LINE_ADDR_W-1:0] err_addr_q;
-  reg [PORT_W:0] unexp_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
       err_code_q  <= ERR_NONE;
       err_addr_q  <= {LINE_ADDR_W{1'b0}};
-      unexp_count_q <= {(PORT_W + 1) {1'b0}};
     end else begin
-      unexp_count_q <= unexp_count;
       err_valid_q <= req_dec_err || unexp_valid;
       if (req_dec_err) begin
         err_code_q <= ERR_DECODE;
@@ -1219,9 +1225,21 @@ module vhn_tracker #(
     end
   end
 
-  assign trk_unexp_count = unexp_count_q;
   assign trk_err_valid = err_valid_q;
   assign trk_err_code  = err_code_q;
   assign trk_err_addr  = err_addr_q;
+
+  // every unexpected response of a cycle is counted, not only the one logged
+  reg [PORT_W:0] unexp_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unexp_count_q <= {(PORT_W + 1) {1'b0}};
+    end else begin
+      unexp_count_q <= unexp_count;
+    end
+  end
+
+  assign trk_unexp_count = unexp_count_q;
 
 endmodule

@@ -573,7 +573,7 @@ module vhn_trk_entry #(
 
       S_PRBW: begin
         if (q_hit) begin
-          dirty_d   = q_dirty;
+          dirty_d = q_dirty;
           if (q_poison) begin
             mem_poison_d  = 1'b1;
             sock_poison_d = 1'b1;

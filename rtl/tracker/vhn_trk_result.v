@@ -293,14 +293,13 @@ module vhn_trk_result #(
       .mwr_due(r_mwr_due)
   );
 
-  // probe completion; a listed owner whose socket was lost leaves the line poisoned unless
-  // another socket supplied dirty data
+  // probe completion, poisoned when the listed owner was lost and no other socket gave dirty data
   wire q_has_owner = (q_lst_state == PFS_EM) || (q_lst_state == PFS_O);
   wire [NUM_SOCKETS-1:0] q_owner_oh = q_has_owner ?
       ({{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << q_lst_owner) : {NUM_SOCKETS{1'b0}};
 
   assign q_poison = !q_dirty_q && (|(q_lost_q & q_owner_oh));
-  assign q_dirty = q_dirty_q;
+  assign q_dirty  = q_dirty_q;
 
   vhn_trk_outcome u_q_outcome (
       .opc(q_opc),
