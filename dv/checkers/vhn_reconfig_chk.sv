@@ -29,7 +29,8 @@ module vhn_reconfig_chk (
     link_up,
     rcfg_err_valid,
     rcfg_err_code,
-    rcfg_err_addr
+    rcfg_err_addr,
+    sync_flood_req
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,6 +70,7 @@ module vhn_reconfig_chk (
   input logic rcfg_err_valid;
   input logic [3:0] rcfg_err_code;
   input logic [LINE_ADDR_W-1:0] rcfg_err_addr;
+  input logic sync_flood_req;
 
 
   wire command = reg_cmd_valid && reg_cmd_op != CMD_NOP;
@@ -278,6 +280,12 @@ module vhn_reconfig_chk (
   a_remove_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
     command_d[0] && op_d[0] == CMD_REMOVE_SOCKET |-> rcfg_refused);
+
+  logic flood_d;
+  always_ff @(posedge clk) flood_d <= sync_flood_req;
+
+  a_flood_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n) command_d[0] && flood_d |-> rcfg_refused);
 
   a_accept_records_op :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -178,6 +178,7 @@ localparam logic [31:0] SHORT_TIMEOUT = 32'h0004_4440;
 // a socket that holds its probe answers times out, and the transaction completes without it
 task automatic t_ras_timeout_probe();
   logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
   configure_map();
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   step(1, OP_LOAD, L(700));
@@ -194,8 +195,14 @@ task automatic t_ras_timeout_probe();
   step_store(3, L(700), 7);
   step(4, OP_LOAD, L(700));
   idle_mask = '1;
+
+  // the late answers count as unexpected once the socket has been removed
+  read_classes(classes);
+  if (class_of(classes, ERR_PROBE_TIMEOUT) != 1)
+    tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
   apb.read_ok(REG_ERR_COUNT, v);
-  if (v[15:0] != 1) tb_error($sformatf("ERR_COUNT %0d, expected the one timeout", v[15:0]));
+  if (v[15:0] != 16'(class_of(classes, ERR_PROBE_TIMEOUT) + class_of(classes, ERR_UNEXPECTED)))
+    tb_error($sformatf("ERR_COUNT %0d, expected the timeout and unexpected answers only", v[15:0]));
 endtask
 
 // requesters that never send the data they were pulled for time out; a full-line write and an
@@ -274,6 +281,13 @@ task automatic t_ras_sync_flood();
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.read_ok(REG_STATUS, v);
   if (!v[STATUS_SYNC_FLOOD_BIT]) tb_error("sync flood dropped by a log clear");
+
+  // every command is refused after a sync flood
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_BROADCAST});
+  wait_cycles(4);
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (!v[CMDST_REFUSED_BIT]) tb_error("a command was accepted after a sync flood");
+  expect_log(2'b01, ERR_REFUSED, -1, -1, "command after a sync flood");
 
   // the home stays held until reset; the testbench restarts it to end the test
   link_cfg[5].rsp_hold = 0;

@@ -29,7 +29,8 @@ module vhn_reconfig (
     link_up,
     rcfg_err_valid,
     rcfg_err_code,
-    rcfg_err_addr
+    rcfg_err_addr,
+    sync_flood_req
 );
 
   // the shared include files define more names than one unit uses
@@ -81,6 +82,9 @@ module vhn_reconfig (
   output wire rcfg_err_valid;
   output wire [3:0] rcfg_err_code;
   output wire [LINE_ADDR_W-1:0] rcfg_err_addr;
+
+  // every command is refused after a sync flood
+  input wire sync_flood_req;
 
   localparam [3:0] ST_INIT = 4'd0;
   localparam [3:0] ST_INIT_WAIT = 4'd1;
@@ -177,7 +181,7 @@ module vhn_reconfig (
 
   always @(*) begin
     cmd_accept = 1'b0;
-    if (cmd && idle) begin
+    if (cmd && idle && !sync_flood_req) begin
       case (reg_cmd_op)
         CMD_BROADCAST: cmd_accept = 1'b1;
         CMD_DIRECTED: cmd_accept = mode_q == MODE_BROADCAST && |way_en_q;

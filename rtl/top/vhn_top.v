@@ -894,7 +894,8 @@ module vhn_top #(
       .link_up(link_up),
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
-      .rcfg_err_addr(rcfg_err_addr)
+      .rcfg_err_addr(rcfg_err_addr),
+      .sync_flood_req(sync_flood_req)
   );
 
   vhn_ras #(
