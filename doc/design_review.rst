@@ -7,7 +7,7 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions. Rows R22 to R28 were found while the
+filter and the early release of evictions. Rows R22 to R29 were found while the
 RAS unit was built.
 
 .. list-table::
@@ -276,3 +276,10 @@ RAS unit was built.
        takes M.
      - not yet covered: the testbench's coherence checks do not yet take a
        lost socket's cache out of the system
+   * - R29
+     - After a sync flood a command is accepted and can start a flow, which
+       changes the state that the flood must hold.
+     - medium
+     - The reconfiguration controller refuses every command while
+       ``sync_flood_req`` is high.
+     - ``ras_sync_flood``, ``a_flood_refuses`` in the reconfiguration checker
