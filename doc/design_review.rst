@@ -7,8 +7,8 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions. Rows R22 to R29 were found while the
-RAS unit was built.
+filter and the early release of evictions. Rows R22 to R29 were found
+while the RAS unit was built.
 
 .. list-table::
    :header-rows: 1
