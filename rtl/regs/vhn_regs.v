@@ -36,7 +36,13 @@ module vhn_regs (
     ras_log_port,
     ras_log_tid,
     ras_class_count,
-    reg_timeout
+    reg_timeout,
+    reg_perf_freeze,
+    reg_perf_clear,
+    reg_perf_read,
+    reg_perf_index,
+    reg_perf_hi,
+    perf_rdata
 );
 
   // the shared include files define more names than one unit uses
@@ -95,10 +101,17 @@ module vhn_regs (
   input wire [ERR_CLASSES*ERR_CLASS_W-1:0] ras_class_count;
   output wire [TIMEOUT_W-1:0] reg_timeout;
 
-  localparam integer PERF_COUNT = 8;
+  // performance counters
+  output wire reg_perf_freeze;
+  output wire reg_perf_clear;
+  output wire reg_perf_read;
+  output wire [PERF_INDEX_W-1:0] reg_perf_index;
+  output wire reg_perf_hi;
+  input wire [31:0] perf_rdata;
+
   localparam [11:0] AMAP_COPY_MASK = 12'hf00;
   localparam integer AMAP_END = {20'd0, AMAP_MMIO_OFS} + AMAP_MMIO * {20'd0, AMAP_MMIO_STRIDE};
-  localparam integer PERF_END = {20'd0, REG_PERF_BASE} + 4 * PERF_COUNT;
+  localparam integer PERF_END = {20'd0, REG_PERF_BASE} + 8 * PERF_NUM;
   localparam [23:0] PORT_SOCKET_RESET = 24'hfac688;
   localparam integer MMIO_EN_REG_BIT = 31;
   localparam integer RANGE_CTRL_W = RCFG_INDEX_LSB + RCFG_INDEX_W;
@@ -114,6 +127,8 @@ module vhn_regs (
   reg [NUM_PORTS*SOCKET_W-1:0] port_socket_q;
   reg [2*AMAP_CFG_W-1:0] amap_cfg_q;
   reg [TIMEOUT_W-1:0] timeout_q;
+  reg perf_freeze_q;
+  reg perf_clear_q;
 
   // address decode
   wire aligned = paddr[1:0] == 2'b00;
@@ -148,6 +163,7 @@ module vhn_regs (
     end else begin
       case (word_addr)
         REG_ID, REG_STATUS, REG_SOCKET_EN, REG_WAY_EN, REG_CMD_STATUS: writable = 1'b0;
+        REG_PERF_CTRL: writable = 1'b1;
         REG_ERR_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_COUNT:
         writable = 1'b0;
         REG_CTRL, REG_PORT_SOCKET, REG_CMD, REG_ERR_CLEAR, REG_TIMEOUT: writable = 1'b1;
@@ -189,6 +205,8 @@ module vhn_regs (
       read_value = amap_read;
     end else if (class_hit) begin
       read_value = class_padded[class_offset[4:2]*32+:32];
+    end else if (perf_hit) begin
+      read_value = perf_rdata;
     end else begin
       case (word_addr)
         REG_ID: read_value = VHN_ID_VALUE;
@@ -224,6 +242,7 @@ module vhn_regs (
         REG_ERR_ADDR_LO: read_value = ras_log_addr[31:0];
         REG_ERR_ADDR_HI: read_value[LINE_ADDR_W-33:0] = ras_log_addr[LINE_ADDR_W-1:32];
         REG_ERR_COUNT: read_value = {ras_cerr_count, ras_log_count};
+        REG_PERF_CTRL: read_value[PERF_CTRL_FREEZE_BIT] = perf_freeze_q;
         default: read_value = 32'd0;
       endcase
     end
@@ -354,6 +373,26 @@ module vhn_regs (
       end
     end
   end
+
+  // performance counter control; a low-half read in the setup phase copies the high half
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_freeze_q <= 1'b0;
+      perf_clear_q  <= 1'b0;
+    end else begin
+      perf_clear_q <= write_ok && word_addr == REG_PERF_CTRL && pwdata[PERF_CTRL_CLEAR_BIT];
+      if (write_ok && word_addr == REG_PERF_CTRL) begin
+        perf_freeze_q <= pwdata[PERF_CTRL_FREEZE_BIT];
+      end
+    end
+  end
+
+  assign reg_perf_freeze = perf_freeze_q;
+  assign reg_perf_clear = perf_clear_q;
+  assign reg_perf_read = setup && !pwrite && perf_hit && !refuse_setup;
+  // the counter block starts on a 256-byte boundary
+  assign reg_perf_index = paddr[PERF_INDEX_W+2:3];
+  assign reg_perf_hi = paddr[2];
 
   assign reg_port_socket = port_socket_q;
   assign reg_amap_cfg = amap_cfg_q;

@@ -121,7 +121,8 @@ module vhn_tracker #(
     trk_aio_poison,
     trk_mw_cancel_valid,
     trk_mw_cancel_tid,
-    aio_cancel_ready
+    aio_cancel_ready,
+    trk_prb_bcast
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -277,6 +278,9 @@ module vhn_tracker #(
   output wire trk_mw_cancel_valid;
   output wire [HTAG_W-1:0] trk_mw_cancel_tid;
   input wire aio_cancel_ready;
+
+  // the picked probe job goes to every enabled socket, for the performance counters
+  output wire trk_prb_bcast;
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
   localparam integer EV_LO = GEN_N + TRK_WB_N;
@@ -1241,5 +1245,7 @@ module vhn_tracker #(
   end
 
   assign trk_unexp_count = unexp_count_q;
+  // probe class
+  assign trk_prb_bcast = |(prb_grant & ent_bcast);
 
 endmodule

@@ -49,7 +49,9 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
 - APB registers, command interface with refusals, interrupt, an error log
-  with overflow, port, tracker index and a count per error code.
+  with overflow, port, tracker index and a count per error code, and 21
+  performance counters of 48 bits with freeze, clear and a tear-free read of
+  both halves.
 - RAS: timeouts on probe answers, pulls, acknowledgments and link credits on a
   programmable prescaled tick, termination of a lost socket's transactions,
   poisoning of lines whose owner was lost in flight and through every merge,
@@ -58,7 +60,7 @@ The tools behind each make target are listed in `tools/README.rst`.
 
 Not built yet: posted-write, flush and fence ordering beyond answering the
 request, way disable in directed mode (the sweep), socket removal (including
-the removal that follows a lost socket), performance counters.
+the removal that follows a lost socket).
 
 ## Building and testing
 
@@ -108,13 +110,18 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
 - Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
-  fence ordering (FLUSH and FENCE are answered at once), the epoch flip as a
-  fence, and the performance counters are not built. Flush completion needs a
-  write-response report from the memory path, which has no port yet.
+  fence ordering (FLUSH and FENCE are answered at once) and the epoch flip as
+  a fence are not built. Flush completion needs a write-response report from
+  the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
-  their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
-  are waived with their reasons in the table, and M08 survives (it changes
+  their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
+  is waived with its reason in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
+- The performance counters are checked by the `apb` test (one load in
+  broadcast mode, freeze, clear, and a carry between the two halves of a
+  preset counter) and by a bound checker that recounts every counter from its
+  event signals in every test. No top-level test yet compares every counter
+  with the testbench's own count of the events.
 - Line and branch coverage is not measured: the testbench's Verilator build
   generates its C++ but did not compile to a binary in the time tried.
 - The routed netlist is not proved equal to the RTL: the equivalence check
@@ -123,8 +130,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
   input delay against the clock-tree spread. The port delays must be agreed
   with the neighbouring blocks.
-- Each ingress response buffer is 8 by 576 bits, just over the 4,096-bit limit
-  for flops, so it takes three RAM macros per port in layout.
 - The double-bit ECC path is tested in the probe-filter unit test only: no
   top-level test injects an error, because the filter's RAM is not reachable
   from the ports.
