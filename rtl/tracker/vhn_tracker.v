@@ -1245,7 +1245,8 @@ module vhn_tracker #(
   end
 
   assign trk_unexp_count = unexp_count_q;
+
   // probe class
-  assign trk_prb_bcast = |(prb_grant & ent_bcast);
+  assign trk_prb_bcast   = |(prb_grant & ent_bcast);
 
 endmodule
