@@ -7,7 +7,7 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions. Rows R22 to R29 were found
+filter and the early release of evictions. Rows R22 to R31 were found
 while the RAS unit was built.
 
 .. list-table::
@@ -288,3 +288,21 @@ while the RAS unit was built.
      - The reconfiguration controller refuses every command while
        ``sync_flood_req`` is high.
      - ``ras_sync_flood``, ``a_flood_refuses`` in the reconfiguration checker
+   * - R30
+     - A link falls while a dirty probe answer from its socket waits in the
+       home's RSP buffer. Draining the buffer drops the answer, the probe
+       counts as answered without data, and in broadcast mode the requester
+       gets stale memory data as good data.
+     - high
+     - The responses received before the loss are passed on as usual. Only
+       flits that arrive after it are dropped, and the waits on the socket
+       end once its RSP buffer is empty.
+     - ``sync_flood_off``
+   * - R31
+     - A read exclusive whose requester's link has fallen collects the
+       owner's dirty data. Its response is dropped, the data goes nowhere,
+       and a later read gets stale memory data as good data.
+     - high
+     - An entry whose requester is lost writes the dirty data it collected
+       to memory, if it has not yet passed its memory-write step.
+     - ``sync_flood_off``

@@ -533,7 +533,8 @@ Probe targets and grants
 The probe mode decides which sockets are probed. Only enabled sockets
 (``SOCKET_EN``) are probed, and a probe to a socket whose port has
 ``link_up`` low, or whose socket is lost (see `Loss of a socket`_), counts as
-answered with ``RSP_PRB_ACK`` state I at once.
+answered with ``RSP_PRB_ACK`` state I once the responses received from it
+before have been taken.
 Sockets map to ports through ``PORT_SOCKET``, and a request's source socket is
 the socket of the port it arrived on.
 
@@ -929,7 +930,7 @@ address      register             access  reset          use
 0x034        ``ERR_ADDR_HI``      RO      0x0000_0000    error address bits 39:32
 0x038        ``ERR_CLEAR``        WO                     clears the log and counts
 0x03C        ``ERR_COUNT``        RO      0x0000_0000    error counts
-0x044        ``TIMEOUT``          RW      0x000F_FF06    timeout tick and limits
+0x044        ``TIMEOUT``          RW      0x000F_FF04    timeout tick and limits
 0x050-0x060  ``ERR_CLASS0``-4     RO      0x0000_0000    error counts per code
 0x100-0x14C  address map copy 0   RW      0              see `Address map registers`_
 0x200-0x24C  address map copy 1   RW      0              see `Address map registers`_
@@ -1395,8 +1396,9 @@ Loss of a socket
 
 A socket is lost when ``link_up`` of its port falls or when one of its waits
 times out. A lost port stays lost until its ``link_up`` is high and its socket
-is no longer in ``SOCKET_EN``. The transactions waiting on a lost socket
-complete at once:
+is no longer in ``SOCKET_EN``. The responses that the home received from it
+before the loss are still taken. Once they have been passed on, the
+transactions waiting on the lost socket complete at once:
 
 * its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
 * in directed mode, a transaction whose lookup named the lost socket as
@@ -1407,10 +1409,12 @@ complete at once:
   its line poisoned, because the dirty data went with the socket. A full-line
   or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed, and the
   line in memory keeps its value,
+* a transaction of its own that collected dirty data and has not yet
+  answered it writes that data to memory,
 * an ``RSP_COMP_ACK`` it owes counts as received,
 * responses and probes to it are dropped without a credit, and
-* the flits in its REQ and RSP buffers are dropped and their credits
-  returned, as are flits that arrive from it while it is lost.
+* the requests in its REQ buffer are dropped and their credits returned, as
+  are all flits that arrive from it while it is lost.
 
 Its requests are dropped without a response while it is lost. In broadcast and warm-up
 modes the lines it owned cannot be found, which is why ``ERR_LINK_DOWN`` is
@@ -1460,8 +1464,8 @@ T + 1 and LIMIT x T cycles. A limit of zero turns that timeout off.
      - a port's probe or response flit that is ready but has no credit
 
 A timed-out socket is logged as ``ERR_PROBE_TIMEOUT`` and treated as lost
-(see `Loss of a socket`_). At reset T is 1,024 cycles and every limit is 15,
-so no wait on a socket lasts more than 15,360 cycles.
+(see `Loss of a socket`_). At reset T is 256 cycles and every limit is 15,
+so no wait on a socket lasts more than 3,840 cycles.
 
 Every wait of an entry is bounded. A wait on a socket ends within its limit.
 A wait for a probe-filter port, the memory path or egress space ends because

@@ -156,10 +156,13 @@ write, and its header still goes to the tracker and probe engine, which
 report it. Without the guard a stray line would land in the slot of a live
 transaction and win over its memory data.
 
-A lost port (``ras_port_lost``) is drained. Its REQ head and RSP head are
-popped one per cycle without being offered, and their credits are returned
-as for any other pop, so the link keeps its full credit count. A line of the
-port already in the output register is still written if expected.
+A lost port (``ras_port_lost``) takes no new flit. Its REQ head is popped one
+per cycle without being offered, an arriving flit on either channel is
+dropped, and their credits are returned as for any other pop, so the link
+keeps its full credit count. The responses already in its RSP buffer are
+passed on as usual, and ``ing_rsp_idle`` tells the RAS unit when none is left.
+Only then do the port's waits end (``ras_port_gone``), so that dirty data
+received before the loss is still used.
 
 
 Address map
@@ -457,9 +460,9 @@ The tracker passes a probe opcode, the system line address and a socket
 target vector. The probe engine maps sockets to ports through
 ``reg_port_socket`` and offers the same flit on each target port's lane. A
 port whose egress queue is full is retried later without holding back the
-others. A target whose ``link_up`` is low, or whose port is lost, is counted
-as answered at once, and a pending bit of a socket that becomes lost is
-cleared in the same way. Such bits are also recorded per entry and reported
+others. A target whose port is gone (``ras_port_gone``) is counted as
+answered at once, and a pending bit of a socket whose port goes is cleared
+in the same way. Such bits are also recorded per entry and reported
 with the completion (``prb_done_lost``), so that the tracker can poison a
 line whose listed owner was lost.
 
@@ -680,8 +683,9 @@ directed mode.
 
 ``ras_port_lost`` is the per-port loss state. A port becomes lost when its
 ``link_up`` is low or its socket times out, and stays lost until its link is
-up and its socket is no longer enabled. The probe engine, tracker, ingress
-and egress read it directly. The reconfiguration controller sees a falling
+up and its socket is no longer enabled. Ingress and egress read it directly.
+The probe engine and the tracker read ``ras_port_gone``, which follows once
+the port's RSP buffer has passed on what it held. The reconfiguration controller sees a falling
 ``link_up`` itself. A socket that times out while enabled is named to it once
 on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle, for the
 removal.
@@ -700,8 +704,10 @@ The tracker gives each entry the loss state of its requester's port. An
 entry in the acknowledgment wait takes the loss as its ``RSP_COMP_ACK``. An
 entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
 writes its line poisoned, a full-line write skips its memory write, and a
-merge asks for a cancelled merge. Responses to the lost port are dropped by
-egress, so an entry never waits for a credit of a lost port.
+merge asks for a cancelled merge. An entry whose requester is lost with
+dirty data collected and its memory-write step not yet passed writes the
+data back. Responses to the lost port are dropped by egress, so an entry
+never waits for a credit of a lost port.
 
 A probe completion whose lost sockets include the owner named by the lookup
 (``q_poison`` in ``vhn_trk_result``), with no dirty data from another

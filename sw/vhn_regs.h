@@ -121,7 +121,7 @@
 #define VHN_TIMEOUT_PULL_MASK        (0xfu << VHN_TIMEOUT_PULL_SHIFT)
 #define VHN_TIMEOUT_CREDIT_SHIFT     16u
 #define VHN_TIMEOUT_CREDIT_MASK      (0xfu << VHN_TIMEOUT_CREDIT_SHIFT)
-#define VHN_TIMEOUT_RESET            0x000fff06u
+#define VHN_TIMEOUT_RESET            0x000fff04u
 
 /* error codes, in ERR_INFO.CODE */
 #define VHN_ERR_NONE            0u

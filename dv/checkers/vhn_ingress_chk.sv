@@ -35,7 +35,7 @@ module vhn_ingress_chk #(
     trk_wr_open,
     prb_ack_open,
     req_drain,
-    rsp_drain
+    rsp_drop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,7 +47,7 @@ module vhn_ingress_chk #(
   input logic [NUM_PORTS-1:0] trk_wr_open;
   input logic [NUM_PORTS-1:0] prb_ack_open;
   input logic [NUM_PORTS-1:0] req_drain;
-  input logic [NUM_PORTS-1:0] rsp_drain;
+  input logic [NUM_PORTS-1:0] rsp_drop;
   input logic rst_n;
   input logic [NUM_PORTS-1:0] req_in_valid;
   input logic [NUM_PORTS*REQ_W-1:0] req_in_flit;
@@ -167,7 +167,7 @@ module vhn_ingress_chk #(
           req_held[p] <= req_held[p] + int'(req_in_valid[p])
               - int'(ing_req_valid_s1 && int'(ing_req_port_s1) == p) - int'(req_drain[p]);
           rsp_held[p] <= rsp_held[p] + int'(rsp_in_valid[p]) - int'(ing_rsp_valid[p])
-              - int'(rsp_drain[p]);
+              - int'(rsp_drop[p]);
         end
       end
     end
@@ -344,17 +344,6 @@ module vhn_ingress_chk #(
             void'(rsp_q[p].pop_front());
           end
         end
-        if (rsp_drain[p]) begin
-          // a line of the port still in the output register stays ahead of the drained flit
-          if (out_valid_q && int'(out_port_q) == p && !ing_rsp_valid[p]) begin
-            if (rsp_q[p].size() < 2) $error("ingress: lane %0d drained with nothing buffered", p);
-            else rsp_q[p].delete(1);
-          end else if (rsp_q[p].size() == 0) begin
-            $error("ingress: lane %0d drained with nothing buffered", p);
-          end else begin
-            void'(rsp_q[p].pop_front());
-          end
-        end
         if (req_drain[p]) begin
           if (req_q[p].size() == 0) $error("ingress: port %0d request drained from an empty buffer", p);
           else void'(req_q[p].pop_front());
@@ -364,7 +353,7 @@ module vhn_ingress_chk #(
         if (req_in_valid[p]) begin
           req_q[p].push_back(req_in_flit[p*REQ_W+:REQ_W]);
         end
-        if (rsp_in_valid[p]) begin
+        if (rsp_in_valid[p] && !rsp_drop[p]) begin
           rsp_q[p].push_back({
                              rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W],
                              rsp_in_data[p*LINE_BITS+:LINE_BITS],
@@ -383,10 +372,9 @@ module vhn_ingress_chk #(
     end
   end
 
-  // a drained port shows nothing, and an unexpected line writes nothing
-  a_lost_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (ras_port_lost & (ing_rsp_valid & ~data_lane)) == '0);
+  // flits of a lost port are dropped on arrival
+  a_lost_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_drop & ~(rsp_in_valid & ras_port_lost)) == '0);
 
   a_data_lane :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(data_lane));

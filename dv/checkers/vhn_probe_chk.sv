@@ -4,7 +4,7 @@ module vhn_probe_chk #(
     clk,
     rst_n,
     reg_port_socket,
-    link_up,
+    ras_port_gone,
     trk_prb_valid,
     trk_prb_tid,
     trk_prb_opc,
@@ -46,7 +46,7 @@ module vhn_probe_chk #(
   input logic clk;
   input logic rst_n;
   input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
-  input logic [NUM_PORTS-1:0] link_up;
+  input logic [NUM_PORTS-1:0] ras_port_gone;
   input logic trk_prb_valid;
   input logic [HTAG_W-1:0] trk_prb_tid;
   input logic [2:0] trk_prb_opc;
@@ -113,7 +113,7 @@ module vhn_probe_chk #(
   else $error("probe offered to a port that is not ready");
 
   a_lane_link :
-  assert property (@(posedge clk) disable iff (!rst_n) (prb_egr_valid & ~link_up) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (prb_egr_valid & ras_port_gone) == '0)
   else $error("probe offered to a port whose link is down");
 
   a_window_busy :

@@ -91,7 +91,8 @@ module vhn_ingress_formal (
       .aio_ing_ready   (aio_ing_ready),
       .ras_port_lost   ('0),
       .trk_wr_open     ('1),
-      .prb_ack_open    ('1)
+      .prb_ack_open    ('1),
+      .ing_rsp_idle    ()
   );
 
   // reset in the first cycle

@@ -124,7 +124,7 @@ task automatic t_ras_error_log();
   configure_map();
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.read_ok(REG_TIMEOUT, v);
-  if (v != 32'h000f_ff06) tb_error($sformatf("TIMEOUT %h after reset", v));
+  if (v != 32'h000f_ff04) tb_error($sformatf("TIMEOUT %h after reset", v));
 
   // one error, no overflow, no interrupt until enabled
   step(1, OP_LOAD, unmapped(1));

@@ -34,6 +34,7 @@ module vhn_ingress #(
     ras_port_lost,
     trk_wr_open,
     prb_ack_open,
+    ing_rsp_idle,
     ing_req_stall
 );
 
@@ -87,10 +88,14 @@ module vhn_ingress #(
   output wire [LINE_BYTES-1:0] ing_mw_mask;
   input wire aio_ing_ready;
 
-  // lost ports are drained, and a line is written only where its header is expected
+  // a lost port's requests are drained and its later responses dropped, and a line is written
+  // only where its header is expected
   input wire [NUM_PORTS-1:0] ras_port_lost;
   input wire [NUM_PORTS-1:0] trk_wr_open;
   input wire [NUM_PORTS-1:0] prb_ack_open;
+
+  // the port's responses received so far have all been passed on
+  output wire [NUM_PORTS-1:0] ing_rsp_idle;
 
   // a REQ buffer holds a request and none is picked
   output wire ing_req_stall;
@@ -220,7 +225,7 @@ module vhn_ingress #(
   wire [NUM_PORTS-1:0] line_req;
   wire [NUM_PORTS-1:0] line_grant;
   wire [NUM_PORTS-1:0] line_take;
-  wire [NUM_PORTS-1:0] rsp_drain;
+  wire [NUM_PORTS-1:0] rsp_drop = {NUM_PORTS{live}} & ras_port_lost & rsp_in_valid;
   reg [RSP_HDR_W-1:0] out_hdr_q;
 
   generate
@@ -232,7 +237,7 @@ module vhn_ingress #(
           .clk       (clk),
           .rst_n     (rst_n),
           .flush     (!live),
-          .push      (rsp_in_valid[p] && live),
+          .push      (rsp_in_valid[p] && live && !ras_port_lost[p]),
           .push_hdr  (rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]),
           .push_data (rsp_in_data[p*LINE_BITS+:LINE_BITS]),
           .push_mask (rsp_in_mask[p*LINE_BYTES+:LINE_BYTES]),
@@ -246,11 +251,10 @@ module vhn_ingress #(
 
       // a plain header waits while a line of its own port is in the output register, which keeps
       // the port's order and one header per lane
-      assign plain_go[p] = live && rsp_head_valid[p] && !head_hdr[RSP_DATA_BIT] && !out_here &&
-          !ras_port_lost[p];
-      assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT] && !ras_port_lost[p];
-      assign rsp_drain[p] = live && ras_port_lost[p] && rsp_head_valid[p];
-      assign rsp_pop[p] = plain_go[p] || line_take[p] || rsp_drain[p];
+      assign plain_go[p] = live && rsp_head_valid[p] && !head_hdr[RSP_DATA_BIT] && !out_here;
+      assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT];
+      assign rsp_pop[p] = plain_go[p] || line_take[p];
+      assign ing_rsp_idle[p] = rsp_empty[p] && !out_here;
 
       assign ing_rsp_valid[p] = plain_go[p] || (out_fire && (out_port_q == p));
       assign ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W] = out_here ? out_hdr_q : head_hdr;
@@ -380,7 +384,7 @@ module vhn_ingress #(
           req_owed_q <= req_owed_q + {{(REQ_LEVEL_W - 1) {1'b0}}, req_grant[p] || req_drain[p]}
               - {{(REQ_LEVEL_W - 1) {1'b0}}, req_give};
           rsp_owed_q <= rsp_owed_q + {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_pop[p]}
-              - {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_give};
+              + {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_drop[p]} - {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_give};
           req_credit_q <= req_give;
           rsp_credit_q <= rsp_give;
         end

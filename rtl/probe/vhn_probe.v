@@ -4,8 +4,7 @@ module vhn_probe #(
     clk,
     rst_n,
     reg_port_socket,
-    link_up,
-    ras_port_lost,
+    ras_port_gone,
     ras_tick,
     reg_probe_limit,
     trk_prb_valid,
@@ -48,8 +47,7 @@ module vhn_probe #(
 
   // configuration
   input wire [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
-  input wire [NUM_PORTS-1:0] link_up;
-  input wire [NUM_PORTS-1:0] ras_port_lost;
+  input wire [NUM_PORTS-1:0] ras_port_gone;
   input wire ras_tick;
   input wire [TIMEOUT_LIMIT_W-1:0] reg_probe_limit;
 
@@ -100,7 +98,7 @@ module vhn_probe #(
   localparam integer SLOTS = 4;
 
   // socket of each port, and the sockets that have a live port
-  wire [NUM_PORTS-1:0] port_live = link_up & ~ras_port_lost;
+  wire [NUM_PORTS-1:0] port_live = ~ras_port_gone;
   reg [NUM_SOCKETS-1:0] port_socket_hot[0:NUM_PORTS-1];
   reg [NUM_SOCKETS-1:0] live_sockets;
   integer p;

@@ -35,8 +35,10 @@ module vhn_ras #(
     rcfg_err_code,
     rcfg_err_addr,
     egr_credit_wait,
+    ing_rsp_idle,
     ras_tick,
     ras_port_lost,
+    ras_port_gone,
     ras_lost_valid,
     ras_lost_socket,
     ras_log_valid,
@@ -97,10 +99,12 @@ module vhn_ras #(
   input wire [3:0] rcfg_err_code;
   input wire [LINE_ADDR_W-1:0] rcfg_err_addr;
   input wire [NUM_PORTS-1:0] egr_credit_wait;
+  input wire [NUM_PORTS-1:0] ing_rsp_idle;
 
   // lost sockets
   output wire ras_tick;
   output wire [NUM_PORTS-1:0] ras_port_lost;
+  output wire [NUM_PORTS-1:0] ras_port_gone;
   output wire ras_lost_valid;
   output wire [SOCKET_W-1:0] ras_lost_socket;
 
@@ -226,6 +230,9 @@ module vhn_ras #(
   end
 
   assign ras_port_lost   = lost_q;
+
+  // waits on a lost port end once the responses it sent before the loss have been passed on
+  assign ras_port_gone   = lost_q & ing_rsp_idle;
   assign ras_lost_valid  = tell_valid_q;
   assign ras_lost_socket = tell_socket_q;
 

@@ -353,6 +353,8 @@ module vhn_top #(
   // loss of a socket, timeouts and the error-log extensions
   wire ras_tick;
   wire [NUM_PORTS-1:0] ras_port_lost;
+  wire [NUM_PORTS-1:0] ras_port_gone;
+  wire [NUM_PORTS-1:0] ing_rsp_idle;
   wire ras_lost_valid;
   wire [SOCKET_W-1:0] ras_lost_socket;
   wire ras_log_overflow;
@@ -437,6 +439,7 @@ module vhn_top #(
       .ras_port_lost(ras_port_lost),
       .trk_wr_open(trk_wr_open),
       .prb_ack_open(prb_ack_open),
+      .ing_rsp_idle(ing_rsp_idle),
       .ing_req_stall(ing_req_stall)
   );
 
@@ -573,7 +576,7 @@ module vhn_top #(
       .trk_err_valid(trk_err_valid),
       .trk_err_code(trk_err_code),
       .trk_err_addr(trk_err_addr),
-      .ras_port_lost(ras_port_lost),
+      .ras_port_lost(ras_port_gone),
       .prb_done_lost(prb_done_lost),
       .trk_unexp_count(trk_unexp_count),
       .trk_sock_wait(trk_sock_wait),
@@ -671,8 +674,7 @@ module vhn_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .reg_port_socket(reg_port_socket),
-      .link_up(link_up),
-      .ras_port_lost(ras_port_lost),
+      .ras_port_gone(ras_port_gone),
       .ras_tick(ras_tick),
       .reg_probe_limit(reg_timeout[TIMEOUT_PROBE_LSB+:TIMEOUT_LIMIT_W]),
       .trk_prb_valid(trk_prb_valid),
@@ -931,8 +933,10 @@ module vhn_top #(
       .prb_unexp_count(prb_unexp_count),
       .prb_timeout_sockets(prb_timeout_sockets),
       .egr_credit_wait(egr_credit_wait),
+      .ing_rsp_idle(ing_rsp_idle),
       .ras_tick(ras_tick),
       .ras_port_lost(ras_port_lost),
+      .ras_port_gone(ras_port_gone),
       .ras_lost_valid(ras_lost_valid),
       .ras_lost_socket(ras_lost_socket),
       .ras_log_overflow(ras_log_overflow),

@@ -578,7 +578,8 @@ module vhn_trk_entry #(
             mem_poison_d  = 1'b1;
             sock_poison_d = 1'b1;
           end
-          mwr_due_d = q_mwr_due;
+          // dirty data collected for a lost requester is written back, since nobody takes it
+          mwr_due_d = q_mwr_due || (lost && q_dirty);
           grant_d   = q_grant;
           if (op_rd_shared || op_rd_excl || op_nc_read || op_merge || (op_upgrade && upg_data)) begin
             st_d = S_DATA;
@@ -604,9 +605,10 @@ module vhn_trk_entry #(
           if (op_merge) begin
             st_d = S_RSV;
           end else begin
+            mwr_due_d = mwr_due_q || (lost && dirty_q);
             st_d = step_state(
               STEP_MWR,
-              mwr_due_q,
+              mwr_due_d,
               rsp_due,
               ack_due,
               evict_d && !released_d,
