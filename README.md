@@ -99,10 +99,16 @@ Each line is a failing test, a missed target or a feature not yet built, with
 its reason. `dv/tests/known_issues.txt` holds the failing tests that
 `make test` reports as known.
 
-- `link_down` fails: the removal that follows a lost link is not built, so
-  `SOCKET_EN` keeps the lost socket. The lost socket's transactions are
-  terminated, but the lines it owns with no transaction in flight are
-  poisoned only by that removal.
+- `link_down` and the other link-down and timeout tests fail: the removal
+  that follows a lost socket is not built, so `SOCKET_EN` keeps the lost
+  socket. The lost socket's transactions are terminated, but the lines it
+  owns with no transaction in flight are poisoned only by that removal.
+- `model_link_down_warmup` fails: a transaction looked up in broadcast or
+  warm-up mode does not poison its line for an answer still owed by a lost
+  socket, so the read gets stale data with status OK.
+- The ingress data-slot guard decodes the tracker's and probe engine's
+  expectation from the header in the cycle of the write, a path through a
+  128-entry compare into the data-buffer arbiter that has not been timed.
 - `way_disable` fails: `CMD_SET_WAYS` that disables a way is refused in
   directed mode, because the way-disable sweep is not built. The
   reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over 64
