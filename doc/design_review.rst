@@ -7,7 +7,7 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions. Rows R22 to R31 were found
+filter and the early release of evictions. Rows R32 to R41 were found
 while the RAS unit was built.
 
 .. list-table::
@@ -217,7 +217,7 @@ while the RAS unit was built.
        recomputed.
      - not yet covered: the sweep is not built (``way_disable`` is a known
        issue)
-   * - R22
+   * - R32
      - A socket sends a data response with an htag that expects no data from
        it, while a read at that index waits for memory. The line is written
        into the index's slot and sets its landed bit, the memory data is then
@@ -227,21 +227,21 @@ while the RAS unit was built.
        or ``prb_ack_open`` decoded from the header. An unexpected line is
        dropped and reported.
      - ``ras_unexpected``
-   * - R23
+   * - R33
      - A partial write or atomic on a line read poisoned writes the merged
        line with ``m_axi_wuser`` low, and later reads take it as good data.
      - high
      - The tracker returns the poison of the old line and of the pulled data
        with the entry fields, and the merge unit writes it with the line.
      - ``ras_poison_merge``, ``a_merged_poison`` in the merge-unit checker
-   * - R24
+   * - R34
      - Unexpected responses on several lanes in one cycle: only the lowest is
        logged and the others are not counted.
      - low
      - The tracker and the probe engine give the number of each cycle, which
        the RAS unit adds to the total and to the code's count.
      - ``ras_unexpected``, ``a_class_counts_match`` in the RAS checker
-   * - R25
+   * - R35
      - A partial write or atomic whose requester is lost after the write
        buffer reserved its line waits for ever for its pulled data. It keeps
        the reservation and its chain, and the removal's snapshot never
@@ -251,7 +251,7 @@ while the RAS unit was built.
        merge, which writes the old line back unchanged and completes as
        usual.
      - ``ras_timeout_pull`` (it hangs without the cancelled merge)
-   * - R26
+   * - R36
      - A lost port with queued responses and no credits holds its egress
        queue, so the tracker's entries that answer it never leave the
        response step.
@@ -259,7 +259,7 @@ while the RAS unit was built.
      - Egress drops the flits of a lost port without a credit. A port that
        waits on a credit times out.
      - ``ras_timeout_credit``
-   * - R27
+   * - R37
      - Under sync flood, stopping new lines at the write buffer alone is not
        enough. An address already presented cannot be withdrawn, and write
        data may be presented before its address, so the slave could take a
@@ -269,7 +269,7 @@ while the RAS unit was built.
        and no other write address or data is presented.
      - ``ras_sync_flood`` checks that no write address follows. The write
        data rule is not checked by a test.
-   * - R28
+   * - R38
      - In directed mode a link falls while a transaction's probe to the owner
        named by the filter is outstanding. The answer counts as state I
        without data, and the requester gets the stale memory line as good
@@ -281,14 +281,14 @@ while the RAS unit was built.
        takes M.
      - not yet covered: the testbench's coherence checks do not yet take a
        lost socket's cache out of the system
-   * - R29
+   * - R39
      - After a sync flood a command is accepted and can start a flow, which
        changes the state that the flood must hold.
      - medium
      - The reconfiguration controller refuses every command while
        ``sync_flood_req`` is high.
      - ``ras_sync_flood``, ``a_flood_refuses`` in the reconfiguration checker
-   * - R30
+   * - R40
      - A link falls while a dirty probe answer from its socket waits in the
        home's RSP buffer. Draining the buffer drops the answer, the probe
        counts as answered without data, and in broadcast mode the requester
@@ -298,7 +298,7 @@ while the RAS unit was built.
        flits that arrive after it are dropped, and the waits on the socket
        end once its RSP buffer is empty.
      - ``sync_flood_off``
-   * - R31
+   * - R41
      - A read exclusive whose requester's link has fallen collects the
        owner's dirty data. Its response is dropped, the data goes nowhere,
        and a later read gets stale memory data as good data.
