@@ -9,8 +9,9 @@ were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, rows R20 and R21 on the two-port probe
 filter and the early release of evictions, rows R22 to R25 while the
 posted-write order and the epoch fence were designed, R26 by the tests of
-the protocol model's cases, and rows R27 to R31 by the protocol and pipeline
-models (see the protocol model check).
+the protocol model's cases, rows R27 to R31 by the protocol and pipeline
+models (see the protocol model check), and rows R32 to R41 while the RAS
+unit was built.
 
 .. list-table::
    :header-rows: 1
@@ -329,3 +330,92 @@ models (see the protocol model check).
      - Flush done also waits for the done of every write-back and clean
        eviction notice that was outstanding when the probe arrived.
      - ``make model-vhn_protocol-warm_up``, ``model_flush_done_writeback``
+   * - R32
+     - A socket sends a data response with an htag that expects no data from
+       it, while a read at that index waits for memory. The line is written
+       into the index's slot and sets its landed bit, the memory data is then
+       dropped, and the read returns the stray line.
+     - high
+     - The ingress data lane has one write enable, gated by ``trk_wr_open``
+       or ``prb_ack_open`` decoded from the header. An unexpected line is
+       dropped and reported.
+     - ``ras_unexpected``
+   * - R33
+     - A partial write or atomic on a line read poisoned writes the merged
+       line with ``m_axi_wuser`` low, and later reads take it as good data.
+     - high
+     - The tracker returns the poison of the old line and of the pulled data
+       with the entry fields, and the merge unit writes it with the line.
+     - ``ras_poison_merge``, ``a_merged_poison`` in the merge-unit checker
+   * - R34
+     - Unexpected responses on several lanes in one cycle: only the lowest is
+       logged and the others are not counted.
+     - low
+     - The tracker and the probe engine give the number of each cycle, which
+       the RAS unit adds to the total and to the code's count.
+     - ``ras_unexpected``, ``a_class_counts_match`` in the RAS checker
+   * - R35
+     - A partial write or atomic whose requester is lost after the write
+       buffer reserved its line waits for ever for its pulled data. It keeps
+       the reservation and its chain, and the removal's snapshot never
+       empties.
+     - high
+     - The tracker sends such an entry to the merge unit as a cancelled
+       merge, which writes the old line back unchanged and completes as
+       usual.
+     - ``ras_timeout_pull`` (it hangs without the cancelled merge)
+   * - R36
+     - A lost port with queued responses and no credits holds its egress
+       queue, so the tracker's entries that answer it never leave the
+       response step.
+     - high
+     - Egress drops the flits of a lost port without a credit. A port that
+       waits on a credit times out.
+     - ``ras_timeout_credit``
+   * - R37
+     - Under sync flood, stopping new lines at the write buffer alone is not
+       enough. An address already presented cannot be withdrawn, and write
+       data may be presented before its address, so the slave could take a
+       beat whose address never follows.
+     - medium
+     - A write whose address or data was already presented is completed,
+       and no other write address or data is presented.
+     - ``ras_sync_flood`` checks that no write address follows. The write
+       data rule is not checked by a test.
+   * - R38
+     - In directed mode a link falls while a transaction's probe to the owner
+       named by the filter is outstanding. The answer counts as state I
+       without data, and the requester gets the stale memory line as good
+       data.
+     - high
+     - The probe engine reports the targets answered by a loss. If they
+       include the listed owner and no other socket gave dirty data, the line
+       is returned poisoned and written back poisoned unless the requester
+       takes M.
+     - not yet covered: the testbench's coherence checks do not yet take a
+       lost socket's cache out of the system
+   * - R39
+     - After a sync flood a command is accepted and can start a flow, which
+       changes the state that the flood must hold.
+     - medium
+     - The reconfiguration controller refuses every command while
+       ``sync_flood_req`` is high.
+     - ``ras_sync_flood``, ``a_flood_refuses`` in the reconfiguration checker
+   * - R40
+     - A link falls while a dirty probe answer from its socket waits in the
+       home's RSP buffer. Draining the buffer drops the answer, the probe
+       counts as answered without data, and in broadcast mode the requester
+       gets stale memory data as good data.
+     - high
+     - The responses received before the loss are passed on as usual. Only
+       flits that arrive after it are dropped, and the waits on the socket
+       end once its RSP buffer is empty.
+     - ``sync_flood_off``
+   * - R41
+     - A read exclusive whose requester's link has fallen collects the
+       owner's dirty data. Its response is dropped, the data goes nowhere,
+       and a later read gets stale memory data as good data.
+     - high
+     - An entry whose requester is lost writes the dirty data it collected
+       to memory, if it has not yet passed its memory-write step.
+     - ``sync_flood_off``

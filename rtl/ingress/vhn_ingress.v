@@ -31,6 +31,10 @@ module vhn_ingress #(
     ing_mw_data,
     ing_mw_mask,
     aio_ing_ready,
+    ras_port_lost,
+    trk_wr_open,
+    prb_ack_open,
+    ing_rsp_idle,
     ing_req_stall
 );
 
@@ -84,6 +88,15 @@ module vhn_ingress #(
   output wire [LINE_BYTES-1:0] ing_mw_mask;
   input wire aio_ing_ready;
 
+  // a lost port's requests are drained and its later responses dropped, and a line is written
+  // only where its header is expected
+  input wire [NUM_PORTS-1:0] ras_port_lost;
+  input wire [NUM_PORTS-1:0] trk_wr_open;
+  input wire [NUM_PORTS-1:0] prb_ack_open;
+
+  // the port's responses received so far have all been passed on
+  output wire [NUM_PORTS-1:0] ing_rsp_idle;
+
   // a REQ buffer holds a request and none is picked
   output wire ing_req_stall;
 
@@ -112,6 +125,7 @@ module vhn_ingress #(
   wire [NUM_PORTS*REQ_W-1:0] req_head;
   wire [NUM_PORTS-1:0] req_eligible;
   wire [NUM_PORTS-1:0] req_grant;
+  wire [NUM_PORTS-1:0] req_drain = {NUM_PORTS{live}} & ras_port_lost & ~req_empty;
 
   genvar p;
   generate
@@ -121,9 +135,9 @@ module vhn_ingress #(
       wire pool_ok = trk_gen_ok || (trk_wb_ok && (opc == REQ_WRITEBACK));
 
       assign req_push[p] = req_in_valid[p] && live;
-      assign req_pop[p] = req_grant[p] || (!live && !req_empty[p]);
+      assign req_pop[p] = req_grant[p] || req_drain[p] || (!live && !req_empty[p]);
       assign req_eligible[p] = live && !req_empty[p] && rcfg_port_req_en[p] && !rcfg_arb_hold
-          && pool_ok;
+          && pool_ok && !ras_port_lost[p];
 
       vhn_fifo #(
           .WIDTH  (REQ_W),
@@ -211,6 +225,7 @@ module vhn_ingress #(
   wire [NUM_PORTS-1:0] line_req;
   wire [NUM_PORTS-1:0] line_grant;
   wire [NUM_PORTS-1:0] line_take;
+  wire [NUM_PORTS-1:0] rsp_drop = {NUM_PORTS{live}} & ras_port_lost & rsp_in_valid;
   reg [RSP_HDR_W-1:0] out_hdr_q;
 
   generate
@@ -222,7 +237,7 @@ module vhn_ingress #(
           .clk       (clk),
           .rst_n     (rst_n),
           .flush     (!live),
-          .push      (rsp_in_valid[p] && live),
+          .push      (rsp_in_valid[p] && live && !ras_port_lost[p]),
           .push_hdr  (rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]),
           .push_data (rsp_in_data[p*LINE_BITS+:LINE_BITS]),
           .push_mask (rsp_in_mask[p*LINE_BYTES+:LINE_BYTES]),
@@ -239,6 +254,7 @@ module vhn_ingress #(
       assign plain_go[p] = live && rsp_head_valid[p] && !head_hdr[RSP_DATA_BIT] && !out_here;
       assign line_req[p] = live && rsp_head_valid[p] && head_hdr[RSP_DATA_BIT];
       assign rsp_pop[p] = plain_go[p] || line_take[p];
+      assign ing_rsp_idle[p] = rsp_empty[p] && !out_here;
 
       assign ing_rsp_valid[p] = plain_go[p] || (out_fire && (out_port_q == p));
       assign ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W] = out_here ? out_hdr_q : head_hdr;
@@ -250,7 +266,10 @@ module vhn_ingress #(
   reg [LINE_BITS-1:0] out_data_q;
   reg [LINE_BYTES-1:0] out_mask_q;
 
-  assign out_fire = live && out_valid_q && (out_merge_q ? aio_ing_ready : dbuf_ing_ready);
+  wire out_expected;
+
+  assign out_fire = live && out_valid_q &&
+      (!out_expected || (out_merge_q ? aio_ing_ready : dbuf_ing_ready));
 
   wire out_open = live && (!out_valid_q || out_fire);
   wire out_load = out_open && (|line_req);
@@ -321,10 +340,14 @@ module vhn_ingress #(
     end
   end
 
-  assign ing_dw_valid = live && out_valid_q && !out_merge_q;
+  // A line that no transaction expects is dropped here. The tracker or the probe engine sees its
+  // header in the same cycle and reports it.
+  assign out_expected = trk_wr_open[out_port_q] || prb_ack_open[out_port_q];
+
+  assign ing_dw_valid = live && out_valid_q && !out_merge_q && out_expected;
   assign ing_dw_slot = out_hdr_q[RSP_HTAG_LSB+:HTAG_W];
   assign ing_dw_data = out_data_q;
-  assign ing_mw_valid = live && out_valid_q && out_merge_q;
+  assign ing_mw_valid = live && out_valid_q && out_merge_q && out_expected;
   assign ing_mw_tid = out_hdr_q[RSP_HTAG_LSB+:HTAG_W];
   assign ing_mw_data = out_data_q;
   assign ing_mw_mask = out_mask_q;
@@ -358,10 +381,10 @@ module vhn_ingress #(
           req_credit_q <= 1'b0;
           rsp_credit_q <= 1'b0;
         end else begin
-          req_owed_q <= req_owed_q + {{(REQ_LEVEL_W - 1) {1'b0}}, req_grant[p]}
+          req_owed_q <= req_owed_q + {{(REQ_LEVEL_W - 1) {1'b0}}, req_grant[p] || req_drain[p]}
               - {{(REQ_LEVEL_W - 1) {1'b0}}, req_give};
           rsp_owed_q <= rsp_owed_q + {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_pop[p]}
-              - {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_give};
+              + {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_drop[p]} - {{(RSP_LEVEL_W - 1) {1'b0}}, rsp_give};
           req_credit_q <= req_give;
           rsp_credit_q <= rsp_give;
         end

@@ -76,6 +76,7 @@ module vhn_mem #(
     mem_err_valid,
     mem_err_code,
     mem_err_addr,
+    sync_flood_req,
     mem_perf_event
 );
 
@@ -174,6 +175,8 @@ module vhn_mem #(
   output wire mem_err_valid;
   output wire [3:0] mem_err_code;
   output wire [LINE_ADDR_W-1:0] mem_err_addr;
+
+  input wire sync_flood_req;
 
   // write-buffer merge and forward, for the performance counters
   output wire [MEM_EVENT_W-1:0] mem_perf_event;
@@ -524,6 +527,7 @@ module vhn_mem #(
       .clk(clk),
       .rst_n(rst_n),
       .wb_live(live_q),
+      .sync_flood(sync_flood_req),
       .rd_lline_s6(rd_lline_s6_q),
       .rd_hit_s6(rd_hit_s6),
       .rd_line_s6(rd_line_s6),

@@ -32,6 +32,11 @@ module vhn_regs (
     ras_log_count,
     ras_cerr_count,
     sync_flood_req,
+    ras_log_overflow,
+    ras_log_port,
+    ras_log_tid,
+    ras_class_count,
+    reg_timeout,
     reg_perf_freeze,
     reg_perf_clear,
     reg_perf_read,
@@ -89,6 +94,13 @@ module vhn_regs (
   input wire [15:0] ras_cerr_count;
   input wire sync_flood_req;
 
+  // error log extensions and timeouts
+  input wire ras_log_overflow;
+  input wire [PORT_W-1:0] ras_log_port;
+  input wire [HTAG_W-1:0] ras_log_tid;
+  input wire [ERR_CLASSES*ERR_CLASS_W-1:0] ras_class_count;
+  output wire [TIMEOUT_W-1:0] reg_timeout;
+
   // performance counters
   output wire reg_perf_freeze;
   output wire reg_perf_clear;
@@ -114,6 +126,7 @@ module vhn_regs (
   reg sync_flood_en_q;
   reg [NUM_PORTS*SOCKET_W-1:0] port_socket_q;
   reg [2*AMAP_CFG_W-1:0] amap_cfg_q;
+  reg [TIMEOUT_W-1:0] timeout_q;
   reg perf_freeze_q;
   reg perf_clear_q;
 
@@ -128,6 +141,12 @@ module vhn_regs (
   wire [1:0] amap_reg = paddr[3:2];
   wire amap_mmio = paddr[MMIO_REG_W];
   wire perf_hit = aligned && word_addr >= REG_PERF_BASE && word_addr < PERF_END[11:0];
+  wire [11:0] class_offset = word_addr - REG_ERR_CLASS_BASE;
+  wire class_hit = aligned && word_addr >= REG_ERR_CLASS_BASE &&
+      class_offset < 12'd4 * ERR_CLASS_REGS[11:0];
+  wire [ERR_CLASS_REGS*2*ERR_CLASS_W-1:0] class_padded = {
+    {(ERR_CLASS_REGS * 2 - ERR_CLASSES) * ERR_CLASS_W{1'b0}}, ras_class_count
+  };
 
   reg mapped;
   reg writable;
@@ -137,7 +156,7 @@ module vhn_regs (
     writable = 1'b0;
     if (amap_hit) begin
       writable = 1'b1;
-    end else if (perf_hit) begin
+    end else if (perf_hit || class_hit) begin
       writable = 1'b0;
     end else if (!aligned) begin
       mapped = 1'b0;
@@ -147,7 +166,7 @@ module vhn_regs (
         REG_PERF_CTRL: writable = 1'b1;
         REG_ERR_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_COUNT:
         writable = 1'b0;
-        REG_CTRL, REG_PORT_SOCKET, REG_CMD, REG_ERR_CLEAR: writable = 1'b1;
+        REG_CTRL, REG_PORT_SOCKET, REG_CMD, REG_ERR_CLEAR, REG_TIMEOUT: writable = 1'b1;
         default: mapped = 1'b0;
       endcase
     end
@@ -184,6 +203,8 @@ module vhn_regs (
     read_value = 32'd0;
     if (amap_hit) begin
       read_value = amap_read;
+    end else if (class_hit) begin
+      read_value = class_padded[class_offset[4:2]*32+:32];
     end else if (perf_hit) begin
       read_value = perf_rdata;
     end else begin
@@ -208,8 +229,16 @@ module vhn_regs (
           read_value[CMDST_REFUSED_BIT] = rcfg_refused;
           read_value[CMDST_OP_LSB+:CMD_OP_W] = rcfg_last_op;
         end
-        REG_ERR_STATUS: read_value[1:0] = {ras_log_fatal, ras_log_valid};
-        REG_ERR_INFO: read_value[3:0] = ras_log_code;
+        REG_ERR_STATUS: begin
+          read_value[1:0] = {ras_log_fatal, ras_log_valid};
+          read_value[ERR_STATUS_OVERFLOW_BIT] = ras_log_overflow;
+        end
+        REG_ERR_INFO: begin
+          read_value[3:0] = ras_log_code;
+          read_value[ERR_INFO_PORT_LSB+:PORT_W] = ras_log_port;
+          read_value[ERR_INFO_TID_LSB+:HTAG_W] = ras_log_tid;
+        end
+        REG_TIMEOUT: read_value[TIMEOUT_W-1:0] = timeout_q;
         REG_ERR_ADDR_LO: read_value = ras_log_addr[31:0];
         REG_ERR_ADDR_HI: read_value[LINE_ADDR_W-33:0] = ras_log_addr[LINE_ADDR_W-1:32];
         REG_ERR_COUNT: read_value = {ras_cerr_count, ras_log_count};
@@ -262,6 +291,7 @@ module vhn_regs (
       irq_en_q <= 1'b0;
       sync_flood_en_q <= 1'b0;
       port_socket_q <= PORT_SOCKET_RESET;
+      timeout_q <= TIMEOUT_RESET;
     end else if (write_ok) begin
       if (word_addr == REG_CTRL) begin
         irq_en_q <= pwdata[CTRL_IRQ_EN_BIT];
@@ -269,6 +299,9 @@ module vhn_regs (
       end
       if (word_addr == REG_PORT_SOCKET) begin
         port_socket_q <= pwdata[NUM_PORTS*SOCKET_W-1:0];
+      end
+      if (word_addr == REG_TIMEOUT) begin
+        timeout_q <= pwdata[TIMEOUT_W-1:0];
       end
     end
   end
@@ -369,5 +402,6 @@ module vhn_regs (
   assign reg_cmd_op = cmd_op_q;
   assign reg_cmd_arg = cmd_arg_q;
   assign reg_err_clear = err_clear_q;
+  assign reg_timeout = timeout_q;
 
 endmodule

@@ -120,7 +120,17 @@ module vhn_tracker #(
     mem_wr_done_from,
     mem_wr_resp_valid,
     mem_wr_resp_line,
-    trk_flip_ok
+    trk_flip_ok,
+    ras_port_lost,
+    prb_done_lost,
+    trk_unexp_count,
+    trk_sock_wait,
+    trk_ent_port,
+    trk_wr_open,
+    trk_aio_poison,
+    trk_mw_cancel_valid,
+    trk_mw_cancel_tid,
+    aio_cancel_ready
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -265,6 +275,18 @@ module vhn_tracker #(
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
 
+  // loss of a socket, timeouts and the data-slot guard
+  input wire [NUM_PORTS-1:0] ras_port_lost;
+  input wire [NUM_SOCKETS-1:0] prb_done_lost;
+  output wire [PORT_W:0] trk_unexp_count;
+  output wire [TRK_N-1:0] trk_sock_wait;
+  output wire [TRK_N*PORT_W-1:0] trk_ent_port;
+  output wire [NUM_PORTS-1:0] trk_wr_open;
+  output wire trk_aio_poison;
+  output wire trk_mw_cancel_valid;
+  output wire [HTAG_W-1:0] trk_mw_cancel_tid;
+  input wire aio_cancel_ready;
+
   // the picked probe job goes to every enabled socket, for the performance counters
   output wire trk_prb_bcast;
 
@@ -342,6 +364,9 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_ack_open;
   wire [TRK_N-1:0] ent_pull_open;
   wire [TRK_N-1:0] ent_cancel_ok;
+  wire [TRK_N-1:0] ent_data_poison;
+  wire [TRK_N-1:0] ent_cancel_req;
+  wire [TRK_N-1:0] cancel_take;
   wire [TRK_N-1:0] ent_done;
   wire [TRK_N-1:0] ent_chained;
   wire [TRK_N*HTAG_W-1:0] ent_prev;
@@ -610,6 +635,7 @@ module vhn_tracker #(
   wire [PFE_SHARERS_W-1:0] r_upd_sharers;
   wire [TRK_N-1:0] q_vec;
   wire q_dirty;
+  wire q_poison;
   wire q_mwr_due;
   wire [2:0] q_grant;
   wire [1:0] q_upd_state;
@@ -637,6 +663,7 @@ module vhn_tracker #(
       .prb_done_holders(prb_done_holders),
       .prb_done_owner_valid(prb_done_owner_valid),
       .prb_done_owner(prb_done_owner),
+      .prb_done_lost(prb_done_lost),
       .ent_opc(ent_opc),
       .ent_socket(ent_socket),
       .ent_bcast(ent_bcast),
@@ -664,6 +691,7 @@ module vhn_tracker #(
       .r_upd_sharers(r_upd_sharers),
       .q_vec(q_vec),
       .q_dirty(q_dirty),
+      .q_poison(q_poison),
       .q_mwr_due(q_mwr_due),
       .q_grant(q_grant),
       .q_upd_state(q_upd_state),
@@ -679,6 +707,7 @@ module vhn_tracker #(
   wire [TRK_N-1:0] prb_poison;
   wire unexp_valid;
   wire [LINE_ADDR_W-1:0] unexp_addr;
+  wire [PORT_W:0] unexp_count;
 
   vhn_trk_lanes #(
       .TRK_N(TRK_N)
@@ -696,7 +725,9 @@ module vhn_tracker #(
       .wr_poison(wr_poison),
       .prb_poison(prb_poison),
       .unexp_valid(unexp_valid),
-      .unexp_addr(unexp_addr)
+      .unexp_addr(unexp_addr),
+      .unexp_count(unexp_count),
+      .wr_open(trk_wr_open)
   );
 
   // completions addressed by tracker index
@@ -1040,7 +1071,12 @@ module vhn_tracker #(
           .prev(ent_prev[g*HTAG_W+:HTAG_W]),
           .handoff(ent_handoff[g]),
           .upd_owed(ent_upd_owed[g]),
-          .done(ent_done[g])
+          .done(ent_done[g]),
+          .lost(ras_port_lost[ent_port[g*PORT_W+:PORT_W]]),
+          .q_poison(q_poison),
+          .cancel_take(cancel_take[g]),
+          .data_poison(ent_data_poison[g]),
+          .cancel_req(ent_cancel_req[g])
       );
     end
   endgenerate
@@ -1209,6 +1245,30 @@ module vhn_tracker #(
   assign trk_aio_aop   = aio_aop;
   assign trk_aio_asize = aio_asize;
 
+  // poison of the line that a merge reads
+  reg aio_poison;
+  integer j;
+
+  always @(*) begin
+    aio_poison = 1'b0;
+    for (j = 0; j < TRK_N; j = j + 1) begin
+      aio_poison = aio_poison || (aio_sel[j] && ent_data_poison[j]);
+    end
+  end
+
+  assign trk_aio_poison = aio_poison;
+
+  // merges whose pull died with the requester's socket are sent to atomics and I/O as empty
+  // merges, one per cycle, lowest index first
+  wire [TRK_N-1:0] cancel_pick = ent_cancel_req & (~ent_cancel_req + 1'b1);
+  assign cancel_take = aio_cancel_ready ? cancel_pick : {TRK_N{1'b0}};
+
+  assign trk_mw_cancel_valid = |ent_cancel_req;
+  assign trk_mw_cancel_tid = encode(cancel_pick);
+
+  assign trk_sock_wait = ent_pull_open | ent_ack_open;
+  assign trk_ent_port = ent_port;
+
   // snapshot of the entries older than a mode change
   reg [TRK_N-1:0] snap_q;
   reg snap_empty_q;
@@ -1252,7 +1312,20 @@ module vhn_tracker #(
   assign trk_err_code  = err_code_q;
   assign trk_err_addr  = err_addr_q;
 
+  // every unexpected response of a cycle is counted, not only the one logged
+  reg [PORT_W:0] unexp_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unexp_count_q <= {(PORT_W + 1) {1'b0}};
+    end else begin
+      unexp_count_q <= unexp_count;
+    end
+  end
+
+  assign trk_unexp_count = unexp_count_q;
+
   // probe class
-  assign trk_prb_bcast = |(prb_grant & ent_bcast);
+  assign trk_prb_bcast   = |(prb_grant & ent_bcast);
 
 endmodule

@@ -310,7 +310,17 @@ module tb_tracker #(
       .mem_wr_done_from(6'd0),
       .mem_wr_resp_valid(mem_wr_resp_valid),
       .mem_wr_resp_line(mem_wr_resp_line),
-      .trk_flip_ok(trk_flip_ok)
+      .trk_flip_ok(trk_flip_ok),
+      .ras_port_lost('0),
+      .prb_done_lost('0),
+      .trk_unexp_count(),
+      .trk_sock_wait(),
+      .trk_ent_port(),
+      .trk_wr_open(),
+      .trk_aio_poison(),
+      .trk_mw_cancel_valid(),
+      .trk_mw_cancel_tid(),
+      .aio_cancel_ready(1'b1)
   );
 
   // test control

@@ -52,9 +52,15 @@ The tools behind each make target are listed in `tools/README.rst`.
   64-line write buffer with forwarding and at most one write per line on AXI.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
-- APB registers, command interface with refusals, error log, interrupt and
-  sync-flood request, 21 performance counters of 48 bits with freeze, clear
-  and a tear-free read of both halves.
+- APB registers, command interface with refusals, interrupt, an error log
+  with overflow, port, tracker index and a count per error code, and 21
+  performance counters of 48 bits with freeze, clear and a tear-free read of
+  both halves.
+- RAS: timeouts on probe answers, pulls, acknowledgments and link credits on a
+  programmable prescaled tick, termination of a lost socket's transactions,
+  poisoning of lines whose owner was lost in flight and through every merge,
+  a guard that keeps unexpected data out of the data slots, and a sync flood
+  that stops memory writes and probes.
 
 Not built yet: way disable in directed mode (the sweep), socket removal and
 link-down termination, timeouts and poisoning of a lost socket's lines.
@@ -100,9 +106,16 @@ Each line is a failing test, a missed target or a feature not yet built, with
 its reason. `dv/tests/known_issues.txt` holds the failing tests that
 `make test` reports as known.
 
-- `link_down` fails: the removal that follows a lost link is not built, so
-  `SOCKET_EN` keeps the lost socket. Link-down termination, poisoning of the
-  lines a lost socket owned and timeouts are not built either.
+- `link_down` and the other link-down and timeout tests fail: the removal
+  that follows a lost socket is not built, so `SOCKET_EN` keeps the lost
+  socket. The lost socket's transactions are terminated, but the lines it
+  owns with no transaction in flight are poisoned only by that removal.
+- `model_link_down_warmup` fails: a transaction looked up in broadcast or
+  warm-up mode does not poison its line for an answer still owed by a lost
+  socket, so the read gets stale data with status OK.
+- The ingress data-slot guard decodes the tracker's and probe engine's
+  expectation from the header in the cycle of the write, a path through a
+  128-entry compare into the data-buffer arbiter that has not been timed.
 - `way_disable` fails: `CMD_SET_WAYS` that disables a way is refused in
   directed mode, because the way-disable sweep is not built. The
   reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over 64
@@ -129,21 +142,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
   input delay against the clock-tree spread. The port delays must be agreed
   with the neighbouring blocks.
-- A response that carries data for a tracker index that does not expect it
-  still writes that index's data slot, because the ingress cannot see which
-  answers the tracker expects. The header is dropped and logged.
-- A partial write or atomic on a poisoned line writes the merged line
-  unpoisoned, because the merge unit does not see the old line's status.
-- Only one unexpected response per cycle is logged by the tracker and by the
-  probe engine; the others in that cycle are dropped without a count.
-- The protocol model check (`make model`) is not finished: the protocol model
-  still reports an error or runs past five minutes, and no document describes
-  the models yet. The cases it found, written as step lists in
-  `dv/tests/cases/model_*.txt`, are top-level tests (`model_*`). Four of them
-  fail: the three link-down cases, because link-down termination is not
-  built, and `model_finished_eviction`, where with one eviction entry a read
-  that misses after a write-back finished the set's eviction early is never
-  answered.
 - The double-bit ECC path is tested in the probe-filter unit test only: no
   top-level test injects an error, because the filter's RAM is not reachable
   from the ports.
