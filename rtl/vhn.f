@@ -25,6 +25,7 @@ rtl/mem/vhn_mem.v
 rtl/mem/vhn_mem_wbuf.v
 rtl/databuf/vhn_databuf.v
 rtl/atomic_io/vhn_atomic_io.v
+rtl/reconfig/vhn_rcfg_sweep.v
 rtl/reconfig/vhn_reconfig.v
 rtl/ras/vhn_ras.v
 rtl/regs/vhn_regs.v

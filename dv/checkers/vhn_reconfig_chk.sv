@@ -1,4 +1,6 @@
-module vhn_reconfig_chk (
+module vhn_reconfig_chk #(
+    parameter int PF_SETS = 8192
+) (
     clk,
     rst_n,
     reg_cmd_valid,
@@ -29,7 +31,15 @@ module vhn_reconfig_chk (
     link_up,
     rcfg_err_valid,
     rcfg_err_code,
-    rcfg_err_addr
+    rcfg_err_addr,
+    rcfg_sw_valid,
+    rcfg_sw_set,
+    pf_sw_ready,
+    rcfg_sv_valid,
+    rcfg_sv_way,
+    bie_sv_ready,
+    bie_sw_busy,
+    trk_sw_busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,6 +79,14 @@ module vhn_reconfig_chk (
   input logic rcfg_err_valid;
   input logic [3:0] rcfg_err_code;
   input logic [LINE_ADDR_W-1:0] rcfg_err_addr;
+  input logic rcfg_sw_valid;
+  input logic [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  input logic pf_sw_ready;
+  input logic rcfg_sv_valid;
+  input logic [PF_WAY_W-1:0] rcfg_sv_way;
+  input logic bie_sv_ready;
+  input logic bie_sw_busy;
+  input logic trk_sw_busy;
 
 
   wire command = reg_cmd_valid && reg_cmd_op != CMD_NOP;
@@ -199,7 +217,8 @@ module vhn_reconfig_chk (
   assert property (@(posedge clk) disable iff (!rst_n) snap_d |-> !rcfg_snap);
 
   a_snap_in_warmup :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_snap |-> rcfg_mode == MODE_WARMUP);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_snap |-> rcfg_mode == MODE_WARMUP || rcfg_mode == MODE_DIRECTED);
 
   a_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) home_ready_d |-> rcfg_home_ready);
@@ -243,9 +262,48 @@ module vhn_reconfig_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     rcfg_mode != MODE_BROADCAST |-> rcfg_way_en != '0);
 
-  a_no_way_disable_directed :
+  a_no_way_disable_warmup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started && mode_d != MODE_BROADCAST |-> (way_en_d & ~rcfg_way_en) == '0);
+    started && mode_d == MODE_WARMUP |-> (way_en_d & ~rcfg_way_en) == '0);
+
+  a_way_disable_sweeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && mode_d == MODE_DIRECTED && (way_en_d & ~rcfg_way_en) != '0 |-> rcfg_busy);
+
+  // sweep: every set read once after the snapshot has drained, victims only in disabled ways,
+  // and the flow ends only when every sweep eviction has retired
+  logic [$clog2(PF_SETS):0] sweep_reads;
+  logic sweep_on;
+  wire sweep_read = rcfg_sw_valid && pf_sw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_reads <= '0;
+      sweep_on <= 1'b0;
+    end else begin
+      if (!rcfg_busy) begin
+        sweep_reads <= '0;
+        sweep_on <= 1'b0;
+      end else if (sweep_read) begin
+        sweep_reads <= sweep_reads + 1'b1;
+        sweep_on <= 1'b1;
+      end
+    end
+  end
+
+  a_sweep_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_read |-> rcfg_busy && snap_drained && rcfg_mode == MODE_DIRECTED &&
+      rcfg_sw_set == sweep_reads[$clog2(PF_SETS)-1:0] && sweep_reads < PF_SETS);
+
+  a_sweep_victim_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_sv_valid |-> rcfg_busy && !rcfg_way_en[rcfg_sv_way]);
+
+  a_sweep_ends_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy_d && !rcfg_busy && sweep_on |-> !rcfg_sv_valid && !bie_sw_busy && !trk_sw_busy &&
+      (sweep_reads == PF_SETS || rcfg_mode == MODE_BROADCAST));
 
   a_sockets_only_added :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -307,4 +365,4 @@ module vhn_reconfig_chk (
 
 endmodule
 
-bind vhn_reconfig vhn_reconfig_chk u_chk (.*);
+bind vhn_reconfig vhn_reconfig_chk #(.PF_SETS(PF_SETS)) u_chk (.*);

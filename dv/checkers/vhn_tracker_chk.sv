@@ -1,7 +1,8 @@
 module vhn_tracker_chk #(
     parameter int TRK_N = 128,
     parameter int TRK_WB_N = 4,
-    parameter int TRK_EV_N = 20
+    parameter int TRK_EV_N = 20,
+    parameter int TRK_SWEEP_N = 32
 ) (
     clk,
     rst_n,
@@ -131,7 +132,11 @@ module vhn_tracker_chk #(
     handoff_tid_q,
     splice_take,
     splice_valid_q,
-    splice_tid_q
+    splice_tid_q,
+    bie_sw_valid,
+    trk_sw_ready,
+    trk_sw_busy,
+    sw_vec
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -146,6 +151,10 @@ module vhn_tracker_chk #(
   /* verilator lint_off UNUSEDSIGNAL */
   input logic clk;
   input logic rst_n;
+  input logic bie_sw_valid;
+  input logic trk_sw_ready;
+  input logic trk_sw_busy;
+  input logic [TRK_N-1:0] sw_vec;
   input logic [1:0] rcfg_mode;
   input logic [NUM_SOCKETS-1:0] rcfg_socket_en;
   input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
@@ -569,8 +578,37 @@ module vhn_tracker_chk #(
   a_ev_pool_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ev_count_q) == $countones(
       ent_valid[TRK_N-1:EV_LO]
-  ) + int'(ev_vec != '0) + int'(trk_ev_retire_valid))
+  ) + int'(ev_vec[TRK_N-1:EV_LO] != '0) + int'(trk_ev_retire_valid))
   else $error("eviction pool count differs from the evictions not yet retired");
+
+  // sweep evictions: borrowed only from the top of the general pool, within the limit, and held
+  // from the handshake until the retirement is announced
+  localparam int SW_LO = EV_LO - TRK_WB_N - TRK_SWEEP_N;
+  wire [TRK_N-1:0] sw_range = ((TRK_N'(1) << TRK_SWEEP_N) - 1) << SW_LO;
+
+  a_sweep_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (sw_vec & ~sw_range) == '0 &&
+      (ev_vec[EV_LO-1:0] & ~sw_range[EV_LO-1:0]) == '0)
+  else $error("sweep eviction outside the borrowed range");
+
+  a_sweep_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(sw_vec) <= TRK_SWEEP_N &&
+      trk_sw_busy == (sw_vec != '0))
+  else $error("sweep holds more general entries than its limit");
+
+  a_sweep_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_vec[EV_LO-1:0] != '0 |-> (ev_vec & ~sw_vec) == '0 && (ev_vec & ent_valid) == '0)
+  else $error("sweep eviction allocated into an entry it has not borrowed");
+
+  a_sweep_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sw_vec & ~ent_valid & ~ev_vec & ~retired_q) == '0)
+  else $error("borrowed entry neither allocated nor in use");
+
+  a_sweep_not_both :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_take && trk_sw_ready))
+  else $error("sweep eviction offered the allocation fields in a cycle the pool takes them");
 
   // a chained entry waits for an entry that still holds the line, or whose release is announced now
   function automatic logic announced(input logic [HTAG_W-1:0] tid);
@@ -644,5 +682,6 @@ endmodule
 bind vhn_tracker vhn_tracker_chk #(
     .TRK_N(TRK_N),
     .TRK_WB_N(TRK_WB_N),
-    .TRK_EV_N(TRK_EV_N)
+    .TRK_EV_N(TRK_EV_N),
+    .TRK_SWEEP_N(TRK_SWEEP_N)
 ) u_chk (.*);

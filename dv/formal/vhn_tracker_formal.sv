@@ -307,7 +307,14 @@ module vhn_tracker_formal #(
       .trk_snap_empty      (trk_snap_empty),
       .trk_err_valid       (trk_err_valid),
       .trk_err_code        (trk_err_code),
-      .trk_err_addr        (trk_err_addr)
+      .trk_err_addr        (trk_err_addr),
+      .bie_sw_valid        (1'b0),
+      .bie_sw_lline        ('0),
+      .bie_sw_sline        ('0),
+      .bie_sw_way          ('0),
+      .bie_sw_noprobe      (1'b0),
+      .trk_sw_ready        (),
+      .trk_sw_busy         ()
   );
 
   // reset in the first cycle

@@ -42,6 +42,7 @@ $(eval $(call add_test,link_down,link_down,1,,$(SMALL)))
 $(eval $(call add_test,epoch_switch,epoch_switch,1,,$(SMALL)))
 $(eval $(call add_test,one_way,one_way,1,,-GPF_SETS=8 -GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=4 -GTRK_SWEEP_N=8 -GWB_LINES=16))
 $(eval $(call add_test,way_disable,way_disable,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_full,way_disable,2,+LINES=1500 +CACHE_SETS=16 +CACHE_WAYS=4,-GPF_SETS=16))
 $(eval $(call add_test,random_broadcast_1,random,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,random_broadcast_2,random,2,+MODE=broadcast +LINES=24,$(SMALL)))
 $(eval $(call add_test,random_directed_1,random,1,+MODE=directed,$(SMALL)))
@@ -79,6 +80,7 @@ $(eval $(call add_test,pf_random_2,random,2,+WAYS=0ff7,-GPF_SETS=32 -GTRK_N=32,$
 $(eval $(call add_test,pf_random_3,random,3,+LINES=40 +OPS=100,-GPF_SETS=16 -GTRK_N=32,$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_dual_1,dual,1,,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_dual_2,dual,2,+ROUNDS=150,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_sweep,sweep,1,,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
 
 TRK_UNIT := -f dv/unit/tracker/tracker.f
 TRK_SMALL := -GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=4 -GTRK_SWEEP_N=8

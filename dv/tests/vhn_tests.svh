@@ -683,20 +683,41 @@ task automatic t_one_way();
   wait_cycles(cycles);
 endtask
 
-// ways disabled in directed mode under traffic: the sweep evicts their entries
+// ways disabled in directed mode under traffic: the sweep evicts their entries, then they come back
 task automatic t_way_disable();
   logic [31:0] v;
+  longint start;
+  bit ok;
+  int lines;
+  int cache_sets;
+  int cache_ways;
+  if (!$value$plusargs("LINES=%d", lines)) lines = 200;
+  if (!$value$plusargs("CACHE_SETS=%d", cache_sets)) cache_sets = 4;
+  if (!$value$plusargs("CACHE_WAYS=%d", cache_ways)) cache_ways = 2;
   configure_map();
   enter_directed();
-  random_knobs(200, 0);
+  random_knobs(lines, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].cache_sets = cache_sets;
+    sock_cfg[p].cache_ways = cache_ways;
+  end
   wait_cycles(4000);
   gap_now = 0;
   gap_max = 0;
   gap_on = 1;
-  expect_command(CMD_SET_WAYS, 16'h00ff);
+  start = cycle;
+  // the low ways fill first, so disabling them leaves entries to sweep
+  expect_command(CMD_SET_WAYS, 16'hff00);
   apb.read_ok(REG_WAY_EN, v);
-  if (v != 32'hff) tb_error($sformatf("WAY_EN %h after disabling ways 8 to 15", v));
-  wait_cycles(4000);
+  if (v != 32'hff00) tb_error($sformatf("WAY_EN %h after disabling ways 0 to 7", v));
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 2000, ok);
+  if (!ok) tb_error("way-disable sweep still busy");
+  $display("way-disable sweep: %0d cycles", cycle - start);
+  wait_cycles(2000);
+  expect_command(CMD_SET_WAYS, 16'hffff);
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10, ok);
+  if (!ok) tb_error("re-enabling ways started a flow");
+  wait_cycles(2000);
   gap_on = 0;
   $display("longest acceptance gap with requests waiting: %0d cycles (target 64)", gap_max);
   if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));

@@ -28,7 +28,18 @@ module vhn_bie #(
     bie_release_tid,
     bie_err_valid,
     bie_err_code,
-    bie_err_addr
+    bie_err_addr,
+    rcfg_sv_valid,
+    rcfg_sv_lline,
+    rcfg_sv_way,
+    bie_sv_ready,
+    bie_sw_valid,
+    bie_sw_lline,
+    bie_sw_sline,
+    bie_sw_way,
+    bie_sw_noprobe,
+    trk_sw_ready,
+    bie_sw_busy
 );
 
   // shared definitions, of which this module uses a few
@@ -75,6 +86,19 @@ module vhn_bie #(
   output wire [3:0] bie_err_code;
   output wire [LINE_ADDR_W-1:0] bie_err_addr;
 
+  // sweep victims, which borrow general entries and have no waiter
+  input wire rcfg_sv_valid;
+  input wire [LOCAL_LINE_W-1:0] rcfg_sv_lline;
+  input wire [PF_WAY_W-1:0] rcfg_sv_way;
+  output wire bie_sv_ready;
+  output wire bie_sw_valid;
+  output wire [LOCAL_LINE_W-1:0] bie_sw_lline;
+  output wire [LINE_ADDR_W-1:0] bie_sw_sline;
+  output wire [PF_WAY_W-1:0] bie_sw_way;
+  output wire bie_sw_noprobe;
+  input wire trk_sw_ready;
+  output wire bie_sw_busy;
+
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
   localparam integer EV_DEPTH = 4;
   localparam integer PTR_W = 2;
@@ -98,10 +122,29 @@ module vhn_bie #(
   reg ev_ok_q;
   reg [CLAIMED_W-1:0] claimed_q;
 
+  // sweep queue, declared here because it shares the reverse decode
+  reg [LOCAL_LINE_W-1:0] sw_lline_q[0:EV_DEPTH-1];
+  reg [LINE_ADDR_W-1:0] sw_sline_q[0:EV_DEPTH-1];
+  reg [PF_WAY_W-1:0] sw_way_q[0:EV_DEPTH-1];
+  reg [EV_DEPTH-1:0] sw_decoded_q;
+  reg [EV_DEPTH-1:0] sw_noprobe_q;
+  reg [PTR_W-1:0] sw_tail_q;
+  reg [PTR_W-1:0] sw_decode_q;
+  reg [PTR_W-1:0] sw_head_q;
+  reg [COUNT_W-1:0] sw_count_q;
+  reg [COUNT_W-1:0] sw_undecoded_q;
+  reg rev_sweep_q;
+
   wire push = pf_ev_valid_p3;
   wire pop = bie_ev_valid && trk_ev_ready;
   wire rev_issue = (undecoded_q != {COUNT_W{1'b0}});
-  wire rev_done = rev_busy_q && amap_rev_valid;
+  wire rev_done = rev_busy_q && amap_rev_valid && !rev_sweep_q;
+
+  // sweep victims are decoded only when no normal victim waits
+  wire sw_push = rcfg_sv_valid && bie_sv_ready;
+  wire sw_pop = bie_sw_valid && trk_sw_ready;
+  wire sw_rev_issue = !rev_issue && (sw_undecoded_q != {COUNT_W{1'b0}});
+  wire sw_rev_done = rev_busy_q && amap_rev_valid && rev_sweep_q;
   wire [COUNT_W-1:0] count_next = count_q + {{(COUNT_W - 1) {1'b0}}, push} -
                                   {{(COUNT_W - 1) {1'b0}}, pop};
   reg release_valid_q;
@@ -140,7 +183,7 @@ module vhn_bie #(
       count_q <= count_next;
       undecoded_q <= undecoded_q + {{(COUNT_W - 1) {1'b0}}, push} -
                      {{(COUNT_W - 1) {1'b0}}, rev_issue};
-      rev_busy_q <= rev_issue;
+      rev_busy_q <= rev_issue || sw_rev_issue;
       claimed_q <= claimed_next;
       // every queued victim already has an eviction entry to go to, so the queue never waits
       ev_ok_q <= trk_ev_ok && (count_push < EV_DEPTH[COUNT_W-1:0]) &&
@@ -158,6 +201,8 @@ module vhn_bie #(
     end
     if (rev_issue) begin
       rev_slot_q <= decode_q;
+    end else if (sw_rev_issue) begin
+      rev_slot_q <= sw_decode_q;
     end
     if (rev_done) begin
       slot_sline_q[rev_slot_q] <= amap_rev_ok ? amap_rev_sline :
@@ -169,8 +214,60 @@ module vhn_bie #(
   assign bie_ev_ok = ev_ok_q;
 
   // reverse decode, answered one cycle later
-  assign bie_rev_valid = rev_issue;
-  assign bie_rev_lline = slot_lline_q[decode_q];
+  assign bie_rev_valid = rev_issue || sw_rev_issue;
+  assign bie_rev_lline = rev_issue ? slot_lline_q[decode_q] : sw_lline_q[sw_decode_q];
+
+  // sweep queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_tail_q <= {PTR_W{1'b0}};
+      sw_decode_q <= {PTR_W{1'b0}};
+      sw_head_q <= {PTR_W{1'b0}};
+      sw_count_q <= {COUNT_W{1'b0}};
+      sw_undecoded_q <= {COUNT_W{1'b0}};
+      sw_decoded_q <= {EV_DEPTH{1'b0}};
+      rev_sweep_q <= 1'b0;
+    end else begin
+      if (sw_push) begin
+        sw_tail_q <= sw_tail_q + 1'b1;
+      end
+      if (sw_rev_issue) begin
+        sw_decode_q <= sw_decode_q + 1'b1;
+      end
+      if (sw_pop) begin
+        sw_head_q <= sw_head_q + 1'b1;
+        sw_decoded_q[sw_head_q] <= 1'b0;
+      end
+      if (sw_rev_done) begin
+        sw_decoded_q[rev_slot_q] <= 1'b1;
+      end
+      sw_count_q <= sw_count_q + {{(COUNT_W - 1) {1'b0}}, sw_push} -
+          {{(COUNT_W - 1) {1'b0}}, sw_pop};
+      sw_undecoded_q <= sw_undecoded_q + {{(COUNT_W - 1) {1'b0}}, sw_push} -
+          {{(COUNT_W - 1) {1'b0}}, sw_rev_issue};
+      rev_sweep_q <= sw_rev_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sw_push) begin
+      sw_lline_q[sw_tail_q] <= rcfg_sv_lline;
+      sw_way_q[sw_tail_q]   <= rcfg_sv_way;
+    end
+    if (sw_rev_done) begin
+      sw_sline_q[rev_slot_q] <= amap_rev_ok ? amap_rev_sline :
+          {{(LINE_ADDR_W - LOCAL_LINE_W) {1'b0}}, sw_lline_q[rev_slot_q]};
+      sw_noprobe_q[rev_slot_q] <= !amap_rev_ok;
+    end
+  end
+
+  assign bie_sv_ready = sw_count_q < EV_DEPTH[COUNT_W-1:0];
+  assign bie_sw_valid = sw_decoded_q[sw_head_q];
+  assign bie_sw_lline = sw_lline_q[sw_head_q];
+  assign bie_sw_sline = sw_sline_q[sw_head_q];
+  assign bie_sw_way = sw_way_q[sw_head_q];
+  assign bie_sw_noprobe = sw_noprobe_q[sw_head_q];
+  assign bie_sw_busy = sw_count_q != {COUNT_W{1'b0}};
 
   // eviction entry request
   assign bie_ev_valid = slot_decoded_q[head_q];
@@ -228,13 +325,15 @@ module vhn_bie #(
     if (!rst_n) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= rev_done && !amap_rev_ok;
+      err_valid_q <= (rev_done || sw_rev_done) && !amap_rev_ok;
     end
   end
 
   always @(posedge clk) begin
     if (rev_done) begin
       err_lline_q <= slot_lline_q[rev_slot_q];
+    end else if (sw_rev_done) begin
+      err_lline_q <= sw_lline_q[rev_slot_q];
     end
   end
 

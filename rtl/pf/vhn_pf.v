@@ -41,7 +41,13 @@ module vhn_pf #(
     pf_ev_waiter_p3,
     pf_ecc_cerr,
     pf_ecc_uerr,
-    pf_ecc_lline
+    pf_ecc_lline,
+    rcfg_sw_valid,
+    rcfg_sw_set,
+    pf_sw_ready,
+    pf_sw_valid_p3,
+    pf_sw_ways_p3,
+    pf_sw_tags_p3
 );
 
   // shared definitions, of which this module uses a few
@@ -106,6 +112,14 @@ module vhn_pf #(
   output wire pf_ecc_cerr;
   output wire pf_ecc_uerr;
   output wire [LOCAL_LINE_W-1:0] pf_ecc_lline;
+
+  // sweep reads, and the ways of the set that hold an entry in a disabled way
+  input wire rcfg_sw_valid;
+  input wire [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  output wire pf_sw_ready;
+  output wire pf_sw_valid_p3;
+  output wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  output wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
 
   localparam integer SET_W = $clog2(PF_SETS);
   localparam integer ROW_W = SET_W - PF_BANK_W;
@@ -180,15 +194,42 @@ module vhn_pf #(
     trk_pf_upd_owner,
     trk_pf_upd_sharers
   };
-  wire lookup_accept = trk_pf_valid && pf_trk_ready;
-  wire update_accept = trk_pf_upd_valid && pf_trk_upd_ready;
-  wire [PF_BANK_W-1:0] lookup_bank = trk_pf_lline[PF_BANK_W-1:0];
-  wire [PF_BANK_W-1:0] update_bank = trk_pf_upd_lline[PF_BANK_W-1:0];
+  wire [OP_W-1:0] sweep_in = {
+    PFOP_SWEEP,
+    {HTAG_W{1'b0}},
+    {{(LOCAL_LINE_W - SET_W) {1'b0}}, rcfg_sw_set},
+    {PF_WAY_W{1'b0}},
+    PFS_I,
+    {PFE_OWNER_W{1'b0}},
+    {PFE_SHARERS_W{1'b0}}
+  };
 
   // both ports see the same room, so neither ready depends on the other port's op
   wire accept_ok = cleared_q && !clear_busy_q && !rcfg_pf_clear && (&queue_room);
-  assign pf_trk_ready = accept_ok;
+
+  // A sweep read takes the lookup port in every other cycle while it waits, and in any cycle the
+  // tracker leaves the port idle. The tracker's ready does not look at its own valid.
+  reg sweep_turn_q;
+  wire sweep_accept = rcfg_sw_valid && accept_ok && (sweep_turn_q || !trk_pf_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_turn_q <= 1'b0;
+    end else begin
+      sweep_turn_q <= !sweep_turn_q;
+    end
+  end
+
+  assign pf_trk_ready = accept_ok && !(rcfg_sw_valid && sweep_turn_q);
   assign pf_trk_upd_ready = accept_ok;
+  assign pf_sw_ready = sweep_accept;
+
+  wire lookup_accept = (trk_pf_valid && pf_trk_ready) || sweep_accept;
+  wire update_accept = trk_pf_upd_valid && pf_trk_upd_ready;
+  wire [OP_W-1:0] lookup_op_in = sweep_accept ? sweep_in : lookup_in;
+  wire [PF_BANK_W-1:0] lookup_bank = sweep_accept ? rcfg_sw_set[PF_BANK_W-1:0] :
+      trk_pf_lline[PF_BANK_W-1:0];
+  wire [PF_BANK_W-1:0] update_bank = trk_pf_upd_lline[PF_BANK_W-1:0];
 
   genvar b;
   generate
@@ -227,7 +268,7 @@ module vhn_pf #(
           slot_q[wr_ptr_q] <= update_in;
         end
         if (push_lookup) begin
-          slot_q[lookup_slot] <= lookup_in;
+          slot_q[lookup_slot] <= lookup_op_in;
         end
       end
 
@@ -570,14 +611,16 @@ module vhn_pf #(
     end
   end
 
-  assign pf_rsp_valid_p3 = p3_valid_q;
+  wire p3_sweep = p3_op_q == PFOP_SWEEP;
+
+  assign pf_rsp_valid_p3 = p3_valid_q && !p3_sweep;
   assign pf_rsp_tid_p3 = p3_tid_q;
   assign pf_rsp_result_p3 = result;
   assign pf_rsp_way_p3 = p3_hit ? hit_way : (take_free || take_victim) ? victim_way : {PF_WAY_W{1'b0}};
   assign pf_rsp_state_p3 = p3_hit ? hit_fields[PFE_STATE_LSB+:PFE_STATE_W] : PFS_I;
   assign pf_rsp_owner_p3 = p3_hit ? hit_fields[PFE_OWNER_LSB+:PFE_OWNER_W] : {PFE_OWNER_W{1'b0}};
   assign pf_rsp_sharers_p3 = p3_hit ? hit_fields[PFE_SHARERS_LSB+:PFE_SHARERS_W] : {PFE_SHARERS_W{1'b0}};
-  assign pf_rsp_uerr_p3 = p3_valid_q && (|p3_uerr_q);
+  assign pf_rsp_uerr_p3 = p3_valid_q && !p3_sweep && (|p3_uerr_q);
 
   // victim to the back-invalidation engine
   assign pf_ev_valid_p3 = p3_valid_q && take_victim;
@@ -585,9 +628,19 @@ module vhn_pf #(
   assign pf_ev_way_p3 = victim_way;
   assign pf_ev_waiter_p3 = p3_tid_q;
 
+  // sweep result: valid entries in disabled ways
+  assign pf_sw_valid_p3 = p3_valid_q && p3_sweep;
+  assign pf_sw_ways_p3 = way_valid & ~rcfg_way_en;
+
+  generate
+    for (w = 0; w < PF_WAYS; w = w + 1) begin : g_sweep_tag
+      assign pf_sw_tags_p3[w*TAG_W+:TAG_W] = p3_entry_q[w*ENTRY_W+PFE_TAG_LSB+:TAG_W];
+    end
+  endgenerate
+
   // ECC events, with the looked-up line
-  assign pf_ecc_cerr = p3_valid_q && p3_cerr_q;
-  assign pf_ecc_uerr = p3_valid_q && (|p3_uerr_q);
+  assign pf_ecc_cerr  = p3_valid_q && p3_cerr_q;
+  assign pf_ecc_uerr  = p3_valid_q && (|p3_uerr_q);
   assign pf_ecc_lline = p3_lline_q;
 
 endmodule

@@ -1,4 +1,6 @@
-module vhn_reconfig (
+module vhn_reconfig #(
+    parameter integer PF_SETS = 8192
+) (
     clk,
     rst_n,
     reg_cmd_valid,
@@ -29,7 +31,19 @@ module vhn_reconfig (
     link_up,
     rcfg_err_valid,
     rcfg_err_code,
-    rcfg_err_addr
+    rcfg_err_addr,
+    rcfg_sw_valid,
+    rcfg_sw_set,
+    pf_sw_ready,
+    pf_sw_valid_p3,
+    pf_sw_ways_p3,
+    pf_sw_tags_p3,
+    rcfg_sv_valid,
+    rcfg_sv_lline,
+    rcfg_sv_way,
+    bie_sv_ready,
+    bie_sw_busy,
+    trk_sw_busy
 );
 
   // the shared include files define more names than one unit uses
@@ -82,6 +96,20 @@ module vhn_reconfig (
   output wire [3:0] rcfg_err_code;
   output wire [LINE_ADDR_W-1:0] rcfg_err_addr;
 
+  // sweep through the probe filter, and its evictions in flight
+  output wire rcfg_sw_valid;
+  output wire [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  input wire pf_sw_ready;
+  input wire pf_sw_valid_p3;
+  input wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  input wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
+  output wire rcfg_sv_valid;
+  output wire [LOCAL_LINE_W-1:0] rcfg_sv_lline;
+  output wire [PF_WAY_W-1:0] rcfg_sv_way;
+  input wire bie_sv_ready;
+  input wire bie_sw_busy;
+  input wire trk_sw_busy;
+
   localparam [3:0] ST_INIT = 4'd0;
   localparam [3:0] ST_INIT_WAIT = 4'd1;
   localparam [3:0] ST_IDLE = 4'd2;
@@ -91,6 +119,8 @@ module vhn_reconfig (
   localparam [3:0] ST_WARM_FLUSH = 4'd6;
   localparam [3:0] ST_WARM_WAIT = 4'd7;
   localparam [3:0] ST_EPOCH_HOLD = 4'd8;
+  localparam [3:0] ST_WAYS_SNAP = 4'd9;
+  localparam [3:0] ST_WAYS_SWEEP = 4'd10;
 
   // responders see a pulse within two cycles; busy and empty are trusted after that
   localparam [1:0] SETTLE_CYCLES = 2'd2;
@@ -120,6 +150,7 @@ module vhn_reconfig (
   reg [NUM_PORTS-1:0] link_up_q;
 
   wire settled = settle_q == 2'd0;
+  wire sweep_busy;
   wire in_warmup = state_q == ST_WARM_CLEAR || state_q == ST_WARM_SNAP ||
       state_q == ST_WARM_PREP || state_q == ST_WARM_FLUSH || state_q == ST_WARM_WAIT;
 
@@ -169,9 +200,8 @@ module vhn_reconfig (
   wire [PF_WAYS-1:0] arg_ways = reg_cmd_arg[PF_WAYS-1:0];
   wire [SOCKET_W-1:0] arg_socket = reg_cmd_arg[SOCKET_W-1:0];
 
-  // refuse a way disable in directed mode, because the sweep it needs is not built
-  wire ways_refused = mode_q != MODE_BROADCAST &&
-      (arg_ways == {PF_WAYS{1'b0}} || |(way_en_q & ~arg_ways));
+  wire ways_refused = mode_q != MODE_BROADCAST && arg_ways == {PF_WAYS{1'b0}};
+  wire ways_sweep = mode_q == MODE_DIRECTED && |(way_en_q & ~arg_ways);
 
   reg cmd_accept;
 
@@ -260,7 +290,14 @@ module vhn_reconfig (
                 settle_q <= SETTLE_CYCLES;
                 state_q <= ST_WARM_CLEAR;
               end
-              CMD_SET_WAYS:   way_en_q <= arg_ways;
+              CMD_SET_WAYS: begin
+                way_en_q <= arg_ways;
+                if (ways_sweep) begin
+                  snap_q   <= 1'b1;
+                  settle_q <= SETTLE_CYCLES;
+                  state_q  <= ST_WAYS_SNAP;
+                end
+              end
               CMD_ADD_SOCKET: socket_en_q[arg_socket] <= 1'b1;
               default: begin
                 arb_hold_q <= 1'b1;
@@ -340,6 +377,22 @@ module vhn_reconfig (
           end
         end
 
+        // an uncorrectable error drops directed mode and with it the sweep
+        ST_WAYS_SNAP: begin
+          if (mode_q != MODE_DIRECTED) begin
+            state_q <= ST_IDLE;
+          end else if (settled && trk_snap_empty) begin
+            settle_q <= SETTLE_CYCLES;
+            state_q  <= ST_WAYS_SWEEP;
+          end
+        end
+
+        ST_WAYS_SWEEP: begin
+          if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
         default: state_q <= ST_IDLE;
       endcase
 
@@ -348,6 +401,31 @@ module vhn_reconfig (
       end
     end
   end
+
+  // sweep engine
+  wire sweep_start = state_q == ST_WAYS_SNAP && mode_q == MODE_DIRECTED && settled &&
+      trk_snap_empty;
+  wire sweep_stop = mode_q != MODE_DIRECTED;
+
+  vhn_rcfg_sweep #(
+      .PF_SETS(PF_SETS)
+  ) u_sweep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_start(sweep_start),
+      .sweep_stop(sweep_stop),
+      .sweep_busy(sweep_busy),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sv_valid(rcfg_sv_valid),
+      .rcfg_sv_lline(rcfg_sv_lline),
+      .rcfg_sv_way(rcfg_sv_way),
+      .bie_sv_ready(bie_sv_ready)
+  );
 
   // flush answers still owed, across flows
   always @(posedge clk or negedge rst_n) begin

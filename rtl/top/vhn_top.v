@@ -423,6 +423,26 @@ module vhn_top #(
       .amap_rev_sline(amap_rev_sline)
   );
 
+  // way-disable sweep
+  wire rcfg_sw_valid;
+  wire [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  wire pf_sw_ready;
+  wire pf_sw_valid_p3;
+  wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
+  wire rcfg_sv_valid;
+  wire [LOCAL_LINE_W-1:0] rcfg_sv_lline;
+  wire [PF_WAY_W-1:0] rcfg_sv_way;
+  wire bie_sv_ready;
+  wire bie_sw_valid;
+  wire [LOCAL_LINE_W-1:0] bie_sw_lline;
+  wire [LINE_ADDR_W-1:0] bie_sw_sline;
+  wire [PF_WAY_W-1:0] bie_sw_way;
+  wire bie_sw_noprobe;
+  wire trk_sw_ready;
+  wire trk_sw_busy;
+  wire bie_sw_busy;
+
   vhn_tracker #(
       .TRK_N(TRK_N),
       .TRK_WB_N(TRK_WB_N),
@@ -533,7 +553,14 @@ module vhn_top #(
       .trk_snap_empty(trk_snap_empty),
       .trk_err_valid(trk_err_valid),
       .trk_err_code(trk_err_code),
-      .trk_err_addr(trk_err_addr)
+      .trk_err_addr(trk_err_addr),
+      .bie_sw_valid(bie_sw_valid),
+      .bie_sw_lline(bie_sw_lline),
+      .bie_sw_sline(bie_sw_sline),
+      .bie_sw_way(bie_sw_way),
+      .bie_sw_noprobe(bie_sw_noprobe),
+      .trk_sw_ready(trk_sw_ready),
+      .trk_sw_busy(trk_sw_busy)
   );
 
   vhn_pf #(
@@ -579,7 +606,13 @@ module vhn_top #(
       .pf_ev_waiter_p3(pf_ev_waiter_p3),
       .pf_ecc_cerr(pf_ecc_cerr),
       .pf_ecc_uerr(pf_ecc_uerr),
-      .pf_ecc_lline(pf_ecc_lline)
+      .pf_ecc_lline(pf_ecc_lline),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3)
   );
 
   vhn_bie #(
@@ -612,7 +645,18 @@ module vhn_top #(
       .bie_release_tid(bie_release_tid),
       .bie_err_valid(bie_err_valid),
       .bie_err_code(bie_err_code),
-      .bie_err_addr(bie_err_addr)
+      .bie_err_addr(bie_err_addr),
+      .rcfg_sv_valid(rcfg_sv_valid),
+      .rcfg_sv_lline(rcfg_sv_lline),
+      .rcfg_sv_way(rcfg_sv_way),
+      .bie_sv_ready(bie_sv_ready),
+      .bie_sw_valid(bie_sw_valid),
+      .bie_sw_lline(bie_sw_lline),
+      .bie_sw_sline(bie_sw_sline),
+      .bie_sw_way(bie_sw_way),
+      .bie_sw_noprobe(bie_sw_noprobe),
+      .trk_sw_ready(trk_sw_ready),
+      .bie_sw_busy(bie_sw_busy)
   );
 
   vhn_probe #(
@@ -811,7 +855,9 @@ module vhn_top #(
       .dbuf_egr_rdata(dbuf_egr_rdata)
   );
 
-  vhn_reconfig u_reconfig (
+  vhn_reconfig #(
+      .PF_SETS(PF_SETS)
+  ) u_reconfig (
       .clk(clk),
       .rst_n(rst_sync_n),
       .reg_cmd_valid(reg_cmd_valid),
@@ -842,7 +888,19 @@ module vhn_top #(
       .link_up(link_up),
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
-      .rcfg_err_addr(rcfg_err_addr)
+      .rcfg_err_addr(rcfg_err_addr),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sv_valid(rcfg_sv_valid),
+      .rcfg_sv_lline(rcfg_sv_lline),
+      .rcfg_sv_way(rcfg_sv_way),
+      .bie_sv_ready(bie_sv_ready),
+      .bie_sw_busy(bie_sw_busy),
+      .trk_sw_busy(trk_sw_busy)
   );
 
   vhn_ras u_ras (

@@ -2,10 +2,7 @@ module vhn_tracker #(
     parameter integer TRK_N = 128,
     parameter integer TRK_WB_N = 4,
     parameter integer TRK_EV_N = 20,
-    /* verilator lint_off UNUSEDPARAM */
-    // borrowing limit of the way-disable sweep
     parameter integer TRK_SWEEP_N = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -111,7 +108,14 @@ module vhn_tracker #(
     trk_snap_empty,
     trk_err_valid,
     trk_err_code,
-    trk_err_addr
+    trk_err_addr,
+    bie_sw_valid,
+    bie_sw_lline,
+    bie_sw_sline,
+    bie_sw_way,
+    bie_sw_noprobe,
+    trk_sw_ready,
+    trk_sw_busy
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -256,6 +260,15 @@ module vhn_tracker #(
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
 
+  // sweep evictions, each in a borrowed general entry
+  input wire bie_sw_valid;
+  input wire [LOCAL_LINE_W-1:0] bie_sw_lline;
+  input wire [LINE_ADDR_W-1:0] bie_sw_sline;
+  input wire [PF_WAY_W-1:0] bie_sw_way;
+  input wire bie_sw_noprobe;
+  output wire trk_sw_ready;
+  output wire trk_sw_busy;
+
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
   localparam integer EV_LO = GEN_N + TRK_WB_N;
@@ -366,11 +379,13 @@ module vhn_tracker #(
   reg [3*HTAG_W-1:0] rel_tid_q;
   wire [TRK_N-1:0] splice_take;
   wire [TRK_N-1:0] splice_back;
+  wire [TRK_N-1:0] sw_vec;
 
   vhn_trk_alloc #(
       .TRK_N(TRK_N),
       .TRK_WB_N(TRK_WB_N),
-      .TRK_EV_N(TRK_EV_N)
+      .TRK_EV_N(TRK_EV_N),
+      .TRK_SWEEP_N(TRK_SWEEP_N)
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
@@ -419,8 +434,38 @@ module vhn_tracker #(
       .ev_lline(ev_lline),
       .ev_sline(ev_sline),
       .ev_way(ev_way),
-      .ev_noprobe(ev_noprobe)
+      .ev_noprobe(ev_noprobe),
+      .bie_sw_valid(bie_sw_valid),
+      .bie_sw_lline(bie_sw_lline),
+      .bie_sw_sline(bie_sw_sline),
+      .bie_sw_way(bie_sw_way),
+      .bie_sw_noprobe(bie_sw_noprobe),
+      .trk_sw_ready(trk_sw_ready),
+      .sw_vec(sw_vec),
+      .trk_sw_busy(trk_sw_busy)
   );
+
+  // entries acting as evictions: the eviction pool and the general entries a sweep has borrowed
+  wire [TRK_N-1:0] ent_ev = {{TRK_EV_N{1'b1}}, {EV_LO{1'b0}}} | sw_vec;
+
+  // Sweep evictions get every other lookup and update slot while one of them waits, so that a full
+  // filter under load cannot hold the sweep back.
+  reg sweep_turn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_turn_q <= 1'b0;
+    end else begin
+      sweep_turn_q <= !sweep_turn_q;
+    end
+  end
+
+  wire [TRK_N-1:0] pf_sweep_req = ent_pf_ready & sw_vec;
+  wire [TRK_N-1:0] upd_sweep_req = ent_pf_update & sw_vec;
+  wire [TRK_N-1:0] pf_req = (sweep_turn_q && (pf_sweep_req != {TRK_N{1'b0}})) ? pf_sweep_req :
+      ent_pf_ready;
+  wire [TRK_N-1:0] upd_req = (sweep_turn_q && (upd_sweep_req != {TRK_N{1'b0}})) ? upd_sweep_req :
+      ent_pf_update;
 
   // eviction entries open no data slot: they take no memory data
   assign trk_alloc_valid = req_valid;
@@ -477,7 +522,7 @@ module vhn_tracker #(
   ) u_pf_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ent_pf_ready),
+      .req(pf_req),
       .take(pf_trk_ready),
       .valid(pf_valid),
       .grant(pf_grant),
@@ -490,7 +535,7 @@ module vhn_tracker #(
   ) u_upd_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ent_pf_update),
+      .req(upd_req),
       .take(pf_trk_upd_ready),
       .valid(upd_valid),
       .grant(upd_grant),
@@ -593,8 +638,7 @@ module vhn_tracker #(
   wire [PFE_SHARERS_W-1:0] q_upd_sharers;
 
   vhn_trk_result #(
-      .TRK_N(TRK_N),
-      .TRK_EV_N(TRK_EV_N)
+      .TRK_N(TRK_N)
   ) u_result (
       .clk(clk),
       .rst_n(rst_n),
@@ -644,7 +688,8 @@ module vhn_tracker #(
       .q_grant(q_grant),
       .q_upd_state(q_upd_state),
       .q_upd_owner(q_upd_owner),
-      .q_upd_sharers(q_upd_sharers)
+      .q_upd_sharers(q_upd_sharers),
+      .ent_ev(ent_ev)
   );
 
   // socket responses
@@ -838,7 +883,8 @@ module vhn_tracker #(
   genvar g;
   generate
     for (g = 0; g < TRK_N; g = g + 1) begin : g_ent
-      localparam integer IS_EV = (g >= EV_LO) ? 1 : 0;
+      // 1: eviction pool, 2: a general entry that a sweep may borrow
+      localparam integer IS_EV = (g >= EV_LO) ? 1 : (g >= GEN_N - TRK_SWEEP_N && g < GEN_N) ? 2 : 0;
 
       vhn_trk_entry #(
           .IS_EV(IS_EV)
@@ -848,8 +894,8 @@ module vhn_tracker #(
           .rcfg_mode(rcfg_mode),
           .rcfg_socket_en(rcfg_socket_en),
           .alloc(req_vec[g] || ev_vec[g]),
-          .alloc_head((IS_EV != 0) ? ev_head : req_head),
-          .alloc_prev((IS_EV != 0) ? ev_prev : req_prev),
+          .alloc_head(ev_vec[g] ? ev_head : req_head),
+          .alloc_prev(ev_vec[g] ? ev_prev : req_prev),
           .alloc_port(req_port),
           .alloc_socket(req_socket),
           .alloc_flit(req_flit),
@@ -958,7 +1004,8 @@ module vhn_tracker #(
           .prev(ent_prev[g*HTAG_W+:HTAG_W]),
           .handoff(ent_handoff[g]),
           .upd_owed(ent_upd_owed[g]),
-          .done(ent_done[g])
+          .done(ent_done[g]),
+          .alloc_ev(ev_vec[g])
       );
     end
   endgenerate
@@ -1044,7 +1091,7 @@ module vhn_tracker #(
   assign trk_mrd_lline = mrd_lline;
 
   // only a cache read that misses reserves a way
-  wire pf_ev = (pf_id >= EV_LO[HTAG_W-1:0]);
+  wire pf_ev = (pf_grant & ent_ev) != {TRK_N{1'b0}};
   wire pf_alloc_op = !pf_ev && ((pf_opc == REQ_RD_SHARED) || (pf_opc == REQ_RD_EXCL) ||
       (pf_opc == REQ_UPGRADE));
   assign trk_pf_valid = pf_valid;
@@ -1065,7 +1112,7 @@ module vhn_tracker #(
   assign trk_pf_upd_sharers = upd_sharers;
 
   // probes
-  wire prb_ev = (prb_id >= EV_LO[HTAG_W-1:0]);
+  wire prb_ev = (prb_grant & ent_ev) != {TRK_N{1'b0}};
   assign trk_prb_valid = prb_valid;
   assign trk_prb_tid = prb_id;
   assign trk_prb_opc = prb_ev ? PRB_INV : ((prb_opc == REQ_RD_SHARED) ? PRB_DOWNGRADE :

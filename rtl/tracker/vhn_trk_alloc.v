@@ -1,7 +1,8 @@
 module vhn_trk_alloc #(
     parameter integer TRK_N = 128,
     parameter integer TRK_WB_N = 4,
-    parameter integer TRK_EV_N = 20
+    parameter integer TRK_EV_N = 20,
+    parameter integer TRK_SWEEP_N = 32
 ) (
     clk,
     rst_n,
@@ -50,7 +51,15 @@ module vhn_trk_alloc #(
     ev_lline,
     ev_sline,
     ev_way,
-    ev_noprobe
+    ev_noprobe,
+    bie_sw_valid,
+    bie_sw_lline,
+    bie_sw_sline,
+    bie_sw_way,
+    bie_sw_noprobe,
+    trk_sw_ready,
+    sw_vec,
+    trk_sw_busy
 );
 
   // each module uses only part of the shared definitions
@@ -64,6 +73,8 @@ module vhn_trk_alloc #(
   localparam integer WB_LO = GEN_N;
   localparam integer EV_LO = GEN_N + TRK_WB_N;
   localparam integer ROOM_W = $clog2(TRK_N + 1);
+  localparam integer SW_LO = GEN_N - TRK_SWEEP_N;
+  localparam integer BORROW_W = $clog2(TRK_SWEEP_N + 1);
 
   input wire clk;
   input wire rst_n;
@@ -131,6 +142,16 @@ module vhn_trk_alloc #(
   output reg [PF_WAY_W-1:0] ev_way;
   output reg ev_noprobe;
 
+  // sweep evictions in borrowed general entries
+  input wire bie_sw_valid;
+  input wire [LOCAL_LINE_W-1:0] bie_sw_lline;
+  input wire [LINE_ADDR_W-1:0] bie_sw_sline;
+  input wire [PF_WAY_W-1:0] bie_sw_way;
+  input wire bie_sw_noprobe;
+  output wire trk_sw_ready;
+  output wire [TRK_N-1:0] sw_vec;
+  output wire trk_sw_busy;
+
   function automatic [HTAG_W-1:0] encode;
     input [TRK_N-1:0] vec;
     integer k;
@@ -140,6 +161,19 @@ module vhn_trk_alloc #(
         if (vec[k]) begin
           encode = encode | k[HTAG_W-1:0];
         end
+      end
+    end
+  endfunction
+
+  function automatic [TRK_SWEEP_N-1:0] decode_sweep;
+    input valid;
+    input [HTAG_W-1:0] tid;
+    integer k;
+    reg [HTAG_W-1:0] t;
+    begin
+      for (k = 0; k < TRK_SWEEP_N; k = k + 1) begin
+        t = SW_LO[HTAG_W-1:0] + k[HTAG_W-1:0];
+        decode_sweep[k] = valid && (tid == t);
       end
     end
   endfunction
@@ -154,6 +188,7 @@ module vhn_trk_alloc #(
   endfunction
 
   // pool room, counted from the pick so that an allocation never finds its pool empty
+  wire sw_take;
   reg [ROOM_W-1:0] gen_room_q;
   reg [ROOM_W-1:0] wb_room_q;
   reg s2_wb_pool_q;
@@ -178,8 +213,9 @@ module vhn_trk_alloc #(
       s2_wb_pool_q <= 1'b0;
       s3_wb_pool_q <= 1'b0;
     end else begin
-      gen_room_q <= gen_room_q - {{(ROOM_W - 1) {1'b0}}, pick_gen_pool} +
-          {{(ROOM_W - 1) {1'b0}}, rel_gen0} + {{(ROOM_W - 1) {1'b0}}, rel_gen1};
+      gen_room_q <= gen_room_q - {{(ROOM_W - 1) {1'b0}}, pick_gen_pool} -
+          {{(ROOM_W - 1) {1'b0}}, sw_take} + {{(ROOM_W - 1) {1'b0}}, rel_gen0} +
+          {{(ROOM_W - 1) {1'b0}}, rel_gen1};
       wb_room_q <= wb_room_q - {{(ROOM_W - 1) {1'b0}}, pick_wb_pool} +
           {{(ROOM_W - 1) {1'b0}}, rel_wb0} + {{(ROOM_W - 1) {1'b0}}, rel_wb1};
       s2_wb_pool_q <= pick_wb_pool;
@@ -223,10 +259,28 @@ module vhn_trk_alloc #(
   reg [TRK_EV_N-1:0] ev_alloc_q;
   reg ev_valid;
 
-  assign req_vec = s4_valid_q ? {{TRK_EV_N{1'b0}}, wb_taken, gen_taken} : {TRK_N{1'b0}};
-  assign ev_vec  = ev_valid ? {ev_alloc_q, {(GEN_N + TRK_WB_N) {1'b0}}} : {TRK_N{1'b0}};
+  // A sweep eviction borrows a free general entry of the top TRK_SWEEP_N while the pool keeps room
+  // for the picks in flight and one more, because this cycle's pick is not yet counted. It shares
+  // the allocation fields with the eviction pool, which goes first.
+  reg [TRK_SWEEP_N-1:0] sw_free_q;
+  reg sw_any_q;
+  reg [TRK_SWEEP_N-1:0] sw_alloc_q;
+  reg [TRK_SWEEP_N-1:0] borrowed_q;
+  reg [BORROW_W-1:0] borrowed_count_q;
 
-  wire [GEN_N-1:0] gen_cand = ~ent_valid[0+:GEN_N] & ~gen_taken;
+  wire sw_room = gen_room_q > ({{(ROOM_W - 1) {1'b0}}, pick_gen_pool} + 1'b1);
+  wire sw_limit = borrowed_count_q < TRK_SWEEP_N[BORROW_W-1:0];
+  assign trk_sw_ready = sw_any_q && sw_room && sw_limit && !ev_take;
+  assign sw_take = bie_sw_valid && trk_sw_ready;
+  wire [TRK_SWEEP_N-1:0] sw_taken = sw_take ? sw_free_q : {TRK_SWEEP_N{1'b0}};
+  wire [GEN_N-1:0] sw_taken_gen = {sw_taken, {SW_LO{1'b0}}};
+  wire [GEN_N-1:0] sw_alloc_gen = ev_valid ? {sw_alloc_q, {SW_LO{1'b0}}} : {GEN_N{1'b0}};
+
+  assign req_vec = s4_valid_q ? {{TRK_EV_N{1'b0}}, wb_taken, gen_taken} : {TRK_N{1'b0}};
+  assign ev_vec  = ev_valid ? {ev_alloc_q, {TRK_WB_N{1'b0}}, sw_alloc_q, {SW_LO{1'b0}}} :
+      {TRK_N{1'b0}};
+
+  wire [GEN_N-1:0] gen_cand = ~ent_valid[0+:GEN_N] & ~gen_taken & ~sw_taken_gen & ~sw_alloc_gen;
   wire [TRK_WB_N-1:0] wb_cand = ~ent_valid[WB_LO+:TRK_WB_N] & ~wb_taken;
   wire [TRK_EV_N-1:0] ev_cand = ~ent_valid[EV_LO+:TRK_EV_N] & ~ev_taken &
       (ev_valid ? ~ev_alloc_q : {TRK_EV_N{1'b1}});
@@ -234,6 +288,34 @@ module vhn_trk_alloc #(
   wire [TRK_WB_N-1:0] wb_first = wb_cand & (~wb_cand + 1'b1);
   wire [TRK_EV_N-1:0] ev_first = ev_cand & (~ev_cand + 1'b1);
   wire [TRK_EV_N-1:0] ev_rest = ev_cand & ~ev_first;
+  wire [TRK_SWEEP_N-1:0] sw_cand = gen_cand[SW_LO+:TRK_SWEEP_N] & ~gen_first[SW_LO+:TRK_SWEEP_N];
+  wire [TRK_SWEEP_N-1:0] sw_first = sw_cand & (~sw_cand + 1'b1);
+
+  // borrowed entries, returned when they retire
+  wire [TRK_SWEEP_N-1:0] sw_back0 = decode_sweep(rel_valid[0], rel_tid[0+:HTAG_W]);
+  wire [TRK_SWEEP_N-1:0] sw_back1 = decode_sweep(rel_valid[1], rel_tid[HTAG_W+:HTAG_W]);
+  wire back0 = |(sw_back0 & borrowed_q);
+  wire back1 = |(sw_back1 & borrowed_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_free_q <= {TRK_SWEEP_N{1'b0}};
+      sw_any_q <= 1'b0;
+      sw_alloc_q <= {TRK_SWEEP_N{1'b0}};
+      borrowed_q <= {TRK_SWEEP_N{1'b0}};
+      borrowed_count_q <= {BORROW_W{1'b0}};
+    end else begin
+      sw_free_q <= sw_first;
+      sw_any_q <= (sw_cand != {TRK_SWEEP_N{1'b0}});
+      sw_alloc_q <= sw_taken;
+      borrowed_q <= (borrowed_q & ~(sw_back0 | sw_back1)) | sw_taken;
+      borrowed_count_q <= borrowed_count_q + {{(BORROW_W - 1) {1'b0}}, sw_take} -
+          {{(BORROW_W - 1) {1'b0}}, back0} - {{(BORROW_W - 1) {1'b0}}, back1};
+    end
+  end
+
+  assign sw_vec = {{(TRK_N - GEN_N) {1'b0}}, borrowed_q, {SW_LO{1'b0}}};
+  assign trk_sw_busy = borrowed_count_q != {BORROW_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,8 +351,10 @@ module vhn_trk_alloc #(
   );
   wire s4_line_s3 = s4_valid_q && s4_linked_q && (req_lline == amap_req_lline_s3);
   wire ev_line_s3 = ev_valid && (ev_lline == amap_req_lline_s3);
-  wire s4_line_ev = s4_valid_q && s4_linked_q && (req_lline == bie_ev_lline);
-  wire ev_line_ev = ev_valid && (ev_lline == bie_ev_lline);
+  wire [LOCAL_LINE_W-1:0] ev_in_lline = ev_take ? bie_ev_lline : bie_sw_lline;
+  wire ev_in_take = ev_take || sw_take;
+  wire s4_line_ev = s4_valid_q && s4_linked_q && (req_lline == ev_in_lline);
+  wire ev_line_ev = ev_valid && (ev_lline == ev_in_lline);
 
   reg [TRK_N-1:0] req_match_d;
   reg [TRK_N-1:0] ev_match_d;
@@ -280,7 +364,7 @@ module vhn_trk_alloc #(
       req_match_d[i] = ent_valid[i] && ent_linked[i] &&
           (ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W] == amap_req_lline_s3);
       ev_match_d[i] = ent_valid[i] && ent_linked[i] &&
-          (ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W] == bie_ev_lline);
+          (ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W] == ev_in_lline);
     end
     if (s4_line_s3) begin
       req_match_d = req_match_d | req_vec;
@@ -345,8 +429,9 @@ module vhn_trk_alloc #(
       s4_linked_q <= s3_linked;
       s4_disabled_q <= !rcfg_socket_en[reg_port_socket[amap_req_port_s3*SOCKET_W+:SOCKET_W]];
       s4_dec_q <= amap_req_dec_s3;
-      ev_valid <= ev_take;
-      same_line_q <= amap_req_valid_s3 && s3_linked && ev_take && (amap_req_lline_s3 == bie_ev_lline);
+      ev_valid <= ev_in_take;
+      same_line_q <= amap_req_valid_s3 && s3_linked && ev_in_take &&
+          (amap_req_lline_s3 == ev_in_lline);
       ev_alloc_q <= ev_taken;
     end
   end
@@ -363,6 +448,13 @@ module vhn_trk_alloc #(
       ev_sline <= bie_ev_sline;
       ev_way <= bie_ev_way;
       ev_noprobe <= bie_ev_noprobe;
+    end else if (sw_take) begin
+      ev_lline <= bie_sw_lline;
+      ev_sline <= bie_sw_sline;
+      ev_way <= bie_sw_way;
+      ev_noprobe <= bie_sw_noprobe;
+    end
+    if (ev_in_take) begin
       ev_match_q <= ev_match_d;
     end
   end

@@ -116,7 +116,8 @@ module vhn_trk_entry #(
     prev,
     handoff,
     upd_owed,
-    done
+    done,
+    alloc_ev
 );
 
   // each module uses only part of the shared definitions
@@ -257,6 +258,9 @@ module vhn_trk_entry #(
   output wire upd_owed;
   output wire done;
 
+  // a general entry that a sweep borrows is allocated as an eviction
+  input wire alloc_ev;
+
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_CHAIN = 5'd1;
   localparam [4:0] S_ISSUE = 5'd2;
@@ -284,10 +288,22 @@ module vhn_trk_entry #(
   localparam [2:0] STEP_EVW = 3'd3;
   localparam [2:0] STEP_UPD = 3'd4;
 
-  localparam EV = (IS_EV != 0);
+  // an entry of IS_EV 2 is an eviction only while a sweep has borrowed it
+  reg ev_mode_q;
+  wire alloc_as_ev = (IS_EV == 1) || ((IS_EV == 2) && alloc_ev);
+  wire ev = (IS_EV == 1) || ((IS_EV == 2) && ev_mode_q);
 
   reg [4:0] st_q;
   reg [4:0] st_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_mode_q <= 1'b0;
+    end else if (alloc && (st_q == S_IDLE)) begin
+      ev_mode_q <= alloc_as_ev;
+    end
+  end
+
   reg err_q;
   reg full_q;
   reg pfon_q;
@@ -337,7 +353,7 @@ module vhn_trk_entry #(
     input full_line;
     begin
       classes = 9'd0;
-      if (!EV) begin
+      if (!ev) begin
         classes[0] = (code == REQ_RD_SHARED);
         classes[1] = (code == REQ_RD_EXCL);
         classes[2] = (code == REQ_UPGRADE);
@@ -365,7 +381,7 @@ module vhn_trk_entry #(
   wire op_merge = cls[7];
   wire op_atomic = cls[8];
   wire op_coherent = op_rd_shared || op_rd_excl || op_upgrade;
-  wire op_posted = (opc == REQ_NC_WRITE) && posted && !EV;
+  wire op_posted = (opc == REQ_NC_WRITE) && posted && !ev;
 
   // an upgrade reads memory only when its copy cannot be confirmed
   function automatic read_at_start;
@@ -373,14 +389,14 @@ module vhn_trk_entry #(
     input full_line;
     input [1:0] mode;
     begin
-      read_at_start = !EV && ((code == REQ_RD_SHARED) || (code == REQ_RD_EXCL) ||
+      read_at_start = ((code == REQ_RD_SHARED) || (code == REQ_RD_EXCL) ||
           (code == REQ_NC_READ) || (code == REQ_ATOMIC) || ((code == REQ_NC_WRITE) && !full_line) ||
           ((code == REQ_UPGRADE) && (mode != MODE_DIRECTED)));
     end
   endfunction
 
-  wire rsp_due = !EV && !op_posted;
-  wire ack_due = !EV && (op_coherent || op_nc_read || op_atomic);
+  wire rsp_due = !ev && !op_posted;
+  wire ack_due = !ev && (op_coherent || op_nc_read || op_atomic);
   wire data_rsp = err_q ? (op_coherent || op_nc_read || op_atomic) :
       (op_rd_shared || op_rd_excl || op_nc_read || op_atomic || (op_upgrade && upg_data));
 
@@ -429,10 +445,10 @@ module vhn_trk_entry #(
   wire [NUM_SOCKETS-1:0] req_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << socket;
   wire [NUM_SOCKETS-1:0] bcast_targets = (op_writeback || op_evict_clean) ? {NUM_SOCKETS{1'b0}} :
       (rcfg_socket_en & ~(op_coherent ? req_oh : {NUM_SOCKETS{1'b0}}));
-  wire lookup_ok = EV || (rcfg_mode != MODE_BROADCAST) || pf_held;
+  wire lookup_ok = ev || (rcfg_mode != MODE_BROADCAST) || pf_held;
 
   // an eviction whose system address is unknown writes its way invalid without probes
-  wire [NUM_SOCKETS-1:0] look_targets = (EV && noprobe_q) ? {NUM_SOCKETS{1'b0}} : r_targets;
+  wire [NUM_SOCKETS-1:0] look_targets = (ev && noprobe_q) ? {NUM_SOCKETS{1'b0}} : r_targets;
 
   always @(*) begin
     st_d = st_q;
@@ -454,7 +470,7 @@ module vhn_trk_entry #(
     wr_seen_d = wr_seen_q;
     upg_data_d = upg_data;
     grant_d = grant_q;
-    gone_d = gone_q || (EV && ev_gone && (st_q == S_CHAIN));
+    gone_d = gone_q || (ev && ev_gone && (st_q == S_CHAIN));
     take_r = 1'b0;
 
     case (st_q)
@@ -477,7 +493,7 @@ module vhn_trk_entry #(
           upg_data_d = 1'b0;
           mrd_req_d = 1'b0;
           gone_d = 1'b0;
-          if (EV) begin
+          if (alloc_as_ev) begin
             err_d = 1'b0;
             linked_d = 1'b1;
             st_d = alloc_head ? S_ISSUE : S_CHAIN;
@@ -491,7 +507,7 @@ module vhn_trk_entry #(
             end else if (alloc_head) begin
               st_d = S_ISSUE;
               mrd_req_d = read_at_start(alloc_opc, alloc_flit[REQ_FULL_BIT], rcfg_mode);
-              upg_data_d = !EV && (alloc_opc == REQ_UPGRADE) && (rcfg_mode != MODE_DIRECTED);
+              upg_data_d = !alloc_as_ev && (alloc_opc == REQ_UPGRADE) && (rcfg_mode != MODE_DIRECTED);
             end else begin
               st_d = S_CHAIN;
             end
@@ -505,7 +521,7 @@ module vhn_trk_entry #(
           st_d = S_DONE;
         end else if (pred_gone) begin
           st_d = S_ISSUE;
-          mrd_req_d = read_at_start(opc, full_q, rcfg_mode);
+          mrd_req_d = !ev && read_at_start(opc, full_q, rcfg_mode);
           upg_data_d = op_upgrade && (rcfg_mode != MODE_DIRECTED);
         end
       end
@@ -543,7 +559,7 @@ module vhn_trk_entry #(
             end
             grant_d   = r_grant;
             mwr_due_d = r_mwr_due;
-            if (EV && r_ev_miss) begin
+            if (ev && r_ev_miss) begin
               st_d = (mrd_req_d || mrd_busy_d) ? S_FIN : S_DONE;
             end else begin
               take_r = 1'b1;
@@ -806,7 +822,7 @@ module vhn_trk_entry #(
       handoff_q <= (handoff_q && !handoff_take) ||
           (linked && (st_d == S_FIN) && (st_q != S_FIN) && (st_q != S_IDLE));
       if (alloc && (st_q == S_IDLE)) begin
-        noprobe_q <= EV && alloc_noprobe;
+        noprobe_q <= alloc_as_ev && alloc_noprobe;
       end
     end
   end
@@ -819,7 +835,7 @@ module vhn_trk_entry #(
 
     if (alloc && (st_q == S_IDLE)) begin
       prev_q <= alloc_prev;
-      if (EV) begin
+      if (alloc_as_ev) begin
         way <= ev_way;
         lline <= ev_lline;
         addr <= {ev_sline, {LINE_OFF_W{1'b0}}};
@@ -862,7 +878,7 @@ module vhn_trk_entry #(
       lst_state <= r_lst_state;
       lst_owner <= r_lst_owner;
       targets <= look_targets;
-      upd_state <= EV ? PFS_I : r_upd_state;
+      upd_state <= ev ? PFS_I : r_upd_state;
       upd_owner <= r_upd_owner;
       upd_sharers <= r_upd_sharers;
     end
@@ -889,7 +905,7 @@ module vhn_trk_entry #(
   assign pull_open = (st_q == S_PULLW) && !wr_seen_q;
   assign cancel_ok = op_writeback;
   assign chained = (st_q == S_CHAIN);
-  assign splice = EV && (st_q == S_CHAIN) && gone_q && !pred_gone && !prev_spliced;
+  assign splice = ev && (st_q == S_CHAIN) && gone_q && !pred_gone && !prev_spliced;
   assign prev = prev_q;
   assign handoff = handoff_q;
   assign upd_owed = pfon_q && has_way_q && (st_q != S_IDLE) && (st_q != S_FIN) && (st_q != S_DONE);

@@ -1,6 +1,5 @@
 module vhn_trk_result #(
-    parameter integer TRK_N = 128,
-    parameter integer TRK_EV_N = 20
+    parameter integer TRK_N = 128
 ) (
     clk,
     rst_n,
@@ -50,7 +49,8 @@ module vhn_trk_result #(
     q_grant,
     q_upd_state,
     q_upd_owner,
-    q_upd_sharers
+    q_upd_sharers,
+    ent_ev
 );
 
   // each module uses only part of the shared definitions
@@ -59,7 +59,6 @@ module vhn_trk_result #(
   `include "vhn_pf.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer EV_LO = TRK_N - TRK_EV_N;
 
   input wire clk;
   input wire rst_n;
@@ -117,6 +116,7 @@ module vhn_trk_result #(
   output wire [1:0] q_upd_state;
   output wire [PFE_OWNER_W-1:0] q_upd_owner;
   output wire [PFE_SHARERS_W-1:0] q_upd_sharers;
+  input wire [TRK_N-1:0] ent_ev;
 
   reg r_valid_q;
   reg [HTAG_W-1:0] r_tid_q;
@@ -208,8 +208,9 @@ module vhn_trk_result #(
   assign r_vec = r_sel;
   assign q_vec = q_sel;
 
-  wire r_is_ev = (r_tid_q >= EV_LO[HTAG_W-1:0]);
-  wire q_is_ev = (q_tid_q >= EV_LO[HTAG_W-1:0]);
+  // evictions, in the eviction pool or in general entries borrowed by a sweep
+  wire r_is_ev = (r_sel & ent_ev) != {TRK_N{1'b0}};
+  wire q_is_ev = (q_sel & ent_ev) != {TRK_N{1'b0}};
 
   // lookup result
   wire r_hit = (r_result_q == PFR_HIT);

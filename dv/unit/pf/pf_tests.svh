@@ -651,6 +651,57 @@ task automatic test_dual();
            pairs_other_bank);
 endtask
 
+// sweep reads of every set beside a stream of lookups: each reports the valid entries of the
+// disabled ways, and takes the lookup port within two cycles
+task automatic test_sweep();
+  int w;
+  int tid;
+  logic [1:0] st;
+  logic [PFE_OWNER_W-1:0] ow;
+  logic [PFE_SHARERS_W-1:0] sh;
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+  for (int r = 0; r < rounds; r++) begin
+    // a random filling of every set, some ways left invalid
+    for (int s = 0; s < PF_SETS; s++) begin
+      for (int i = 0; i < PF_WAYS; i++) begin
+        tid = (s * PF_WAYS + i) % (TRK_N - EV_TIDS);
+        random_entry(st, ow, sh);
+        if ($urandom_range(99) < 70) install(tid, make_line(s, 1000 * r + i), st, ow, sh, w);
+      end
+    end
+    drain();
+    rcfg_way_en <= 16'(~$urandom_range(16'hffff)) | 16'h0001;
+    @(posedge clk);
+
+    // lookups of every set in turn keep the port busy while the sweep runs
+    for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
+    sw_wait_max = 0;
+    for (int i = 0; i < 4 * PF_SETS; i++) send(PFOP_LOOKUP, i % (TRK_N - EV_TIDS), make_line(i % PF_SETS, 7));
+    drain();
+    if (sw_wait_max > 2) tb_error($sformatf("sweep read waited %0d cycles for the lookup port", sw_wait_max));
+
+    // the swept entries leave through updates, as their evictions would write them
+    for (int s = 0; s < PF_SETS; s++) begin
+      for (int i = 0; i < PF_WAYS; i++) begin
+        if (!rcfg_way_en[i] && (model[s][i].state != PFS_I)) begin
+          update(0, make_line(s, longint'(model[s][i].tag)), i, PFS_I, '0, '0);
+        end
+      end
+    end
+    for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
+    drain();
+    rcfg_way_en <= '1;
+    @(posedge clk);
+    clear_filter();
+  end
+  if (sw_results != 2 * rounds * PF_SETS) tb_error($sformatf("%0d sweep results, expected %0d", sw_results,
+                                                            2 * rounds * PF_SETS));
+  if (sw_victims == 0) tb_error("no sweep found an entry");
+  $display("sweep: %0d set reads, %0d entries found, longest wait for the port %0d cycles", sw_results,
+           sw_victims, sw_wait_max);
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -662,6 +713,7 @@ task automatic run_test();
     "random": test_random();
     "reset": test_reset();
     "dual": test_dual();
+    "sweep": test_sweep();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -85,6 +85,12 @@ module tb_pf #(
   wire pf_ecc_cerr;
   wire pf_ecc_uerr;
   wire [LOCAL_LINE_W-1:0] pf_ecc_lline;
+  logic rcfg_sw_valid = 1'b0;
+  logic [SET_W-1:0] rcfg_sw_set = '0;
+  wire pf_sw_ready;
+  wire pf_sw_valid_p3;
+  wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  wire [PF_WAYS*TAG_W-1:0] pf_sw_tags_p3;
 
   // the presented op goes to the lookup port or, for an update, to the update port
   wire op_is_update = (trk_pf_op == PFOP_UPDATE);
@@ -152,7 +158,13 @@ module tb_pf #(
       .pf_ev_waiter_p3(pf_ev_waiter_p3),
       .pf_ecc_cerr(pf_ecc_cerr),
       .pf_ecc_uerr(pf_ecc_uerr),
-      .pf_ecc_lline(pf_ecc_lline)
+      .pf_ecc_lline(pf_ecc_lline),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3)
   );
 
   // test control
@@ -308,6 +320,39 @@ module tb_pf #(
   int clear_state = 0;
   int clear_len = 0;
 
+  // sweep reads: sets to send, sets in flight, and the longest wait for the lookup port
+  int sw_send_q[$];
+  int sw_flight_q[$];
+  int sw_wait = 0;
+  int sw_wait_max = 0;
+  longint sw_results = 0;
+  longint sw_victims = 0;
+
+  task automatic check_sweep();
+    int set;
+    logic [PF_WAYS-1:0] exp_ways;
+    if (sw_flight_q.size() == 0) begin
+      tb_error("sweep result with no sweep read in flight");
+      return;
+    end
+    set = sw_flight_q.pop_front();
+    exp_ways = '0;
+    for (int w = 0; w < PF_WAYS; w++) begin
+      exp_ways[w] = !rcfg_way_en[w] && !hard_err[set][w] && (model[set][w].state != PFS_I);
+    end
+    if (pf_sw_ways_p3 != exp_ways) begin
+      tb_error($sformatf("sweep of set %0d: ways %h, expected %h", set, pf_sw_ways_p3, exp_ways));
+    end
+    for (int w = 0; w < PF_WAYS; w++) begin
+      if (exp_ways[w] && (pf_sw_tags_p3[w*TAG_W+:TAG_W] != model[set][w].tag)) begin
+        tb_error($sformatf("sweep of set %0d way %0d: tag %h, expected %h", set, w,
+                           pf_sw_tags_p3[w*TAG_W+:TAG_W], model[set][w].tag));
+      end
+    end
+    sw_results++;
+    sw_victims += $countones(exp_ways);
+  endtask
+
   function automatic string fmt_rsp(rsp_t r);
     return $sformatf("result %0d way %0d state %0d owner %0d sharers %02h uerr %0d", r.result, r.way,
                      r.state, r.owner, r.sharers, r.uerr);
@@ -450,6 +495,17 @@ module tb_pf #(
           pf_ecc_cerr || pf_ecc_uerr)
         tb_error("unit active in reset");
     end else begin
+      if (pf_sw_valid_p3) check_sweep();
+      if (pf_sw_valid_p3 && pf_rsp_valid_p3) tb_error("sweep result and lookup result in one cycle");
+      if (pf_sw_ready && lookup_valid && pf_trk_ready) tb_error("sweep read and lookup taken in one cycle");
+      if (pf_sw_ready && !rcfg_sw_valid) tb_error("sweep ready without a sweep read");
+      if (rcfg_sw_valid && pf_sw_ready) begin
+        sw_flight_q.push_back(int'(rcfg_sw_set));
+        sw_wait = 0;
+      end else if (rcfg_sw_valid) begin
+        sw_wait++;
+        if (sw_wait > sw_wait_max) sw_wait_max = sw_wait;
+      end
       if (pf_rsp_valid_p3) check_result(cycle);
       else if (pf_ev_valid_p3 || pf_ecc_cerr || pf_ecc_uerr) tb_error("victim or ECC report without a result");
       if (pf_upd_done_valid) check_done();
@@ -529,6 +585,18 @@ module tb_pf #(
       end
     end
     if (ev_ok_pct >= 0) bie_ev_ok <= (ev_free > 0) && ($urandom_range(99) < ev_ok_pct);
+
+    if (!rst_n) begin
+      rcfg_sw_valid <= 1'b0;
+    end else if (!(rcfg_sw_valid && !pf_sw_ready)) begin
+      if (rcfg_sw_valid) void'(sw_send_q.pop_front());
+      if (sw_send_q.size() > 0) begin
+        rcfg_sw_valid <= 1'b1;
+        rcfg_sw_set <= sw_send_q[0][SET_W-1:0];
+      end else begin
+        rcfg_sw_valid <= 1'b0;
+      end
+    end
   end
 
   // stimulus
@@ -577,7 +645,7 @@ module tb_pf #(
 
   function automatic int in_flight();
     int n;
-    n = send_q.size() + upd_send_q.size();
+    n = send_q.size() + upd_send_q.size() + sw_send_q.size() + sw_flight_q.size();
     for (int b = 0; b < PF_BANKS; b++) n += bank_q[b].size();
     return n;
   endfunction
@@ -626,6 +694,8 @@ module tb_pf #(
     repeat (3) @(posedge clk);
     send_q.delete();
     upd_send_q.delete();
+    sw_send_q.delete();
+    sw_flight_q.delete();
     for (int b = 0; b < PF_BANKS; b++) bank_q[b].delete();
     for (int t = 0; t < TRK_N; t++) pend_valid[t] = 1'b0;
     for (int s = 0; s < PF_SETS; s++) last_set_rsp[s] = -1;
