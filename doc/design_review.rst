@@ -6,8 +6,9 @@ it: operations meeting on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
-protocol rules had been added, and rows R20 and R21 on the two-port probe
-filter and the early release of evictions.
+protocol rules had been added, rows R20 and R21 on the two-port probe
+filter and the early release of evictions, and row R22 on the design of the
+way-disable sweep.
 
 .. list-table::
    :header-rows: 1
@@ -91,7 +92,9 @@ filter and the early release of evictions.
      - high
      - The sweep borrows up to 32 general entries as they free. Normal
        evictions keep the 20 eviction entries.
-     - not yet covered: the way-disable sweep is not built (``way_disable`` is a known issue)
+     - ``way_disable_full`` (filter full under read load, 8 ways disabled),
+       tracker checker assertions ``a_sweep_limit`` and ``a_ev_pool_count``.
+       The shipped-size figure against 300,000 cycles is not yet measured.
    * - R10
      - The home is reset in mid-traffic while sockets hold lines, leaves reset
        in directed mode with a cleared filter, and grants a stale line
@@ -205,9 +208,18 @@ filter and the early release of evictions.
        so the sweep of 8 ways needs at least 263,000 cycles, too close to
        300,000.
      - medium
-     - None yet, because the sweep is not built. Its design must give it a
-       fixed share of both filter ports (at one slot in two, about 147,000
-       cycles) or add a second lookup lane, and the budget rows must be
-       recomputed.
-     - not yet covered: the sweep is not built (``way_disable`` is a known
-       issue)
+     - Sweep evictions get every other slot of the lookup and update
+       schedulers while one of them waits, and sweep reads every other slot
+       of the lookup port. The budget rows are recomputed from this share.
+     - ``pf_sweep`` (sweep reads wait at most two cycles beside a lookup in
+       every cycle), ``way_disable_full``. The shipped-size figure is not yet
+       measured.
+   * - R22
+     - A sweep eviction borrows a general entry in the same cycle as the
+       ingress picks a request against the last unit of general room. The
+       pick was allowed on room that did not yet count the borrowed entry,
+       so the request finds the general pool empty at allocation.
+     - high
+     - A sweep eviction borrows only while the room exceeds the picks in
+       flight by at least two, leaving one for the pick of the same cycle.
+     - tracker checker ``a_alloc_idle``, ``way_disable_full``

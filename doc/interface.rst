@@ -751,8 +751,15 @@ resource. "Free" means that either order may be seen and both are correct.
        after all transactions allocated before warm-up began have completed.
    * - a request and a way disable
      - Free-way and victim choice stop using the ways when the command is
-       accepted. A request that had already reserved a disabled way completes
-       normally and its entry is then removed by the sweep.
+       accepted. A request whose lookup reserved a way before then completes
+       normally and writes its entry into that way, and the sweep, which
+       starts only after such transactions have completed, then evicts it.
+       A line therefore has one entry at all times, listing every holder.
+   * - a request and a sweep eviction of its line
+     - The sweep eviction is serialized with the other transactions on the
+       line like any eviction. A request ahead of it is served from the entry
+       in the disabled way. A request behind it misses and allocates an
+       enabled way.
    * - a request and a socket add
      - Probe targets computed after the command is accepted include the new
        socket. The socket holds no line of this home, so earlier
@@ -1147,13 +1154,24 @@ Way disable
 ~~~~~~~~~~~
 
 Victim choice and free-way choice stop using the disabled ways when the
-command is accepted. The controller waits until the transactions allocated
-before then have completed, then passes each set through the probe-filter
-pipeline and evicts each valid entry in a disabled way. Lookups keep matching
-entries in disabled ways until they are evicted. Requests are accepted
-throughout. ``BUSY`` clears when the last eviction has completed. An
-uncorrectable probe-filter error ends the sweep, leaving the ways disabled,
-in broadcast mode.
+command is accepted. In directed mode the controller then waits until the
+transactions allocated before the command have completed, reads every set
+once through the probe-filter pipeline, and evicts each valid entry in a
+disabled way. A swept entry is evicted like the victim of a miss: its
+holders get ``PRB_INV``, dirty data is written to memory, and the entry is
+written invalid. Lookups keep matching entries in disabled ways until they
+are evicted. ``BUSY`` clears when the last set has been read and the last
+eviction has completed.
+
+Requests are accepted throughout, and the sweep never waits for request
+traffic to stop. The sweep's evictions use general tracker entries (at most
+``TRK_SWEEP_N`` at a time) and leave the eviction pool to the misses.
+
+A command that only enables ways, and any ``CMD_SET_WAYS`` in broadcast mode,
+changes ``WAY_EN`` and starts no flow, because the filter is not used in
+broadcast mode and warm-up clears it. An uncorrectable probe-filter error
+ends the sweep in broadcast mode with the ways left disabled. A reset ends
+the sweep and enables all ways again.
 
 Socket removal
 ~~~~~~~~~~~~~~

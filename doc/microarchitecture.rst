@@ -148,6 +148,14 @@ eviction                  20       4          evictions only
 borrowed by a sweep       32       8          way-disable sweep evictions, from general
 ========================  =======  =========  ========================================
 
+Requests take the lowest free general entry. A sweep eviction borrows a
+free entry among the top ``TRK_SWEEP_N`` of the general pool, only while the
+pool's room exceeds the picks in cycles 1 to 3 by at least two (the ingress
+pick of the same cycle is not yet counted), and at most ``TRK_SWEEP_N`` at a
+time. The entry counts against the general room until it retires. While it
+is borrowed it runs as an eviction entry, and it then returns to the general
+pool.
+
 The tracker index (``tid``) is 7 bits at all sizes. It is the htag on the
 socket ports, the ARID, and the data-buffer slot number. An entry is not
 reused until its speculative read has returned, its probe-filter update has
@@ -226,6 +234,10 @@ Each picks among entries whose phase asks for that work, so no unit waits on
 another unit's queue. A directed-mode read needs a lookup and an update, and
 the two probe-filter schedulers let one of each leave per cycle.
 
+In every other cycle the lookup and update schedulers pick only among
+borrowed sweep entries, if one of them is waiting, so sweep evictions are
+guaranteed half of both filter ports and requests the other half.
+
 Ordering
 ~~~~~~~~
 
@@ -294,6 +306,11 @@ ready while every bank queue has room for two ops. Each bank queue holds four
 ops, enough for 0.9 requests per cycle when each request needs one lookup and
 one update.
 
+Sweep reads come from the reconfiguration controller on their own input
+(``rcfg_sw_*``) and enter the bank queue through the lookup port. A waiting
+sweep read takes the port in every other cycle, and in any cycle in which
+the tracker offers no lookup. It produces no tracker result.
+
 Each bank performs one access per cycle. Issue in P1 takes at most one lookup
 and one update per cycle, from different banks, which carries one request per
 cycle and its completion write. A lookup waits in its queue while an older
@@ -308,8 +325,9 @@ op                     port         behaviour
 ``PFOP_LOOKUP_ALLOC``  lookup       on a miss, reserves a free way, or a
                                     victim when ``bie_ev_ok`` is high, or
                                     returns ``PFR_REPLAY``
-``PFOP_SWEEP``         lookup       reads a set for a way-disable or removal
-                                    sweep
+``PFOP_SWEEP``         sweep        reads a set, and reports at P3 the
+                                    valid ways that are disabled with the
+                                    tags of all ways (``pf_sw_*_p3``)
 update                 update       writes one way with the given state,
                                     owner and sharers and clears the entry's
                                     pending row, with ``pf_upd_done`` when
@@ -456,6 +474,15 @@ handed to the tracker with ``bie_ev_noprobe`` set, because the victim's system
 address is unknown. At its turn the eviction entry looks the victim up and
 writes the way invalid without sending probes.
 
+Sweep victims (``rcfg_sv_*``) enter a second queue of four. They are reverse
+decoded in cycles in which no miss victim waits for the decode, and are
+offered to the tracker on ``bie_sw_*`` for a borrowed general entry. They
+have no waiting entry, so nothing is released when they retire. The tracker
+takes one eviction per cycle, and an eviction-pool allocation goes first.
+A sweep eviction runs like any other: chained on its line, it looks the line
+up, invalidates the holders, writes dirty data to memory and writes the way
+invalid. It does not leave its chain early, because nothing waits for it.
+
 
 Memory path
 -----------
@@ -570,9 +597,10 @@ one flow at a time.
        ``trk_snap_empty``. Send flush-cache probes to the enabled sockets.
        Wait for all ``RSP_FLUSH_DONE`` answers. Set the mode to directed.
    * - way disable
-     - Update the enabled ways. Take a snapshot and wait for it. Sweep all
-       sets, evicting the valid entries of the disabled ways with up to 32
-       borrowed general entries. Wait for the sweep's evictions.
+     - Update the enabled ways. In directed mode, when a way was disabled,
+       take a snapshot and wait for it. Sweep all sets. Wait until the sweep
+       engine, the sweep queue of the back-invalidation engine and the
+       borrowed entries are empty.
    * - socket removal
      - Send a flush-cache probe and keep the port's requests enabled until
        ``RSP_FLUSH_DONE`` has arrived and the port's REQ buffer is empty. Hold
@@ -585,8 +613,16 @@ one flow at a time.
        which the tracker treats as a fence for all sources. Release the
        arbiter.
 
+The sweep engine (``vhn_rcfg_sweep``) reads one set at a time. It holds the
+P3 report of the set, hands the victims to the back-invalidation engine one
+per cycle, lowest way first, and reads the next set when the last victim has
+been taken. A read costs four to six cycles from acceptance to the next
+read, so a sweep without victims takes about 40,000 cycles at the shipped
+size.
+
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
-a warm-up or a sweep. A link going down during warm-up ends it in broadcast
+a warm-up or a sweep. A sweep that ends this way reads no further set, and
+the victims already taken still run. A link going down during warm-up ends it in broadcast
 mode. A link going down at other times starts a removal without flush as
 soon as no other flow is running.
 
@@ -683,9 +719,14 @@ for a reservation to clear. Reservations belong to transactions that wait
 only for evictions, probes and memory, so they clear.
 
 The way-disable sweep borrows general entries only as they free, up to 32,
-and returns them when it ends. Normal evictions keep all 20 eviction entries,
-so the sweep and normal back-invalidation cannot starve each other, and
-request acceptance is not stopped.
+and returns each when its eviction retires. Normal evictions keep all 20
+eviction entries, so the sweep and normal back-invalidation cannot starve
+each other, and request acceptance is not stopped. A sweep eviction waits
+only for the transactions ahead of it on its line, which hit the entry in
+the disabled way or allocate an enabled way, and nothing waits for a sweep
+eviction except later transactions on its line, so it adds no cycle. Its
+share of the filter ports cannot be taken by requests, and the requests'
+share cannot be taken by the sweep.
 
 
 RAMs
@@ -726,11 +767,18 @@ Budgets
    * - directed probes at most 10% of broadcast on an 80% private mix
      - no probe for a line that only the requester holds or that nobody holds
    * - 8 ways disabled within 300,000 cycles under load
-     - 8,192 sweep reads and up to 65,536 evictions. With 32 borrowed entries
-       and about 55 cycles per eviction, about 0.58 evictions per cycle, or
-       about 113,000 cycles.
+     - 8,192 sweep reads of four to six cycles each, and up to 65,536
+       evictions. Sweep evictions have half of both filter ports, one lookup
+       and one update each, so at most 0.5 per cycle. With 32 borrowed entries
+       and about 55 cycles per eviction the entries allow 0.58 per cycle. The
+       sweep therefore needs about 131,000 cycles for the evictions, and with
+       the reads of sets that hold few victims not fully hidden behind them,
+       up to about 150,000 cycles.
    * - no acceptance stall over 64 cycles
-     - acceptance is not stopped. On a full filter each miss needs an
-       eviction, and 20 eviction entries at about 55 cycles each allow about
-       0.36 evictions per cycle, so a request is accepted about every 3
-       cycles.
+     - acceptance is not stopped. On a full filter each miss needs a lookup
+       and an update of its own and one of each for its eviction, so the
+       requests' half of the ports carries 0.25 requests per cycle, a request
+       about every 4 cycles. Their 20 eviction entries at about 55 cycles each
+       allow 0.36 evictions per cycle, which is more than that. The sweep
+       leaves at least two entries of general room beyond the picks in
+       flight.
