@@ -39,7 +39,9 @@ module vhn_reconfig_chk #(
     rcfg_sv_way,
     bie_sv_ready,
     bie_sw_busy,
-    trk_sw_busy
+    trk_sw_busy,
+    rcfg_sw_remove,
+    ing_req_empty
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -87,6 +89,8 @@ module vhn_reconfig_chk #(
   input logic bie_sv_ready;
   input logic bie_sw_busy;
   input logic trk_sw_busy;
+  input logic rcfg_sw_remove;
+  input logic [NUM_PORTS-1:0] ing_req_empty;
 
 
   wire command = reg_cmd_valid && reg_cmd_op != CMD_NOP;
@@ -207,7 +211,8 @@ module vhn_reconfig_chk #(
 
   a_flush_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_flush_valid && !flush_valid_d |-> snap_drained && rcfg_mode == MODE_WARMUP);
+    rcfg_flush_valid && !flush_valid_d |->
+      (snap_drained && rcfg_mode == MODE_WARMUP) || $onehot(rcfg_flush_targets));
 
   // pulses and the start-up sequence
   a_clear_pulse :
@@ -216,9 +221,8 @@ module vhn_reconfig_chk #(
   a_snap_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) snap_d |-> !rcfg_snap);
 
-  a_snap_in_warmup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_snap |-> rcfg_mode == MODE_WARMUP || rcfg_mode == MODE_DIRECTED);
+  a_snap_in_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_snap |-> rcfg_busy);
 
   a_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) home_ready_d |-> rcfg_home_ready);
@@ -298,19 +302,29 @@ module vhn_reconfig_chk #(
 
   a_sweep_victim_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_sv_valid |-> rcfg_busy && !rcfg_way_en[rcfg_sv_way]);
+    rcfg_sv_valid && !rcfg_sw_remove |-> rcfg_busy && !rcfg_way_en[rcfg_sv_way]);
 
   a_sweep_ends_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
     busy_d && !rcfg_busy && sweep_on |-> !rcfg_sv_valid && !bie_sw_busy && !trk_sw_busy &&
       (sweep_reads == PF_SETS || rcfg_mode == MODE_BROADCAST));
 
-  a_sockets_only_added :
+  // removal: a socket leaves only at the end of a flow, and the ports held for it are released
+  a_socket_removed_in_flow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started |-> (socket_en_d & ~rcfg_socket_en) == '0);
+    started && (socket_en_d & ~rcfg_socket_en) != '0 |-> busy_d && !rcfg_busy &&
+      $onehot(socket_en_d & ~rcfg_socket_en));
 
-  a_ports_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_port_req_en == '1);
+  a_removed_ports_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && (socket_en_d & ~rcfg_socket_en) != '0 |-> rcfg_port_req_en == '1);
+
+  a_ports_held_in_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_port_req_en != '1 |-> rcfg_busy);
+
+  a_remove_sweep_directed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_sw_remove |-> rcfg_busy && rcfg_port_req_en != '1);
 
   // epoch switch: flip only under the hold, with the decode stages empty
   a_epoch_flip :
@@ -335,7 +349,8 @@ module vhn_reconfig_chk #(
 
   a_remove_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_d[0] && op_d[0] == CMD_REMOVE_SOCKET |-> rcfg_refused);
+    command_d[0] && op_d[0] == CMD_REMOVE_SOCKET && !socket_en_d[arg_d[0][SOCKET_W-1:0]] |->
+      rcfg_refused);
 
   a_accept_records_op :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -723,6 +723,112 @@ task automatic t_way_disable();
   if (gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles", gap_max));
 endtask
 
+// a way is disabled while an allocation into it is in flight: the sweep waits for the
+// transaction, then evicts the entry it wrote into the disabled way
+task automatic t_way_disable_inflight();
+  logic [31:0] v;
+  lineaddr_t a;
+  bit ok;
+  configure_map();
+  enter_directed();
+  mem_cfg.rd_lat_min = 300;
+  mem_cfg.rd_lat_max = 300;
+
+  // the filter is empty after warm-up, so the read reserves way 0 of its set
+  a = L(5);
+  do_op(0, OP_LOAD, a);
+  wait_cycles(30);
+  apb.write_ok(REG_CMD, {16'hfffe, 12'd0, CMD_SET_WAYS});
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_BUSY_BIT]) tb_error("way disable finished while the allocation was in flight");
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 2000, ok);
+  if (!ok) tb_error("way-disable sweep still busy");
+  wait_ports(8'h01);
+  if (cache_state(0, a) != CST_I) tb_error("the line allocated into the disabled way was not evicted");
+
+  // the line is served again from an enabled way, with every holder listed
+  mem_cfg.rd_lat_min = 20;
+  mem_cfg.rd_lat_max = 40;
+  step(0, OP_LOAD, a);
+  step(1, OP_LOAD, a);
+  step_store(2, a, 7);
+  step(0, OP_LOAD, a);
+endtask
+
+// a reset in the middle of a sweep: the home comes back in broadcast mode with every way enabled
+task automatic t_way_disable_reset();
+  logic [31:0] v;
+  configure_map();
+  enter_directed();
+  random_knobs(1500, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].cache_sets = 16;
+    sock_cfg[p].cache_ways = 4;
+  end
+  wait_cycles(4000);
+  apb.write_ok(REG_CMD, {16'hff00, 12'd0, CMD_SET_WAYS});
+  wait_cycles(60);
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_BUSY_BIT]) tb_error("sweep over before the reset");
+  stop_random();
+  reset_home(6, 0);
+  wait_home_ready();
+  apb.read_ok(REG_WAY_EN, v);
+  if (v != 32'hffff) tb_error($sformatf("WAY_EN %h after reset, expected all ways", v));
+  apb.read_ok(REG_STATUS, v);
+  if (v[STATUS_BUSY_BIT] || v[STATUS_MODE_LSB+:2] != MODE_BROADCAST)
+    tb_error($sformatf("STATUS %h after reset, expected broadcast and not busy", v));
+  wait_cycles(300);
+  configure_map();
+  enter_directed();
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].random_en = 1;
+  wait_cycles(3000);
+  expect_command(CMD_SET_WAYS, 16'hff00);
+  wait_cycles(1000);
+endtask
+
+// a socket that stopped issuing is removed under traffic from the others: its flush writes its
+// dirty lines back, the sweep clears it from the filter in directed mode, and its later requests
+// get error responses
+task automatic t_remove_socket();
+  logic [31:0] v;
+  string mode;
+  int gone;
+  if (!$value$plusargs("MODE=%s", mode)) mode = "directed";
+  gone = 5;
+  configure_map();
+  if (mode == "directed") enter_directed();
+  random_knobs(300, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].cache_sets = 16;
+    sock_cfg[p].cache_ways = 4;
+  end
+  wait_cycles(4000);
+  sock_cfg[gone].random_en = 0;
+  wait_ports(8'h1 << gone);
+  expect_command(CMD_REMOVE_SOCKET, 16'(gone));
+  apb.read_ok(REG_SOCKET_EN, v);
+  if (v != (32'hff & ~(32'h1 << gone))) tb_error($sformatf("SOCKET_EN %h after removing socket %0d", v, gone));
+  socket_enabled[gone] = 0;
+  wait_cycles(3000);
+  stop_random();
+  wait_idle();
+  step(gone, OP_LOAD, L(3));
+  step(gone, OP_NC_READ, L(3));
+  wait_ports(8'h1 << gone);
+  step(2, OP_LOAD, L(3));
+
+  // the socket comes back with an empty cache
+  expect_command(CMD_ADD_SOCKET, 16'(gone));
+  apb.read_ok(REG_SOCKET_EN, v);
+  if (v != 32'hff) tb_error($sformatf("SOCKET_EN %h after adding socket %0d back", v, gone));
+  socket_enabled[gone] = 1;
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].random_en = 1;
+  wait_cycles(3000);
+  stop_random();
+  wait_idle();
+endtask
+
 // a socket that holds no line loses its link under traffic
 task automatic t_link_down();
   logic [31:0] v;
@@ -892,6 +998,9 @@ task automatic run_test(string name);
     "perf_probe": t_perf_probe();
     "flush_order": t_flush_order();
     "link_down": t_link_down();
+    "remove_socket": t_remove_socket();
+    "way_disable_inflight": t_way_disable_inflight();
+    "way_disable_reset": t_way_disable_reset();
     "epoch_switch": t_epoch_switch();
     "one_way": t_one_way();
     "way_disable": t_way_disable();

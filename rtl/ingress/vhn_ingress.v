@@ -30,7 +30,8 @@ module vhn_ingress #(
     ing_mw_tid,
     ing_mw_data,
     ing_mw_mask,
-    aio_ing_ready
+    aio_ing_ready,
+    ing_req_empty
 );
 
   // the shared definitions hold more names than this unit needs
@@ -83,6 +84,9 @@ module vhn_ingress #(
   output wire [LINE_BYTES-1:0] ing_mw_mask;
   input wire aio_ing_ready;
 
+  // REQ buffers that hold no request, for a socket removal
+  output wire [NUM_PORTS-1:0] ing_req_empty;
+
   localparam integer REQ_LEVEL_W = $clog2(REQ_BUF_DEPTH + 1);
   localparam integer RSP_LEVEL_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam integer TAG_SPACE = 1 << HTAG_W;
@@ -104,6 +108,8 @@ module vhn_ingress #(
   wire [NUM_PORTS-1:0] req_push;
   wire [NUM_PORTS-1:0] req_pop;
   wire [NUM_PORTS-1:0] req_empty;
+
+  assign ing_req_empty = req_empty;
   wire [NUM_PORTS-1:0] req_full;
   wire [NUM_PORTS*REQ_W-1:0] req_head;
   wire [NUM_PORTS-1:0] req_eligible;

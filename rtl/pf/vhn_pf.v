@@ -47,7 +47,9 @@ module vhn_pf #(
     pf_sw_ready,
     pf_sw_valid_p3,
     pf_sw_ways_p3,
-    pf_sw_tags_p3
+    pf_sw_tags_p3,
+    rcfg_sw_remove,
+    rcfg_sw_socket
 );
 
   // shared definitions, of which this module uses a few
@@ -113,13 +115,16 @@ module vhn_pf #(
   output wire pf_ecc_uerr;
   output wire [LOCAL_LINE_W-1:0] pf_ecc_lline;
 
-  // sweep reads, and the ways of the set that hold an entry in a disabled way
+  // sweep reads, and the ways of the set that hold an entry in a disabled way or, for a removal,
+  // an entry that lists the socket
   input wire rcfg_sw_valid;
   input wire [$clog2(PF_SETS)-1:0] rcfg_sw_set;
   output wire pf_sw_ready;
   output wire pf_sw_valid_p3;
   output wire [PF_WAYS-1:0] pf_sw_ways_p3;
   output wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
+  input wire rcfg_sw_remove;
+  input wire [SOCKET_W-1:0] rcfg_sw_socket;
 
   localparam integer SET_W = $clog2(PF_SETS);
   localparam integer ROW_W = SET_W - PF_BANK_W;
@@ -628,9 +633,22 @@ module vhn_pf #(
   assign pf_ev_way_p3 = victim_way;
   assign pf_ev_waiter_p3 = p3_tid_q;
 
-  // sweep result: valid entries in disabled ways
+  // sweep result: valid entries in disabled ways, or entries that list the departing socket
+  wire [PF_WAYS-1:0] way_lists;
+
+  generate
+    for (w = 0; w < PF_WAYS; w = w + 1) begin : g_lists
+      wire [PFE_STATE_W-1:0] state = p3_entry_q[w*ENTRY_W+PFE_STATE_LSB+:PFE_STATE_W];
+      wire [PFE_OWNER_W-1:0] owner = p3_entry_q[w*ENTRY_W+PFE_OWNER_LSB+:PFE_OWNER_W];
+      wire [PFE_SHARERS_W-1:0] sharers = p3_entry_q[w*ENTRY_W+PFE_SHARERS_LSB+:PFE_SHARERS_W];
+      wire owned = (state == PFS_EM) || (state == PFS_O);
+
+      assign way_lists[w] = sharers[rcfg_sw_socket] || (owned && (owner == rcfg_sw_socket));
+    end
+  endgenerate
+
   assign pf_sw_valid_p3 = p3_valid_q && p3_sweep;
-  assign pf_sw_ways_p3 = way_valid & ~rcfg_way_en;
+  assign pf_sw_ways_p3  = way_valid & (rcfg_sw_remove ? way_lists : ~rcfg_way_en);
 
   generate
     for (w = 0; w < PF_WAYS; w = w + 1) begin : g_sweep_tag

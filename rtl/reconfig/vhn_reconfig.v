@@ -43,7 +43,12 @@ module vhn_reconfig #(
     rcfg_sv_way,
     bie_sv_ready,
     bie_sw_busy,
-    trk_sw_busy
+    trk_sw_busy,
+    rcfg_sw_remove,
+    rcfg_sw_socket,
+    ing_req_empty,
+    ras_lost_valid,
+    ras_lost_socket
 );
 
   // the shared include files define more names than one unit uses
@@ -110,6 +115,13 @@ module vhn_reconfig #(
   input wire bie_sw_busy;
   input wire trk_sw_busy;
 
+  // socket removal: the sweep's kind, the port buffers, and sockets lost by a timeout
+  output wire rcfg_sw_remove;
+  output wire [SOCKET_W-1:0] rcfg_sw_socket;
+  input wire [NUM_PORTS-1:0] ing_req_empty;
+  input wire ras_lost_valid;
+  input wire [SOCKET_W-1:0] ras_lost_socket;
+
   localparam [3:0] ST_INIT = 4'd0;
   localparam [3:0] ST_INIT_WAIT = 4'd1;
   localparam [3:0] ST_IDLE = 4'd2;
@@ -121,6 +133,11 @@ module vhn_reconfig #(
   localparam [3:0] ST_EPOCH_HOLD = 4'd8;
   localparam [3:0] ST_WAYS_SNAP = 4'd9;
   localparam [3:0] ST_WAYS_SWEEP = 4'd10;
+  localparam [3:0] ST_RM_FLUSH = 4'd11;
+  localparam [3:0] ST_RM_DONE = 4'd12;
+  localparam [3:0] ST_RM_HOLD = 4'd13;
+  localparam [3:0] ST_RM_SNAP = 4'd14;
+  localparam [3:0] ST_RM_SWEEP = 4'd15;
 
   // responders see a pulse within two cycles; busy and empty are trusted after that
   localparam [1:0] SETTLE_CYCLES = 2'd2;
@@ -148,6 +165,9 @@ module vhn_reconfig #(
   reg refused_q;
   reg [CMD_OP_W-1:0] last_op_q;
   reg [NUM_PORTS-1:0] link_up_q;
+  reg [SOCKET_W-1:0] rm_socket_q;
+  reg [NUM_PORTS-1:0] port_hold_q;
+  reg [NUM_SOCKETS-1:0] lost_pending_q;
 
   wire settled = settle_q == 2'd0;
   wire sweep_busy;
@@ -164,6 +184,9 @@ module vhn_reconfig #(
   wire [NUM_SOCKETS-1:0] socket_down;
   wire [NUM_SOCKETS-1:0] socket_fell;
   wire [NUM_SOCKETS-1:0] socket_flush_done;
+  wire [NUM_PORTS-1:0] rm_ports;
+  wire [NUM_PORTS-1:0] arg_ports;
+  wire [SOCKET_W-1:0] rm_pick;
 
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
@@ -171,6 +194,8 @@ module vhn_reconfig #(
       wire [RSP_OPC_W-1:0] opcode = ing_rsp_hdr[p*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W];
 
       assign port_flush_done[p] = ing_rsp_valid[p] && opcode == RSP_FLUSH_DONE;
+      assign rm_ports[p] = socket == rm_socket_q;
+      assign arg_ports[p] = socket == rm_pick;
       assign port_flush_expected[p] = flush_outstanding_q[socket];
 
       for (s = 0; s < NUM_SOCKETS; s = s + 1) begin : g_map
@@ -189,14 +214,34 @@ module vhn_reconfig #(
     end
   endgenerate
 
+  // sockets lost by a falling link or a report from the RAS unit
+  wire [NUM_SOCKETS-1:0] ras_lost = ras_lost_valid ?
+      ({{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << ras_lost_socket) : {NUM_SOCKETS{1'b0}};
+  wire [NUM_SOCKETS-1:0] socket_lost = (socket_fell | ras_lost) & socket_en_q;
+
   // warm-up ends in broadcast mode on an uncorrectable error or on the loss of a socket that has
   // not answered its flush yet
   wire [NUM_SOCKETS-1:0] unanswered = (state_q == ST_WARM_WAIT) ? flush_waiting_q : socket_en_q;
-  wire warm_abort = in_warmup && !aborting_q && (pf_ecc_uerr || |(socket_fell & unanswered));
+  wire warm_abort = in_warmup && !aborting_q && (pf_ecc_uerr || |(socket_lost & unanswered));
 
-  // command decode
+  // command decode; a lost socket's removal goes ahead of any command
   wire cmd = reg_cmd_valid && reg_cmd_op != CMD_NOP;
   wire idle = state_q == ST_IDLE;
+  wire [NUM_SOCKETS-1:0] lost_live = lost_pending_q & socket_en_q;
+  wire lost_start = idle && |lost_live;
+  wire [NUM_SOCKETS-1:0] lost_first = lost_live & (~lost_live + 1'b1);
+  reg [SOCKET_W-1:0] lost_id;
+  integer f;
+
+  always @(*) begin
+    lost_id = {SOCKET_W{1'b0}};
+    for (f = 0; f < NUM_SOCKETS; f = f + 1) begin
+      if (lost_first[f]) begin
+        lost_id = lost_id | f[SOCKET_W-1:0];
+      end
+    end
+  end
+
   wire [PF_WAYS-1:0] arg_ways = reg_cmd_arg[PF_WAYS-1:0];
   wire [SOCKET_W-1:0] arg_socket = reg_cmd_arg[SOCKET_W-1:0];
 
@@ -207,12 +252,13 @@ module vhn_reconfig #(
 
   always @(*) begin
     cmd_accept = 1'b0;
-    if (cmd && idle) begin
+    if (cmd && idle && !lost_start) begin
       case (reg_cmd_op)
         CMD_BROADCAST: cmd_accept = 1'b1;
         CMD_DIRECTED: cmd_accept = mode_q == MODE_BROADCAST && |way_en_q;
         CMD_SET_WAYS: cmd_accept = !ways_refused;
         CMD_ADD_SOCKET: cmd_accept = 1'b1;
+        CMD_REMOVE_SOCKET: cmd_accept = socket_en_q[arg_socket];
         CMD_EPOCH_SWITCH: cmd_accept = 1'b1;
         default: cmd_accept = 1'b0;
       endcase
@@ -220,6 +266,14 @@ module vhn_reconfig #(
   end
 
   wire cmd_refuse = cmd && !cmd_accept;
+
+  // a removal flushes the socket unless its link is down or it was lost
+  wire rm_start = lost_start || (cmd_accept && reg_cmd_op == CMD_REMOVE_SOCKET);
+  assign rm_pick = lost_start ? lost_id : arg_socket;
+  wire rm_flush = !lost_start && !socket_down[rm_pick];
+  wire [NUM_SOCKETS-1:0] rm_pick_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_pick;
+  wire rm_flushed = !flush_waiting_q[rm_socket_q] || socket_down[rm_socket_q];
+  wire rm_drained = &(ing_req_empty | ~rm_ports);
   wire flush_taken = flush_valid_q && prb_flush_ready;
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
 
@@ -242,7 +296,12 @@ module vhn_reconfig #(
       flush_waiting_q <= {NUM_SOCKETS{1'b0}};
       refused_q <= 1'b0;
       last_op_q <= CMD_NOP;
+      rm_socket_q <= {SOCKET_W{1'b0}};
+      port_hold_q <= {NUM_PORTS{1'b0}};
+      lost_pending_q <= {NUM_SOCKETS{1'b0}};
     end else begin
+      lost_pending_q <= (lost_pending_q | socket_lost) & socket_en_q &
+          ~(lost_start ? rm_pick_oh : {NUM_SOCKETS{1'b0}});
       pf_clear_q <= 1'b0;
       snap_q <= 1'b0;
       if (!settled) begin
@@ -282,7 +341,21 @@ module vhn_reconfig #(
         end
 
         ST_IDLE: begin
-          if (cmd_accept) begin
+          if (rm_start) begin
+            rm_socket_q <= rm_pick;
+            if (rm_flush && !flush_outstanding_q[rm_pick]) begin
+              flush_valid_q <= 1'b1;
+              flush_targets_q <= rm_pick_oh;
+              state_q <= ST_RM_FLUSH;
+            end else if (rm_flush) begin
+              flush_waiting_q <= rm_pick_oh & ~socket_flush_done;
+              state_q <= ST_RM_DONE;
+            end else begin
+              port_hold_q <= arg_ports;
+              settle_q <= SETTLE_CYCLES;
+              state_q <= ST_RM_HOLD;
+            end
+          end else if (cmd_accept) begin
             case (reg_cmd_op)
               CMD_BROADCAST:  mode_q <= MODE_BROADCAST;
               CMD_DIRECTED: begin
@@ -393,6 +466,53 @@ module vhn_reconfig #(
           end
         end
 
+        ST_RM_FLUSH: begin
+          if (flush_taken) begin
+            flush_valid_q <= 1'b0;
+            flush_waiting_q <= flush_targets_q;
+            state_q <= ST_RM_DONE;
+          end
+        end
+
+        // requests of the socket are served until its flush is done and its buffers are empty
+        ST_RM_DONE: begin
+          if (rm_flushed && rm_drained) begin
+            port_hold_q <= rm_ports;
+            settle_q <= SETTLE_CYCLES;
+            state_q <= ST_RM_HOLD;
+          end
+        end
+
+        // a request picked before the hold is decoded and allocated before the snapshot
+        ST_RM_HOLD: begin
+          if (settled && !amap_busy) begin
+            snap_q   <= 1'b1;
+            settle_q <= SETTLE_CYCLES;
+            state_q  <= ST_RM_SNAP;
+          end
+        end
+
+        ST_RM_SNAP: begin
+          if (settled && trk_snap_empty) begin
+            settle_q <= SETTLE_CYCLES;
+            if (mode_q == MODE_DIRECTED) begin
+              state_q <= ST_RM_SWEEP;
+            end else begin
+              socket_en_q[rm_socket_q] <= 1'b0;
+              port_hold_q <= {NUM_PORTS{1'b0}};
+              state_q <= ST_IDLE;
+            end
+          end
+        end
+
+        ST_RM_SWEEP: begin
+          if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
+            socket_en_q[rm_socket_q] <= 1'b0;
+            port_hold_q <= {NUM_PORTS{1'b0}};
+            state_q <= ST_IDLE;
+          end
+        end
+
         default: state_q <= ST_IDLE;
       endcase
 
@@ -403,8 +523,8 @@ module vhn_reconfig #(
   end
 
   // sweep engine
-  wire sweep_start = state_q == ST_WAYS_SNAP && mode_q == MODE_DIRECTED && settled &&
-      trk_snap_empty;
+  wire sweep_start = (state_q == ST_WAYS_SNAP || state_q == ST_RM_SNAP) &&
+      mode_q == MODE_DIRECTED && settled && trk_snap_empty;
   wire sweep_stop = mode_q != MODE_DIRECTED;
 
   vhn_rcfg_sweep #(
@@ -528,7 +648,7 @@ module vhn_reconfig #(
     end
   endgenerate
 
-  assign rcfg_busy = home_ready_q && !idle;
+  assign rcfg_busy = home_ready_q && (!idle || |lost_live);
   assign rcfg_refused = refused_q;
   assign rcfg_last_op = last_op_q;
   assign rcfg_home_ready = home_ready_q;
@@ -537,7 +657,9 @@ module vhn_reconfig #(
   assign rcfg_socket_en = socket_en_q;
   assign rcfg_epoch = epoch_q;
   assign rcfg_arb_hold = arb_hold_q;
-  assign rcfg_port_req_en = {NUM_PORTS{1'b1}};
+  assign rcfg_port_req_en = ~port_hold_q;
+  assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
+  assign rcfg_sw_socket = rm_socket_q;
   assign rcfg_pf_clear = pf_clear_q;
   assign rcfg_snap = snap_q;
   assign rcfg_flush_valid = flush_valid_q;

@@ -366,6 +366,9 @@ module vhn_top #(
       .rst_sync_n(rst_sync_n)
   );
 
+  // request buffers that are empty, for a socket removal
+  wire [NUM_PORTS-1:0] ing_req_empty;
+
   vhn_ingress #(
       .TRK_N(TRK_N)
   ) u_ingress (
@@ -398,7 +401,8 @@ module vhn_top #(
       .ing_mw_tid(ing_mw_tid),
       .ing_mw_data(ing_mw_data),
       .ing_mw_mask(ing_mw_mask),
-      .aio_ing_ready(aio_ing_ready)
+      .aio_ing_ready(aio_ing_ready),
+      .ing_req_empty(ing_req_empty)
   );
 
   vhn_addr_map u_addr_map (
@@ -442,6 +446,10 @@ module vhn_top #(
   wire trk_sw_ready;
   wire trk_sw_busy;
   wire bie_sw_busy;
+
+  // socket removal
+  wire rcfg_sw_remove;
+  wire [SOCKET_W-1:0] rcfg_sw_socket;
 
   vhn_tracker #(
       .TRK_N(TRK_N),
@@ -612,7 +620,9 @@ module vhn_top #(
       .pf_sw_ready(pf_sw_ready),
       .pf_sw_valid_p3(pf_sw_valid_p3),
       .pf_sw_ways_p3(pf_sw_ways_p3),
-      .pf_sw_tags_p3(pf_sw_tags_p3)
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sw_remove(rcfg_sw_remove),
+      .rcfg_sw_socket(rcfg_sw_socket)
   );
 
   vhn_bie #(
@@ -900,7 +910,12 @@ module vhn_top #(
       .rcfg_sv_way(rcfg_sv_way),
       .bie_sv_ready(bie_sv_ready),
       .bie_sw_busy(bie_sw_busy),
-      .trk_sw_busy(trk_sw_busy)
+      .trk_sw_busy(trk_sw_busy),
+      .rcfg_sw_remove(rcfg_sw_remove),
+      .rcfg_sw_socket(rcfg_sw_socket),
+      .ing_req_empty(ing_req_empty),
+      .ras_lost_valid(1'b0),
+      .ras_lost_socket({SOCKET_W{1'b0}})
   );
 
   vhn_ras u_ras (

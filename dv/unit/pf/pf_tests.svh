@@ -652,7 +652,7 @@ task automatic test_dual();
 endtask
 
 // sweep reads of every set beside a stream of lookups: each reports the valid entries of the
-// disabled ways, and takes the lookup port within two cycles
+// disabled ways, or those that list a departing socket, and takes the lookup port within two cycles
 task automatic test_sweep();
   int w;
   int tid;
@@ -692,11 +692,19 @@ task automatic test_sweep();
     for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
     drain();
     rcfg_way_en <= '1;
+
+    // a removal sweep reports the entries that list one socket, in enabled ways as well
+    rcfg_sw_remove <= 1'b1;
+    rcfg_sw_socket <= 3'($urandom_range(NUM_SOCKETS - 1));
+    @(posedge clk);
+    for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
+    drain();
+    rcfg_sw_remove <= 1'b0;
     @(posedge clk);
     clear_filter();
   end
-  if (sw_results != 2 * rounds * PF_SETS) tb_error($sformatf("%0d sweep results, expected %0d", sw_results,
-                                                            2 * rounds * PF_SETS));
+  if (sw_results != 3 * rounds * PF_SETS) tb_error($sformatf("%0d sweep results, expected %0d", sw_results,
+                                                            3 * rounds * PF_SETS));
   if (sw_victims == 0) tb_error("no sweep found an entry");
   $display("sweep: %0d set reads, %0d entries found, longest wait for the port %0d cycles", sw_results,
            sw_victims, sw_wait_max);

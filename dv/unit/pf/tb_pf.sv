@@ -91,6 +91,8 @@ module tb_pf #(
   wire pf_sw_valid_p3;
   wire [PF_WAYS-1:0] pf_sw_ways_p3;
   wire [PF_WAYS*TAG_W-1:0] pf_sw_tags_p3;
+  logic rcfg_sw_remove = 1'b0;
+  logic [SOCKET_W-1:0] rcfg_sw_socket = '0;
 
   // the presented op goes to the lookup port or, for an update, to the update port
   wire op_is_update = (trk_pf_op == PFOP_UPDATE);
@@ -164,7 +166,9 @@ module tb_pf #(
       .pf_sw_ready(pf_sw_ready),
       .pf_sw_valid_p3(pf_sw_valid_p3),
       .pf_sw_ways_p3(pf_sw_ways_p3),
-      .pf_sw_tags_p3(pf_sw_tags_p3)
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sw_remove(rcfg_sw_remove),
+      .rcfg_sw_socket(rcfg_sw_socket)
   );
 
   // test control
@@ -338,7 +342,13 @@ module tb_pf #(
     set = sw_flight_q.pop_front();
     exp_ways = '0;
     for (int w = 0; w < PF_WAYS; w++) begin
-      exp_ways[w] = !rcfg_way_en[w] && !hard_err[set][w] && (model[set][w].state != PFS_I);
+      entry_t e;
+      bit listed;
+      e = model[set][w];
+      listed = e.sharers[rcfg_sw_socket] ||
+          (((e.state == PFS_EM) || (e.state == PFS_O)) && (e.owner == rcfg_sw_socket));
+      exp_ways[w] = (rcfg_sw_remove ? listed : !rcfg_way_en[w]) && !hard_err[set][w] &&
+          (e.state != PFS_I);
     end
     if (pf_sw_ways_p3 != exp_ways) begin
       tb_error($sformatf("sweep of set %0d: ways %h, expected %h", set, pf_sw_ways_p3, exp_ways));
