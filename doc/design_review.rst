@@ -7,8 +7,8 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, rows R20 and R21 on the two-port probe
-filter and the early release of evictions, and row R22 on the design of the
-way-disable sweep.
+filter and the early release of evictions, and rows R22 to R24 on the
+design of the way-disable sweep and of socket removal.
 
 .. list-table::
    :header-rows: 1
@@ -223,3 +223,24 @@ way-disable sweep.
      - A sweep eviction borrows only while the room exceeds the picks in
        flight by at least two, leaving one for the pick of the same cycle.
      - tracker checker ``a_alloc_idle``, ``way_disable_full``
+   * - R23
+     - In broadcast or warm-up mode a socket is removed with a flush. A line
+       granted to it after the flush-cache probe arrived and before its
+       ``RSP_FLUSH_DONE`` need not be flushed, and no filter entry records
+       it, so the removed socket can keep the line, dirty or not, and is never
+       probed for it again.
+     - high
+     - None yet. In directed mode the removal sweep evicts such lines. A
+       socket that issues no cache request between the probe and its answer
+       is removed cleanly in every mode.
+     - not covered: ``remove_broadcast`` stops the socket's requests before
+       the removal
+   * - R24
+     - A socket is lost in directed mode while it owns dirty lines. The
+       removal sweep evicts their entries, the probe of the lost owner counts
+       as answered without data, and memory keeps the old data unpoisoned.
+     - high
+     - The eviction must write the line poisoned when its owner is lost. The
+       controller relies on the link-down termination to make that probe
+       complete as poisoned dirty data, which is not built yet.
+     - not covered (known issue)

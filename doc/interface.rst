@@ -768,7 +768,9 @@ resource. "Free" means that either order may be seen and both are correct.
      - Requests from the departing socket are served normally until
        ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty. The socket
        must send none after ``RSP_FLUSH_DONE``. One sent anyway is served
-       either normally or with an error response (free).
+       either normally or with an error response (free). A request that
+       waits in a held port's REQ buffer gets an error response once the
+       socket has left ``SOCKET_EN``.
    * - a request and an eviction of its line
      - The eviction is a transaction on the victim line and is serialized
        with the other transactions on it in allocation order.
@@ -1178,17 +1180,25 @@ Socket removal
 
 1. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
    write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
-   arrived and its REQ buffer is empty.
-2. The controller waits until the transactions involving the socket have
-   completed.
-3. In directed mode all sets are swept. The socket is removed from each
-   entry, and each line it still owns is written to memory poisoned
-   (``m_axi_wuser`` high).
-4. The socket is cleared from ``SOCKET_EN`` and ``BUSY`` clears. Its later
-   requests get error responses.
+   arrived and the REQ buffers of its ports are empty.
+2. The ports mapped to the socket are held: requests that arrive from then
+   on wait in the REQ buffer. The controller waits until every transaction
+   allocated before the hold has completed.
+3. In directed mode all sets are swept, and every entry that lists the socket
+   as owner or sharer is evicted as in `Way disable`_. The other holders of
+   such a line are invalidated too. A line the socket still owns is written
+   to memory poisoned (``m_axi_wuser`` high).
+4. The socket is cleared from ``SOCKET_EN``, the ports are released and
+   ``BUSY`` clears. The requests that waited, and all later requests from
+   the ports, get error responses.
 
-If the socket's link is down, step 1 is skipped and the removal proceeds
-without flush.
+If the socket's link is down when the command is accepted, step 1 is
+skipped and the removal proceeds without flush. A link that goes down
+during step 1 ends the wait for ``RSP_FLUSH_DONE``.
+
+A socket whose link goes down, or that the RAS unit reports lost after a
+timeout, is removed without flush as soon as no other flow runs. From the
+loss until that removal starts, ``BUSY`` reads 1 and commands are refused.
 
 
 Errors

@@ -94,6 +94,8 @@ The arbiter is a round-robin over the eight REQ buffer heads. A port is
 eligible when its head is allowed by ``rcfg_port_req_en`` and its pool has
 room: write-backs may use the write-back or the general pool, everything else
 only the general pool. ``rcfg_arb_hold`` stops all picks for an epoch switch.
+``rcfg_port_req_en`` is low for the ports of a socket being removed, and
+``ing_req_empty`` tells the controller which REQ buffers are empty.
 Requests of one port leave in arrival order, so a head that cannot be
 allocated blocks its own port only.
 
@@ -326,8 +328,10 @@ op                     port         behaviour
                                     victim when ``bie_ev_ok`` is high, or
                                     returns ``PFR_REPLAY``
 ``PFOP_SWEEP``         sweep        reads a set, and reports at P3 the
-                                    valid ways that are disabled with the
-                                    tags of all ways (``pf_sw_*_p3``)
+                                    valid ways that are disabled, or for a
+                                    removal (``rcfg_sw_remove``) those that
+                                    list ``rcfg_sw_socket``, with the tags
+                                    of all ways (``pf_sw_*_p3``)
 update                 update       writes one way with the given state,
                                     owner and sharers and clears the entry's
                                     pending row, with ``pf_upd_done`` when
@@ -578,8 +582,8 @@ which ports can take another flit. Nothing is sent before
 Reconfiguration controller
 --------------------------
 
-The controller holds the mode, the enabled ways and sockets, the epoch, and
-``rcfg_home_ready``. After reset it starts the probe-filter clear and raises
+The controller holds the mode, the enabled ways and sockets, the epoch, the
+port holds of a removal, and ``rcfg_home_ready``. After reset it starts the probe-filter clear and raises
 ``rcfg_home_ready`` when the clear has finished. It accepts commands from the
 register file, refuses those listed in the interface specification, and runs
 one flow at a time.
@@ -602,12 +606,15 @@ one flow at a time.
        engine, the sweep queue of the back-invalidation engine and the
        borrowed entries are empty.
    * - socket removal
-     - Send a flush-cache probe and keep the port's requests enabled until
-       ``RSP_FLUSH_DONE`` has arrived and the port's REQ buffer is empty. Hold
-       the port (``rcfg_port_req_en``). Take a snapshot and wait for it. In
-       directed mode, sweep all sets, removing the socket from each entry and
-       poisoning each line it owns. Clear the socket's enable and release the
-       port, whose later requests then get error responses.
+     - Send a flush-cache probe to the socket alone, unless its link is down
+       or it was lost. Keep its ports' requests enabled until
+       ``RSP_FLUSH_DONE`` has arrived (or the link is down) and the ports' REQ
+       buffers are empty (``ing_req_empty``). Hold the ports
+       (``rcfg_port_req_en``). Wait two cycles and for ``amap_busy`` to fall,
+       so that every request picked before the hold is allocated, then take a
+       snapshot and wait for it. In directed mode, sweep all sets and evict
+       each entry that lists the socket. Clear the socket's enable and release
+       the ports, whose waiting and later requests then get error responses.
    * - epoch switch
      - Raise ``rcfg_arb_hold``. Wait for ``amap_busy`` to fall. Flip the epoch,
        which the tracker treats as a fence for all sources. Release the
@@ -622,7 +629,14 @@ size.
 
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
 a warm-up or a sweep. A sweep that ends this way reads no further set, and
-the victims already taken still run. A link going down during warm-up ends it in broadcast
+the victims already taken still run.
+
+A socket is lost when the link of a port mapped to it falls, or when the RAS
+unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
+kept in a pending vector until a removal without flush of that socket
+starts, which happens as soon as the controller is idle, ahead of any
+command. While a loss is pending the controller reads busy and refuses
+commands. A loss during warm-up also ends the warm-up in broadcast mode. A link going down during warm-up ends it in broadcast
 mode. A link going down at other times starts a removal without flush as
 soon as no other flow is running.
 

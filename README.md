@@ -50,11 +50,17 @@ The tools behind each make target are listed in `tools/README.rst`.
   homes, MMIO and error decode, reverse decode for back-invalidation.
 - APB registers, command interface with refusals, error log, interrupt and
   sync-flood request.
+- Way disable in directed mode: a sweep through the filter pipeline evicts the
+  entries of the disabled ways in borrowed general tracker entries, with half
+  of both filter ports while it has work, and requests are accepted
+  throughout.
+- Socket removal and addition: flush of the departing socket, hold of its
+  ports, a removal sweep that evicts every entry listing it, error responses
+  afterwards, and removal without flush of a socket whose link goes down.
 
 Not built yet: posted-write, flush and fence ordering beyond answering the
-request, way disable in directed mode (the sweep), socket removal and
-link-down termination, timeouts and poisoning of a lost socket's lines,
-performance counters.
+request, link-down termination, timeouts and poisoning of a lost socket's
+lines, performance counters.
 
 ## Building and testing
 
@@ -82,7 +88,7 @@ and 16 write-buffer lines. Everything else is as shipped.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not measured: the way-disable sweep is not built | none |
+| 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not yet measured at the shipped size. With 16 probe-filter sets and a full filter under read load, the sweep of 8 ways took 598 cycles from the command to `BUSY` clear and the longest acceptance gap was 5 cycles | `make run-way_disable_full` |
 | timing at 400 MHz, full size | 419,694 cells and 80,194 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 20 ps to spare (RTL of an earlier revision; not laid out at full size) | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
 | routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
@@ -93,18 +99,16 @@ Each line is a failing test, a missed target or a feature not yet built, with
 its reason. `dv/tests/known_issues.txt` holds the failing tests that
 `make test` reports as known.
 
-- `link_down` fails: the removal that follows a lost link is not built, so
-  `SOCKET_EN` keeps the lost socket. Link-down termination, poisoning of the
-  lines a lost socket owned and timeouts are not built either.
-- `way_disable` fails: `CMD_SET_WAYS` that disables a way is refused in
-  directed mode, because the way-disable sweep is not built. The
-  reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over 64
-  cycles) is therefore not measured. A review of the two-port probe filter
-  found that the sweep's budget no longer fits beside full request load
-  without a share of both filter ports (design review R21).
-- Socket removal (`CMD_REMOVE_SOCKET` is refused), posted-write, flush and
-  fence ordering (FLUSH and FENCE are answered at once), the epoch flip as a
-  fence, and the performance counters are not built. Flush completion needs a
+- Link-down termination and timeouts are not built. A socket lost in directed
+  mode has the entries that list it evicted, but a dirty line it owned is not
+  written to memory poisoned (design review R24).
+- A socket removed with a flush in broadcast or warm-up mode can keep a line
+  granted to it between the flush-cache probe and its answer (design review
+  R23).
+- The reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over
+  64 cycles) is not yet measured at the shipped size.
+- Posted-write, flush and fence ordering (FLUSH and FENCE are answered at
+  once), the epoch flip as a fence, and the performance counters are not built. Flush completion needs a
   write-response report from the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
