@@ -32,7 +32,9 @@ module vhn_bie_chk #(
     count_q,
     undecoded_q,
     claimed_q,
-    waiter_valid_q
+    waiter_valid_q,
+    head_gone,
+    drop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -66,6 +68,8 @@ module vhn_bie_chk #(
   input logic [HTAG_W-1:0] trk_ev_tid;
   input logic trk_ev_retire_valid;
   input logic [HTAG_W-1:0] trk_ev_retire_tid;
+  input logic head_gone;
+  input logic drop;
   input logic bie_release_valid;
   input logic [HTAG_W-1:0] bie_release_tid;
   input logic bie_err_valid;
@@ -113,7 +117,7 @@ module vhn_bie_chk #(
   // eviction entry request to the tracker
   a_ev_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bie_ev_valid && !trk_ev_ready |=> bie_ev_valid)
+    bie_ev_valid && !trk_ev_ready |=> bie_ev_valid || head_gone)
   else $error("bie_ev_valid dropped before trk_ev_ready");
 
   a_ev_stable :
@@ -141,9 +145,16 @@ module vhn_bie_chk #(
 
   a_release :
   assert property (@(posedge clk) disable iff (!rst_n) bie_release_valid |-> $past(
-      trk_ev_retire_valid
+      trk_ev_retire_valid || drop
   ))
-  else $error("release without a retirement");
+  else $error("release without a retirement or a dropped victim");
+
+  // a victim whose way was written invalid while queued leaves without an entry, and its waiter
+  // is released in the next cycle
+  a_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop |-> head_gone && !bie_ev_valid && !trk_ev_retire_valid ##1 bie_release_valid)
+  else $error("dropped victim without the release of its waiter");
 
   a_err_code :
   assert property (@(posedge clk) disable iff (!rst_n)

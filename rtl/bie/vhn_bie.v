@@ -39,7 +39,12 @@ module vhn_bie #(
     bie_sw_way,
     bie_sw_noprobe,
     trk_sw_ready,
-    bie_sw_busy
+    bie_sw_busy,
+    trk_pf_upd_valid,
+    pf_trk_upd_ready,
+    trk_pf_upd_lline,
+    trk_pf_upd_way,
+    trk_pf_upd_state
 );
 
   // shared definitions, of which this module uses a few
@@ -99,6 +104,13 @@ module vhn_bie #(
   input wire trk_sw_ready;
   output wire bie_sw_busy;
 
+  // probe-filter updates, which can write a queued victim's way invalid
+  input wire trk_pf_upd_valid;
+  input wire pf_trk_upd_ready;
+  input wire [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
+  input wire [PF_WAY_W-1:0] trk_pf_upd_way;
+  input wire [1:0] trk_pf_upd_state;
+
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
   localparam integer EV_DEPTH = 4;
   localparam integer PTR_W = 2;
@@ -135,8 +147,21 @@ module vhn_bie #(
   reg [COUNT_W-1:0] sw_undecoded_q;
   reg rev_sweep_q;
 
+  // A victim whose way is written invalid while it waits here is dropped and its waiter released,
+  // because its eviction would chain behind the transaction that wrote it, which can wait for the
+  // waiter. An update in the cycle of the hand-over is caught by the tracker once it is chained.
+  reg [EV_DEPTH-1:0] slot_busy_q;
+  reg [EV_DEPTH-1:0] slot_gone_q;
+  reg inval_valid_q;
+  reg [LOCAL_LINE_W-1:0] inval_lline_q;
+  reg [PF_WAY_W-1:0] inval_way_q;
+  wire [EV_DEPTH-1:0] gone_now;
+  wire head_gone = slot_gone_q[head_q] || gone_now[head_q];
+  wire drop = slot_decoded_q[head_q] && head_gone && !trk_ev_retire_valid;
+
   wire push = pf_ev_valid_p3;
-  wire pop = bie_ev_valid && trk_ev_ready;
+  wire take = bie_ev_valid && trk_ev_ready;
+  wire pop = take || drop;
   wire rev_issue = (undecoded_q != {COUNT_W{1'b0}});
   wire rev_done = rev_busy_q && amap_rev_valid && !rev_sweep_q;
 
@@ -213,6 +238,34 @@ module vhn_bie #(
 
   assign bie_ev_ok = ev_ok_q;
 
+  genvar e;
+  generate
+    for (e = 0; e < EV_DEPTH; e = e + 1) begin : g_gone
+      assign gone_now[e] = slot_busy_q[e] && inval_valid_q && (slot_lline_q[e] == inval_lline_q) &&
+          (slot_way_q[e] == inval_way_q);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inval_valid_q <= 1'b0;
+      slot_busy_q   <= {EV_DEPTH{1'b0}};
+      slot_gone_q   <= {EV_DEPTH{1'b0}};
+    end else begin
+      inval_valid_q <= trk_pf_upd_valid && pf_trk_upd_ready && (trk_pf_upd_state == PFS_I);
+      slot_gone_q <= (slot_gone_q | gone_now) &
+          ~(pop ? ({{(EV_DEPTH - 1) {1'b0}}, 1'b1} << head_q) : {EV_DEPTH{1'b0}});
+      slot_busy_q <= (slot_busy_q &
+          ~(pop ? ({{(EV_DEPTH - 1) {1'b0}}, 1'b1} << head_q) : {EV_DEPTH{1'b0}})) |
+          (push ? ({{(EV_DEPTH - 1) {1'b0}}, 1'b1} << tail_q) : {EV_DEPTH{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    inval_lline_q <= trk_pf_upd_lline;
+    inval_way_q   <= trk_pf_upd_way;
+  end
+
   // reverse decode, answered one cycle later
   assign bie_rev_valid = rev_issue || sw_rev_issue;
   assign bie_rev_lline = rev_issue ? slot_lline_q[decode_q] : sw_lline_q[sw_decode_q];
@@ -270,7 +323,7 @@ module vhn_bie #(
   assign bie_sw_busy = sw_count_q != {COUNT_W{1'b0}};
 
   // eviction entry request
-  assign bie_ev_valid = slot_decoded_q[head_q];
+  assign bie_ev_valid = slot_decoded_q[head_q] && !head_gone;
   assign bie_ev_lline = slot_lline_q[head_q];
   assign bie_ev_sline = slot_sline_q[head_q];
   assign bie_ev_way = slot_way_q[head_q];
@@ -295,22 +348,24 @@ module vhn_bie #(
       release_valid_q <= 1'b0;
     end else begin
       for (r = 0; r < TRK_N; r = r + 1) begin
-        if (pop && (alloc_row == r[TID_W-1:0])) begin
+        if (take && (alloc_row == r[TID_W-1:0])) begin
           waiter_valid_q[r] <= 1'b1;
         end else if (trk_ev_retire_valid && (retire_row == r[TID_W-1:0])) begin
           waiter_valid_q[r] <= 1'b0;
         end
       end
-      release_valid_q <= trk_ev_retire_valid && waiter_valid_q[retire_row];
+      release_valid_q <= (trk_ev_retire_valid && waiter_valid_q[retire_row]) || drop;
     end
   end
 
   always @(posedge clk) begin
-    if (pop) begin
+    if (take) begin
       waiter_q[alloc_row] <= slot_waiter_q[head_q];
     end
     if (trk_ev_retire_valid) begin
       release_tid_q <= waiter_q[retire_row];
+    end else if (drop) begin
+      release_tid_q <= slot_waiter_q[head_q];
     end
   end
 

@@ -314,12 +314,15 @@ module vhn_pf #(
       };
       wire [PFE_ECC_W-1:0] check;
 
-      // a lookup waits while an older lookup of its set is in P2 or P3
+      // A lookup waits while an older lookup of its set is in P2 or P3. An update waits as well, so
+      // that no way changes between a lookup's read and its victim choice. A victim written invalid
+      // in that window would be evicted behind the transaction that wrote it, which can wait on
+      // the lookup's own transaction.
       wire same_set = (p2_valid_q && (p2_lline_q[SET_W-1:0] == set)) ||
                       (p3_valid_q && (p3_lline_q[SET_W-1:0] == set));
 
       assign lookup_req[b] = !queue_empty[b] && (op != PFOP_UPDATE) && !same_set && !clear_busy_q;
-      assign update_req[b] = !queue_empty[b] && (op == PFOP_UPDATE) && !clear_busy_q;
+      assign update_req[b] = !queue_empty[b] && (op == PFOP_UPDATE) && !same_set && !clear_busy_q;
       assign head_row[b*ROW_W+:ROW_W] = set[SET_W-1:PF_BANK_W];
 
       vhn_secded_enc #(
@@ -382,6 +385,12 @@ module vhn_pf #(
   wire [PF_WAY_W-1:0] update_way = update_op[OPF_WAY_LSB+:PF_WAY_W];
   wire [HTAG_W-1:0] update_tid = update_op[OPF_TID_LSB+:HTAG_W];
 
+  // A transaction whose lookup came before the latest clear writes nothing, because its entry
+  // describes the filter before the clear. Its update still clears its pending row.
+  localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
+  reg [TRK_N-1:0] fresh_q;
+  wire update_fresh = fresh_q[update_tid[TID_W-1:0]];
+
   // single-way macros; an update enables only its own way, the sweep writes a whole set
   wire [PF_BANKS*PF_WAYS*CODE_W-1:0] ram_rdata;
   wire [CODE_W-1:0] ram_wdata = clear_busy_q ? {CODE_W{1'b0}} : update_code;
@@ -390,10 +399,11 @@ module vhn_pf #(
   generate
     for (b = 0; b < PF_BANKS; b = b + 1) begin : g_bank
       wire [ROW_W-1:0] addr = clear_busy_q ? clear_row_q : head_row[b*ROW_W+:ROW_W];
-      wire write = clear_busy_q || update_grant[b];
+      wire write = clear_busy_q || (update_grant[b] && update_fresh);
 
       for (w = 0; w < PF_WAYS; w = w + 1) begin : g_way
-        wire enable = clear_busy_q || lookup_grant[b] || (update_grant[b] && (update_way == w));
+        wire enable = clear_busy_q || lookup_grant[b] ||
+            (update_grant[b] && update_fresh && (update_way == w));
 
         vhn_ram_sp #(
             .DEPTH (BANK_SETS),
@@ -632,6 +642,23 @@ module vhn_pf #(
   assign pf_ev_lline_p3 = {victim_tag, p3_set};
   assign pf_ev_way_p3 = victim_way;
   assign pf_ev_waiter_p3 = p3_tid_q;
+
+  // a lookup result makes its transaction's later update count, until the next clear
+  integer t;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= {TRK_N{1'b0}};
+    end else if (clear_busy_q) begin
+      fresh_q <= {TRK_N{1'b0}};
+    end else begin
+      for (t = 0; t < TRK_N; t = t + 1) begin
+        if (pf_rsp_valid_p3 && (p3_tid_q[TID_W-1:0] == t[TID_W-1:0])) begin
+          fresh_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // sweep result: valid entries in disabled ways, or entries that list the departing socket
   wire [PF_WAYS-1:0] way_lists;

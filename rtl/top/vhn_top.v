@@ -666,7 +666,12 @@ module vhn_top #(
       .bie_sw_way(bie_sw_way),
       .bie_sw_noprobe(bie_sw_noprobe),
       .trk_sw_ready(trk_sw_ready),
-      .bie_sw_busy(bie_sw_busy)
+      .bie_sw_busy(bie_sw_busy),
+      .trk_pf_upd_valid(trk_pf_upd_valid),
+      .pf_trk_upd_ready(pf_trk_upd_ready),
+      .trk_pf_upd_lline(trk_pf_upd_lline),
+      .trk_pf_upd_way(trk_pf_upd_way),
+      .trk_pf_upd_state(trk_pf_upd_state)
   );
 
   vhn_probe #(

@@ -824,19 +824,28 @@ module vhn_tracker #(
   reg inval_valid_q;
   reg [LOCAL_LINE_W-1:0] inval_lline_q;
   reg [PF_WAY_W-1:0] inval_way_q;
+
+  // the update before it as well, which lands in the cycle the engine hands the eviction over
+  reg inval_prev_valid_q;
+  reg [LOCAL_LINE_W-1:0] inval_prev_lline_q;
+  reg [PF_WAY_W-1:0] inval_prev_way_q;
   reg [TRK_N-1:0] ev_gone;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inval_valid_q <= 1'b0;
+      inval_prev_valid_q <= 1'b0;
     end else begin
       inval_valid_q <= trk_pf_upd_valid && pf_trk_upd_ready && (trk_pf_upd_state == PFS_I);
+      inval_prev_valid_q <= inval_valid_q;
     end
   end
 
   always @(posedge clk) begin
     inval_lline_q <= trk_pf_upd_lline;
-    inval_way_q   <= trk_pf_upd_way;
+    inval_way_q <= trk_pf_upd_way;
+    inval_prev_lline_q <= inval_lline_q;
+    inval_prev_way_q <= inval_way_q;
   end
 
   // a lookup that finds its line absent, compared a cycle later
@@ -874,7 +883,9 @@ module vhn_tracker #(
     for (v = EV_LO; v < TRK_N; v = v + 1) begin
       ev_gone[v] = ent_chained[v] && ((inval_valid_q &&
           (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == inval_lline_q) &&
-          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q)) || (absent_valid_q &&
+          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q)) || (inval_prev_valid_q &&
+          (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == inval_prev_lline_q) &&
+          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_prev_way_q)) || (absent_valid_q &&
           (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == absent_lline_q)));
     end
   end

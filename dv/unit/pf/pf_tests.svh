@@ -261,6 +261,18 @@ task automatic test_clear();
   clear_filter();
   lookup(3, make_line(2, 52));
   expect_rsp(3, PFR_MISS, -1, "lookup after two clears");
+
+  // a transaction that looked up before a clear writes nothing after it, and frees its way
+  lookup(4, make_line(3, 60), 1'b1);
+  expect_rsp(4, PFR_MISS, 0, "allocation before a clear");
+  clear_filter();
+  update(4, make_line(3, 60), 0, PFS_EM, 3'd2, '0);
+  if (stale_updates != 1) tb_error($sformatf("%0d updates dropped after the clear, expected 1", stale_updates));
+  lookup(5, make_line(3, 60), 1'b1);
+  expect_rsp(5, PFR_MISS, 0, "line written by an update older than the clear");
+  update(5, make_line(3, 60), 0, PFS_EM, 3'd2, '0);
+  lookup(6, make_line(3, 60));
+  expect_rsp(6, PFR_HIT, 0, "line written after its own lookup");
 endtask
 
 // same-set stall, bank order, reservations seen by the next lookup, stale reads

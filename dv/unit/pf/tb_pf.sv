@@ -201,6 +201,7 @@ module tb_pf #(
   bit soft_err[PF_SETS][PF_WAYS];
   bit hard_err[PF_SETS][PF_WAYS];
   bit pend_valid[TRK_N];
+  bit fresh[TRK_N];
   int pend_set[TRK_N];
   int pend_way[TRK_N];
 
@@ -314,6 +315,7 @@ module tb_pf #(
   longint pairs_other_bank = 0;
   longint results = 0;
   longint updates_done = 0;
+  longint stale_updates = 0;
   longint evicts = 0;
   longint replays = 0;
   longint hits = 0;
@@ -463,6 +465,7 @@ module tb_pf #(
     if (exp.result == PFR_HIT) hits++;
     rsp_got[tid]  = exp;
     rsp_seen[tid] = 1'b1;
+    fresh[tid] = 1'b1;
   endtask
 
   task automatic check_done();
@@ -489,9 +492,19 @@ module tb_pf #(
     end
     if (cycle - o.cycle < 2) tb_error($sformatf("update of tid %0d done %0d cycles after acceptance", tid,
                                                 cycle - o.cycle));
-    model[set_of(o.lline)][o.way] = '{o.state, o.owner, o.sharers, tag_of(o.lline)};
-    soft_err[set_of(o.lline)][o.way] = 1'b0;
-    hard_err[set_of(o.lline)][o.way] = 1'b0;
+    // no way of a set is written between a lookup's read and its result
+    if ((last_set_rsp[set_of(o.lline)] >= 0) && (cycle - last_set_rsp[set_of(o.lline)] <= 1)) begin
+      tb_error($sformatf("update of tid %0d wrote set %0d while a lookup of it was in P2 or P3", tid,
+                         set_of(o.lline)));
+    end
+    // an update of a transaction that has not looked up since the last clear writes nothing
+    if (fresh[tid]) begin
+      model[set_of(o.lline)][o.way] = '{o.state, o.owner, o.sharers, tag_of(o.lline)};
+      soft_err[set_of(o.lline)][o.way] = 1'b0;
+      hard_err[set_of(o.lline)][o.way] = 1'b0;
+    end else begin
+      stale_updates++;
+    end
     pend_valid[tid] = 1'b0;
     updates_done++;
     done_seen[tid] = 1'b1;
@@ -535,6 +548,7 @@ module tb_pf #(
             if (clear_len != BANK_SETS) tb_error($sformatf("clear took %0d cycles, expected %0d", clear_len,
                                                            BANK_SETS));
             clear_model();
+            for (int t = 0; t < TRK_N; t++) fresh[t] = 1'b0;
             clear_state = 0;
           end
         end
@@ -708,6 +722,7 @@ module tb_pf #(
     sw_flight_q.delete();
     for (int b = 0; b < PF_BANKS; b++) bank_q[b].delete();
     for (int t = 0; t < TRK_N; t++) pend_valid[t] = 1'b0;
+    for (int t = 0; t < TRK_N; t++) fresh[t] = 1'b0;
     for (int s = 0; s < PF_SETS; s++) last_set_rsp[s] = -1;
     clear_state = 0;
     ev_free = EV_TIDS;
