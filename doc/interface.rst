@@ -747,7 +747,8 @@ resource. "Free" means that either order may be seen and both are correct.
    * - a request and warm-up
      - Transactions looked up while the mode reads broadcast probe by
        broadcast and write no entry. Those looked up in warm-up probe by
-       broadcast and write entries. The flush-cache probes are sent only
+       broadcast and write entries. A transaction looked up in directed mode
+       before the warm-up's clear writes no entry after the clear. The flush-cache probes are sent only
        after all transactions allocated before warm-up began have completed.
    * - a request and a way disable
      - Free-way and victim choice stop using the ways when the command is

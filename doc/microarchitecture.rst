@@ -316,7 +316,9 @@ the tracker offers no lookup. It produces no tracker result.
 Each bank performs one access per cycle. Issue in P1 takes at most one lookup
 and one update per cycle, from different banks, which carries one request per
 cycle and its completion write. A lookup waits in its queue while an older
-lookup of the same set is in P2 or P3. That is the only stall, and there is
+lookup of the same set is in P2 or P3, and so does an update of that set,
+which keeps every way of a set unchanged between a lookup's read and its
+victim choice. These are the only stalls, and there is
 no bypass. Lines with an active transaction are not looked up by another one,
 because the chain holds the later transaction back.
 
@@ -357,9 +359,10 @@ The table has one row per tracker entry holding the set and way it reserved.
 A row is entered at P3 and cleared once that entry's update has passed P1. A
 reserved way is excluded from free-way and victim choice. The entry is
 written only at completion, with the exact state its probe answers
-established. An update of a way that an older lookup read stale can only
-mislead victim choice, which is safe because the eviction looks the victim up
-again at its turn.
+established. A victim whose way is written invalid after P3 is released
+without an eviction (see `Back-invalidation engine`_). Without that, its
+eviction would chain behind the transaction that wrote the way, which can
+wait on the waiter's own transaction.
 
 ECC
 ~~~
@@ -378,6 +381,11 @@ Clear
 ``rcfg_pf_clear`` starts a sweep that writes all ways of one row in all four
 banks per cycle, taking 2,048 cycles. ``pf_clear_busy`` is high meanwhile and
 no op is issued. The clear runs after reset and at the start of warm-up.
+
+A transaction whose lookup result came before the latest clear writes nothing
+with its update, which only clears its pending row, because its entry
+describes the filter as it was before the clear. The filter keeps one bit per
+tracker index, set by a lookup result and reset by a clear.
 
 
 Probe-filter use by mode
@@ -477,6 +485,13 @@ A reverse decode that fails is logged as ``ERR_DECODE``, and the eviction is
 handed to the tracker with ``bie_ev_noprobe`` set, because the victim's system
 address is unknown. At its turn the eviction entry looks the victim up and
 writes the way invalid without sending probes.
+
+The engine watches the update port. A queued victim whose way is written
+invalid is dropped when it reaches the head of the queue, and its waiter is
+released in the next cycle, unless a retirement takes that cycle, in which
+case the drop waits. An update in the cycle in which the victim is handed to
+the tracker is compared by the tracker one cycle later, once the eviction is
+chained, and releases it as above.
 
 Sweep victims (``rcfg_sv_*``) enter a second queue of four. They are reverse
 decoded in cycles in which no miss victim waits for the decode, and are
@@ -624,8 +639,8 @@ The sweep engine (``vhn_rcfg_sweep``) reads one set at a time. It holds the
 P3 report of the set, hands the victims to the back-invalidation engine one
 per cycle, lowest way first, and reads the next set when the last victim has
 been taken. A read costs four to six cycles from acceptance to the next
-read, so a sweep without victims takes about 40,000 cycles at the shipped
-size.
+read, so a sweep of a filter with few entries in the disabled ways takes
+about 46,000 cycles at the shipped size.
 
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
 a warm-up or a sweep. A sweep that ends this way reads no further set, and
