@@ -727,7 +727,7 @@ endtask
 
 // a way is disabled while an allocation into it is in flight: the sweep waits for the
 // transaction, then evicts the entry it wrote into the disabled way
-task automatic t_way_disable_inflight();
+task automatic t_sweep_alloc_race();
   logic [31:0] v;
   lineaddr_t a;
   bit ok;
@@ -758,7 +758,7 @@ task automatic t_way_disable_inflight();
 endtask
 
 // a reset in the middle of a sweep: the home comes back in broadcast mode with every way enabled
-task automatic t_way_disable_reset();
+task automatic t_sweep_mid_reset();
   logic [31:0] v;
   configure_map();
   enter_directed();
@@ -1001,8 +1001,8 @@ task automatic run_test(string name);
     "flush_order": t_flush_order();
     "link_down": t_link_down();
     "remove_socket": t_remove_socket();
-    "way_disable_inflight": t_way_disable_inflight();
-    "way_disable_reset": t_way_disable_reset();
+    "sweep_alloc_race": t_sweep_alloc_race();
+    "sweep_mid_reset": t_sweep_mid_reset();
     "epoch_switch": t_epoch_switch();
     "one_way": t_one_way();
     "way_disable": t_way_disable();
