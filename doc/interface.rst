@@ -748,8 +748,9 @@ resource. "Free" means that either order may be seen and both are correct.
      - Transactions looked up while the mode reads broadcast probe by
        broadcast and write no entry. Those looked up in warm-up probe by
        broadcast and write entries. A transaction looked up in directed mode
-       before the warm-up's clear writes no entry after the clear. The flush-cache probes are sent only
-       after all transactions allocated before warm-up began have completed.
+       before the warm-up's clear writes no entry after the clear. The
+       flush-cache probes are sent only after all transactions allocated
+       before warm-up began have completed.
    * - a request and a way disable
      - Free-way and victim choice stop using the ways when the command is
        accepted. A request whose lookup reserved a way before then completes

@@ -318,9 +318,9 @@ and one update per cycle, from different banks, which carries one request per
 cycle and its completion write. A lookup waits in its queue while an older
 lookup of the same set is in P2 or P3, and so does an update of that set,
 which keeps every way of a set unchanged between a lookup's read and its
-victim choice. These are the only stalls, and there is
-no bypass. Lines with an active transaction are not looked up by another one,
-because the chain holds the later transaction back.
+victim choice. These are the only stalls, and there is no bypass. Lines with
+an active transaction are not looked up by another one, because the chain
+holds the later transaction back.
 
 =====================  ===========  ==========================================
 op                     port         behaviour
@@ -598,10 +598,10 @@ Reconfiguration controller
 --------------------------
 
 The controller holds the mode, the enabled ways and sockets, the epoch, the
-port holds of a removal, and ``rcfg_home_ready``. After reset it starts the probe-filter clear and raises
-``rcfg_home_ready`` when the clear has finished. It accepts commands from the
-register file, refuses those listed in the interface specification, and runs
-one flow at a time.
+port holds of a removal, and ``rcfg_home_ready``. After reset it starts the
+probe-filter clear and raises ``rcfg_home_ready`` when the clear has
+finished. It accepts commands from the register file, refuses those listed
+in the interface specification, and runs one flow at a time.
 
 .. list-table::
    :header-rows: 1
@@ -651,9 +651,7 @@ unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
 kept in a pending vector until a removal without flush of that socket
 starts, which happens as soon as the controller is idle, ahead of any
 command. While a loss is pending the controller reads busy and refuses
-commands. A loss during warm-up also ends the warm-up in broadcast mode. A link going down during warm-up ends it in broadcast
-mode. A link going down at other times starts a removal without flush as
-soon as no other flow is running.
+commands. A loss during warm-up also ends the warm-up in broadcast mode.
 
 
 RAS
