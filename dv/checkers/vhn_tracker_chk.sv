@@ -581,8 +581,8 @@ module vhn_tracker_chk #(
   ) + int'(ev_vec[TRK_N-1:EV_LO] != '0) + int'(trk_ev_retire_valid))
   else $error("eviction pool count differs from the evictions not yet retired");
 
-  // sweep evictions: borrowed only from the top of the general pool, within the limit, and held
-  // from the handshake until the retirement is announced
+  // sweep evictions: borrowed only from the top of the general pool, within the limit, and never
+  // given to a request while held
   localparam int SW_LO = EV_LO - TRK_WB_N - TRK_SWEEP_N;
   wire [TRK_N-1:0] sw_range = ((TRK_N'(1) << TRK_SWEEP_N) - 1) << SW_LO;
 
@@ -593,7 +593,7 @@ module vhn_tracker_chk #(
 
   a_sweep_limit :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(sw_vec) <= TRK_SWEEP_N &&
-      trk_sw_busy == (sw_vec != '0))
+      (!trk_sw_busy || sw_vec != '0))
   else $error("sweep holds more general entries than its limit");
 
   a_sweep_alloc :
@@ -602,9 +602,8 @@ module vhn_tracker_chk #(
   else $error("sweep eviction allocated into an entry it has not borrowed");
 
   a_sweep_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (sw_vec & ~ent_valid & ~ev_vec & ~retired_q) == '0)
-  else $error("borrowed entry neither allocated nor in use");
+  assert property (@(posedge clk) disable iff (!rst_n) (req_vec & sw_vec) == '0)
+  else $error("request allocated into an entry the sweep holds");
 
   a_sweep_not_both :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_take && trk_sw_ready))

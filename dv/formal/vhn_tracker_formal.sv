@@ -314,7 +314,8 @@ module vhn_tracker_formal #(
       .bie_sw_way          ('0),
       .bie_sw_noprobe      (1'b0),
       .trk_sw_ready        (),
-      .trk_sw_busy         ()
+      .trk_sw_busy         (),
+      .rcfg_sw_hold        (1'b0)
   );
 
   // reset in the first cycle

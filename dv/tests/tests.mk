@@ -85,6 +85,7 @@ $(eval $(call add_test,pf_random_2,random,2,+WAYS=0ff7,-GPF_SETS=32 -GTRK_N=32,$
 $(eval $(call add_test,pf_random_3,random,3,+LINES=40 +OPS=100,-GPF_SETS=16 -GTRK_N=32,$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_dual_1,dual,1,,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_dual_2,dual,2,+ROUNDS=150,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
+$(eval $(call add_test,pf_room,room,1,,$(PF_SMALL),$(PF_UNIT),tb_pf))
 $(eval $(call add_test,pf_sweep,sweep,1,,-GPF_SETS=32 -GTRK_N=32,$(PF_UNIT),tb_pf))
 
 TRK_UNIT := -f dv/unit/tracker/tracker.f

@@ -603,7 +603,46 @@ module vhn_pf #(
   wire p3_hit = |way_hit;
   wire p3_alloc = (p3_op_q == PFOP_LOOKUP_ALLOC) && !p3_hit;
   wire take_free = p3_alloc && victim_free;
-  wire take_victim = p3_alloc && !victim_free && victim_found && bie_ev_ok;
+  wire wants_room = p3_alloc && !victim_free && victim_found;
+
+  // Eviction room goes first to lookups that found none three times in a row. Without this,
+  // fixed eviction and probe latencies let the same transactions win the room round after round
+  // while others wait thousands of cycles.
+  localparam integer TID_BITS = (TRK_N > 1) ? $clog2(TRK_N) : 1;
+  localparam [1:0] URGENT = 2'd3;
+  reg [2*TRK_N-1:0] refusals_q;
+  reg urgent_any_q;
+  wire [TID_BITS-1:0] p3_row = p3_tid_q[TID_BITS-1:0];
+  wire [1:0] p3_refusals = refusals_q[p3_row*2+:2];
+  wire room_eligible = !urgent_any_q || (p3_refusals == URGENT);
+  wire take_victim = wants_room && bie_ev_ok && room_eligible;
+  wire p3_lookup = p3_valid_q && (p3_op_q != PFOP_SWEEP);
+  wire no_room = wants_room && !bie_ev_ok;
+  wire denied = wants_room && bie_ev_ok && !room_eligible;
+  wire [1:0] refusals_next = denied ? p3_refusals : !no_room ? 2'd0 :
+      (p3_refusals == URGENT) ? URGENT : p3_refusals + 2'd1;
+  reg [TRK_N-1:0] urgent;
+  integer u;
+
+  always @(*) begin
+    for (u = 0; u < TRK_N; u = u + 1) begin
+      urgent[u] = refusals_q[u*2+:2] == URGENT;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refusals_q   <= {2 * TRK_N{1'b0}};
+      urgent_any_q <= 1'b0;
+    end else begin
+      for (u = 0; u < TRK_N; u = u + 1) begin
+        if (p3_lookup && (p3_row == u[TID_BITS-1:0])) begin
+          refusals_q[u*2+:2] <= refusals_next;
+        end
+      end
+      urgent_any_q <= urgent != {TRK_N{1'b0}};
+    end
+  end
 
   wire [PFE_TAG_LSB-1:0] hit_fields = p3_entry_q[hit_way*ENTRY_W+:PFE_TAG_LSB];
   wire [TAG_W-1:0] victim_tag = p3_entry_q[victim_way*ENTRY_W+PFE_TAG_LSB+:TAG_W];

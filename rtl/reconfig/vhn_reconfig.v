@@ -48,7 +48,8 @@ module vhn_reconfig #(
     rcfg_sw_socket,
     ing_req_empty,
     ras_lost_valid,
-    ras_lost_socket
+    ras_lost_socket,
+    rcfg_sw_hold
 );
 
   // the shared include files define more names than one unit uses
@@ -121,6 +122,7 @@ module vhn_reconfig #(
   input wire [NUM_PORTS-1:0] ing_req_empty;
   input wire ras_lost_valid;
   input wire [SOCKET_W-1:0] ras_lost_socket;
+  output wire rcfg_sw_hold;
 
   localparam [3:0] ST_INIT = 4'd0;
   localparam [3:0] ST_INIT_WAIT = 4'd1;
@@ -659,6 +661,7 @@ module vhn_reconfig #(
   assign rcfg_arb_hold = arb_hold_q;
   assign rcfg_port_req_en = ~port_hold_q;
   assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
+  assign rcfg_sw_hold = state_q == ST_WAYS_SWEEP || state_q == ST_RM_SWEEP;
   assign rcfg_sw_socket = rm_socket_q;
   assign rcfg_pf_clear = pf_clear_q;
   assign rcfg_snap = snap_q;

@@ -449,6 +449,7 @@ module vhn_top #(
 
   // socket removal
   wire rcfg_sw_remove;
+  wire rcfg_sw_hold;
   wire [SOCKET_W-1:0] rcfg_sw_socket;
 
   vhn_tracker #(
@@ -568,7 +569,8 @@ module vhn_top #(
       .bie_sw_way(bie_sw_way),
       .bie_sw_noprobe(bie_sw_noprobe),
       .trk_sw_ready(trk_sw_ready),
-      .trk_sw_busy(trk_sw_busy)
+      .trk_sw_busy(trk_sw_busy),
+      .rcfg_sw_hold(rcfg_sw_hold)
   );
 
   vhn_pf #(
@@ -920,7 +922,8 @@ module vhn_top #(
       .rcfg_sw_socket(rcfg_sw_socket),
       .ing_req_empty(ing_req_empty),
       .ras_lost_valid(1'b0),
-      .ras_lost_socket({SOCKET_W{1'b0}})
+      .ras_lost_socket({SOCKET_W{1'b0}}),
+      .rcfg_sw_hold(rcfg_sw_hold)
   );
 
   vhn_ras u_ras (

@@ -115,7 +115,8 @@ module vhn_tracker #(
     bie_sw_way,
     bie_sw_noprobe,
     trk_sw_ready,
-    trk_sw_busy
+    trk_sw_busy,
+    rcfg_sw_hold
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -268,6 +269,7 @@ module vhn_tracker #(
   input wire bie_sw_noprobe;
   output wire trk_sw_ready;
   output wire trk_sw_busy;
+  input wire rcfg_sw_hold;
 
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
@@ -442,7 +444,8 @@ module vhn_tracker #(
       .bie_sw_noprobe(bie_sw_noprobe),
       .trk_sw_ready(trk_sw_ready),
       .sw_vec(sw_vec),
-      .trk_sw_busy(trk_sw_busy)
+      .trk_sw_busy(trk_sw_busy),
+      .rcfg_sw_hold(rcfg_sw_hold)
   );
 
   // entries acting as evictions: the eviction pool and the general entries a sweep has borrowed

@@ -59,7 +59,8 @@ module vhn_trk_alloc #(
     bie_sw_noprobe,
     trk_sw_ready,
     sw_vec,
-    trk_sw_busy
+    trk_sw_busy,
+    rcfg_sw_hold
 );
 
   // each module uses only part of the shared definitions
@@ -151,6 +152,7 @@ module vhn_trk_alloc #(
   output wire trk_sw_ready;
   output wire [TRK_N-1:0] sw_vec;
   output wire trk_sw_busy;
+  input wire rcfg_sw_hold;
 
   function automatic [HTAG_W-1:0] encode;
     input [TRK_N-1:0] vec;
@@ -189,6 +191,11 @@ module vhn_trk_alloc #(
 
   // pool room, counted from the pick so that an allocation never finds its pool empty
   wire sw_take;
+  wire sw_first_now;
+  wire sw_borrow;
+  wire give_back;
+  wire rel_held0;
+  wire rel_held1;
   reg [ROOM_W-1:0] gen_room_q;
   reg [ROOM_W-1:0] wb_room_q;
   reg s2_wb_pool_q;
@@ -200,8 +207,8 @@ module vhn_trk_alloc #(
 
   localparam [HTAG_W-1:0] WB_FIRST = WB_LO[HTAG_W-1:0];
   localparam [HTAG_W-1:0] EV_FIRST = EV_LO[HTAG_W-1:0];
-  wire rel_gen0 = rel_valid[0] && (rel_tid[0+:HTAG_W] < WB_FIRST);
-  wire rel_gen1 = rel_valid[1] && (rel_tid[HTAG_W+:HTAG_W] < WB_FIRST);
+  wire rel_gen0 = rel_valid[0] && (rel_tid[0+:HTAG_W] < WB_FIRST) && !rel_held0;
+  wire rel_gen1 = rel_valid[1] && (rel_tid[HTAG_W+:HTAG_W] < WB_FIRST) && !rel_held1;
   wire rel_wb0 = rel_valid[0] && (rel_tid[0+:HTAG_W] >= WB_FIRST) && (rel_tid[0+:HTAG_W] < EV_FIRST);
   wire rel_wb1 = rel_valid[1] && (rel_tid[HTAG_W+:HTAG_W] >= WB_FIRST) &&
       (rel_tid[HTAG_W+:HTAG_W] < EV_FIRST);
@@ -214,8 +221,8 @@ module vhn_trk_alloc #(
       s3_wb_pool_q <= 1'b0;
     end else begin
       gen_room_q <= gen_room_q - {{(ROOM_W - 1) {1'b0}}, pick_gen_pool} -
-          {{(ROOM_W - 1) {1'b0}}, sw_take} + {{(ROOM_W - 1) {1'b0}}, rel_gen0} +
-          {{(ROOM_W - 1) {1'b0}}, rel_gen1};
+          {{(ROOM_W - 1) {1'b0}}, sw_borrow} + {{(ROOM_W - 1) {1'b0}}, rel_gen0} +
+          {{(ROOM_W - 1) {1'b0}}, rel_gen1} + {{(ROOM_W - 1) {1'b0}}, give_back};
       wb_room_q <= wb_room_q - {{(ROOM_W - 1) {1'b0}}, pick_wb_pool} +
           {{(ROOM_W - 1) {1'b0}}, rel_wb0} + {{(ROOM_W - 1) {1'b0}}, rel_wb1};
       s2_wb_pool_q <= pick_wb_pool;
@@ -223,9 +230,11 @@ module vhn_trk_alloc #(
     end
   end
 
-  // ingress registers its pick, so the room it sees must already exclude the pick shown in s1
-  assign trk_gen_ok = (gen_room_q > {{(ROOM_W - 1) {1'b0}}, pick_gen_pool});
-  assign trk_wb_ok  = trk_gen_ok || (wb_room_q > {{(ROOM_W - 1) {1'b0}}, pick_wb_pool});
+  // ingress registers its pick, so the room it sees must already exclude the pick shown in s1; in
+  // the sweep's cycles it also leaves one entry to a waiting sweep eviction
+  assign trk_gen_ok = (gen_room_q > ({{(ROOM_W - 1) {1'b0}}, pick_gen_pool} +
+      {{(ROOM_W - 1) {1'b0}}, sw_first_now}));
+  assign trk_wb_ok = trk_gen_ok || (wb_room_q > {{(ROOM_W - 1) {1'b0}}, pick_wb_pool});
 
   // request in the allocation stage
   reg s4_valid_q;
@@ -259,28 +268,49 @@ module vhn_trk_alloc #(
   reg [TRK_EV_N-1:0] ev_alloc_q;
   reg ev_valid;
 
-  // A sweep eviction borrows a free general entry of the top TRK_SWEEP_N while the pool keeps room
-  // for the picks in flight and one more, because this cycle's pick is not yet counted. It shares
-  // the allocation fields with the eviction pool, which goes first.
+  // A sweep eviction borrows a free general entry of the top TRK_SWEEP_N and keeps it for later
+  // sweep evictions while the sweep runs (rcfg_sw_hold), up to TRK_SWEEP_N entries. A new borrow
+  // takes general room, and the entries go back to the pool one per cycle once the sweep has
+  // ended. Sweep evictions share the allocation fields with the eviction pool, which goes first.
   reg [TRK_SWEEP_N-1:0] sw_free_q;
   reg sw_any_q;
+  reg sw_held_q;
   reg [TRK_SWEEP_N-1:0] sw_alloc_q;
   reg [TRK_SWEEP_N-1:0] borrowed_q;
   reg [BORROW_W-1:0] borrowed_count_q;
 
-  wire sw_room = gen_room_q > ({{(ROOM_W - 1) {1'b0}}, pick_gen_pool} + 1'b1);
+  // In every other cycle a new borrow goes ahead of the ingress for freed room, which then needs
+  // one more entry of room to pick. In the other cycles the ingress goes first, and the sweep must
+  // leave room for a pick that this cycle may still make.
+  reg sweep_turn_q;
   wire sw_limit = borrowed_count_q < TRK_SWEEP_N[BORROW_W-1:0];
-  assign trk_sw_ready = sw_any_q && sw_room && sw_limit && !ev_take;
+  assign sw_first_now = sweep_turn_q && bie_sw_valid && sw_any_q && !sw_held_q && sw_limit &&
+      !ev_take;
+  wire sw_room = gen_room_q > ({{(ROOM_W - 1) {1'b0}}, pick_gen_pool} +
+      {{(ROOM_W - 1) {1'b0}}, !sw_first_now});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_turn_q <= 1'b0;
+    end else begin
+      sweep_turn_q <= !sweep_turn_q;
+    end
+  end
+
+  assign trk_sw_ready = sw_any_q && !ev_take && (sw_held_q || (sw_room && sw_limit));
   assign sw_take = bie_sw_valid && trk_sw_ready;
+  assign sw_borrow = sw_take && !sw_held_q;
   wire [TRK_SWEEP_N-1:0] sw_taken = sw_take ? sw_free_q : {TRK_SWEEP_N{1'b0}};
   wire [GEN_N-1:0] sw_taken_gen = {sw_taken, {SW_LO{1'b0}}};
   wire [GEN_N-1:0] sw_alloc_gen = ev_valid ? {sw_alloc_q, {SW_LO{1'b0}}} : {GEN_N{1'b0}};
+  wire [GEN_N-1:0] borrowed_gen = {borrowed_q, {SW_LO{1'b0}}};
 
   assign req_vec = s4_valid_q ? {{TRK_EV_N{1'b0}}, wb_taken, gen_taken} : {TRK_N{1'b0}};
   assign ev_vec  = ev_valid ? {ev_alloc_q, {TRK_WB_N{1'b0}}, sw_alloc_q, {SW_LO{1'b0}}} :
       {TRK_N{1'b0}};
 
-  wire [GEN_N-1:0] gen_cand = ~ent_valid[0+:GEN_N] & ~gen_taken & ~sw_taken_gen & ~sw_alloc_gen;
+  wire [GEN_N-1:0] gen_cand = ~ent_valid[0+:GEN_N] & ~gen_taken & ~sw_taken_gen & ~sw_alloc_gen &
+      ~borrowed_gen;
   wire [TRK_WB_N-1:0] wb_cand = ~ent_valid[WB_LO+:TRK_WB_N] & ~wb_taken;
   wire [TRK_EV_N-1:0] ev_cand = ~ent_valid[EV_LO+:TRK_EV_N] & ~ev_taken &
       (ev_valid ? ~ev_alloc_q : {TRK_EV_N{1'b1}});
@@ -288,34 +318,45 @@ module vhn_trk_alloc #(
   wire [TRK_WB_N-1:0] wb_first = wb_cand & (~wb_cand + 1'b1);
   wire [TRK_EV_N-1:0] ev_first = ev_cand & (~ev_cand + 1'b1);
   wire [TRK_EV_N-1:0] ev_rest = ev_cand & ~ev_first;
+
+  // a held entry that is free goes before a new borrow
+  wire [TRK_SWEEP_N-1:0] sw_alloc_now = ev_valid ? sw_alloc_q : {TRK_SWEEP_N{1'b0}};
+  wire [TRK_SWEEP_N-1:0] held_free = borrowed_q & ~ent_valid[SW_LO+:TRK_SWEEP_N] & ~sw_taken &
+      ~sw_alloc_now;
+  wire [TRK_SWEEP_N-1:0] held_first = held_free & (~held_free + 1'b1);
   wire [TRK_SWEEP_N-1:0] sw_cand = gen_cand[SW_LO+:TRK_SWEEP_N] & ~gen_first[SW_LO+:TRK_SWEEP_N];
   wire [TRK_SWEEP_N-1:0] sw_first = sw_cand & (~sw_cand + 1'b1);
+  wire held_any = held_free != {TRK_SWEEP_N{1'b0}};
 
-  // borrowed entries, returned when they retire
-  wire [TRK_SWEEP_N-1:0] sw_back0 = decode_sweep(rel_valid[0], rel_tid[0+:HTAG_W]);
-  wire [TRK_SWEEP_N-1:0] sw_back1 = decode_sweep(rel_valid[1], rel_tid[HTAG_W+:HTAG_W]);
-  wire back0 = |(sw_back0 & borrowed_q);
-  wire back1 = |(sw_back1 & borrowed_q);
+  // after the sweep, held entries go back as they are free, one per cycle
+  assign give_back = !rcfg_sw_hold && held_any;
+  wire [TRK_SWEEP_N-1:0] given = give_back ? held_first : {TRK_SWEEP_N{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sw_free_q <= {TRK_SWEEP_N{1'b0}};
       sw_any_q <= 1'b0;
+      sw_held_q <= 1'b0;
       sw_alloc_q <= {TRK_SWEEP_N{1'b0}};
       borrowed_q <= {TRK_SWEEP_N{1'b0}};
       borrowed_count_q <= {BORROW_W{1'b0}};
     end else begin
-      sw_free_q <= sw_first;
-      sw_any_q <= (sw_cand != {TRK_SWEEP_N{1'b0}});
+      sw_free_q <= held_any ? held_first : sw_first;
+      sw_any_q <= rcfg_sw_hold && (held_any || (sw_cand != {TRK_SWEEP_N{1'b0}}));
+      sw_held_q <= held_any;
       sw_alloc_q <= sw_taken;
-      borrowed_q <= (borrowed_q & ~(sw_back0 | sw_back1)) | sw_taken;
-      borrowed_count_q <= borrowed_count_q + {{(BORROW_W - 1) {1'b0}}, sw_take} -
-          {{(BORROW_W - 1) {1'b0}}, back0} - {{(BORROW_W - 1) {1'b0}}, back1};
+      borrowed_q <= (borrowed_q & ~given) | (sw_borrow ? sw_taken : {TRK_SWEEP_N{1'b0}});
+      borrowed_count_q <= borrowed_count_q + {{(BORROW_W - 1) {1'b0}}, sw_borrow} -
+          {{(BORROW_W - 1) {1'b0}}, give_back};
     end
   end
 
+  assign rel_held0 = |(decode_sweep(rel_valid[0], rel_tid[0+:HTAG_W]) & borrowed_q);
+  assign rel_held1 = |(decode_sweep(rel_valid[1], rel_tid[HTAG_W+:HTAG_W]) & borrowed_q);
+
   assign sw_vec = {{(TRK_N - GEN_N) {1'b0}}, borrowed_q, {SW_LO{1'b0}}};
-  assign trk_sw_busy = borrowed_count_q != {BORROW_W{1'b0}};
+  assign trk_sw_busy = (borrowed_q & (ent_valid[SW_LO+:TRK_SWEEP_N] | sw_taken | sw_alloc_now)) !=
+      {TRK_SWEEP_N{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -722,6 +722,43 @@ task automatic test_sweep();
            sw_victims, sw_wait_max);
 endtask
 
+// eviction room goes to a transaction that found none three times in a row before any other
+task automatic test_room();
+  int holder_count[PF_WAYS];
+  int set;
+  lline_t late;
+  lline_t early;
+  ev_ok_pct = -1;
+  bie_ev_ok <= 1'b1;
+  set = 3 % PF_SETS;
+  for (int i = 0; i < PF_WAYS; i++) holder_count[i] = 1 + (i % 3);
+  fill_set(set, 500, holder_count, 0);
+  early = make_line(set, 600);
+  late  = make_line(set, 601);
+
+  @(posedge clk);
+  bie_ev_ok <= 1'b0;
+  for (int i = 0; i < 3; i++) begin
+    lookup(1, early, 1'b1);
+    expect_rsp(1, PFR_REPLAY, -1, "miss without eviction room");
+  end
+  lookup(2, late, 1'b1);
+  expect_rsp(2, PFR_REPLAY, -1, "miss without eviction room");
+
+  // room again: the newcomer is refused while the waiter is urgent, then the waiter takes it
+  bie_ev_ok <= 1'b1;
+  repeat (3) @(posedge clk);
+  lookup(2, late, 1'b1);
+  expect_rsp(2, PFR_REPLAY, -1, "newcomer while an urgent transaction waits");
+  lookup(1, early, 1'b1);
+  expect_rsp(1, PFR_EVICT, -1, "urgent transaction");
+  update(1, early, rsp_got[1].way, PFS_I, '0, '0);
+  repeat (3) @(posedge clk);
+  lookup(2, late, 1'b1);
+  expect_rsp(2, PFR_MISS, -1, "newcomer once the urgent transaction was served");
+  update(2, late, rsp_got[2].way, PFS_I, '0, '0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -734,6 +771,7 @@ task automatic run_test();
     "reset": test_reset();
     "dual": test_dual();
     "sweep": test_sweep();
+    "room": test_room();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 endtask

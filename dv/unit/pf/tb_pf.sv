@@ -41,6 +41,9 @@ module tb_pf #(
     logic [PFE_SHARERS_W-1:0] sharers;
     logic uerr;
     lline_t ev_lline;
+    bit wants_room;
+    bit no_room;
+    bit denied;
   } rsp_t;
 
   logic clk = 1'b0;
@@ -202,6 +205,9 @@ module tb_pf #(
   bit hard_err[PF_SETS][PF_WAYS];
   bit pend_valid[TRK_N];
   bit fresh[TRK_N];
+  int refusals[TRK_N];
+  bit urgent_any_d1;
+  bit urgent_any_d2;
   int pend_set[TRK_N];
   int pend_way[TRK_N];
 
@@ -256,7 +262,7 @@ module tb_pf #(
     int best;
     bit usable[PF_WAYS];
     set = set_of(o.lline);
-    r = '{PFR_MISS, -1, PFS_I, '0, '0, 1'b0, '0};
+    r = '{PFR_MISS, -1, PFS_I, '0, '0, 1'b0, '0, 0, 0, 0};
     for (int w = 0; w < PF_WAYS; w++) begin
       if (hard_err[set][w]) r.uerr = 1'b1;
     end
@@ -284,7 +290,20 @@ module tb_pf #(
     for (int w = 0; w < PF_WAYS; w++) begin
       if (usable[w] && ((best < 0) || (holders(model[set][w]) < holders(model[set][best])))) best = w;
     end
-    if ((best < 0) || !ev_ok) begin
+    if (best < 0) begin
+      r.result = PFR_REPLAY;
+      return r;
+    end
+
+    // room goes first to transactions that found none three times in a row
+    r.wants_room = 1'b1;
+    if (!ev_ok) begin
+      r.no_room = 1'b1;
+      r.result  = PFR_REPLAY;
+      return r;
+    end
+    if (urgent_any_d2 && (refusals[o.tid] != 3)) begin
+      r.denied = 1'b1;
       r.result = PFR_REPLAY;
       return r;
     end
@@ -404,8 +423,11 @@ module tb_pf #(
     if (c - o.cycle < 3) tb_error($sformatf("tid %0d answered %0d cycles after acceptance", tid, c - o.cycle));
 
     exp = predict(o, bie_ev_ok);
+    if (exp.denied) refusals[tid] = refusals[tid];
+    else if (exp.no_room) refusals[tid] = (refusals[tid] == 3) ? 3 : refusals[tid] + 1;
+    else refusals[tid] = 0;
     got = '{pf_rsp_result_p3, int'(pf_rsp_way_p3), pf_rsp_state_p3, pf_rsp_owner_p3, pf_rsp_sharers_p3,
-            pf_rsp_uerr_p3, pf_ev_lline_p3};
+            pf_rsp_uerr_p3, pf_ev_lline_p3, 0, 0, 0};
     results++;
     if (got.result != exp.result) begin
       tb_error($sformatf("tid %0d line %h: %s, expected %s", tid, o.lline, fmt_rsp(got), fmt_rsp(exp)));
@@ -576,6 +598,13 @@ module tb_pf #(
       end
     end
 
+    // the filter sees a transaction's urgency one cycle after its count reaches three
+    if (rst_n) begin
+      urgent_any_d2 = urgent_any_d1;
+      urgent_any_d1 = 1'b0;
+      for (int t = 0; t < TRK_N; t++) if (refusals[t] == 3) urgent_any_d1 = 1'b1;
+    end
+
     // present the next op; a presented op stays until taken or reset
     if (!rst_n) begin
       trk_pf_valid <= 1'b0;
@@ -723,6 +752,9 @@ module tb_pf #(
     for (int b = 0; b < PF_BANKS; b++) bank_q[b].delete();
     for (int t = 0; t < TRK_N; t++) pend_valid[t] = 1'b0;
     for (int t = 0; t < TRK_N; t++) fresh[t] = 1'b0;
+    for (int t = 0; t < TRK_N; t++) refusals[t] = 0;
+    urgent_any_d1 = 1'b0;
+    urgent_any_d2 = 1'b0;
     for (int s = 0; s < PF_SETS; s++) last_set_rsp[s] = -1;
     clear_state = 0;
     ev_free = EV_TIDS;

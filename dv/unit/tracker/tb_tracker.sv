@@ -305,7 +305,8 @@ module tb_tracker #(
       .bie_sw_way('0),
       .bie_sw_noprobe(1'b0),
       .trk_sw_ready(),
-      .trk_sw_busy()
+      .trk_sw_busy(),
+      .rcfg_sw_hold(1'b0)
   );
 
   // test control
