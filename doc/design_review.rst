@@ -7,7 +7,7 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, rows R20 and R21 on the two-port probe
-filter and the early release of evictions, and rows R22 to R24 on the
+filter and the early release of evictions, and rows R22 to R26 on the
 design of the way-disable sweep and of socket removal.
 
 .. list-table::
@@ -221,7 +221,9 @@ design of the way-disable sweep and of socket removal.
        so the request finds the general pool empty at allocation.
      - high
      - A sweep eviction borrows only while the room exceeds the picks in
-       flight by at least two, leaving one for the pick of the same cycle.
+       flight by at least two, leaving one for the pick of the same cycle. In
+       the cycles in which the sweep goes first, the ingress needs one more
+       unit of room instead.
      - tracker checker ``a_alloc_idle``, ``way_disable_full``
    * - R23
      - In broadcast or warm-up mode a socket is removed with a flush. A line
@@ -244,3 +246,24 @@ design of the way-disable sweep and of socket removal.
        controller relies on the link-down termination to make that probe
        complete as poisoned dirty data, which is not built yet.
      - not covered (known issue)
+   * - R25
+     - On a full filter under full load every miss needs eviction room, which
+       goes to whichever allocating lookup is in P3 when an eviction entry
+       frees. With fixed eviction and probe latencies the same transactions
+       win round after round, and others replay for over 4,096 cycles.
+     - high
+     - Room goes first to transactions whose lookup found none three times in
+       a row. This removes the starvation while the filter fills, but with
+       the sweep's entries beside the full load some lookups still replay
+       for over 4,096 cycles, which is not fixed yet.
+     - ``pf_room``; the way-disable full-load test still fails the dwell
+       bound (known issue)
+   * - R26
+     - A sweep eviction's borrowed entry went back to the general pool when
+       it retired. Under full load the ingress won nearly every freed entry,
+       the sweep ran with about one entry, and 8 ways of a 512-set filter
+       were not disabled within 400,000 cycles.
+     - high
+     - The sweep keeps its borrowed entries until it ends and goes ahead of
+       the ingress for freed room in every other cycle.
+     - the way-disable full-load test

@@ -151,12 +151,16 @@ borrowed by a sweep       32       8          way-disable sweep evictions, from 
 ========================  =======  =========  ========================================
 
 Requests take the lowest free general entry. A sweep eviction borrows a
-free entry among the top ``TRK_SWEEP_N`` of the general pool, only while the
-pool's room exceeds the picks in cycles 1 to 3 by at least two (the ingress
-pick of the same cycle is not yet counted), and at most ``TRK_SWEEP_N`` at a
-time. The entry counts against the general room until it retires. While it
-is borrowed it runs as an eviction entry, and it then returns to the general
-pool.
+free entry among the top ``TRK_SWEEP_N`` of the general pool and keeps it for
+later sweep evictions while the sweep runs (``rcfg_sw_hold``), up to
+``TRK_SWEEP_N`` entries. A held entry that is free is used before a new one
+is borrowed. A new borrow takes one unit of general room. In every other
+cycle a waiting sweep eviction goes ahead of the ingress for freed room, and
+the ingress then needs one more unit of room to pick. In the other cycles
+the sweep borrows only while the room exceeds the picks in cycles 1 to 3 by
+at least two, because the ingress pick of that cycle is not yet counted. A
+held entry runs as an eviction entry. Once the sweep has ended, the held
+entries return to the general pool one per cycle as they are free.
 
 The tracker index (``tid``) is 7 bits at all sizes. It is the htag on the
 socket ports, the ARID, and the data-buffer slot number. An entry is not
@@ -347,7 +351,15 @@ A way is usable when it is enabled, not reserved in the pending table, and
 has no uncorrectable error. Among usable ways the lowest invalid one is taken.
 If there is none, the victim is the usable way with the fewest holders (the
 owner counts as one holder), the lowest way on a tie. If no way is usable, the
-result is ``PFR_REPLAY``. The tag match covers all valid ways, reserved and
+result is ``PFR_REPLAY``.
+
+A victim is taken only when ``bie_ev_ok`` is high, and otherwise the lookup
+replays. The filter counts, per tracker index, the lookups in a row that
+found no room. While some transaction has reached three, room goes only to
+such a transaction, and another lookup that could take it replays without
+changing its count. Without this rule, fixed eviction and probe latencies let
+the same transactions win the room round after round while others wait for
+thousands of cycles. The tag match covers all valid ways, reserved and
 disabled ones included, so that an eviction finds its victim in a reserved
 way and a lookup finds an entry in a disabled way that has not yet been
 swept.
@@ -746,7 +758,7 @@ for a reservation to clear. Reservations belong to transactions that wait
 only for evictions, probes and memory, so they clear.
 
 The way-disable sweep borrows general entries only as they free, up to 32,
-and returns each when its eviction retires. Normal evictions keep all 20
+and returns them when it ends. Normal evictions keep all 20
 eviction entries, so the sweep and normal back-invalidation cannot starve
 each other, and request acceptance is not stopped. A sweep eviction waits
 only for the transactions ahead of it on its line, which hit the entry in
@@ -806,6 +818,6 @@ Budgets
        and an update of its own and one of each for its eviction, so the
        requests' half of the ports carries 0.25 requests per cycle, a request
        about every 4 cycles. Their 20 eviction entries at about 55 cycles each
-       allow 0.36 evictions per cycle, which is more than that. The sweep
-       leaves at least two entries of general room beyond the picks in
-       flight.
+       allow 0.36 evictions per cycle, which is more than that. While the
+       sweep builds up its 32 entries it takes freed general room only in
+       every other cycle, so the ingress keeps picking.
