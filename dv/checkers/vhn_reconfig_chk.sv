@@ -309,10 +309,11 @@ module vhn_reconfig_chk #(
     busy_d && !rcfg_busy && sweep_on |-> !rcfg_sv_valid && !bie_sw_busy && !trk_sw_busy &&
       (sweep_reads == PF_SETS || rcfg_mode == MODE_BROADCAST));
 
-  // removal: a socket leaves only at the end of a flow, and the ports held for it are released
+  // removal: a socket leaves only at the end of a flow, one at a time, and the ports held for it
+  // are released; a second lost socket keeps the controller busy
   a_socket_removed_in_flow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started && (socket_en_d & ~rcfg_socket_en) != '0 |-> busy_d && !rcfg_busy &&
+    started && (socket_en_d & ~rcfg_socket_en) != '0 |-> busy_d &&
       $onehot(socket_en_d & ~rcfg_socket_en));
 
   a_removed_ports_held :
