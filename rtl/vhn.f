@@ -29,4 +29,5 @@ rtl/reconfig/vhn_rcfg_sweep.v
 rtl/reconfig/vhn_reconfig.v
 rtl/ras/vhn_ras.v
 rtl/regs/vhn_regs.v
+rtl/regs/vhn_perf.v
 rtl/top/vhn_top.v

@@ -109,6 +109,7 @@ module vhn_tracker #(
     trk_err_valid,
     trk_err_code,
     trk_err_addr,
+    trk_prb_bcast,
     bie_sw_valid,
     bie_sw_lline,
     bie_sw_sline,
@@ -260,6 +261,9 @@ module vhn_tracker #(
   output wire trk_err_valid;
   output wire [3:0] trk_err_code;
   output wire [LINE_ADDR_W-1:0] trk_err_addr;
+
+  // the picked probe job goes to every enabled socket, for the performance counters
+  output wire trk_prb_bcast;
 
   // sweep evictions, each in a borrowed general entry
   input wire bie_sw_valid;
@@ -1230,5 +1234,8 @@ module vhn_tracker #(
   assign trk_err_valid = err_valid_q;
   assign trk_err_code  = err_code_q;
   assign trk_err_addr  = err_addr_q;
+
+  // probe class
+  assign trk_prb_bcast = |(prb_grant & ent_bcast);
 
 endmodule

@@ -49,7 +49,8 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
 - APB registers, command interface with refusals, error log, interrupt and
-  sync-flood request.
+  sync-flood request, 21 performance counters of 48 bits with freeze, clear
+  and a tear-free read of both halves.
 - Way disable in directed mode: a sweep through the filter pipeline evicts the
   entries of the disabled ways in borrowed general tracker entries, with half
   of both filter ports while it has work, and requests are accepted
@@ -60,7 +61,7 @@ The tools behind each make target are listed in `tools/README.rst`.
 
 Not built yet: posted-write, flush and fence ordering beyond answering the
 request, link-down termination, timeouts and poisoning of a lost socket's
-lines, performance counters.
+lines.
 
 ## Building and testing
 
@@ -106,17 +107,21 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   granted to it between the flush-cache probe and its answer (design review
   R23).
 - The reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over
-  64 cycles) is not yet measured on a full filter at the shipped size. On a
-  full filter under full read load some lookups replay for want of eviction
-  room for over 4,096 cycles, against the tracker checker's dwell bound
-  (design review R25).
+  64 cycles) is not yet met on a full filter under full load. Some lookups
+  replay for want of eviction room for over 4,096 cycles, against the tracker
+  checker's dwell bound (design review R25).
 - Posted-write, flush and fence ordering (FLUSH and FENCE are answered at
-  once), the epoch flip as a fence, and the performance counters are not built. Flush completion needs a
+  once) and the epoch flip as a fence are not built. Flush completion needs a
   write-response report from the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
-  their tests, 8 are proved equivalent by `dv/mutants/equiv.sh`, M01 and M30
-  are waived with their reasons in the table, and M08 survives (it changes
+  their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
+  is waived with its reason in the table, and M08 survives (it changes
   only a signal that the bound tracker checker reads).
+- The performance counters are checked by the `apb` test (one load in
+  broadcast mode, freeze, clear, and a carry between the two halves of a
+  preset counter) and by a bound checker that recounts every counter from its
+  event signals in every test. No top-level test yet compares every counter
+  with the testbench's own count of the events.
 - Line and branch coverage is not measured: the testbench's Verilator build
   generates its C++ but did not compile to a binary in the time tried.
 - The routed netlist is not proved equal to the RTL: the equivalence check
@@ -125,8 +130,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
   input delay against the clock-tree spread. The port delays must be agreed
   with the neighbouring blocks.
-- Each ingress response buffer is 8 by 576 bits, just over the 4,096-bit limit
-  for flops, so it takes three RAM macros per port in layout.
 - A response that carries data for a tracker index that does not expect it
   still writes that index's data slot, because the ingress cannot see which
   answers the tracker expects. The header is dropped and logged.
