@@ -89,7 +89,7 @@ and 16 write-buffer lines. Everything else is as shipped.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not yet measured on a full filter at the shipped size. Shipped size under random traffic that leaves few entries in the disabled ways: 46,072 cycles from the command to `BUSY` clear, longest acceptance gap 5 cycles. 16 probe-filter sets with a full filter under read load: 587 cycles, longest gap 5 cycles | `make run-way_disable_shipped`, `make run-way_disable_full` |
+| 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not yet measured on a full filter at the shipped size. Shipped size under random traffic that leaves few entries in the disabled ways: 46,072 cycles from the command to `BUSY` clear, longest acceptance gap 5 cycles (run before the sweep kept its borrowed entries, not rerun since). 16 probe-filter sets with a full filter under read load: 587 cycles, longest gap 5 cycles | `make run-way_disable_shipped`, `make run-way_disable_full` |
 | timing at 400 MHz, full size | 419,694 cells and 80,194 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 20 ps to spare (RTL of an earlier revision; not laid out at full size) | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
 | routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
