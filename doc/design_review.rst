@@ -7,7 +7,7 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, rows R20 and R21 on the two-port probe
-filter and the early release of evictions, and rows R22 to R26 on the
+filter and the early release of evictions, and rows R22 to R27 on the
 design of the way-disable sweep and of socket removal.
 
 .. list-table::
@@ -272,3 +272,14 @@ design of the way-disable sweep and of socket removal.
      - The sweep keeps its borrowed entries until it ends and goes ahead of
        the ingress for freed room in every other cycle.
      - the way-disable full-load test
+   * - R27
+     - A socket is removed in broadcast mode while other ports send traffic.
+       Transactions allocated after its ports were held take their
+       broadcast targets from ``SOCKET_EN``, which still holds the socket
+       until the end of the flow, and the flow does not wait for them, so
+       they probe the socket after ``BUSY`` has cleared. A socket taken away
+       at that point leaves them waiting.
+     - high
+     - None yet. The probe targets must drop the socket at the hold, or the
+       flow must wait for the transactions allocated before its end.
+     - not covered: the removal tests fail earlier on posted-write order
