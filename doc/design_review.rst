@@ -7,7 +7,7 @@ mid-operation, and the budgets. Each row is a case that broke the plan as
 first written, with the change that the design now carries. Rows R1 to R13
 were found on the architecture, rows R14 to R19 on the plan once the
 protocol rules had been added, rows R20 and R21 on the two-port probe
-filter and the early release of evictions, and rows R22 to R27 on the
+filter and the early release of evictions, and rows R42 to R47 on the
 design of the way-disable sweep and of socket removal.
 
 .. list-table::
@@ -219,7 +219,7 @@ design of the way-disable sweep and of socket removal.
      - ``pf_sweep`` (sweep reads wait at most two cycles beside a lookup in
        every cycle), ``way_disable_full``. The shipped-size figure is not yet
        measured.
-   * - R22
+   * - R42
      - A sweep eviction borrows a general entry in the same cycle as the
        ingress picks a request against the last unit of general room. The
        pick was allowed on room that did not yet count the borrowed entry,
@@ -230,7 +230,7 @@ design of the way-disable sweep and of socket removal.
        the cycles in which the sweep goes first, the ingress needs one more
        unit of room instead.
      - tracker checker ``a_alloc_idle``, ``way_disable_full``
-   * - R23
+   * - R43
      - In broadcast or warm-up mode a socket is removed with a flush. A line
        granted to it after the flush-cache probe arrived and before its
        ``RSP_FLUSH_DONE`` need not be flushed, and no filter entry records
@@ -242,7 +242,7 @@ design of the way-disable sweep and of socket removal.
        is removed cleanly in every mode.
      - not covered: ``remove_broadcast`` stops the socket's requests before
        the removal
-   * - R24
+   * - R44
      - A socket is lost in directed mode while it owns dirty lines. The
        removal sweep evicts their entries, the probe of the lost owner counts
        as answered without data, and memory keeps the old data unpoisoned.
@@ -251,7 +251,7 @@ design of the way-disable sweep and of socket removal.
        controller relies on the link-down termination to make that probe
        complete as poisoned dirty data, which is not built yet.
      - not covered (known issue)
-   * - R25
+   * - R45
      - On a full filter under full load every miss needs eviction room, which
        goes to whichever allocating lookup is in P3 when an eviction entry
        frees. With fixed eviction and probe latencies the same transactions
@@ -263,7 +263,7 @@ design of the way-disable sweep and of socket removal.
        for over 4,096 cycles, which is not fixed yet.
      - ``pf_room``; the way-disable full-load test still fails the dwell
        bound (known issue)
-   * - R26
+   * - R46
      - A sweep eviction's borrowed entry went back to the general pool when
        it retired. Under full load the ingress won nearly every freed entry,
        the sweep ran with about one entry, and 8 ways of a 512-set filter
@@ -272,7 +272,7 @@ design of the way-disable sweep and of socket removal.
      - The sweep keeps its borrowed entries until it ends and goes ahead of
        the ingress for freed room in every other cycle.
      - the way-disable full-load test
-   * - R27
+   * - R47
      - A socket is removed in broadcast mode while other ports send traffic.
        Transactions allocated after its ports were held take their
        broadcast targets from ``SOCKET_EN``, which still holds the socket

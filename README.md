@@ -102,14 +102,14 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 
 - Link-down termination and timeouts are not built. A socket lost in directed
   mode has the entries that list it evicted, but a dirty line it owned is not
-  written to memory poisoned (design review R24).
+  written to memory poisoned (design review R44).
 - A socket removed with a flush in broadcast or warm-up mode can keep a line
   granted to it between the flush-cache probe and its answer (design review
-  R23).
+  R43).
 - The reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over
   64 cycles) is not yet met on a full filter under full load. Some lookups
   replay for want of eviction room for over 4,096 cycles, against the tracker
-  checker's dwell bound (design review R25).
+  checker's dwell bound (design review R45).
 - Posted-write, flush and fence ordering (FLUSH and FENCE are answered at
   once) and the epoch flip as a fence are not built. Flush completion needs a
   write-response report from the memory path, which has no port yet.
