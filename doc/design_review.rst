@@ -10,8 +10,9 @@ protocol rules had been added, rows R20 and R21 on the two-port probe
 filter and the early release of evictions, rows R22 to R25 while the
 posted-write order and the epoch fence were designed, R26 by the tests of
 the protocol model's cases, rows R27 to R31 by the protocol and pipeline
-models (see the protocol model check), and rows R32 to R41 while the RAS
-unit was built.
+models (see the protocol model check), rows R32 to R41 while the RAS unit
+was built, and rows R42 to R47 on the design of the way-disable sweep and
+of socket removal.
 
 .. list-table::
    :header-rows: 1
@@ -98,7 +99,9 @@ unit was built.
      - high
      - The sweep borrows up to 32 general entries as they free. Normal
        evictions keep the 20 eviction entries.
-     - not yet covered: the way-disable sweep is not built (``way_disable`` is a known issue)
+     - ``way_disable_full`` (filter full under read load, 8 ways disabled),
+       tracker checker assertions ``a_sweep_limit`` and ``a_ev_pool_count``.
+       The shipped-size figure against 300,000 cycles is not yet measured.
    * - R10
      - The home is reset in mid-traffic while sockets hold lines, leaves reset
        in directed mode with a cleared filter, and grants a stale line
@@ -214,12 +217,12 @@ unit was built.
        so the sweep of 8 ways needs at least 263,000 cycles, too close to
        300,000.
      - medium
-     - None yet, because the sweep is not built. Its design must give it a
-       fixed share of both filter ports (at one slot in two, about 147,000
-       cycles) or add a second lookup lane, and the budget rows must be
-       recomputed.
-     - not yet covered: the sweep is not built (``way_disable`` is a known
-       issue)
+     - Sweep evictions get every other slot of the lookup and update
+       schedulers while one of them waits, and sweep reads every other slot
+       of the lookup port. The budget rows are recomputed from this share.
+     - ``pf_sweep`` (sweep reads wait at most two cycles beside a lookup in
+       every cycle), ``way_disable_full``. The shipped-size figure is not yet
+       measured.
    * - R22
      - Directed mode. P2, a posted write of V held for its order, has
        written V invalid before T's eviction of V is chained behind it. The
@@ -280,8 +283,10 @@ unit was built.
        to C, which waits for the read. No lookup of A follows, so nothing
        releases the eviction and the four wait for each other.
      - high
-     - A lookup returns ``PFR_REPLAY`` when its victim way was written by an
-       update in P1 while the lookup was in P2 or P3.
+     - An update waits in its bank queue while a lookup of its set is in P2
+       or P3, so no way of a set changes between a lookup's read and its
+       victim choice. The pipeline model closes the case by a replay of the
+       lookup instead, and both rules remove the cycle.
      - ``make model-vhn_pf_pipe``, ``model_stale_victim``
    * - R28
      - As R27, but the write to A passes P1 after the read's P3 and before
@@ -419,3 +424,67 @@ unit was built.
      - An entry whose requester is lost writes the dirty data it collected
        to memory, if it has not yet passed its memory-write step.
      - ``sync_flood_off``
+   * - R42
+     - A sweep eviction borrows a general entry in the same cycle as the
+       ingress picks a request against the last unit of general room. The
+       pick was allowed on room that did not yet count the borrowed entry,
+       so the request finds the general pool empty at allocation.
+     - high
+     - A sweep eviction borrows only while the room exceeds the picks in
+       flight by at least two, leaving one for the pick of the same cycle. In
+       the cycles in which the sweep goes first, the ingress needs one more
+       unit of room instead.
+     - tracker checker ``a_alloc_idle``, ``way_disable_full``
+   * - R43
+     - In broadcast or warm-up mode a socket is removed with a flush. A line
+       granted to it after the flush-cache probe arrived and before its
+       ``RSP_FLUSH_DONE`` need not be flushed, and no filter entry records
+       it, so the removed socket can keep the line, dirty or not, and is never
+       probed for it again.
+     - high
+     - None yet. In directed mode the removal sweep evicts such lines. A
+       socket that issues no cache request between the probe and its answer
+       is removed cleanly in every mode.
+     - not covered: ``remove_broadcast`` stops the socket's requests before
+       the removal
+   * - R44
+     - A socket is lost in directed mode while it owns dirty lines. The
+       removal sweep evicts their entries, the probe of the lost owner counts
+       as answered without data, and memory keeps the old data unpoisoned.
+     - high
+     - The eviction must write the line poisoned when its owner is lost. The
+       controller relies on the link-down termination to make that probe
+       complete as poisoned dirty data, which is not built yet.
+     - not covered (known issue)
+   * - R45
+     - On a full filter under full load every miss needs eviction room, which
+       goes to whichever allocating lookup is in P3 when an eviction entry
+       frees. With fixed eviction and probe latencies the same transactions
+       win round after round, and others replay for over 4,096 cycles.
+     - high
+     - Room goes first to transactions whose lookup found none three times in
+       a row. This removes the starvation while the filter fills, but with
+       the sweep's entries beside the full load some lookups still replay
+       for over 4,096 cycles, which is not fixed yet.
+     - ``pf_room``; the way-disable full-load test still fails the dwell
+       bound (known issue)
+   * - R46
+     - A sweep eviction's borrowed entry went back to the general pool when
+       it retired. Under full load the ingress won nearly every freed entry,
+       the sweep ran with about one entry, and 8 ways of a 512-set filter
+       were not disabled within 400,000 cycles.
+     - high
+     - The sweep keeps its borrowed entries until it ends and goes ahead of
+       the ingress for freed room in every other cycle.
+     - the way-disable full-load test
+   * - R47
+     - A socket is removed in broadcast mode while other ports send traffic.
+       Transactions allocated after its ports were held take their
+       broadcast targets from ``SOCKET_EN``, which still holds the socket
+       until the end of the flow, and the flow does not wait for them, so
+       they probe the socket after ``BUSY`` has cleared. A socket taken away
+       at that point leaves them waiting.
+     - high
+     - None yet. The probe targets must drop the socket at the hold, or the
+       flow must wait for the transactions allocated before its end.
+     - not covered: the removal tests fail earlier on posted-write order

@@ -800,8 +800,15 @@ resource. "Free" means that either order may be seen and both are correct.
        are flushed.
    * - a request and a way disable
      - Free-way and victim choice stop using the ways when the command is
-       accepted. A request that had already reserved a disabled way completes
-       normally and its entry is then removed by the sweep.
+       accepted. A request whose lookup reserved a way before then completes
+       normally and writes its entry into that way, and the sweep, which
+       starts only after such transactions have completed, then evicts it.
+       A line therefore has one entry at all times, listing every holder.
+   * - a request and a sweep eviction of its line
+     - The sweep eviction is serialized with the other transactions on the
+       line like any eviction. A request ahead of it is served from the entry
+       in the disabled way. A request behind it misses and allocates an
+       enabled way.
    * - a request and a socket add
      - Probe targets computed after the command is accepted include the new
        socket. The socket holds no line of this home, so earlier
@@ -810,7 +817,9 @@ resource. "Free" means that either order may be seen and both are correct.
      - Requests from the departing socket are served normally until
        ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty. The socket
        must send none after ``RSP_FLUSH_DONE``. One sent anyway is served
-       either normally or with an error response (free).
+       either normally or with an error response (free). A request that
+       waits in a held port's REQ buffer gets an error response once the
+       socket has left ``SOCKET_EN``.
    * - a request and an eviction of its line
      - The eviction is a transaction on the victim line and is serialized
        with the other transactions on it in allocation order.
@@ -1316,30 +1325,49 @@ Way disable
 ~~~~~~~~~~~
 
 Victim choice and free-way choice stop using the disabled ways when the
-command is accepted. The controller waits until the transactions allocated
-before then have completed, then passes each set through the probe-filter
-pipeline and evicts each valid entry in a disabled way. Lookups keep matching
-entries in disabled ways until they are evicted. Requests are accepted
-throughout. ``BUSY`` clears when the last eviction has completed. An
-uncorrectable probe-filter error ends the sweep, leaving the ways disabled,
-in broadcast mode.
+command is accepted. In directed mode the controller then waits until the
+transactions allocated before the command have completed, reads every set
+once through the probe-filter pipeline, and evicts each valid entry in a
+disabled way. A swept entry is evicted like the victim of a miss: its
+holders get ``PRB_INV``, dirty data is written to memory, and the entry is
+written invalid. Lookups keep matching entries in disabled ways until they
+are evicted. ``BUSY`` clears when the last set has been read and the last
+eviction has completed.
+
+Requests are accepted throughout, and the sweep never waits for request
+traffic to stop. The sweep's evictions use general tracker entries (at most
+``TRK_SWEEP_N`` at a time) and leave the eviction pool to the misses.
+
+A command that only enables ways, and any ``CMD_SET_WAYS`` in broadcast mode,
+changes ``WAY_EN`` and starts no flow, because the filter is not used in
+broadcast mode and warm-up clears it. An uncorrectable probe-filter error
+ends the sweep in broadcast mode with the ways left disabled. A reset ends
+the sweep and enables all ways again.
 
 Socket removal
 ~~~~~~~~~~~~~~
 
 1. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
    write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
-   arrived and its REQ buffer is empty.
-2. The controller waits until the transactions involving the socket have
-   completed.
-3. In directed mode all sets are swept. The socket is removed from each
-   entry, and each line it still owns is written to memory poisoned
-   (``m_axi_wuser`` high).
-4. The socket is cleared from ``SOCKET_EN`` and ``BUSY`` clears. Its later
-   requests get error responses.
+   arrived and the REQ buffers of its ports are empty.
+2. The ports mapped to the socket are held: requests that arrive from then
+   on wait in the REQ buffer. The controller waits until every transaction
+   allocated before the hold has completed.
+3. In directed mode all sets are swept, and every entry that lists the socket
+   as owner or sharer is evicted as in `Way disable`_. The other holders of
+   such a line are invalidated too. A line the socket still owns is written
+   to memory poisoned (``m_axi_wuser`` high).
+4. The socket is cleared from ``SOCKET_EN``, the ports are released and
+   ``BUSY`` clears. The requests that waited, and all later requests from
+   the ports, get error responses.
 
-If the socket's link is down, step 1 is skipped and the removal proceeds
-without flush.
+If the socket's link is down when the command is accepted, step 1 is
+skipped and the removal proceeds without flush. A link that goes down
+during step 1 ends the wait for ``RSP_FLUSH_DONE``.
+
+A socket whose link goes down, or that the RAS unit reports lost after a
+timeout, is removed without flush as soon as no other flow runs. From the
+loss until that removal starts, ``BUSY`` reads 1 and commands are refused.
 
 
 Errors

@@ -96,6 +96,8 @@ The arbiter is a round-robin over the eight REQ buffer heads. A port is
 eligible when its head is allowed by ``rcfg_port_req_en`` and its pool has
 room: write-backs may use the write-back or the general pool, everything else
 only the general pool. ``rcfg_arb_hold`` stops all picks for an epoch switch.
+``rcfg_port_req_en`` is low for the ports of a socket being removed, and
+``ing_req_empty`` tells the controller which REQ buffers are empty.
 Requests of one port leave in arrival order, so a head that cannot be
 allocated blocks its own port only.
 
@@ -203,6 +205,18 @@ eviction                  20       4          evictions only
 borrowed by a sweep       32       8          way-disable sweep evictions, from general
 ========================  =======  =========  ========================================
 
+Requests take the lowest free general entry. A sweep eviction borrows a
+free entry among the top ``TRK_SWEEP_N`` of the general pool and keeps it for
+later sweep evictions while the sweep runs (``rcfg_sw_hold``), up to
+``TRK_SWEEP_N`` entries. A held entry that is free is used before a new one
+is borrowed. A new borrow takes one unit of general room. In every other
+cycle a waiting sweep eviction goes ahead of the ingress for freed room, and
+the ingress then needs one more unit of room to pick. In the other cycles
+the sweep borrows only while the room exceeds the picks in cycles 1 to 3 by
+at least two, because the ingress pick of that cycle is not yet counted. A
+held entry runs as an eviction entry. Once the sweep has ended, the held
+entries return to the general pool one per cycle as they are free.
+
 The tracker index (``tid``) is 7 bits at all sizes. It is the htag on the
 socket ports, the ARID, and the data-buffer slot number. An entry is not
 reused until its speculative read has returned, its probe-filter update has
@@ -289,6 +303,10 @@ for a memory write or reservation, one for probe issue and one for a response.
 Each picks among entries whose phase asks for that work, so no unit waits on
 another unit's queue. A directed-mode read needs a lookup and an update, and
 the two probe-filter schedulers let one of each leave per cycle.
+
+In every other cycle the lookup and update schedulers pick only among
+borrowed sweep entries, if one of them is waiting, so sweep evictions are
+guaranteed half of both filter ports and requests the other half.
 
 Ordering
 ~~~~~~~~
@@ -417,12 +435,19 @@ ready while every bank queue has room for two ops. Each bank queue holds four
 ops, enough for 0.9 requests per cycle when each request needs one lookup and
 one update.
 
+Sweep reads come from the reconfiguration controller on their own input
+(``rcfg_sw_*``) and enter the bank queue through the lookup port. A waiting
+sweep read takes the port in every other cycle, and in any cycle in which
+the tracker offers no lookup. It produces no tracker result.
+
 Each bank performs one access per cycle. Issue in P1 takes at most one lookup
 and one update per cycle, from different banks, which carries one request per
 cycle and its completion write. A lookup waits in its queue while an older
-lookup of the same set is in P2 or P3. That is the only stall, and there is
-no bypass. Lines with an active transaction are not looked up by another one,
-because the chain holds the later transaction back.
+lookup of the same set is in P2 or P3, and so does an update of that set,
+which keeps every way of a set unchanged between a lookup's read and its
+victim choice. These are the only stalls, and there is no bypass. Lines with
+an active transaction are not looked up by another one, because the chain
+holds the later transaction back.
 
 =====================  ===========  ==========================================
 op                     port         behaviour
@@ -431,8 +456,11 @@ op                     port         behaviour
 ``PFOP_LOOKUP_ALLOC``  lookup       on a miss, reserves a free way, or a
                                     victim when ``bie_ev_ok`` is high, or
                                     returns ``PFR_REPLAY``
-``PFOP_SWEEP``         lookup       reads a set for a way-disable or removal
-                                    sweep
+``PFOP_SWEEP``         sweep        reads a set, and reports at P3 the
+                                    valid ways that are disabled, or for a
+                                    removal (``rcfg_sw_remove``) those that
+                                    list ``rcfg_sw_socket``, with the tags
+                                    of all ways (``pf_sw_*_p3``)
 update                 update       writes one way with the given state,
                                     owner and sharers and clears the entry's
                                     pending row, with ``pf_upd_done`` when
@@ -446,7 +474,15 @@ A way is usable when it is enabled, not reserved in the pending table, and
 has no uncorrectable error. Among usable ways the lowest invalid one is taken.
 If there is none, the victim is the usable way with the fewest holders (the
 owner counts as one holder), the lowest way on a tie. If no way is usable, the
-result is ``PFR_REPLAY``. The tag match covers all valid ways, reserved and
+result is ``PFR_REPLAY``.
+
+A victim is taken only when ``bie_ev_ok`` is high, and otherwise the lookup
+replays. The filter counts, per tracker index, the lookups in a row that
+found no room. While some transaction has reached three, room goes only to
+such a transaction, and another lookup that could take it replays without
+changing its count. Without this rule, fixed eviction and probe latencies let
+the same transactions win the room round after round while others wait for
+thousands of cycles. The tag match covers all valid ways, reserved and
 disabled ones included, so that an eviction finds its victim in a reserved
 way and a lookup finds an entry in a disabled way that has not yet been
 swept.
@@ -458,16 +494,10 @@ The table has one row per tracker entry holding the set and way it reserved.
 A row is entered at P3 and cleared once that entry's update has passed P1. A
 reserved way is excluded from free-way and victim choice. The entry is
 written only at completion, with the exact state its probe answers
-established.
-
-A lookup has read its set in P1, so an update that writes a way while the
-lookup is in P2 or P3 is not in what the lookup sees. Such a stale way is
-harmless as a hit or a free way, because the chain and the pending table
-keep those ways from changing. As a victim it is not: the victim's entry may
-already be invalid, and the eviction would then wait for a release that no
-update or lookup brings. The lookup therefore returns ``PFR_REPLAY`` when the
-victim it would choose is a way that an update wrote in P1 while the lookup
-was in P2 or P3.
+established. A victim whose way is written invalid after P3 is released
+without an eviction (see `Back-invalidation engine`_). Without that, its
+eviction would chain behind the transaction that wrote the way, which can
+wait on the waiter's own transaction.
 
 ECC
 ~~~
@@ -486,6 +516,11 @@ Clear
 ``rcfg_pf_clear`` starts a sweep that writes all ways of one row in all four
 banks per cycle, taking 2,048 cycles. ``pf_clear_busy`` is high meanwhile and
 no op is issued. The clear runs after reset and at the start of warm-up.
+
+A transaction whose lookup result came before the latest clear writes nothing
+with its update, which only clears its pending row, because its entry
+describes the filter as it was before the clear. The filter keeps one bit per
+tracker index, set by a lookup result and reset by a clear.
 
 
 Probe-filter use by mode
@@ -614,6 +649,22 @@ A reverse decode that fails is logged as ``ERR_DECODE``, and the eviction is
 handed to the tracker with ``bie_ev_noprobe`` set, because the victim's system
 address is unknown. At its turn the eviction entry looks the victim up and
 writes the way invalid without sending probes.
+
+The engine watches the update port. A queued victim whose way is written
+invalid is dropped when it reaches the head of the queue, and its waiter is
+released in the next cycle, unless a retirement takes that cycle, in which
+case the drop waits. An update in the cycle in which the victim is handed to
+the tracker is compared by the tracker one cycle later, once the eviction is
+chained, and releases it as above.
+
+Sweep victims (``rcfg_sv_*``) enter a second queue of four. They are reverse
+decoded in cycles in which no miss victim waits for the decode, and are
+offered to the tracker on ``bie_sw_*`` for a borrowed general entry. They
+have no waiting entry, so nothing is released when they retire. The tracker
+takes one eviction per cycle, and an eviction-pool allocation goes first.
+A sweep eviction runs like any other: chained on its line, it looks the line
+up, invalidates the holders, writes dirty data to memory and writes the way
+invalid. It does not leave its chain early, because nothing waits for it.
 
 
 Memory path
@@ -746,11 +797,11 @@ probe leaves.
 Reconfiguration controller
 --------------------------
 
-The controller holds the mode, the enabled ways and sockets, the epoch, and
-``rcfg_home_ready``. After reset it starts the probe-filter clear and raises
-``rcfg_home_ready`` when the clear has finished. It accepts commands from the
-register file, refuses those listed in the interface specification, and runs
-one flow at a time.
+The controller holds the mode, the enabled ways and sockets, the epoch, the
+port holds of a removal, and ``rcfg_home_ready``. After reset it starts the
+probe-filter clear and raises ``rcfg_home_ready`` when the clear has
+finished. It accepts commands from the register file, refuses those listed
+in the interface specification, and runs one flow at a time.
 
 .. list-table::
    :header-rows: 1
@@ -765,26 +816,43 @@ one flow at a time.
        ``trk_snap_empty``. Send flush-cache probes to the enabled sockets.
        Wait for all ``RSP_FLUSH_DONE`` answers. Set the mode to directed.
    * - way disable
-     - Update the enabled ways. Take a snapshot and wait for it. Sweep all
-       sets, evicting the valid entries of the disabled ways with up to 32
-       borrowed general entries. Wait for the sweep's evictions.
+     - Update the enabled ways. In directed mode, when a way was disabled,
+       take a snapshot and wait for it. Sweep all sets. Wait until the sweep
+       engine, the sweep queue of the back-invalidation engine and the
+       borrowed entries are empty.
    * - socket removal
-     - Send a flush-cache probe and keep the port's requests enabled until
-       ``RSP_FLUSH_DONE`` has arrived and the port's REQ buffer is empty. Hold
-       the port (``rcfg_port_req_en``). Take a snapshot and wait for it. In
-       directed mode, sweep all sets, removing the socket from each entry and
-       poisoning each line it owns. Clear the socket's enable and release the
-       port, whose later requests then get error responses.
+     - Send a flush-cache probe to the socket alone, unless its link is down
+       or it was lost. Keep its ports' requests enabled until
+       ``RSP_FLUSH_DONE`` has arrived (or the link is down) and the ports' REQ
+       buffers are empty (``ing_req_empty``). Hold the ports
+       (``rcfg_port_req_en``). Wait two cycles and for ``amap_busy`` to fall,
+       so that every request picked before the hold is allocated, then take a
+       snapshot and wait for it. In directed mode, sweep all sets and evict
+       each entry that lists the socket. Clear the socket's enable and release
+       the ports, whose waiting and later requests then get error responses.
    * - epoch switch
      - Wait for ``trk_flip_ok``, so that no posted write of the previous
        epoch is left unperformed. Raise ``rcfg_arb_hold``. Wait for
        ``amap_busy`` to fall. Flip the epoch, which the tracker treats as a
        fence for all sources. Release the arbiter.
 
+The sweep engine (``vhn_rcfg_sweep``) reads one set at a time. It holds the
+P3 report of the set, hands the victims to the back-invalidation engine one
+per cycle, lowest way first, and reads the next set when the last victim has
+been taken. A read costs four to six cycles from acceptance to the next
+read, so a sweep of a filter with few entries in the disabled ways takes
+about 46,000 cycles at the shipped size.
+
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
-a warm-up or a sweep. A link going down during warm-up ends it in broadcast
-mode. A link going down at other times starts a removal without flush as
-soon as no other flow is running.
+a warm-up or a sweep. A sweep that ends this way reads no further set, and
+the victims already taken still run.
+
+A socket is lost when the link of a port mapped to it falls, or when the RAS
+unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
+kept in a pending vector until a removal without flush of that socket
+starts, which happens as soon as the controller is idle, ahead of any
+command. While a loss is pending the controller reads busy and refuses
+commands. A loss during warm-up also ends the warm-up in broadcast mode.
 
 
 RAS
@@ -947,9 +1015,14 @@ for a reservation to clear. Reservations belong to transactions that wait
 only for evictions, probes and memory, so they clear.
 
 The way-disable sweep borrows general entries only as they free, up to 32,
-and returns them when it ends. Normal evictions keep all 20 eviction entries,
-so the sweep and normal back-invalidation cannot starve each other, and
-request acceptance is not stopped.
+and returns them when it ends. Normal evictions keep all 20
+eviction entries, so the sweep and normal back-invalidation cannot starve
+each other, and request acceptance is not stopped. A sweep eviction waits
+only for the transactions ahead of it on its line, which hit the entry in
+the disabled way or allocate an enabled way, and nothing waits for a sweep
+eviction except later transactions on its line, so it adds no cycle. Its
+share of the filter ports cannot be taken by requests, and the requests'
+share cannot be taken by the sweep.
 
 
 RAMs
@@ -991,11 +1064,18 @@ Budgets
    * - directed probes at most 10% of broadcast on an 80% private mix
      - no probe for a line that only the requester holds or that nobody holds
    * - 8 ways disabled within 300,000 cycles under load
-     - 8,192 sweep reads and up to 65,536 evictions. With 32 borrowed entries
-       and about 55 cycles per eviction, about 0.58 evictions per cycle, or
-       about 113,000 cycles.
+     - 8,192 sweep reads of four to six cycles each, and up to 65,536
+       evictions. Sweep evictions have half of both filter ports, one lookup
+       and one update each, so at most 0.5 per cycle. With 32 borrowed entries
+       and about 55 cycles per eviction the entries allow 0.58 per cycle. The
+       sweep therefore needs about 131,000 cycles for the evictions, and with
+       the reads of sets that hold few victims not fully hidden behind them,
+       up to about 150,000 cycles.
    * - no acceptance stall over 64 cycles
-     - acceptance is not stopped. On a full filter each miss needs an
-       eviction, and 20 eviction entries at about 55 cycles each allow about
-       0.36 evictions per cycle, so a request is accepted about every 3
-       cycles.
+     - acceptance is not stopped. On a full filter each miss needs a lookup
+       and an update of its own and one of each for its eviction, so the
+       requests' half of the ports carries 0.25 requests per cycle, a request
+       about every 4 cycles. Their 20 eviction entries at about 55 cycles each
+       allow 0.36 evictions per cycle, which is more than that. While the
+       sweep builds up its 32 entries it takes freed general room only in
+       every other cycle, so the ingress keeps picking.

@@ -1,4 +1,6 @@
-module vhn_reconfig_chk (
+module vhn_reconfig_chk #(
+    parameter int PF_SETS = 8192
+) (
     clk,
     rst_n,
     reg_cmd_valid,
@@ -30,7 +32,17 @@ module vhn_reconfig_chk (
     rcfg_err_valid,
     rcfg_err_code,
     rcfg_err_addr,
-    sync_flood_req
+    sync_flood_req,
+    rcfg_sw_valid,
+    rcfg_sw_set,
+    pf_sw_ready,
+    rcfg_sv_valid,
+    rcfg_sv_way,
+    bie_sv_ready,
+    bie_sw_busy,
+    trk_sw_busy,
+    rcfg_sw_remove,
+    ing_req_empty
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -71,6 +83,16 @@ module vhn_reconfig_chk (
   input logic [3:0] rcfg_err_code;
   input logic [LINE_ADDR_W-1:0] rcfg_err_addr;
   input logic sync_flood_req;
+  input logic rcfg_sw_valid;
+  input logic [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  input logic pf_sw_ready;
+  input logic rcfg_sv_valid;
+  input logic [PF_WAY_W-1:0] rcfg_sv_way;
+  input logic bie_sv_ready;
+  input logic bie_sw_busy;
+  input logic trk_sw_busy;
+  input logic rcfg_sw_remove;
+  input logic [NUM_PORTS-1:0] ing_req_empty;
 
 
   wire command = reg_cmd_valid && reg_cmd_op != CMD_NOP;
@@ -191,7 +213,8 @@ module vhn_reconfig_chk (
 
   a_flush_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_flush_valid && !flush_valid_d |-> snap_drained && rcfg_mode == MODE_WARMUP);
+    rcfg_flush_valid && !flush_valid_d |->
+      (snap_drained && rcfg_mode == MODE_WARMUP) || $onehot(rcfg_flush_targets));
 
   // pulses and the start-up sequence
   a_clear_pulse :
@@ -200,8 +223,8 @@ module vhn_reconfig_chk (
   a_snap_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) snap_d |-> !rcfg_snap);
 
-  a_snap_in_warmup :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_snap |-> rcfg_mode == MODE_WARMUP);
+  a_snap_in_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_snap |-> rcfg_busy);
 
   a_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) home_ready_d |-> rcfg_home_ready);
@@ -245,16 +268,66 @@ module vhn_reconfig_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     rcfg_mode != MODE_BROADCAST |-> rcfg_way_en != '0);
 
-  a_no_way_disable_directed :
+  a_no_way_disable_warmup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started && mode_d != MODE_BROADCAST |-> (way_en_d & ~rcfg_way_en) == '0);
+    started && mode_d == MODE_WARMUP |-> (way_en_d & ~rcfg_way_en) == '0);
 
-  a_sockets_only_added :
+  a_way_disable_sweeps :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started |-> (socket_en_d & ~rcfg_socket_en) == '0);
+    started && mode_d == MODE_DIRECTED && (way_en_d & ~rcfg_way_en) != '0 |-> rcfg_busy);
 
-  a_ports_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_port_req_en == '1);
+  // sweep: every set read once after the snapshot has drained, victims only in disabled ways,
+  // and the flow ends only when every sweep eviction has retired
+  logic [$clog2(PF_SETS):0] sweep_reads;
+  logic sweep_on;
+  wire sweep_read = rcfg_sw_valid && pf_sw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_reads <= '0;
+      sweep_on <= 1'b0;
+    end else begin
+      if (!rcfg_busy) begin
+        sweep_reads <= '0;
+        sweep_on <= 1'b0;
+      end else if (sweep_read) begin
+        sweep_reads <= sweep_reads + 1'b1;
+        sweep_on <= 1'b1;
+      end
+    end
+  end
+
+  a_sweep_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_read |-> rcfg_busy && snap_drained && rcfg_mode == MODE_DIRECTED &&
+      rcfg_sw_set == sweep_reads[$clog2(PF_SETS)-1:0] && sweep_reads < PF_SETS);
+
+  a_sweep_victim_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_sv_valid && !rcfg_sw_remove |-> rcfg_busy && !rcfg_way_en[rcfg_sv_way]);
+
+  a_sweep_ends_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy_d && !rcfg_busy && sweep_on |-> !rcfg_sv_valid && !bie_sw_busy && !trk_sw_busy &&
+      (sweep_reads == PF_SETS || rcfg_mode == MODE_BROADCAST));
+
+  // removal: a socket leaves only at the end of a flow, one at a time, and the ports held for it
+  // are released; a second lost socket keeps the controller busy
+  a_socket_removed_in_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && (socket_en_d & ~rcfg_socket_en) != '0 |-> busy_d &&
+      $onehot(socket_en_d & ~rcfg_socket_en));
+
+  a_removed_ports_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && (socket_en_d & ~rcfg_socket_en) != '0 |-> rcfg_port_req_en == '1);
+
+  a_ports_held_in_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_port_req_en != '1 |-> rcfg_busy);
+
+  a_remove_sweep_directed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_sw_remove |-> rcfg_busy && rcfg_port_req_en != '1);
 
   // epoch switch: flip only under the hold, with the decode stages empty
   a_epoch_flip :
@@ -279,7 +352,8 @@ module vhn_reconfig_chk (
 
   a_remove_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_d[0] && op_d[0] == CMD_REMOVE_SOCKET |-> rcfg_refused);
+    command_d[0] && op_d[0] == CMD_REMOVE_SOCKET && !socket_en_d[arg_d[0][SOCKET_W-1:0]] |->
+      rcfg_refused);
 
   logic flood_d;
   always_ff @(posedge clk) flood_d <= sync_flood_req;
@@ -315,4 +389,4 @@ module vhn_reconfig_chk (
 
 endmodule
 
-bind vhn_reconfig vhn_reconfig_chk u_chk (.*);
+bind vhn_reconfig vhn_reconfig_chk #(.PF_SETS(PF_SETS)) u_chk (.*);

@@ -35,7 +35,8 @@ module vhn_ingress #(
     trk_wr_open,
     prb_ack_open,
     ing_rsp_idle,
-    ing_req_stall
+    ing_req_stall,
+    ing_req_empty
 );
 
   // the shared definitions hold more names than this unit needs
@@ -100,6 +101,9 @@ module vhn_ingress #(
   // a REQ buffer holds a request and none is picked
   output wire ing_req_stall;
 
+  // REQ buffers that hold no request, for a socket removal
+  output wire [NUM_PORTS-1:0] ing_req_empty;
+
   localparam integer REQ_LEVEL_W = $clog2(REQ_BUF_DEPTH + 1);
   localparam integer RSP_LEVEL_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam integer TAG_SPACE = 1 << HTAG_W;
@@ -121,6 +125,8 @@ module vhn_ingress #(
   wire [NUM_PORTS-1:0] req_push;
   wire [NUM_PORTS-1:0] req_pop;
   wire [NUM_PORTS-1:0] req_empty;
+
+  assign ing_req_empty = req_empty;
   wire [NUM_PORTS-1:0] req_full;
   wire [NUM_PORTS*REQ_W-1:0] req_head;
   wire [NUM_PORTS-1:0] req_eligible;

@@ -41,7 +41,15 @@ module vhn_pf #(
     pf_ev_waiter_p3,
     pf_ecc_cerr,
     pf_ecc_uerr,
-    pf_ecc_lline
+    pf_ecc_lline,
+    rcfg_sw_valid,
+    rcfg_sw_set,
+    pf_sw_ready,
+    pf_sw_valid_p3,
+    pf_sw_ways_p3,
+    pf_sw_tags_p3,
+    rcfg_sw_remove,
+    rcfg_sw_socket
 );
 
   // shared definitions, of which this module uses a few
@@ -106,6 +114,17 @@ module vhn_pf #(
   output wire pf_ecc_cerr;
   output wire pf_ecc_uerr;
   output wire [LOCAL_LINE_W-1:0] pf_ecc_lline;
+
+  // sweep reads, and the ways of the set that hold an entry in a disabled way or, for a removal,
+  // an entry that lists the socket
+  input wire rcfg_sw_valid;
+  input wire [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  output wire pf_sw_ready;
+  output wire pf_sw_valid_p3;
+  output wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  output wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
+  input wire rcfg_sw_remove;
+  input wire [SOCKET_W-1:0] rcfg_sw_socket;
 
   localparam integer SET_W = $clog2(PF_SETS);
   localparam integer ROW_W = SET_W - PF_BANK_W;
@@ -180,15 +199,42 @@ module vhn_pf #(
     trk_pf_upd_owner,
     trk_pf_upd_sharers
   };
-  wire lookup_accept = trk_pf_valid && pf_trk_ready;
-  wire update_accept = trk_pf_upd_valid && pf_trk_upd_ready;
-  wire [PF_BANK_W-1:0] lookup_bank = trk_pf_lline[PF_BANK_W-1:0];
-  wire [PF_BANK_W-1:0] update_bank = trk_pf_upd_lline[PF_BANK_W-1:0];
+  wire [OP_W-1:0] sweep_in = {
+    PFOP_SWEEP,
+    {HTAG_W{1'b0}},
+    {{(LOCAL_LINE_W - SET_W) {1'b0}}, rcfg_sw_set},
+    {PF_WAY_W{1'b0}},
+    PFS_I,
+    {PFE_OWNER_W{1'b0}},
+    {PFE_SHARERS_W{1'b0}}
+  };
 
   // both ports see the same room, so neither ready depends on the other port's op
   wire accept_ok = cleared_q && !clear_busy_q && !rcfg_pf_clear && (&queue_room);
-  assign pf_trk_ready = accept_ok;
+
+  // A sweep read takes the lookup port in every other cycle while it waits, and in any cycle the
+  // tracker leaves the port idle. The tracker's ready does not look at its own valid.
+  reg sweep_turn_q;
+  wire sweep_accept = rcfg_sw_valid && accept_ok && (sweep_turn_q || !trk_pf_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_turn_q <= 1'b0;
+    end else begin
+      sweep_turn_q <= !sweep_turn_q;
+    end
+  end
+
+  assign pf_trk_ready = accept_ok && !(rcfg_sw_valid && sweep_turn_q);
   assign pf_trk_upd_ready = accept_ok;
+  assign pf_sw_ready = sweep_accept;
+
+  wire lookup_accept = (trk_pf_valid && pf_trk_ready) || sweep_accept;
+  wire update_accept = trk_pf_upd_valid && pf_trk_upd_ready;
+  wire [OP_W-1:0] lookup_op_in = sweep_accept ? sweep_in : lookup_in;
+  wire [PF_BANK_W-1:0] lookup_bank = sweep_accept ? rcfg_sw_set[PF_BANK_W-1:0] :
+      trk_pf_lline[PF_BANK_W-1:0];
+  wire [PF_BANK_W-1:0] update_bank = trk_pf_upd_lline[PF_BANK_W-1:0];
 
   genvar b;
   generate
@@ -227,7 +273,7 @@ module vhn_pf #(
           slot_q[wr_ptr_q] <= update_in;
         end
         if (push_lookup) begin
-          slot_q[lookup_slot] <= lookup_in;
+          slot_q[lookup_slot] <= lookup_op_in;
         end
       end
 
@@ -268,12 +314,15 @@ module vhn_pf #(
       };
       wire [PFE_ECC_W-1:0] check;
 
-      // a lookup waits while an older lookup of its set is in P2 or P3
+      // A lookup waits while an older lookup of its set is in P2 or P3. An update waits as well, so
+      // that no way changes between a lookup's read and its victim choice. A victim written invalid
+      // in that window would be evicted behind the transaction that wrote it, which can wait on
+      // the lookup's own transaction.
       wire same_set = (p2_valid_q && (p2_lline_q[SET_W-1:0] == set)) ||
                       (p3_valid_q && (p3_lline_q[SET_W-1:0] == set));
 
       assign lookup_req[b] = !queue_empty[b] && (op != PFOP_UPDATE) && !same_set && !clear_busy_q;
-      assign update_req[b] = !queue_empty[b] && (op == PFOP_UPDATE) && !clear_busy_q;
+      assign update_req[b] = !queue_empty[b] && (op == PFOP_UPDATE) && !same_set && !clear_busy_q;
       assign head_row[b*ROW_W+:ROW_W] = set[SET_W-1:PF_BANK_W];
 
       vhn_secded_enc #(
@@ -336,6 +385,12 @@ module vhn_pf #(
   wire [PF_WAY_W-1:0] update_way = update_op[OPF_WAY_LSB+:PF_WAY_W];
   wire [HTAG_W-1:0] update_tid = update_op[OPF_TID_LSB+:HTAG_W];
 
+  // A transaction whose lookup came before the latest clear writes nothing, because its entry
+  // describes the filter before the clear. Its update still clears its pending row.
+  localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
+  reg [TRK_N-1:0] fresh_q;
+  wire update_fresh = fresh_q[update_tid[TID_W-1:0]];
+
   // single-way macros; an update enables only its own way, the sweep writes a whole set
   wire [PF_BANKS*PF_WAYS*CODE_W-1:0] ram_rdata;
   wire [CODE_W-1:0] ram_wdata = clear_busy_q ? {CODE_W{1'b0}} : update_code;
@@ -344,10 +399,11 @@ module vhn_pf #(
   generate
     for (b = 0; b < PF_BANKS; b = b + 1) begin : g_bank
       wire [ROW_W-1:0] addr = clear_busy_q ? clear_row_q : head_row[b*ROW_W+:ROW_W];
-      wire write = clear_busy_q || update_grant[b];
+      wire write = clear_busy_q || (update_grant[b] && update_fresh);
 
       for (w = 0; w < PF_WAYS; w = w + 1) begin : g_way
-        wire enable = clear_busy_q || lookup_grant[b] || (update_grant[b] && (update_way == w));
+        wire enable = clear_busy_q || lookup_grant[b] ||
+            (update_grant[b] && update_fresh && (update_way == w));
 
         vhn_ram_sp #(
             .DEPTH (BANK_SETS),
@@ -547,7 +603,46 @@ module vhn_pf #(
   wire p3_hit = |way_hit;
   wire p3_alloc = (p3_op_q == PFOP_LOOKUP_ALLOC) && !p3_hit;
   wire take_free = p3_alloc && victim_free;
-  wire take_victim = p3_alloc && !victim_free && victim_found && bie_ev_ok;
+  wire wants_room = p3_alloc && !victim_free && victim_found;
+
+  // Eviction room goes first to lookups that found none three times in a row. Without this,
+  // fixed eviction and probe latencies let the same transactions win the room round after round
+  // while others wait thousands of cycles.
+  localparam integer TID_BITS = (TRK_N > 1) ? $clog2(TRK_N) : 1;
+  localparam [1:0] URGENT = 2'd3;
+  reg [2*TRK_N-1:0] refusals_q;
+  reg urgent_any_q;
+  wire [TID_BITS-1:0] p3_row = p3_tid_q[TID_BITS-1:0];
+  wire [1:0] p3_refusals = refusals_q[p3_row*2+:2];
+  wire room_eligible = !urgent_any_q || (p3_refusals == URGENT);
+  wire take_victim = wants_room && bie_ev_ok && room_eligible;
+  wire p3_lookup = p3_valid_q && (p3_op_q != PFOP_SWEEP);
+  wire no_room = wants_room && !bie_ev_ok;
+  wire denied = wants_room && bie_ev_ok && !room_eligible;
+  wire [1:0] refusals_next = denied ? p3_refusals : !no_room ? 2'd0 :
+      (p3_refusals == URGENT) ? URGENT : p3_refusals + 2'd1;
+  reg [TRK_N-1:0] urgent;
+  integer u;
+
+  always @(*) begin
+    for (u = 0; u < TRK_N; u = u + 1) begin
+      urgent[u] = refusals_q[u*2+:2] == URGENT;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refusals_q   <= {2 * TRK_N{1'b0}};
+      urgent_any_q <= 1'b0;
+    end else begin
+      for (u = 0; u < TRK_N; u = u + 1) begin
+        if (p3_lookup && (p3_row == u[TID_BITS-1:0])) begin
+          refusals_q[u*2+:2] <= refusals_next;
+        end
+      end
+      urgent_any_q <= urgent != {TRK_N{1'b0}};
+    end
+  end
 
   wire [PFE_TAG_LSB-1:0] hit_fields = p3_entry_q[hit_way*ENTRY_W+:PFE_TAG_LSB];
   wire [TAG_W-1:0] victim_tag = p3_entry_q[victim_way*ENTRY_W+PFE_TAG_LSB+:TAG_W];
@@ -570,14 +665,16 @@ module vhn_pf #(
     end
   end
 
-  assign pf_rsp_valid_p3 = p3_valid_q;
+  wire p3_sweep = p3_op_q == PFOP_SWEEP;
+
+  assign pf_rsp_valid_p3 = p3_valid_q && !p3_sweep;
   assign pf_rsp_tid_p3 = p3_tid_q;
   assign pf_rsp_result_p3 = result;
   assign pf_rsp_way_p3 = p3_hit ? hit_way : (take_free || take_victim) ? victim_way : {PF_WAY_W{1'b0}};
   assign pf_rsp_state_p3 = p3_hit ? hit_fields[PFE_STATE_LSB+:PFE_STATE_W] : PFS_I;
   assign pf_rsp_owner_p3 = p3_hit ? hit_fields[PFE_OWNER_LSB+:PFE_OWNER_W] : {PFE_OWNER_W{1'b0}};
   assign pf_rsp_sharers_p3 = p3_hit ? hit_fields[PFE_SHARERS_LSB+:PFE_SHARERS_W] : {PFE_SHARERS_W{1'b0}};
-  assign pf_rsp_uerr_p3 = p3_valid_q && (|p3_uerr_q);
+  assign pf_rsp_uerr_p3 = p3_valid_q && !p3_sweep && (|p3_uerr_q);
 
   // victim to the back-invalidation engine
   assign pf_ev_valid_p3 = p3_valid_q && take_victim;
@@ -585,9 +682,49 @@ module vhn_pf #(
   assign pf_ev_way_p3 = victim_way;
   assign pf_ev_waiter_p3 = p3_tid_q;
 
+  // a lookup result makes its transaction's later update count, until the next clear
+  integer t;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= {TRK_N{1'b0}};
+    end else if (clear_busy_q) begin
+      fresh_q <= {TRK_N{1'b0}};
+    end else begin
+      for (t = 0; t < TRK_N; t = t + 1) begin
+        if (pf_rsp_valid_p3 && (p3_tid_q[TID_W-1:0] == t[TID_W-1:0])) begin
+          fresh_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // sweep result: valid entries in disabled ways, or entries that list the departing socket
+  wire [PF_WAYS-1:0] way_lists;
+
+  generate
+    for (w = 0; w < PF_WAYS; w = w + 1) begin : g_lists
+      wire [PFE_STATE_W-1:0] state = p3_entry_q[w*ENTRY_W+PFE_STATE_LSB+:PFE_STATE_W];
+      wire [PFE_OWNER_W-1:0] owner = p3_entry_q[w*ENTRY_W+PFE_OWNER_LSB+:PFE_OWNER_W];
+      wire [PFE_SHARERS_W-1:0] sharers = p3_entry_q[w*ENTRY_W+PFE_SHARERS_LSB+:PFE_SHARERS_W];
+      wire owned = (state == PFS_EM) || (state == PFS_O);
+
+      assign way_lists[w] = sharers[rcfg_sw_socket] || (owned && (owner == rcfg_sw_socket));
+    end
+  endgenerate
+
+  assign pf_sw_valid_p3 = p3_valid_q && p3_sweep;
+  assign pf_sw_ways_p3  = way_valid & (rcfg_sw_remove ? way_lists : ~rcfg_way_en);
+
+  generate
+    for (w = 0; w < PF_WAYS; w = w + 1) begin : g_sweep_tag
+      assign pf_sw_tags_p3[w*TAG_W+:TAG_W] = p3_entry_q[w*ENTRY_W+PFE_TAG_LSB+:TAG_W];
+    end
+  endgenerate
+
   // ECC events, with the looked-up line
-  assign pf_ecc_cerr = p3_valid_q && p3_cerr_q;
-  assign pf_ecc_uerr = p3_valid_q && (|p3_uerr_q);
+  assign pf_ecc_cerr  = p3_valid_q && p3_cerr_q;
+  assign pf_ecc_uerr  = p3_valid_q && (|p3_uerr_q);
   assign pf_ecc_lline = p3_lline_q;
 
 endmodule

@@ -1,4 +1,6 @@
-module vhn_reconfig (
+module vhn_reconfig #(
+    parameter integer PF_SETS = 8192
+) (
     clk,
     rst_n,
     reg_cmd_valid,
@@ -31,7 +33,25 @@ module vhn_reconfig (
     rcfg_err_code,
     rcfg_err_addr,
     trk_flip_ok,
-    sync_flood_req
+    sync_flood_req,
+    rcfg_sw_valid,
+    rcfg_sw_set,
+    pf_sw_ready,
+    pf_sw_valid_p3,
+    pf_sw_ways_p3,
+    pf_sw_tags_p3,
+    rcfg_sv_valid,
+    rcfg_sv_lline,
+    rcfg_sv_way,
+    bie_sv_ready,
+    bie_sw_busy,
+    trk_sw_busy,
+    rcfg_sw_remove,
+    rcfg_sw_socket,
+    ing_req_empty,
+    ras_lost_valid,
+    ras_lost_socket,
+    rcfg_sw_hold
 );
 
   // the shared include files define more names than one unit uses
@@ -89,17 +109,45 @@ module vhn_reconfig (
 
   // every command is refused after a sync flood
   input wire sync_flood_req;
+  // sweep through the probe filter, and its evictions in flight
+  output wire rcfg_sw_valid;
+  output wire [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  input wire pf_sw_ready;
+  input wire pf_sw_valid_p3;
+  input wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  input wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
+  output wire rcfg_sv_valid;
+  output wire [LOCAL_LINE_W-1:0] rcfg_sv_lline;
+  output wire [PF_WAY_W-1:0] rcfg_sv_way;
+  input wire bie_sv_ready;
+  input wire bie_sw_busy;
+  input wire trk_sw_busy;
 
-  localparam [3:0] ST_INIT = 4'd0;
-  localparam [3:0] ST_INIT_WAIT = 4'd1;
-  localparam [3:0] ST_IDLE = 4'd2;
-  localparam [3:0] ST_WARM_CLEAR = 4'd3;
-  localparam [3:0] ST_WARM_SNAP = 4'd4;
-  localparam [3:0] ST_WARM_PREP = 4'd5;
-  localparam [3:0] ST_WARM_FLUSH = 4'd6;
-  localparam [3:0] ST_WARM_WAIT = 4'd7;
-  localparam [3:0] ST_EPOCH_HOLD = 4'd8;
-  localparam [3:0] ST_EPOCH_WAIT = 4'd9;
+  // socket removal: the sweep's kind, the port buffers, and sockets lost by a timeout
+  output wire rcfg_sw_remove;
+  output wire [SOCKET_W-1:0] rcfg_sw_socket;
+  input wire [NUM_PORTS-1:0] ing_req_empty;
+  input wire ras_lost_valid;
+  input wire [SOCKET_W-1:0] ras_lost_socket;
+  output wire rcfg_sw_hold;
+
+  localparam [4:0] ST_INIT = 5'd0;
+  localparam [4:0] ST_INIT_WAIT = 5'd1;
+  localparam [4:0] ST_IDLE = 5'd2;
+  localparam [4:0] ST_WARM_CLEAR = 5'd3;
+  localparam [4:0] ST_WARM_SNAP = 5'd4;
+  localparam [4:0] ST_WARM_PREP = 5'd5;
+  localparam [4:0] ST_WARM_FLUSH = 5'd6;
+  localparam [4:0] ST_WARM_WAIT = 5'd7;
+  localparam [4:0] ST_EPOCH_HOLD = 5'd8;
+  localparam [4:0] ST_WAYS_SNAP = 5'd9;
+  localparam [4:0] ST_WAYS_SWEEP = 5'd10;
+  localparam [4:0] ST_RM_FLUSH = 5'd11;
+  localparam [4:0] ST_RM_DONE = 5'd12;
+  localparam [4:0] ST_RM_HOLD = 5'd13;
+  localparam [4:0] ST_RM_SNAP = 5'd14;
+  localparam [4:0] ST_RM_SWEEP = 5'd15;
+  localparam [4:0] ST_EPOCH_WAIT = 5'd16;
 
   // responders see a pulse within two cycles; busy and empty are trusted after that
   localparam [1:0] SETTLE_CYCLES = 2'd2;
@@ -109,7 +157,7 @@ module vhn_reconfig (
   genvar p;
   genvar s;
 
-  reg [3:0] state_q;
+  reg [4:0] state_q;
   reg [1:0] settle_q;
   reg aborting_q;
   reg home_ready_q;
@@ -127,8 +175,12 @@ module vhn_reconfig (
   reg refused_q;
   reg [CMD_OP_W-1:0] last_op_q;
   reg [NUM_PORTS-1:0] link_up_q;
+  reg [SOCKET_W-1:0] rm_socket_q;
+  reg [NUM_PORTS-1:0] port_hold_q;
+  reg [NUM_SOCKETS-1:0] lost_pending_q;
 
   wire settled = settle_q == 2'd0;
+  wire sweep_busy;
   wire in_warmup = state_q == ST_WARM_CLEAR || state_q == ST_WARM_SNAP ||
       state_q == ST_WARM_PREP || state_q == ST_WARM_FLUSH || state_q == ST_WARM_WAIT;
 
@@ -142,6 +194,9 @@ module vhn_reconfig (
   wire [NUM_SOCKETS-1:0] socket_down;
   wire [NUM_SOCKETS-1:0] socket_fell;
   wire [NUM_SOCKETS-1:0] socket_flush_done;
+  wire [NUM_PORTS-1:0] rm_ports;
+  wire [NUM_PORTS-1:0] arg_ports;
+  wire [SOCKET_W-1:0] rm_pick;
 
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
@@ -149,6 +204,8 @@ module vhn_reconfig (
       wire [RSP_OPC_W-1:0] opcode = ing_rsp_hdr[p*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W];
 
       assign port_flush_done[p] = ing_rsp_valid[p] && opcode == RSP_FLUSH_DONE;
+      assign rm_ports[p] = socket == rm_socket_q;
+      assign arg_ports[p] = socket == rm_pick;
       assign port_flush_expected[p] = flush_outstanding_q[socket];
 
       for (s = 0; s < NUM_SOCKETS; s = s + 1) begin : g_map
@@ -167,31 +224,51 @@ module vhn_reconfig (
     end
   endgenerate
 
+  // sockets lost by a falling link or a report from the RAS unit
+  wire [NUM_SOCKETS-1:0] ras_lost = ras_lost_valid ?
+      ({{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << ras_lost_socket) : {NUM_SOCKETS{1'b0}};
+  wire [NUM_SOCKETS-1:0] socket_lost = (socket_fell | ras_lost) & socket_en_q;
+
   // warm-up ends in broadcast mode on an uncorrectable error or on the loss of a socket that has
   // not answered its flush yet
   wire [NUM_SOCKETS-1:0] unanswered = (state_q == ST_WARM_WAIT) ? flush_waiting_q : socket_en_q;
-  wire warm_abort = in_warmup && !aborting_q && (pf_ecc_uerr || |(socket_fell & unanswered));
+  wire warm_abort = in_warmup && !aborting_q && (pf_ecc_uerr || |(socket_lost & unanswered));
 
-  // command decode
+  // command decode; a lost socket's removal goes ahead of any command
   wire cmd = reg_cmd_valid && reg_cmd_op != CMD_NOP;
   wire idle = state_q == ST_IDLE;
+  wire [NUM_SOCKETS-1:0] lost_live = lost_pending_q & socket_en_q;
+  wire lost_start = idle && |lost_live;
+  wire [NUM_SOCKETS-1:0] lost_first = lost_live & (~lost_live + 1'b1);
+  reg [SOCKET_W-1:0] lost_id;
+  integer f;
+
+  always @(*) begin
+    lost_id = {SOCKET_W{1'b0}};
+    for (f = 0; f < NUM_SOCKETS; f = f + 1) begin
+      if (lost_first[f]) begin
+        lost_id = lost_id | f[SOCKET_W-1:0];
+      end
+    end
+  end
+
   wire [PF_WAYS-1:0] arg_ways = reg_cmd_arg[PF_WAYS-1:0];
   wire [SOCKET_W-1:0] arg_socket = reg_cmd_arg[SOCKET_W-1:0];
 
-  // refuse a way disable in directed mode, because the sweep it needs is not built
-  wire ways_refused = mode_q != MODE_BROADCAST &&
-      (arg_ways == {PF_WAYS{1'b0}} || |(way_en_q & ~arg_ways));
+  wire ways_refused = mode_q != MODE_BROADCAST && arg_ways == {PF_WAYS{1'b0}};
+  wire ways_sweep = mode_q == MODE_DIRECTED && |(way_en_q & ~arg_ways);
 
   reg cmd_accept;
 
   always @(*) begin
     cmd_accept = 1'b0;
-    if (cmd && idle && !sync_flood_req) begin
+    if (cmd && idle && !lost_start && !sync_flood_req) begin
       case (reg_cmd_op)
         CMD_BROADCAST: cmd_accept = 1'b1;
         CMD_DIRECTED: cmd_accept = mode_q == MODE_BROADCAST && |way_en_q;
         CMD_SET_WAYS: cmd_accept = !ways_refused;
         CMD_ADD_SOCKET: cmd_accept = 1'b1;
+        CMD_REMOVE_SOCKET: cmd_accept = socket_en_q[arg_socket];
         CMD_EPOCH_SWITCH: cmd_accept = 1'b1;
         default: cmd_accept = 1'b0;
       endcase
@@ -199,6 +276,14 @@ module vhn_reconfig (
   end
 
   wire cmd_refuse = cmd && !cmd_accept;
+
+  // a removal flushes the socket unless its link is down or it was lost
+  wire rm_start = lost_start || (cmd_accept && reg_cmd_op == CMD_REMOVE_SOCKET);
+  assign rm_pick = lost_start ? lost_id : arg_socket;
+  wire rm_flush = !lost_start && !socket_down[rm_pick];
+  wire [NUM_SOCKETS-1:0] rm_pick_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_pick;
+  wire rm_flushed = !flush_waiting_q[rm_socket_q] || socket_down[rm_socket_q];
+  wire rm_drained = &(ing_req_empty | ~rm_ports);
   wire flush_taken = flush_valid_q && prb_flush_ready;
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
 
@@ -221,7 +306,12 @@ module vhn_reconfig (
       flush_waiting_q <= {NUM_SOCKETS{1'b0}};
       refused_q <= 1'b0;
       last_op_q <= CMD_NOP;
+      rm_socket_q <= {SOCKET_W{1'b0}};
+      port_hold_q <= {NUM_PORTS{1'b0}};
+      lost_pending_q <= {NUM_SOCKETS{1'b0}};
     end else begin
+      lost_pending_q <= (lost_pending_q | socket_lost) & socket_en_q &
+          ~(lost_start ? rm_pick_oh : {NUM_SOCKETS{1'b0}});
       pf_clear_q <= 1'b0;
       snap_q <= 1'b0;
       if (!settled) begin
@@ -261,7 +351,21 @@ module vhn_reconfig (
         end
 
         ST_IDLE: begin
-          if (cmd_accept) begin
+          if (rm_start) begin
+            rm_socket_q <= rm_pick;
+            if (rm_flush && !flush_outstanding_q[rm_pick]) begin
+              flush_valid_q <= 1'b1;
+              flush_targets_q <= rm_pick_oh;
+              state_q <= ST_RM_FLUSH;
+            end else if (rm_flush) begin
+              flush_waiting_q <= rm_pick_oh & ~socket_flush_done;
+              state_q <= ST_RM_DONE;
+            end else begin
+              port_hold_q <= arg_ports;
+              settle_q <= SETTLE_CYCLES;
+              state_q <= ST_RM_HOLD;
+            end
+          end else if (cmd_accept) begin
             case (reg_cmd_op)
               CMD_BROADCAST:  mode_q <= MODE_BROADCAST;
               CMD_DIRECTED: begin
@@ -269,7 +373,14 @@ module vhn_reconfig (
                 settle_q <= SETTLE_CYCLES;
                 state_q <= ST_WARM_CLEAR;
               end
-              CMD_SET_WAYS:   way_en_q <= arg_ways;
+              CMD_SET_WAYS: begin
+                way_en_q <= arg_ways;
+                if (ways_sweep) begin
+                  snap_q   <= 1'b1;
+                  settle_q <= SETTLE_CYCLES;
+                  state_q  <= ST_WAYS_SNAP;
+                end
+              end
               CMD_ADD_SOCKET: socket_en_q[arg_socket] <= 1'b1;
               default: state_q <= ST_EPOCH_WAIT;
             endcase
@@ -355,6 +466,69 @@ module vhn_reconfig (
           end
         end
 
+        // an uncorrectable error drops directed mode and with it the sweep
+        ST_WAYS_SNAP: begin
+          if (mode_q != MODE_DIRECTED) begin
+            state_q <= ST_IDLE;
+          end else if (settled && trk_snap_empty) begin
+            settle_q <= SETTLE_CYCLES;
+            state_q  <= ST_WAYS_SWEEP;
+          end
+        end
+
+        ST_WAYS_SWEEP: begin
+          if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        ST_RM_FLUSH: begin
+          if (flush_taken) begin
+            flush_valid_q <= 1'b0;
+            flush_waiting_q <= flush_targets_q;
+            state_q <= ST_RM_DONE;
+          end
+        end
+
+        // requests of the socket are served until its flush is done and its buffers are empty
+        ST_RM_DONE: begin
+          if (rm_flushed && rm_drained) begin
+            port_hold_q <= rm_ports;
+            settle_q <= SETTLE_CYCLES;
+            state_q <= ST_RM_HOLD;
+          end
+        end
+
+        // a request picked before the hold is decoded and allocated before the snapshot
+        ST_RM_HOLD: begin
+          if (settled && !amap_busy) begin
+            snap_q   <= 1'b1;
+            settle_q <= SETTLE_CYCLES;
+            state_q  <= ST_RM_SNAP;
+          end
+        end
+
+        ST_RM_SNAP: begin
+          if (settled && trk_snap_empty) begin
+            settle_q <= SETTLE_CYCLES;
+            if (mode_q == MODE_DIRECTED) begin
+              state_q <= ST_RM_SWEEP;
+            end else begin
+              socket_en_q[rm_socket_q] <= 1'b0;
+              port_hold_q <= {NUM_PORTS{1'b0}};
+              state_q <= ST_IDLE;
+            end
+          end
+        end
+
+        ST_RM_SWEEP: begin
+          if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
+            socket_en_q[rm_socket_q] <= 1'b0;
+            port_hold_q <= {NUM_PORTS{1'b0}};
+            state_q <= ST_IDLE;
+          end
+        end
+
         default: state_q <= ST_IDLE;
       endcase
 
@@ -363,6 +537,31 @@ module vhn_reconfig (
       end
     end
   end
+
+  // sweep engine
+  wire sweep_start = (state_q == ST_WAYS_SNAP || state_q == ST_RM_SNAP) &&
+      mode_q == MODE_DIRECTED && settled && trk_snap_empty;
+  wire sweep_stop = mode_q != MODE_DIRECTED;
+
+  vhn_rcfg_sweep #(
+      .PF_SETS(PF_SETS)
+  ) u_sweep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_start(sweep_start),
+      .sweep_stop(sweep_stop),
+      .sweep_busy(sweep_busy),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sv_valid(rcfg_sv_valid),
+      .rcfg_sv_lline(rcfg_sv_lline),
+      .rcfg_sv_way(rcfg_sv_way),
+      .bie_sv_ready(bie_sv_ready)
+  );
 
   // flush answers still owed, across flows
   always @(posedge clk or negedge rst_n) begin
@@ -465,7 +664,7 @@ module vhn_reconfig (
     end
   endgenerate
 
-  assign rcfg_busy = home_ready_q && !idle;
+  assign rcfg_busy = home_ready_q && (!idle || |lost_live);
   assign rcfg_refused = refused_q;
   assign rcfg_last_op = last_op_q;
   assign rcfg_home_ready = home_ready_q;
@@ -474,7 +673,10 @@ module vhn_reconfig (
   assign rcfg_socket_en = socket_en_q;
   assign rcfg_epoch = epoch_q;
   assign rcfg_arb_hold = arb_hold_q;
-  assign rcfg_port_req_en = {NUM_PORTS{1'b1}};
+  assign rcfg_port_req_en = ~port_hold_q;
+  assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
+  assign rcfg_sw_hold = state_q == ST_WAYS_SWEEP || state_q == ST_RM_SWEEP;
+  assign rcfg_sw_socket = rm_socket_q;
   assign rcfg_pf_clear = pf_clear_q;
   assign rcfg_snap = snap_q;
   assign rcfg_flush_valid = flush_valid_q;

@@ -410,6 +410,9 @@ module vhn_top #(
       .rst_sync_n(rst_sync_n)
   );
 
+  // request buffers that are empty, for a socket removal
+  wire [NUM_PORTS-1:0] ing_req_empty;
+
   vhn_ingress #(
       .TRK_N(TRK_N)
   ) u_ingress (
@@ -447,7 +450,8 @@ module vhn_top #(
       .trk_wr_open(trk_wr_open),
       .prb_ack_open(prb_ack_open),
       .ing_rsp_idle(ing_rsp_idle),
-      .ing_req_stall(ing_req_stall)
+      .ing_req_stall(ing_req_stall),
+      .ing_req_empty(ing_req_empty)
   );
 
   vhn_addr_map u_addr_map (
@@ -471,6 +475,31 @@ module vhn_top #(
       .amap_rev_ok(amap_rev_ok),
       .amap_rev_sline(amap_rev_sline)
   );
+
+  // way-disable sweep
+  wire rcfg_sw_valid;
+  wire [$clog2(PF_SETS)-1:0] rcfg_sw_set;
+  wire pf_sw_ready;
+  wire pf_sw_valid_p3;
+  wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
+  wire rcfg_sv_valid;
+  wire [LOCAL_LINE_W-1:0] rcfg_sv_lline;
+  wire [PF_WAY_W-1:0] rcfg_sv_way;
+  wire bie_sv_ready;
+  wire bie_sw_valid;
+  wire [LOCAL_LINE_W-1:0] bie_sw_lline;
+  wire [LINE_ADDR_W-1:0] bie_sw_sline;
+  wire [PF_WAY_W-1:0] bie_sw_way;
+  wire bie_sw_noprobe;
+  wire trk_sw_ready;
+  wire trk_sw_busy;
+  wire bie_sw_busy;
+
+  // socket removal
+  wire rcfg_sw_remove;
+  wire rcfg_sw_hold;
+  wire [SOCKET_W-1:0] rcfg_sw_socket;
 
   vhn_tracker #(
       .TRK_N(TRK_N),
@@ -601,7 +630,15 @@ module vhn_top #(
       .trk_aio_poison(trk_aio_poison),
       .trk_mw_cancel_valid(trk_mw_cancel_valid),
       .trk_mw_cancel_tid(trk_mw_cancel_tid),
-      .aio_cancel_ready(aio_cancel_ready)
+      .aio_cancel_ready(aio_cancel_ready),
+      .bie_sw_valid(bie_sw_valid),
+      .bie_sw_lline(bie_sw_lline),
+      .bie_sw_sline(bie_sw_sline),
+      .bie_sw_way(bie_sw_way),
+      .bie_sw_noprobe(bie_sw_noprobe),
+      .trk_sw_ready(trk_sw_ready),
+      .trk_sw_busy(trk_sw_busy),
+      .rcfg_sw_hold(rcfg_sw_hold)
   );
 
   vhn_pf #(
@@ -647,7 +684,15 @@ module vhn_top #(
       .pf_ev_waiter_p3(pf_ev_waiter_p3),
       .pf_ecc_cerr(pf_ecc_cerr),
       .pf_ecc_uerr(pf_ecc_uerr),
-      .pf_ecc_lline(pf_ecc_lline)
+      .pf_ecc_lline(pf_ecc_lline),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sw_remove(rcfg_sw_remove),
+      .rcfg_sw_socket(rcfg_sw_socket)
   );
 
   vhn_bie #(
@@ -680,7 +725,23 @@ module vhn_top #(
       .bie_release_tid(bie_release_tid),
       .bie_err_valid(bie_err_valid),
       .bie_err_code(bie_err_code),
-      .bie_err_addr(bie_err_addr)
+      .bie_err_addr(bie_err_addr),
+      .rcfg_sv_valid(rcfg_sv_valid),
+      .rcfg_sv_lline(rcfg_sv_lline),
+      .rcfg_sv_way(rcfg_sv_way),
+      .bie_sv_ready(bie_sv_ready),
+      .bie_sw_valid(bie_sw_valid),
+      .bie_sw_lline(bie_sw_lline),
+      .bie_sw_sline(bie_sw_sline),
+      .bie_sw_way(bie_sw_way),
+      .bie_sw_noprobe(bie_sw_noprobe),
+      .trk_sw_ready(trk_sw_ready),
+      .bie_sw_busy(bie_sw_busy),
+      .trk_pf_upd_valid(trk_pf_upd_valid),
+      .pf_trk_upd_ready(pf_trk_upd_ready),
+      .trk_pf_upd_lline(trk_pf_upd_lline),
+      .trk_pf_upd_way(trk_pf_upd_way),
+      .trk_pf_upd_state(trk_pf_upd_state)
   );
 
   vhn_probe #(
@@ -899,7 +960,9 @@ module vhn_top #(
       .egr_credit_wait(egr_credit_wait)
   );
 
-  vhn_reconfig u_reconfig (
+  vhn_reconfig #(
+      .PF_SETS(PF_SETS)
+  ) u_reconfig (
       .clk(clk),
       .rst_n(rst_sync_n),
       .reg_cmd_valid(reg_cmd_valid),
@@ -932,7 +995,25 @@ module vhn_top #(
       .rcfg_err_code(rcfg_err_code),
       .rcfg_err_addr(rcfg_err_addr),
       .trk_flip_ok(trk_flip_ok),
-      .sync_flood_req(sync_flood_req)
+      .sync_flood_req(sync_flood_req),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sv_valid(rcfg_sv_valid),
+      .rcfg_sv_lline(rcfg_sv_lline),
+      .rcfg_sv_way(rcfg_sv_way),
+      .bie_sv_ready(bie_sv_ready),
+      .bie_sw_busy(bie_sw_busy),
+      .trk_sw_busy(trk_sw_busy),
+      .rcfg_sw_remove(rcfg_sw_remove),
+      .rcfg_sw_socket(rcfg_sw_socket),
+      .ing_req_empty(ing_req_empty),
+      .ras_lost_valid(ras_lost_valid),
+      .ras_lost_socket(ras_lost_socket),
+      .rcfg_sw_hold(rcfg_sw_hold)
   );
 
   vhn_ras #(
@@ -1070,7 +1151,6 @@ module vhn_top #(
   );
 
   // the removal that follows a timeout is started by the reconfiguration controller
-  wire unused_lost = ^{ras_lost_valid, ras_lost_socket};
 
   assign home_ready = rcfg_home_ready;
   assign reconfig_busy = rcfg_busy;

@@ -3,10 +3,7 @@ module vhn_tracker #(
     parameter integer TRK_WB_N = 4,
     parameter integer TRK_EV_N = 20,
     parameter integer WB_LINES = 64,
-    /* verilator lint_off UNUSEDPARAM */
-    // borrowing limit of the way-disable sweep
     parameter integer TRK_SWEEP_N = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -130,7 +127,15 @@ module vhn_tracker #(
     trk_aio_poison,
     trk_mw_cancel_valid,
     trk_mw_cancel_tid,
-    aio_cancel_ready
+    aio_cancel_ready,
+    bie_sw_valid,
+    bie_sw_lline,
+    bie_sw_sline,
+    bie_sw_way,
+    bie_sw_noprobe,
+    trk_sw_ready,
+    trk_sw_busy,
+    rcfg_sw_hold
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -299,6 +304,15 @@ module vhn_tracker #(
   input wire mem_wr_resp_valid;
   input wire [WB_LINE_W-1:0] mem_wr_resp_line;
   output wire trk_flip_ok;
+  // sweep evictions, each in a borrowed general entry
+  input wire bie_sw_valid;
+  input wire [LOCAL_LINE_W-1:0] bie_sw_lline;
+  input wire [LINE_ADDR_W-1:0] bie_sw_sline;
+  input wire [PF_WAY_W-1:0] bie_sw_way;
+  input wire bie_sw_noprobe;
+  output wire trk_sw_ready;
+  output wire trk_sw_busy;
+  input wire rcfg_sw_hold;
 
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
@@ -414,11 +428,13 @@ module vhn_tracker #(
   wire [TRK_N-1:0] splice_take;
   wire [TRK_N-1:0] splice_back;
   wire [TRK_N-1:0] ev_match;
+  wire [TRK_N-1:0] sw_vec;
 
   vhn_trk_alloc #(
       .TRK_N(TRK_N),
       .TRK_WB_N(TRK_WB_N),
-      .TRK_EV_N(TRK_EV_N)
+      .TRK_EV_N(TRK_EV_N),
+      .TRK_SWEEP_N(TRK_SWEEP_N)
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
@@ -468,8 +484,39 @@ module vhn_tracker #(
       .ev_sline(ev_sline),
       .ev_way(ev_way),
       .ev_noprobe(ev_noprobe),
-      .ev_match(ev_match)
+      .ev_match(ev_match),
+      .bie_sw_valid(bie_sw_valid),
+      .bie_sw_lline(bie_sw_lline),
+      .bie_sw_sline(bie_sw_sline),
+      .bie_sw_way(bie_sw_way),
+      .bie_sw_noprobe(bie_sw_noprobe),
+      .trk_sw_ready(trk_sw_ready),
+      .sw_vec(sw_vec),
+      .trk_sw_busy(trk_sw_busy),
+      .rcfg_sw_hold(rcfg_sw_hold)
   );
+
+  // entries acting as evictions: the eviction pool and the general entries a sweep has borrowed
+  wire [TRK_N-1:0] ent_ev = {{TRK_EV_N{1'b1}}, {EV_LO{1'b0}}} | sw_vec;
+
+  // Sweep evictions get every other lookup and update slot while one of them waits, so that a full
+  // filter under load cannot hold the sweep back.
+  reg sweep_turn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_turn_q <= 1'b0;
+    end else begin
+      sweep_turn_q <= !sweep_turn_q;
+    end
+  end
+
+  wire [TRK_N-1:0] pf_sweep_req = ent_pf_ready & sw_vec;
+  wire [TRK_N-1:0] upd_sweep_req = ent_pf_update & sw_vec;
+  wire [TRK_N-1:0] pf_req = (sweep_turn_q && (pf_sweep_req != {TRK_N{1'b0}})) ? pf_sweep_req :
+      ent_pf_ready;
+  wire [TRK_N-1:0] upd_req = (sweep_turn_q && (upd_sweep_req != {TRK_N{1'b0}})) ? upd_sweep_req :
+      ent_pf_update;
 
   // eviction entries open no data slot: they take no memory data
   assign trk_alloc_valid = req_valid;
@@ -526,7 +573,7 @@ module vhn_tracker #(
   ) u_pf_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ent_pf_ready),
+      .req(pf_req),
       .take(pf_trk_ready),
       .valid(pf_valid),
       .grant(pf_grant),
@@ -539,7 +586,7 @@ module vhn_tracker #(
   ) u_upd_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ent_pf_update),
+      .req(upd_req),
       .take(pf_trk_upd_ready),
       .valid(upd_valid),
       .grant(upd_grant),
@@ -643,8 +690,7 @@ module vhn_tracker #(
   wire [PFE_SHARERS_W-1:0] q_upd_sharers;
 
   vhn_trk_result #(
-      .TRK_N(TRK_N),
-      .TRK_EV_N(TRK_EV_N)
+      .TRK_N(TRK_N)
   ) u_result (
       .clk(clk),
       .rst_n(rst_n),
@@ -696,7 +742,8 @@ module vhn_tracker #(
       .q_grant(q_grant),
       .q_upd_state(q_upd_state),
       .q_upd_owner(q_upd_owner),
-      .q_upd_sharers(q_upd_sharers)
+      .q_upd_sharers(q_upd_sharers),
+      .ent_ev(ent_ev)
   );
 
   // socket responses
@@ -834,19 +881,28 @@ module vhn_tracker #(
   reg inval_valid_q;
   reg [LOCAL_LINE_W-1:0] inval_lline_q;
   reg [PF_WAY_W-1:0] inval_way_q;
+
+  // the update before it as well, which lands in the cycle the engine hands the eviction over
+  reg inval_prev_valid_q;
+  reg [LOCAL_LINE_W-1:0] inval_prev_lline_q;
+  reg [PF_WAY_W-1:0] inval_prev_way_q;
   reg [TRK_N-1:0] ev_gone;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inval_valid_q <= 1'b0;
+      inval_prev_valid_q <= 1'b0;
     end else begin
       inval_valid_q <= trk_pf_upd_valid && pf_trk_upd_ready && (trk_pf_upd_state == PFS_I);
+      inval_prev_valid_q <= inval_valid_q;
     end
   end
 
   always @(posedge clk) begin
     inval_lline_q <= trk_pf_upd_lline;
-    inval_way_q   <= trk_pf_upd_way;
+    inval_way_q <= trk_pf_upd_way;
+    inval_prev_lline_q <= inval_lline_q;
+    inval_prev_way_q <= inval_way_q;
   end
 
   // a lookup that finds its line absent, compared a cycle later
@@ -905,7 +961,9 @@ module vhn_tracker #(
     for (v = EV_LO; v < TRK_N; v = v + 1) begin
       ev_gone[v] = (ent_chained[v] && (mode_bcast || (inval_valid_q &&
           (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == inval_lline_q) &&
-          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q)) || (absent_valid_q &&
+          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_way_q)) || (inval_prev_valid_q &&
+          (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == inval_prev_lline_q) &&
+          (ent_way[v*PF_WAY_W+:PF_WAY_W] == inval_prev_way_q)) || (absent_valid_q &&
           (ent_lline[v*LOCAL_LINE_W+:LOCAL_LINE_W] == absent_lline_q)))) ||
           (ev_vec[v] && ev_clear_at_alloc);
     end
@@ -949,7 +1007,8 @@ module vhn_tracker #(
   genvar g;
   generate
     for (g = 0; g < TRK_N; g = g + 1) begin : g_ent
-      localparam integer IS_EV = (g >= EV_LO) ? 1 : 0;
+      // 1: eviction pool, 2: a general entry that a sweep may borrow
+      localparam integer IS_EV = (g >= EV_LO) ? 1 : (g >= GEN_N - TRK_SWEEP_N && g < GEN_N) ? 2 : 0;
 
       vhn_trk_entry #(
           .IS_EV(IS_EV)
@@ -959,8 +1018,8 @@ module vhn_tracker #(
           .rcfg_mode(rcfg_mode),
           .rcfg_socket_en(rcfg_socket_en),
           .alloc(req_vec[g] || ev_vec[g]),
-          .alloc_head((IS_EV != 0) ? ev_head : req_head),
-          .alloc_prev((IS_EV != 0) ? ev_prev : req_prev),
+          .alloc_head(ev_vec[g] ? ev_head : req_head),
+          .alloc_prev(ev_vec[g] ? ev_prev : req_prev),
           .alloc_port(req_port),
           .alloc_socket(req_socket),
           .alloc_flit(req_flit),
@@ -1076,7 +1135,8 @@ module vhn_tracker #(
           .q_poison(q_poison),
           .cancel_take(cancel_take[g]),
           .data_poison(ent_data_poison[g]),
-          .cancel_req(ent_cancel_req[g])
+          .cancel_req(ent_cancel_req[g]),
+          .alloc_ev(ev_vec[g])
       );
     end
   endgenerate
@@ -1162,7 +1222,7 @@ module vhn_tracker #(
   assign trk_mrd_lline = mrd_lline;
 
   // only a cache read that misses reserves a way
-  wire pf_ev = (pf_id >= EV_LO[HTAG_W-1:0]);
+  wire pf_ev = (pf_grant & ent_ev) != {TRK_N{1'b0}};
   wire pf_alloc_op = !pf_ev && ((pf_opc == REQ_RD_SHARED) || (pf_opc == REQ_RD_EXCL) ||
       (pf_opc == REQ_UPGRADE));
   assign trk_pf_valid = pf_valid;
@@ -1183,7 +1243,7 @@ module vhn_tracker #(
   assign trk_pf_upd_sharers = upd_sharers;
 
   // probes
-  wire prb_ev = (prb_id >= EV_LO[HTAG_W-1:0]);
+  wire prb_ev = (prb_grant & ent_ev) != {TRK_N{1'b0}};
   assign trk_prb_valid = prb_valid;
   assign trk_prb_tid = prb_id;
   assign trk_prb_opc = prb_ev ? PRB_INV : ((prb_opc == REQ_RD_SHARED) ? PRB_DOWNGRADE :

@@ -261,6 +261,18 @@ task automatic test_clear();
   clear_filter();
   lookup(3, make_line(2, 52));
   expect_rsp(3, PFR_MISS, -1, "lookup after two clears");
+
+  // a transaction that looked up before a clear writes nothing after it, and frees its way
+  lookup(4, make_line(3, 60), 1'b1);
+  expect_rsp(4, PFR_MISS, 0, "allocation before a clear");
+  clear_filter();
+  update(4, make_line(3, 60), 0, PFS_EM, 3'd2, '0);
+  if (stale_updates != 1) tb_error($sformatf("%0d updates dropped after the clear, expected 1", stale_updates));
+  lookup(5, make_line(3, 60), 1'b1);
+  expect_rsp(5, PFR_MISS, 0, "line written by an update older than the clear");
+  update(5, make_line(3, 60), 0, PFS_EM, 3'd2, '0);
+  lookup(6, make_line(3, 60));
+  expect_rsp(6, PFR_HIT, 0, "line written after its own lookup");
 endtask
 
 // same-set stall, bank order, reservations seen by the next lookup, stale reads
@@ -651,6 +663,102 @@ task automatic test_dual();
            pairs_other_bank);
 endtask
 
+// sweep reads of every set beside a stream of lookups: each reports the valid entries of the
+// disabled ways, or those that list a departing socket, and takes the lookup port within two cycles
+task automatic test_sweep();
+  int w;
+  int tid;
+  logic [1:0] st;
+  logic [PFE_OWNER_W-1:0] ow;
+  logic [PFE_SHARERS_W-1:0] sh;
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+  for (int r = 0; r < rounds; r++) begin
+    // a random filling of every set, some ways left invalid
+    for (int s = 0; s < PF_SETS; s++) begin
+      for (int i = 0; i < PF_WAYS; i++) begin
+        tid = (s * PF_WAYS + i) % (TRK_N - EV_TIDS);
+        random_entry(st, ow, sh);
+        if ($urandom_range(99) < 70) install(tid, make_line(s, 1000 * r + i), st, ow, sh, w);
+      end
+    end
+    drain();
+    rcfg_way_en <= 16'(~$urandom_range(16'hffff)) | 16'h0001;
+    @(posedge clk);
+
+    // lookups of every set in turn keep the port busy while the sweep runs
+    for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
+    sw_wait_max = 0;
+    for (int i = 0; i < 4 * PF_SETS; i++) send(PFOP_LOOKUP, i % (TRK_N - EV_TIDS), make_line(i % PF_SETS, 7));
+    drain();
+    if (sw_wait_max > 2) tb_error($sformatf("sweep read waited %0d cycles for the lookup port", sw_wait_max));
+
+    // the swept entries leave through updates, as their evictions would write them
+    for (int s = 0; s < PF_SETS; s++) begin
+      for (int i = 0; i < PF_WAYS; i++) begin
+        if (!rcfg_way_en[i] && (model[s][i].state != PFS_I)) begin
+          update(0, make_line(s, longint'(model[s][i].tag)), i, PFS_I, '0, '0);
+        end
+      end
+    end
+    for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
+    drain();
+    rcfg_way_en <= '1;
+
+    // a removal sweep reports the entries that list one socket, in enabled ways as well
+    rcfg_sw_remove <= 1'b1;
+    rcfg_sw_socket <= 3'($urandom_range(NUM_SOCKETS - 1));
+    @(posedge clk);
+    for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
+    drain();
+    rcfg_sw_remove <= 1'b0;
+    @(posedge clk);
+    clear_filter();
+  end
+  if (sw_results != 3 * rounds * PF_SETS) tb_error($sformatf("%0d sweep results, expected %0d", sw_results,
+                                                            3 * rounds * PF_SETS));
+  if (sw_victims == 0) tb_error("no sweep found an entry");
+  $display("sweep: %0d set reads, %0d entries found, longest wait for the port %0d cycles", sw_results,
+           sw_victims, sw_wait_max);
+endtask
+
+// eviction room goes to a transaction that found none three times in a row before any other
+task automatic test_room();
+  int holder_count[PF_WAYS];
+  int set;
+  lline_t late;
+  lline_t early;
+  ev_ok_pct = -1;
+  bie_ev_ok <= 1'b1;
+  set = 3 % PF_SETS;
+  for (int i = 0; i < PF_WAYS; i++) holder_count[i] = 1 + (i % 3);
+  fill_set(set, 500, holder_count, 0);
+  early = make_line(set, 600);
+  late  = make_line(set, 601);
+
+  @(posedge clk);
+  bie_ev_ok <= 1'b0;
+  for (int i = 0; i < 3; i++) begin
+    lookup(1, early, 1'b1);
+    expect_rsp(1, PFR_REPLAY, -1, "miss without eviction room");
+  end
+  lookup(2, late, 1'b1);
+  expect_rsp(2, PFR_REPLAY, -1, "miss without eviction room");
+
+  // room again: the newcomer is refused while the waiter is urgent, then the waiter takes it
+  bie_ev_ok <= 1'b1;
+  repeat (3) @(posedge clk);
+  lookup(2, late, 1'b1);
+  expect_rsp(2, PFR_REPLAY, -1, "newcomer while an urgent transaction waits");
+  lookup(1, early, 1'b1);
+  expect_rsp(1, PFR_EVICT, -1, "urgent transaction");
+  update(1, early, rsp_got[1].way, PFS_I, '0, '0);
+  repeat (3) @(posedge clk);
+  lookup(2, late, 1'b1);
+  expect_rsp(2, PFR_MISS, -1, "newcomer once the urgent transaction was served");
+  update(2, late, rsp_got[2].way, PFS_I, '0, '0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -662,6 +770,8 @@ task automatic run_test();
     "random": test_random();
     "reset": test_reset();
     "dual": test_dual();
+    "sweep": test_sweep();
+    "room": test_room();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -41,6 +41,9 @@ module tb_pf #(
     logic [PFE_SHARERS_W-1:0] sharers;
     logic uerr;
     lline_t ev_lline;
+    bit wants_room;
+    bit no_room;
+    bit denied;
   } rsp_t;
 
   logic clk = 1'b0;
@@ -85,6 +88,14 @@ module tb_pf #(
   wire pf_ecc_cerr;
   wire pf_ecc_uerr;
   wire [LOCAL_LINE_W-1:0] pf_ecc_lline;
+  logic rcfg_sw_valid = 1'b0;
+  logic [SET_W-1:0] rcfg_sw_set = '0;
+  wire pf_sw_ready;
+  wire pf_sw_valid_p3;
+  wire [PF_WAYS-1:0] pf_sw_ways_p3;
+  wire [PF_WAYS*TAG_W-1:0] pf_sw_tags_p3;
+  logic rcfg_sw_remove = 1'b0;
+  logic [SOCKET_W-1:0] rcfg_sw_socket = '0;
 
   // the presented op goes to the lookup port or, for an update, to the update port
   wire op_is_update = (trk_pf_op == PFOP_UPDATE);
@@ -152,7 +163,15 @@ module tb_pf #(
       .pf_ev_waiter_p3(pf_ev_waiter_p3),
       .pf_ecc_cerr(pf_ecc_cerr),
       .pf_ecc_uerr(pf_ecc_uerr),
-      .pf_ecc_lline(pf_ecc_lline)
+      .pf_ecc_lline(pf_ecc_lline),
+      .rcfg_sw_valid(rcfg_sw_valid),
+      .rcfg_sw_set(rcfg_sw_set),
+      .pf_sw_ready(pf_sw_ready),
+      .pf_sw_valid_p3(pf_sw_valid_p3),
+      .pf_sw_ways_p3(pf_sw_ways_p3),
+      .pf_sw_tags_p3(pf_sw_tags_p3),
+      .rcfg_sw_remove(rcfg_sw_remove),
+      .rcfg_sw_socket(rcfg_sw_socket)
   );
 
   // test control
@@ -185,6 +204,10 @@ module tb_pf #(
   bit soft_err[PF_SETS][PF_WAYS];
   bit hard_err[PF_SETS][PF_WAYS];
   bit pend_valid[TRK_N];
+  bit fresh[TRK_N];
+  int refusals[TRK_N];
+  bit urgent_any_d1;
+  bit urgent_any_d2;
   int pend_set[TRK_N];
   int pend_way[TRK_N];
 
@@ -239,7 +262,7 @@ module tb_pf #(
     int best;
     bit usable[PF_WAYS];
     set = set_of(o.lline);
-    r = '{PFR_MISS, -1, PFS_I, '0, '0, 1'b0, '0};
+    r = '{PFR_MISS, -1, PFS_I, '0, '0, 1'b0, '0, 0, 0, 0};
     for (int w = 0; w < PF_WAYS; w++) begin
       if (hard_err[set][w]) r.uerr = 1'b1;
     end
@@ -267,7 +290,20 @@ module tb_pf #(
     for (int w = 0; w < PF_WAYS; w++) begin
       if (usable[w] && ((best < 0) || (holders(model[set][w]) < holders(model[set][best])))) best = w;
     end
-    if ((best < 0) || !ev_ok) begin
+    if (best < 0) begin
+      r.result = PFR_REPLAY;
+      return r;
+    end
+
+    // room goes first to transactions that found none three times in a row
+    r.wants_room = 1'b1;
+    if (!ev_ok) begin
+      r.no_room = 1'b1;
+      r.result  = PFR_REPLAY;
+      return r;
+    end
+    if (urgent_any_d2 && (refusals[o.tid] != 3)) begin
+      r.denied = 1'b1;
       r.result = PFR_REPLAY;
       return r;
     end
@@ -298,6 +334,7 @@ module tb_pf #(
   longint pairs_other_bank = 0;
   longint results = 0;
   longint updates_done = 0;
+  longint stale_updates = 0;
   longint evicts = 0;
   longint replays = 0;
   longint hits = 0;
@@ -307,6 +344,45 @@ module tb_pf #(
   // clear sweep monitor
   int clear_state = 0;
   int clear_len = 0;
+
+  // sweep reads: sets to send, sets in flight, and the longest wait for the lookup port
+  int sw_send_q[$];
+  int sw_flight_q[$];
+  int sw_wait = 0;
+  int sw_wait_max = 0;
+  longint sw_results = 0;
+  longint sw_victims = 0;
+
+  task automatic check_sweep();
+    int set;
+    logic [PF_WAYS-1:0] exp_ways;
+    if (sw_flight_q.size() == 0) begin
+      tb_error("sweep result with no sweep read in flight");
+      return;
+    end
+    set = sw_flight_q.pop_front();
+    exp_ways = '0;
+    for (int w = 0; w < PF_WAYS; w++) begin
+      entry_t e;
+      bit listed;
+      e = model[set][w];
+      listed = e.sharers[rcfg_sw_socket] ||
+          (((e.state == PFS_EM) || (e.state == PFS_O)) && (e.owner == rcfg_sw_socket));
+      exp_ways[w] = (rcfg_sw_remove ? listed : !rcfg_way_en[w]) && !hard_err[set][w] &&
+          (e.state != PFS_I);
+    end
+    if (pf_sw_ways_p3 != exp_ways) begin
+      tb_error($sformatf("sweep of set %0d: ways %h, expected %h", set, pf_sw_ways_p3, exp_ways));
+    end
+    for (int w = 0; w < PF_WAYS; w++) begin
+      if (exp_ways[w] && (pf_sw_tags_p3[w*TAG_W+:TAG_W] != model[set][w].tag)) begin
+        tb_error($sformatf("sweep of set %0d way %0d: tag %h, expected %h", set, w,
+                           pf_sw_tags_p3[w*TAG_W+:TAG_W], model[set][w].tag));
+      end
+    end
+    sw_results++;
+    sw_victims += $countones(exp_ways);
+  endtask
 
   function automatic string fmt_rsp(rsp_t r);
     return $sformatf("result %0d way %0d state %0d owner %0d sharers %02h uerr %0d", r.result, r.way,
@@ -347,8 +423,11 @@ module tb_pf #(
     if (c - o.cycle < 3) tb_error($sformatf("tid %0d answered %0d cycles after acceptance", tid, c - o.cycle));
 
     exp = predict(o, bie_ev_ok);
+    if (exp.denied) refusals[tid] = refusals[tid];
+    else if (exp.no_room) refusals[tid] = (refusals[tid] == 3) ? 3 : refusals[tid] + 1;
+    else refusals[tid] = 0;
     got = '{pf_rsp_result_p3, int'(pf_rsp_way_p3), pf_rsp_state_p3, pf_rsp_owner_p3, pf_rsp_sharers_p3,
-            pf_rsp_uerr_p3, pf_ev_lline_p3};
+            pf_rsp_uerr_p3, pf_ev_lline_p3, 0, 0, 0};
     results++;
     if (got.result != exp.result) begin
       tb_error($sformatf("tid %0d line %h: %s, expected %s", tid, o.lline, fmt_rsp(got), fmt_rsp(exp)));
@@ -408,6 +487,7 @@ module tb_pf #(
     if (exp.result == PFR_HIT) hits++;
     rsp_got[tid]  = exp;
     rsp_seen[tid] = 1'b1;
+    fresh[tid] = 1'b1;
   endtask
 
   task automatic check_done();
@@ -434,9 +514,19 @@ module tb_pf #(
     end
     if (cycle - o.cycle < 2) tb_error($sformatf("update of tid %0d done %0d cycles after acceptance", tid,
                                                 cycle - o.cycle));
-    model[set_of(o.lline)][o.way] = '{o.state, o.owner, o.sharers, tag_of(o.lline)};
-    soft_err[set_of(o.lline)][o.way] = 1'b0;
-    hard_err[set_of(o.lline)][o.way] = 1'b0;
+    // no way of a set is written between a lookup's read and its result
+    if ((last_set_rsp[set_of(o.lline)] >= 0) && (cycle - last_set_rsp[set_of(o.lline)] <= 1)) begin
+      tb_error($sformatf("update of tid %0d wrote set %0d while a lookup of it was in P2 or P3", tid,
+                         set_of(o.lline)));
+    end
+    // an update of a transaction that has not looked up since the last clear writes nothing
+    if (fresh[tid]) begin
+      model[set_of(o.lline)][o.way] = '{o.state, o.owner, o.sharers, tag_of(o.lline)};
+      soft_err[set_of(o.lline)][o.way] = 1'b0;
+      hard_err[set_of(o.lline)][o.way] = 1'b0;
+    end else begin
+      stale_updates++;
+    end
     pend_valid[tid] = 1'b0;
     updates_done++;
     done_seen[tid] = 1'b1;
@@ -450,6 +540,17 @@ module tb_pf #(
           pf_ecc_cerr || pf_ecc_uerr)
         tb_error("unit active in reset");
     end else begin
+      if (pf_sw_valid_p3) check_sweep();
+      if (pf_sw_valid_p3 && pf_rsp_valid_p3) tb_error("sweep result and lookup result in one cycle");
+      if (pf_sw_ready && lookup_valid && pf_trk_ready) tb_error("sweep read and lookup taken in one cycle");
+      if (pf_sw_ready && !rcfg_sw_valid) tb_error("sweep ready without a sweep read");
+      if (rcfg_sw_valid && pf_sw_ready) begin
+        sw_flight_q.push_back(int'(rcfg_sw_set));
+        sw_wait = 0;
+      end else if (rcfg_sw_valid) begin
+        sw_wait++;
+        if (sw_wait > sw_wait_max) sw_wait_max = sw_wait;
+      end
       if (pf_rsp_valid_p3) check_result(cycle);
       else if (pf_ev_valid_p3 || pf_ecc_cerr || pf_ecc_uerr) tb_error("victim or ECC report without a result");
       if (pf_upd_done_valid) check_done();
@@ -469,6 +570,7 @@ module tb_pf #(
             if (clear_len != BANK_SETS) tb_error($sformatf("clear took %0d cycles, expected %0d", clear_len,
                                                            BANK_SETS));
             clear_model();
+            for (int t = 0; t < TRK_N; t++) fresh[t] = 1'b0;
             clear_state = 0;
           end
         end
@@ -494,6 +596,13 @@ module tb_pf #(
         bank_q[bank_of(o.lline)].push_back(o);
         accepted++;
       end
+    end
+
+    // the filter sees a transaction's urgency one cycle after its count reaches three
+    if (rst_n) begin
+      urgent_any_d2 = urgent_any_d1;
+      urgent_any_d1 = 1'b0;
+      for (int t = 0; t < TRK_N; t++) if (refusals[t] == 3) urgent_any_d1 = 1'b1;
     end
 
     // present the next op; a presented op stays until taken or reset
@@ -529,6 +638,18 @@ module tb_pf #(
       end
     end
     if (ev_ok_pct >= 0) bie_ev_ok <= (ev_free > 0) && ($urandom_range(99) < ev_ok_pct);
+
+    if (!rst_n) begin
+      rcfg_sw_valid <= 1'b0;
+    end else if (!(rcfg_sw_valid && !pf_sw_ready)) begin
+      if (rcfg_sw_valid) void'(sw_send_q.pop_front());
+      if (sw_send_q.size() > 0) begin
+        rcfg_sw_valid <= 1'b1;
+        rcfg_sw_set <= sw_send_q[0][SET_W-1:0];
+      end else begin
+        rcfg_sw_valid <= 1'b0;
+      end
+    end
   end
 
   // stimulus
@@ -577,7 +698,7 @@ module tb_pf #(
 
   function automatic int in_flight();
     int n;
-    n = send_q.size() + upd_send_q.size();
+    n = send_q.size() + upd_send_q.size() + sw_send_q.size() + sw_flight_q.size();
     for (int b = 0; b < PF_BANKS; b++) n += bank_q[b].size();
     return n;
   endfunction
@@ -626,8 +747,14 @@ module tb_pf #(
     repeat (3) @(posedge clk);
     send_q.delete();
     upd_send_q.delete();
+    sw_send_q.delete();
+    sw_flight_q.delete();
     for (int b = 0; b < PF_BANKS; b++) bank_q[b].delete();
     for (int t = 0; t < TRK_N; t++) pend_valid[t] = 1'b0;
+    for (int t = 0; t < TRK_N; t++) fresh[t] = 1'b0;
+    for (int t = 0; t < TRK_N; t++) refusals[t] = 0;
+    urgent_any_d1 = 1'b0;
+    urgent_any_d2 = 1'b0;
     for (int s = 0; s < PF_SETS; s++) last_set_rsp[s] = -1;
     clear_state = 0;
     ev_free = EV_TIDS;

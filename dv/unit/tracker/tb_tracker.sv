@@ -320,7 +320,15 @@ module tb_tracker #(
       .trk_aio_poison(),
       .trk_mw_cancel_valid(),
       .trk_mw_cancel_tid(),
-      .aio_cancel_ready(1'b1)
+      .aio_cancel_ready(1'b1),
+      .bie_sw_valid(1'b0),
+      .bie_sw_lline('0),
+      .bie_sw_sline('0),
+      .bie_sw_way('0),
+      .bie_sw_noprobe(1'b0),
+      .trk_sw_ready(),
+      .trk_sw_busy(),
+      .rcfg_sw_hold(1'b0)
   );
 
   // test control

@@ -64,6 +64,20 @@ The tools behind each make target are listed in `tools/README.rst`.
 
 Not built yet: way disable in directed mode (the sweep), socket removal and
 link-down termination, timeouts and poisoning of a lost socket's lines.
+- APB registers, command interface with refusals, error log, interrupt and
+  sync-flood request, 21 performance counters of 48 bits with freeze, clear
+  and a tear-free read of both halves.
+- Way disable in directed mode: a sweep through the filter pipeline evicts the
+  entries of the disabled ways in borrowed general tracker entries, with half
+  of both filter ports while it has work, and requests are accepted
+  throughout.
+- Socket removal and addition: flush of the departing socket, hold of its
+  ports, a removal sweep that evicts every entry listing it, error responses
+  afterwards, and removal without flush of a socket whose link goes down.
+
+Not built yet: posted-write, flush and fence ordering beyond answering the
+request, link-down termination, timeouts and poisoning of a lost socket's
+lines.
 
 ## Building and testing
 
@@ -95,6 +109,7 @@ and 16 write-buffer lines. Everything else is as shipped.
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 0.50 lines per cycle (2,008 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 91.0% of line points (514 of 565) and 90.7% of branch points (950 of 1,047), reduced build, merged from the 39 passing top-level runs (performance measurements and random-start runs not included) | `make coverage` |
 | 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not measured: the way-disable sweep is not built | none |
+| 8 ways disabled under load within 300,000 cycles, no acceptance gap over 64 cycles | not yet measured on a full filter at the shipped size. Shipped size under random traffic that leaves few entries in the disabled ways: 46,072 cycles from the command to `BUSY` clear, longest acceptance gap 5 cycles (run before the sweep kept its borrowed entries, not rerun since). 16 probe-filter sets with a full filter under read load: 587 cycles, longest gap 5 cycles | `make run-way_disable_shipped`, `make run-way_disable_full` |
 | timing at 400 MHz, full size | 419,694 cells and 80,194 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 20 ps to spare (RTL of an earlier revision; not laid out at full size) | `make synth` |
 | posted-write order unit alone at full size, 2,500 ps at the slow corner | 52,210 cells and 8,705 registers; the synthesis layout estimate meets 2,500 ps with 30 ps to spare (the full design has not been synthesized with it) | `make synth TOP=vhn_trk_order` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
@@ -123,6 +138,19 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   found that the sweep's budget no longer fits beside full request load
   without a share of both filter ports (design review R21).
 - Socket removal (`CMD_REMOVE_SOCKET` is refused) is not built.
+- Link-down termination and timeouts are not built. A socket lost in directed
+  mode has the entries that list it evicted, but a dirty line it owned is not
+  written to memory poisoned (design review R44).
+- A socket removed with a flush in broadcast or warm-up mode can keep a line
+  granted to it between the flush-cache probe and its answer (design review
+  R43).
+- The reconfiguration target (8 ways in 300,000 cycles, no acceptance gap over
+  64 cycles) is not yet met on a full filter under full load. Some lookups
+  replay for want of eviction room for over 4,096 cycles, against the tracker
+  checker's dwell bound (design review R45).
+- Posted-write, flush and fence ordering (FLUSH and FENCE are answered at
+  once) and the epoch flip as a fence are not built. Flush completion needs a
+  write-response report from the memory path, which has no port yet.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
   is waived with its reason in the table, and M08 survives (it changes
