@@ -869,6 +869,8 @@ package vhn_ref_pkg;
     wbbuf[p].delete();
     outst[p].delete();
     pull_map[p].delete();
+    grant_window[p].delete();
+    order_forget(p);
     socket_enabled[p] = 0;
   endfunction
 
