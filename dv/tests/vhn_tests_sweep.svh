@@ -10,7 +10,7 @@ localparam int TB_TIMEOUT_PRESCALE_LSB = 0;
 localparam int TB_TIMEOUT_PROBE_LSB = 8;
 localparam int TB_TIMEOUT_PULL_LSB = 12;
 localparam int TB_TIMEOUT_CREDIT_LSB = 16;
-localparam logic [31:0] TB_TIMEOUT_RESET = 32'h000f_ff06;
+localparam logic [31:0] TB_TIMEOUT_RESET = 32'h000f_ff04;
 localparam int TB_TICK_BASE_LOG2 = 4;
 localparam int TB_PERF_W = 48;
 
