@@ -1195,7 +1195,7 @@ n    counter                counts
 12   ``PF_MISS``            probe-filter lookups that did not find the line, with or
                             without a victim
 13   ``PF_EVICT``           evictions that the back-invalidation engine hands to the
-                            tracker
+                            tracker, those of a sweep included
 14   ``SPEC_DROP``          speculative memory reads (or lines forwarded from the write
                             buffer) dropped because socket data had reached the slot first
 15   ``AXI_READ``           AR handshakes

@@ -20,6 +20,8 @@ module vhn_perf_chk (
     pf_rsp_result_p3,
     bie_ev_valid,
     trk_ev_ready,
+    bie_sw_valid,
+    trk_sw_ready,
     dbuf_mem_wdropped,
     m_axi_arvalid,
     m_axi_arready,
@@ -55,6 +57,8 @@ module vhn_perf_chk (
   input logic [1:0] pf_rsp_result_p3;
   input logic bie_ev_valid;
   input logic trk_ev_ready;
+  input logic bie_sw_valid;
+  input logic trk_sw_ready;
   input logic dbuf_mem_wdropped;
   input logic m_axi_arvalid;
   input logic m_axi_arready;
@@ -89,7 +93,7 @@ module vhn_perf_chk (
       if (pf_rsp_result_p3 == PFR_HIT) events[PERF_PF_HIT] = 1;
       if (pf_rsp_result_p3 == PFR_MISS || pf_rsp_result_p3 == PFR_EVICT) events[PERF_PF_MISS] = 1;
     end
-    events[PERF_PF_EVICT] = bie_ev_valid && trk_ev_ready;
+    events[PERF_PF_EVICT] = (bie_ev_valid && trk_ev_ready) || (bie_sw_valid && trk_sw_ready);
     events[PERF_SPEC_DROP] = dbuf_mem_wdropped;
     events[PERF_AXI_READ] = m_axi_arvalid && m_axi_arready;
     events[PERF_AXI_WRITE] = m_axi_awvalid && m_axi_awready;

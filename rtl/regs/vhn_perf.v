@@ -20,6 +20,8 @@ module vhn_perf (
     pf_rsp_result_p3,
     bie_ev_valid,
     trk_ev_ready,
+    bie_sw_valid,
+    trk_sw_ready,
     dbuf_mem_wdropped,
     m_axi_arvalid,
     m_axi_arready,
@@ -60,6 +62,8 @@ module vhn_perf (
   input wire [1:0] pf_rsp_result_p3;
   input wire bie_ev_valid;
   input wire trk_ev_ready;
+  input wire bie_sw_valid;
+  input wire trk_sw_ready;
   input wire dbuf_mem_wdropped;
   input wire m_axi_arvalid;
   input wire m_axi_arready;
@@ -112,7 +116,7 @@ module vhn_perf (
       prb_targets_q <= trk_prb_targets;
       pf_valid_q <= pf_rsp_valid_p3;
       pf_result_q <= pf_rsp_result_p3;
-      evict_q <= bie_ev_valid && trk_ev_ready;
+      evict_q <= (bie_ev_valid && trk_ev_ready) || (bie_sw_valid && trk_sw_ready);
       drop_q <= dbuf_mem_wdropped;
       axi_read_q <= m_axi_arvalid && m_axi_arready;
       axi_write_q <= m_axi_awvalid && m_axi_awready;

@@ -1142,6 +1142,8 @@ module vhn_top #(
       .pf_rsp_result_p3(pf_rsp_result_p3),
       .bie_ev_valid(bie_ev_valid),
       .trk_ev_ready(trk_ev_ready),
+      .bie_sw_valid(bie_sw_valid),
+      .trk_sw_ready(trk_sw_ready),
       .dbuf_mem_wdropped(dbuf_mem_wdropped),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
