@@ -106,6 +106,15 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   fence ordering (FLUSH and FENCE are answered at once) and the epoch flip as
   a fence are not built. Flush completion needs a write-response report from
   the memory path, which has no port yet.
+- The tests of posted-write order, the epoch switch, socket removal and
+  socket addition (`dv/tests/tests_order.mk`) fail until those features are
+  built, each with its reason in `dv/tests/known_issues.txt`. Until then the
+  reference model checks posted-write, fence, flush and epoch-switch order in
+  those tests only; `+ORDER_CHECKS=1` turns the checks on in any other test.
+- The global checker's probe-filter inclusion check follows the filter
+  through the words written to its entry RAMs, decoded by the SECDED decoder,
+  and not through the RAM arrays, so a stored word that changes without a
+  write (an injected error) is not seen by it.
 - Mutants: of the 30 drawn faults (`make mutants`), 19 are killed by
   their tests, 9 are proved equivalent by `dv/mutants/equiv.sh`, M30
   is waived with its reason in the table, and M08 survives (it changes
