@@ -401,7 +401,7 @@ package vhn_ref_pkg;
   } epoch_fence_t;
 
   // pull, fence and flush order checked against the records
-  bit order_checks = 0;
+  bit order_checks = 1;
   // local block of the copy being switched to while a range moves, -1 otherwise
   longint map_alt_local_block = -1;
   order_rec_t order_q[NUM_PORTS][$];
