@@ -3,6 +3,7 @@ module vhn_mem_wbuf_chk #(
 ) (
     clk,
     rst_n,
+    sync_flood,
     fwd_valid_s7,
     rsv_valid,
     rsv_ready,
@@ -57,6 +58,7 @@ module vhn_mem_wbuf_chk #(
   input logic [WB_LINES-1:0] superseded;
   input logic [WB_LINES-1:0] wait_on;
   input logic w_room;
+  input logic sync_flood;
 
   wire [WB_LINES-1:0] free = ~(rsv_q | filled_q | sent_q);
   wire [BANKS-1:0] send_bank_oh = send_go ? send_bank_grant : '0;
@@ -127,7 +129,8 @@ module vhn_mem_wbuf_chk #(
       for (int i = 0; i < WB_LINES; i++) park_q[i] <= 0;
     end else begin
       for (int i = 0; i < WB_LINES; i++) begin
-        if (!filled_q[i] || blocked_q[i] || send_oh[i]) park_q[i] <= 0;
+        // a sync flood holds every line on purpose
+        if (!filled_q[i] || blocked_q[i] || send_oh[i] || sync_flood) park_q[i] <= 0;
         else if (w_room) park_q[i] <= park_q[i] + 1;
       end
     end
