@@ -13,15 +13,17 @@ IFS=$'\t' read -r _ file line _ old new _ source <<<"$row"
 # module, parameters, the files it needs and any outputs left out of the comparison
 ignore=""
 state=""
+blackbox=""
 files=$file
 case $id in
   M17) top=vhn_databuf params="TRK_N=16" method=eqy files="$file rtl/common/vhn_rr_arb.v rtl/common/vhn_ram_sp.v" ;;
   M25 | M35) top=vhn_atomic_io params="TRK_N=32" method=eqy ;;
-  M28) top=vhn_reconfig params="" method=eqy ;;
+  # the sweep engine is unchanged by the mutant and is compared at its pins
+  M28) top=vhn_reconfig params="" method=eqy blackbox=rtl/reconfig/vhn_rcfg_sweep.v ;;
   M03) top=vhn_trk_entry params="" method=pdr state=evict_q ;;
   M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q ;;
   M36) top=vhn_trk_entry params="" method=pdr state=dirty_q ;;
-  M33) top=vhn_reconfig params="" method=pdr state=aborting_q ;;
+  M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/reconfig/vhn_rcfg_sweep.v" ;;
   # vhn_tracker leaves upd_owed unconnected, so the entry is compared without it
   M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed ;;
   *) echo "no proof set up for $id"; exit 2 ;;
@@ -44,6 +46,8 @@ chparam=""
 for p in $params; do chparam="$chparam chparam -set ${p%%=*} ${p#*=} $top;"; done
 read_cmd="read_verilog -sv -I$PWD/rtl/include"
 macros="read_verilog -lib $PWD/syn/fakeram_ports.v"
+[ -z "$blackbox" ] || macros="$macros
+read_verilog -lib -sv -I$PWD/rtl/include $PWD/$blackbox"
 
 if [ "$method" = eqy ]; then
   cat >"$work/$id.eqy" <<EQY
