@@ -11,8 +11,8 @@ filter and the early release of evictions, rows R22 to R25 while the
 posted-write order and the epoch fence were designed, R26 by the tests of
 the protocol model's cases, rows R27 to R31 by the protocol and pipeline
 models (see the protocol model check), rows R32 to R41 while the RAS unit
-was built, and rows R42 to R47 on the design of the way-disable sweep and
-of socket removal.
+was built, rows R42 to R47 on the design of the way-disable sweep and
+of socket removal, and R48 on the flush-cache answer.
 
 .. list-table::
    :header-rows: 1
@@ -488,3 +488,13 @@ of socket removal.
      - None yet. The probe targets must drop the socket at the hold, or the
        flow must wait for the transactions allocated before its end.
      - not covered: the removal tests fail earlier on posted-write order
+   * - R48
+     - A socket never sends ``RSP_FLUSH_DONE`` for a flush-cache probe. The
+       warm-up or removal waits for it for ever, ``BUSY`` stays high and
+       every later command is refused.
+     - high
+     - The wait is bounded by ``TIMEOUT.PROBE``, counted in units of 256
+       ticks because a whole cache is written back first. On the timeout
+       the socket is logged and treated as lost, which ends a warm-up in
+       broadcast mode and lets a removal go on without the answer.
+     - ``ras_flush_timeout``

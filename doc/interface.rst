@@ -1121,7 +1121,8 @@ Fields
    * -
      - 11:8
      - ``PROBE``
-     - probe answer limit in ticks, 0 for none
+     - probe answer limit in ticks, and flush-cache answer limit in units of
+       256 ticks, 0 for none
    * -
      - 15:12
      - ``PULL``
@@ -1363,7 +1364,8 @@ Socket removal
 
 If the socket's link is down when the command is accepted, step 1 is
 skipped and the removal proceeds without flush. A link that goes down
-during step 1 ends the wait for ``RSP_FLUSH_DONE``.
+during step 1, or a timeout of the socket (see `Timeouts`_), ends the wait
+for ``RSP_FLUSH_DONE`` and the removal goes on from step 2.
 
 A socket whose link goes down, or that the RAS unit reports lost after a
 timeout, is removed without flush as soon as no other flow runs. From the
@@ -1430,8 +1432,8 @@ which stays high until reset.
      - port in bits 2:0, response header in bits 31:6
    * - ``ERR_PROBE_TIMEOUT`` (7)
      - yes
-     - A probe, pull, acknowledgment or link credit wait exceeded its limit
-       (see `Timeouts`_). The socket is treated as lost.
+     - A probe, flush-cache, pull, acknowledgment or link credit wait
+       exceeded its limit (see `Timeouts`_). The socket is treated as lost.
      - socket ID in bits 2:0
    * - ``ERR_LINK_DOWN`` (8)
      - outside directed mode
@@ -1541,10 +1543,26 @@ T + 1 and LIMIT x T cycles. A limit of zero turns that timeout off.
    * - credit
      - ``TIMEOUT.CREDIT``
      - a port's probe or response flit that is ready but has no credit
+   * - flush
+     - ``TIMEOUT.PROBE``, in units of 256 T
+     - a socket's ``RSP_FLUSH_DONE``, from the probe engine accepting the
+       ``PRB_FLUSH_CACHE`` of a warm-up or removal
 
 A timed-out socket is logged as ``ERR_PROBE_TIMEOUT`` and treated as lost
-(see `Loss of a socket`_). At reset T is 256 cycles and every limit is 15,
-so no wait on a socket lasts more than 3,840 cycles.
+(see `Loss of a socket`_). A probe or flush timeout names every port mapped
+to the socket, and each of them is logged. At reset T is 256 cycles and
+every limit is 15, so no wait on a socket lasts more than 3,840 cycles,
+except the flush wait, which lasts at most 983,040 cycles.
+
+The flush wait counts a tick of 256 T, because the socket writes back its
+whole cache before it answers. It times out between
+(LIMIT - 1) x 256 x T + 1 and LIMIT x 256 x T cycles after the probe was
+accepted. The wait ends when ``RSP_FLUSH_DONE`` arrives on any port mapped to
+the socket, or when the socket is lost. Its timeout ends a warm-up in
+broadcast mode and lets a removal go on without the answer (see `Warm-up`_
+and `Socket removal`_). An ``RSP_FLUSH_DONE`` that arrives after the timeout
+is dropped while the port is lost, and is logged as ``ERR_UNEXPECTED`` once
+the port is no longer lost.
 
 Every wait of an entry is bounded. A wait on a socket ends within its limit.
 A wait for a probe-filter port, the memory path or egress space ends because

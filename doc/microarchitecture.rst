@@ -600,7 +600,7 @@ queued and reported one per cycle. An empty target vector completes at once.
 
 Flush-cache probes come from the reconfiguration controller with their own
 target vector, carry htag zero, and expect ``RSP_FLUSH_DONE``, which goes to
-the controller.
+the controller. Their timeout is kept by the RAS unit, not by the engine.
 
 
 Back-invalidation engine
@@ -823,7 +823,7 @@ in the interface specification, and runs one flow at a time.
    * - socket removal
      - Send a flush-cache probe to the socket alone, unless its link is down
        or it was lost. Keep its ports' requests enabled until
-       ``RSP_FLUSH_DONE`` has arrived (or the link is down) and the ports' REQ
+       ``RSP_FLUSH_DONE`` has arrived (or the socket is lost) and the ports' REQ
        buffers are empty (``ing_req_empty``). Hold the ports
        (``rcfg_port_req_en``). Wait two cycles and for ``amap_busy`` to fall,
        so that every request picked before the hold is allocated, then take a
@@ -874,7 +874,8 @@ directed mode.
 
 ``ras_port_lost`` is the per-port loss state. A port becomes lost when its
 ``link_up`` is low or its socket times out, and stays lost until its link is
-up and its socket is no longer enabled. Ingress and egress read it directly.
+up and its socket is no longer enabled. Ingress and egress read it directly,
+and the reconfiguration controller ends a flush wait on it.
 The probe engine and the tracker read ``ras_port_gone``, which follows once
 the port's RSP buffer has passed on what it held. The reconfiguration controller sees a falling
 ``link_up`` itself. A socket that times out while enabled is named to it once
@@ -884,8 +885,11 @@ removal.
 ``vhn_ras_timer`` divides the clock into the shared tick and keeps a 4-bit
 age for each tracker entry that waits on its requester (``trk_sock_wait``,
 pulled data or ``RSP_COMP_ACK``) and for each port whose egress waits on a
-credit (``egr_credit_wait``). Probe ages are kept in the probe engine. An age
-that reaches its limit names a port, and the port's socket is logged as
+credit (``egr_credit_wait``). It keeps one more age for each socket that
+owes ``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the
+probe engine takes the flush-cache probe). It counts a coarse tick that
+pulses once every 256 shared ticks, against the probe limit. Probe ages are kept in the probe engine. An age that reaches its
+limit names a port or a socket, and each port of that socket is logged as
 ``ERR_PROBE_TIMEOUT``, one per cycle through a pending vector.
 
 Termination

@@ -122,6 +122,8 @@
 #define VHN_TIMEOUT_CREDIT_SHIFT     16u
 #define VHN_TIMEOUT_CREDIT_MASK      (0xfu << VHN_TIMEOUT_CREDIT_SHIFT)
 #define VHN_TIMEOUT_RESET            0x000fff04u
+/* the flush-cache answer counts PROBE in units of 256 ticks */
+#define VHN_TIMEOUT_FLUSH_TICKS      256u
 
 /* error codes, in ERR_INFO.CODE */
 #define VHN_ERR_NONE            0u

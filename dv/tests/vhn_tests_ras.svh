@@ -296,6 +296,59 @@ task automatic t_ras_sync_flood();
   step(2, OP_LOAD, L(764));
 endtask
 
+// a socket that never answers its flush-cache probe times out: warm-up ends in broadcast mode, and
+// a removal goes on without the answer
+task automatic t_ras_flush_timeout();
+  logic [1:0] mode;
+  bit ok;
+  longint start;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+
+  // warm-up: the flush wait counts PROBE in units of 256 ticks of 16 cycles
+  sock_cfg[7].flush_hold = 1;
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+  start = cycle;
+  apb.poll(REG_ERR_STATUS, 32'h1, 32'h1, 40000, ok);
+  if (!ok) tb_error("no timeout of a flush done held in warm-up");
+  if (cycle - start < 3 * 256 * 16) tb_error($sformatf("flush timeout after %0d cycles", cycle - start));
+  give_up_socket(7, 0);
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
+  if (!ok) tb_error("warm-up still busy after the flush timeout");
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after a flush timeout in warm-up, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 7, 7, "flush timeout in warm-up");
+  expect_socket_en(8'h7f, "flush timeout in warm-up");
+  sock_cfg[7].flush_hold = 0;
+  for (int i = 0; i < 7; i++) step(i, OP_LOAD, L(900 + i));
+
+  // removal in directed mode: the socket writes its lines back but holds its answer
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  enter_directed();
+  step_store(5, L(950), 5);
+  sock_cfg[5].random_en = 0;
+  sock_cfg[5].flush_hold = 1;
+  socket_remove_begin(5);
+  apb.write_ok(REG_CMD, {16'd5, 12'd0, CMD_REMOVE_SOCKET});
+  apb.poll(REG_ERR_STATUS, 32'h1, 32'h1, 40000, ok);
+  if (!ok) tb_error("no timeout of a flush done held in a removal");
+  give_up_socket(5, 1);
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 40000, ok);
+  if (!ok) tb_error("removal still busy after the flush timeout");
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 5, 5, "flush timeout in a removal");
+  expect_socket_en(8'h5f, "flush timeout in a removal");
+  sock_cfg[5].flush_hold = 0;
+  step(1, OP_LOAD, L(950));
+  step(2, OP_LOAD, L(951));
+endtask
+
 task automatic run_ras_test(string name, output bit found);
   found = 1;
   case (name)
@@ -306,6 +359,7 @@ task automatic run_ras_test(string name, output bit found);
     "ras_timeout_pull": t_ras_timeout_pull();
     "ras_timeout_credit": t_ras_timeout_credit();
     "ras_sync_flood": t_ras_sync_flood();
+    "ras_flush_timeout": t_ras_flush_timeout();
     default: found = 0;
   endcase
 endtask

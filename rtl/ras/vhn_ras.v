@@ -52,7 +52,8 @@ module vhn_ras #(
     ras_cerr_count,
     ras_class_count,
     irq_error,
-    sync_flood_req
+    sync_flood_req,
+    rcfg_flush_wait
 );
 
   // the shared include files define more names than one unit uses
@@ -123,6 +124,8 @@ module vhn_ras #(
   output wire irq_error;
   output wire sync_flood_req;
 
+  input wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
+
   localparam integer SOURCES = 8;
   localparam integer COUNT_W = 16;
   localparam integer SUM_W = 5;
@@ -134,6 +137,7 @@ module vhn_ras #(
   // timeouts
   wire [NUM_PORTS-1:0] pull_expired;
   wire [NUM_PORTS-1:0] credit_expired;
+  wire [NUM_SOCKETS-1:0] flush_expired;
 
   vhn_ras_timer #(
       .TRK_N(TRK_N)
@@ -146,7 +150,9 @@ module vhn_ras #(
       .egr_credit_wait(egr_credit_wait),
       .ras_tick(ras_tick),
       .pull_expired(pull_expired),
-      .credit_expired(credit_expired)
+      .credit_expired(credit_expired),
+      .rcfg_flush_wait(rcfg_flush_wait),
+      .flush_expired(flush_expired)
   );
 
   // per-port view of sockets, links and timeouts
@@ -159,7 +165,8 @@ module vhn_ras #(
     for (i = 0; i < NUM_PORTS; i = i + 1) begin
       port_enabled[i] = rcfg_socket_en[reg_port_socket[i*SOCKET_W+:SOCKET_W]];
       port_timeout[i] = !lost_q[i] && (pull_expired[i] || credit_expired[i] ||
-          prb_timeout_sockets[reg_port_socket[i*SOCKET_W+:SOCKET_W]]);
+          prb_timeout_sockets[reg_port_socket[i*SOCKET_W+:SOCKET_W]] ||
+          flush_expired[reg_port_socket[i*SOCKET_W+:SOCKET_W]]);
     end
   end
 

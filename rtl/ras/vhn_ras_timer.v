@@ -9,7 +9,9 @@ module vhn_ras_timer #(
     egr_credit_wait,
     ras_tick,
     pull_expired,
-    credit_expired
+    credit_expired,
+    rcfg_flush_wait,
+    flush_expired
 );
 
   // each module uses only part of the shared definitions
@@ -20,7 +22,7 @@ module vhn_ras_timer #(
 
   input wire clk;
   input wire rst_n;
-  // the probe limit is used by the probe engine
+  // bits 7:4 of the register are reserved
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TIMEOUT_W-1:0] reg_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +37,10 @@ module vhn_ras_timer #(
   output wire ras_tick;
   output wire [NUM_PORTS-1:0] pull_expired;
   output wire [NUM_PORTS-1:0] credit_expired;
+
+  // sockets owing RSP_FLUSH_DONE
+  input wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
+  output wire [NUM_SOCKETS-1:0] flush_expired;
 
   localparam integer PRESCALE_W = TICK_BASE_LOG2 + (1 << TIMEOUT_PRESCALE_W);
   localparam integer AGE_W = TIMEOUT_LIMIT_W;
@@ -60,6 +66,24 @@ module vhn_ras_timer #(
 
   wire [AGE_W-1:0] pull_limit = reg_timeout[TIMEOUT_PULL_LSB+:TIMEOUT_LIMIT_W];
   wire [AGE_W-1:0] credit_limit = reg_timeout[TIMEOUT_CREDIT_LSB+:TIMEOUT_LIMIT_W];
+
+  // A flush-cache answer follows the write-back of a whole cache, so its age counts the probe limit
+  // in units of 256 ticks, which makes the reset limit about one million cycles.
+  wire [AGE_W-1:0] flush_limit = reg_timeout[TIMEOUT_PROBE_LSB+:TIMEOUT_LIMIT_W];
+  reg [FLUSH_TICK_LOG2-1:0] flush_count_q;
+  reg flush_tick_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_count_q <= {FLUSH_TICK_LOG2{1'b0}};
+      flush_tick_q  <= 1'b0;
+    end else begin
+      flush_tick_q <= tick_q && (flush_count_q == {FLUSH_TICK_LOG2{1'b1}});
+      if (tick_q) begin
+        flush_count_q <= flush_count_q + 1'b1;
+      end
+    end
+  end
 
   // a wait expires on the tick that brings its age to the limit, and a zero limit never does
   wire [TRK_N-1:0] entry_expired;
@@ -106,6 +130,28 @@ module vhn_ras_timer #(
       end
 
       assign credit_expired[g] = expired_q;
+    end
+
+    for (g = 0; g < NUM_SOCKETS; g = g + 1) begin : g_flush
+      reg [AGE_W-1:0] age_q;
+      reg expired_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q <= {AGE_W{1'b0}};
+          expired_q <= 1'b0;
+        end else begin
+          expired_q <= rcfg_flush_wait[g] && flush_tick_q && (flush_limit != {AGE_W{1'b0}}) &&
+              (age_q == flush_limit - 1'b1);
+          if (!rcfg_flush_wait[g]) begin
+            age_q <= {AGE_W{1'b0}};
+          end else if (flush_tick_q && (age_q != {AGE_W{1'b1}})) begin
+            age_q <= age_q + 1'b1;
+          end
+        end
+      end
+
+      assign flush_expired[g] = expired_q;
     end
   endgenerate
 

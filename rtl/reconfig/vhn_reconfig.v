@@ -51,7 +51,9 @@ module vhn_reconfig #(
     ing_req_empty,
     ras_lost_valid,
     ras_lost_socket,
-    rcfg_sw_hold
+    rcfg_sw_hold,
+    ras_port_lost,
+    rcfg_flush_wait
 );
 
   // the shared include files define more names than one unit uses
@@ -131,6 +133,10 @@ module vhn_reconfig #(
   input wire [SOCKET_W-1:0] ras_lost_socket;
   output wire rcfg_sw_hold;
 
+  // flush answers owed, for their timeout, and ports lost for any reason
+  input wire [NUM_PORTS-1:0] ras_port_lost;
+  output wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
+
   localparam [4:0] ST_INIT = 5'd0;
   localparam [4:0] ST_INIT_WAIT = 5'd1;
   localparam [4:0] ST_IDLE = 5'd2;
@@ -189,11 +195,13 @@ module vhn_reconfig #(
   wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_down;
   wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_fell;
   wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_done;
+  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_lost;
   wire [NUM_PORTS-1:0] port_flush_done;
   wire [NUM_PORTS-1:0] port_flush_expected;
   wire [NUM_SOCKETS-1:0] socket_down;
   wire [NUM_SOCKETS-1:0] socket_fell;
   wire [NUM_SOCKETS-1:0] socket_flush_done;
+  wire [NUM_SOCKETS-1:0] socket_gone;
   wire [NUM_PORTS-1:0] rm_ports;
   wire [NUM_PORTS-1:0] arg_ports;
   wire [SOCKET_W-1:0] rm_pick;
@@ -214,6 +222,7 @@ module vhn_reconfig #(
         assign socket_port_down[s*NUM_PORTS+p] = mapped && !link_up[p];
         assign socket_port_fell[s*NUM_PORTS+p] = mapped && link_fell[p];
         assign socket_port_done[s*NUM_PORTS+p] = mapped && port_flush_done[p];
+        assign socket_port_lost[s*NUM_PORTS+p] = mapped && ras_port_lost[p];
       end
     end
 
@@ -221,6 +230,7 @@ module vhn_reconfig #(
       assign socket_down[s] = |socket_port_down[s*NUM_PORTS+:NUM_PORTS];
       assign socket_fell[s] = |socket_port_fell[s*NUM_PORTS+:NUM_PORTS];
       assign socket_flush_done[s] = |socket_port_done[s*NUM_PORTS+:NUM_PORTS];
+      assign socket_gone[s] = |socket_port_lost[s*NUM_PORTS+:NUM_PORTS];
     end
   endgenerate
 
@@ -282,7 +292,8 @@ module vhn_reconfig #(
   assign rm_pick = lost_start ? lost_id : arg_socket;
   wire rm_flush = !lost_start && !socket_down[rm_pick];
   wire [NUM_SOCKETS-1:0] rm_pick_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_pick;
-  wire rm_flushed = !flush_waiting_q[rm_socket_q] || socket_down[rm_socket_q];
+  wire rm_flushed = !flush_waiting_q[rm_socket_q] || socket_down[rm_socket_q] ||
+      socket_gone[rm_socket_q];
   wire rm_drained = &(ing_req_empty | ~rm_ports);
   wire flush_taken = flush_valid_q && prb_flush_ready;
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
@@ -571,9 +582,11 @@ module vhn_reconfig #(
     end else begin
       link_up_q <= link_up;
       flush_outstanding_q <= (flush_outstanding_q | (flush_taken ? flush_targets_q :
-          {NUM_SOCKETS{1'b0}})) & ~socket_flush_done & ~socket_down;
+          {NUM_SOCKETS{1'b0}})) & ~socket_flush_done & ~socket_down & ~socket_gone;
     end
   end
+
+  assign rcfg_flush_wait = flush_outstanding_q;
 
   // error reports: refusals, link losses and unexpected flush-done answers, one per cycle
   reg refuse_pending_q;

@@ -382,6 +382,7 @@ module vhn_top #(
   wire [PORT_W:0] prb_unexp_count;
   wire [NUM_SOCKETS-1:0] prb_timeout_sockets;
   wire [NUM_PORTS-1:0] egr_credit_wait;
+  wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
 
   // regs
   wire [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
@@ -1013,7 +1014,9 @@ module vhn_top #(
       .ing_req_empty(ing_req_empty),
       .ras_lost_valid(ras_lost_valid),
       .ras_lost_socket(ras_lost_socket),
-      .rcfg_sw_hold(rcfg_sw_hold)
+      .rcfg_sw_hold(rcfg_sw_hold),
+      .ras_port_lost(ras_port_lost),
+      .rcfg_flush_wait(rcfg_flush_wait)
   );
 
   vhn_ras #(
@@ -1070,7 +1073,8 @@ module vhn_top #(
       .ras_log_count(ras_log_count),
       .ras_cerr_count(ras_cerr_count),
       .irq_error(irq_error),
-      .sync_flood_req(sync_flood_req)
+      .sync_flood_req(sync_flood_req),
+      .rcfg_flush_wait(rcfg_flush_wait)
   );
 
   vhn_regs u_regs (
