@@ -1478,14 +1478,20 @@ transactions waiting on the lost socket complete at once:
 * its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
 * in directed mode, a transaction whose lookup named the lost socket as
   owner (``PFS_EM`` or ``PFS_O``), and that got no dirty data from another
-  socket, writes the line to memory poisoned and returns it with
-  ``STS_POISON``, or passes it poisoned to a requester granted M,
-* a transaction that was looked up in broadcast or warm-up mode and is still
-  running in directed mode cannot rely on the entry, which the warm-up
-  cleared. Its line is poisoned when it still waits for the lost socket's
-  probe answer, or when the lost socket is its requester and it is an
-  ``UPGRADE`` or ``WRITEBACK``. While the transaction still collects probe
-  answers, a dirty-data answer from another socket replaces the poison,
+  socket, treats its line as poisoned. A read writes the line to memory
+  poisoned and returns it with ``STS_POISON``, or passes it poisoned to a
+  requester granted M. An eviction, of a victim or by the removal sweep,
+  writes the line to memory poisoned. The filter does not tell E from M, so
+  a line that the lost socket held clean in E is poisoned too,
+* a transaction that was looked up in broadcast or warm-up mode has no
+  owner to go by, because broadcast mode keeps no entries and warm-up
+  cleared them. Its line is poisoned as above when the lost socket owed it a
+  probe answer, that is, the probe was accepted while the socket was not
+  lost and its answer had not arrived before the loss. A dirty-data answer
+  from another socket replaces the poison. An ``UPGRADE`` whose requester is
+  lost before its data has arrived from memory or a probe writes its line to
+  memory poisoned, unless another socket answered with dirty data, which is
+  then written unpoisoned,
 * a data pull it owes cancels its transaction. A write-back from it writes
   its line poisoned, because the dirty data went with the socket. A full-line
   or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed, and the

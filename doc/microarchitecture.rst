@@ -583,7 +583,10 @@ others. A target whose port is gone (``ras_port_gone``) is counted as
 answered at once, and a pending bit of a socket whose port goes is cleared
 in the same way. Such bits are also recorded per entry and reported
 with the completion (``prb_done_lost``), so that the tracker can poison a
-line whose listed owner was lost.
+line whose listed owner was lost. A second per-entry bit records whether any
+answer was still owed when its socket went, as opposed to a target that was
+already gone when the probe was accepted, and is reported as
+``prb_done_dropped`` for transactions looked up outside directed mode.
 
 Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
 tick that brings it to the probe limit the entry's pending sockets are
@@ -908,7 +911,15 @@ A probe completion whose lost sockets include the owner named by the lookup
 (``q_poison`` in ``vhn_trk_result``), with no dirty data from another
 socket, marks the entry's data poisoned. The completion is treated as dirty
 for the memory-write decision, so a read that leaves nobody as owner writes
-the memory line back poisoned.
+the memory line back poisoned. An entry looked up in broadcast or warm-up
+mode has no listed owner, and is poisoned in the same way when
+``prb_done_dropped`` is set, that is, when an answer was lost with its
+socket.
+
+An ``UPGRADE`` looked up outside directed mode reads memory, because the
+requester's copy cannot be confirmed. If its requester is lost by the time
+the data step ends and no dirty data arrived, the entry writes the line back
+poisoned, because the requester may have held it in O.
 
 Under sync flood the write buffer stops sending lines to the AW and W
 queues. A count of accepted addresses less accepted data beats decides what

@@ -25,6 +25,14 @@ package vhn_ref_pkg;
   bit mem_poison[longint];
   logic [1:0] mem_rresp[longint];
 
+  // lines that a transaction looked up outside directed mode may have poisoned, because a lost
+  // socket owed it a probe answer; reads of them may return either status
+  bit poison_maybe[longint];
+
+  // requests sent just after a loss may still probe the lost socket before the home has seen it
+  longint poison_window_end = -1;
+  localparam int POISON_WINDOW = 500;
+
   // probe mode as the testbench knows it
   logic [1:0] ref_mode = MODE_BROADCAST;
   bit mode_uncertain = 0;
@@ -622,7 +630,11 @@ package vhn_ref_pkg;
         if (!m.has_data) tb_error($sformatf("%s: DATA without payload", where));
 
         // status
-        if (o.expect_poison) begin
+        // a line that memory holds poisoned can turn dirty in a socket before the read is served
+        if (poison_maybe.exists(o.line)) begin
+          if (!(m.status inside {STS_OK, STS_POISON}))
+            tb_error($sformatf("%s: status %0d, expected OK or POISON", where, m.status));
+        end else if (o.expect_poison) begin
           if (m.status != STS_POISON) tb_error($sformatf("%s: status %0d, expected POISON", where, m.status));
         end else if (m.status != STS_OK)
           tb_error($sformatf("%s: status %0d, expected OK", where, m.status));
@@ -806,6 +818,8 @@ package vhn_ref_pkg;
     mem_store.delete();
     mem_poison.delete();
     mem_rresp.delete();
+    poison_maybe.delete();
+    poison_window_end = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       caches[p].delete();
       wbbuf[p].delete();
@@ -831,6 +845,24 @@ package vhn_ref_pkg;
     lat_max = 0;
     lat_sum = 0;
     lat_armed = 0;
+  endfunction
+
+  // Transactions looked up in broadcast or warm-up mode are poisoned when the lost socket owed them
+  // an answer, and an upgrade is when its requester is lost. Which of them waited on the socket is
+  // not known here, so every line in flight that may have been looked up so is allowed poison.
+  function automatic void poison_outside_directed(bit directed);
+    int keys[$];
+    if (!directed) poison_window_end = cycle + POISON_WINDOW;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      outst_keys(q, keys);
+      foreach (keys[k])
+        if (!directed || outst[q][keys[k]].mode_epoch != mode_epoch)
+          poison_maybe[longint'(outst[q][keys[k]].line)] = 1;
+    end
+  endfunction
+
+  function automatic void allow_poison(lineaddr_t line);
+    poison_maybe[longint'(line)] = 1;
   endfunction
 
   // a socket lost with its link or by a timeout: it is dropped with its cache, and its later requests
@@ -866,6 +898,7 @@ package vhn_ref_pkg;
       if (owned_poisoned && outst[p][keys[k]].req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE})
         unknown_bytes[outst[p][keys[k]].line] = '1;
     end
+    poison_outside_directed(owned_poisoned);
     caches[p].delete();
     wbbuf[p].delete();
     outst[p].delete();

@@ -184,7 +184,12 @@ task automatic t_ras_timeout_probe();
   step(1, OP_LOAD, L(700));
   apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
   link_cfg[5].rsp_hold = 1;
-  step(2, OP_LOAD, L(701));
+
+  // the read was looked up in broadcast mode and socket 5 owed it an answer, so its line is poisoned
+  do_op(2, OP_LOAD, L(701));
+  wait_req_flit(2);
+  expect_poison_for(2, L(701));
+  wait_ports(1 << 2);
   expect_log(2'b11, ERR_PROBE_TIMEOUT, 5, 5, "probe timeout");
   if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
 
@@ -243,6 +248,9 @@ task automatic t_ras_timeout_credit();
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
   link_cfg[6].credit_pct = 0;
+
+  // a read whose probe to socket 6 was still owed at the timeout is poisoned
+  for (int i = 0; i < 12; i++) allow_poison(L(740 + i));
   for (int i = 0; i < 12; i++) do_op(1 + i % 3, OP_LOAD, L(740 + i));
   idle_mask = 8'hbf;
   wait_idle();
@@ -263,7 +271,10 @@ task automatic t_ras_sync_flood();
   step_store(1, L(760), 3);
   apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
   link_cfg[5].rsp_hold = 1;
-  step(2, OP_LOAD, L(761));
+  do_op(2, OP_LOAD, L(761));
+  wait_req_flit(2);
+  expect_poison_for(2, L(761));
+  wait_ports(1 << 2);
   if (!sync_flood_req) tb_error("sync_flood_req low after a timeout with CTRL.SYNC_FLOOD_EN set");
   apb.read_ok(REG_STATUS, v);
   if (!v[STATUS_SYNC_FLOOD_BIT]) tb_error("STATUS.SYNC_FLOOD clear");

@@ -33,7 +33,8 @@ module vhn_probe #(
     prb_timeout_sockets,
     prb_err_valid,
     prb_err_code,
-    prb_err_addr
+    prb_err_addr,
+    prb_done_dropped
 );
 
   // shared definitions, of which this module uses a few
@@ -93,6 +94,9 @@ module vhn_probe #(
   output wire prb_err_valid;
   output wire [3:0] prb_err_code;
   output wire [LINE_ADDR_W-1:0] prb_err_addr;
+
+  // an answer that was owed when its socket was lost
+  output wire prb_done_dropped;
 
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
   localparam integer SLOTS = 4;
@@ -369,6 +373,7 @@ module vhn_probe #(
 
   // targets answered by a loss, and the age of each wait for the timeout
   reg [NUM_SOCKETS-1:0] lost_q[0:TRK_N-1];
+  reg [TRK_N-1:0] dropped_q;
   reg [TIMEOUT_LIMIT_W-1:0] age_q[0:TRK_N-1];
   reg [NUM_SOCKETS-1:0] expired_sockets;
   reg [NUM_SOCKETS-1:0] timeout_q;
@@ -387,6 +392,7 @@ module vhn_probe #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_q <= {NUM_SOCKETS{1'b0}};
+      dropped_q <= {TRK_N{1'b0}};
       for (t = 0; t < TRK_N; t = t + 1) begin
         lost_q[t] <= {NUM_SOCKETS{1'b0}};
         age_q[t]  <= {TIMEOUT_LIMIT_W{1'b0}};
@@ -396,10 +402,12 @@ module vhn_probe #(
       for (t = 0; t < TRK_N; t = t + 1) begin
         if (take_trk && (job_row == t[TID_W-1:0])) begin
           lost_q[t] <= trk_prb_targets & ~live_sockets;
-          age_q[t]  <= {TIMEOUT_LIMIT_W{1'b0}};
+          dropped_q[t] <= 1'b0;
+          age_q[t] <= {TIMEOUT_LIMIT_W{1'b0}};
         end else begin
           if (active_q[t]) begin
             lost_q[t] <= lost_q[t] | (pending_q[t] & ~ack_clear[t] & ~live_sockets);
+            dropped_q[t] <= dropped_q[t] || (|(pending_q[t] & ~ack_clear[t] & ~live_sockets));
           end
           if (!active_q[t]) begin
             age_q[t] <= {TIMEOUT_LIMIT_W{1'b0}};
@@ -466,6 +474,7 @@ module vhn_probe #(
   reg done_owner_valid_q;
   reg [SOCKET_W-1:0] done_owner_q;
   reg [NUM_SOCKETS-1:0] done_lost_q;
+  reg done_dropped_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,6 +497,7 @@ module vhn_probe #(
       done_owner_valid_q <= owner_valid_q[pick_row_q];
       done_owner_q <= owner_q[pick_row_q];
       done_lost_q <= lost_q[pick_row_q];
+      done_dropped_q <= dropped_q[pick_row_q];
     end
   end
 
@@ -498,6 +508,7 @@ module vhn_probe #(
   assign prb_done_owner_valid = done_owner_valid_q;
   assign prb_done_owner = done_owner_q;
   assign prb_done_lost = done_lost_q;
+  assign prb_done_dropped = done_dropped_q;
 
   // the header alone decides, so the data-slot guard does not depend on the lane valid
   reg [NUM_PORTS-1:0] ack_open;

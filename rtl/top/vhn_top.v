@@ -383,6 +383,7 @@ module vhn_top #(
   wire [NUM_SOCKETS-1:0] prb_timeout_sockets;
   wire [NUM_PORTS-1:0] egr_credit_wait;
   wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
+  wire prb_done_dropped;
 
   // regs
   wire [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
@@ -639,7 +640,8 @@ module vhn_top #(
       .bie_sw_noprobe(bie_sw_noprobe),
       .trk_sw_ready(trk_sw_ready),
       .trk_sw_busy(trk_sw_busy),
-      .rcfg_sw_hold(rcfg_sw_hold)
+      .rcfg_sw_hold(rcfg_sw_hold),
+      .prb_done_dropped(prb_done_dropped)
   );
 
   vhn_pf #(
@@ -780,7 +782,8 @@ module vhn_top #(
       .prb_timeout_sockets(prb_timeout_sockets),
       .prb_err_valid(prb_err_valid),
       .prb_err_code(prb_err_code),
-      .prb_err_addr(prb_err_addr)
+      .prb_err_addr(prb_err_addr),
+      .prb_done_dropped(prb_done_dropped)
   );
 
   vhn_mem #(

@@ -135,7 +135,8 @@ module vhn_tracker #(
     bie_sw_noprobe,
     trk_sw_ready,
     trk_sw_busy,
-    rcfg_sw_hold
+    rcfg_sw_hold,
+    prb_done_dropped
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -283,6 +284,7 @@ module vhn_tracker #(
   // loss of a socket, timeouts and the data-slot guard
   input wire [NUM_PORTS-1:0] ras_port_lost;
   input wire [NUM_SOCKETS-1:0] prb_done_lost;
+  input wire prb_done_dropped;
   output wire [PORT_W:0] trk_unexp_count;
   output wire [TRK_N-1:0] trk_sock_wait;
   output wire [TRK_N*PORT_W-1:0] trk_ent_port;
@@ -710,6 +712,7 @@ module vhn_tracker #(
       .prb_done_owner_valid(prb_done_owner_valid),
       .prb_done_owner(prb_done_owner),
       .prb_done_lost(prb_done_lost),
+      .prb_done_dropped(prb_done_dropped),
       .ent_opc(ent_opc),
       .ent_socket(ent_socket),
       .ent_bcast(ent_bcast),

@@ -633,6 +633,12 @@ module vhn_trk_entry #(
             st_d = S_RSV;
           end else begin
             mwr_due_d = mwr_due_q || (lost && dirty_q);
+
+            // a lost upgrader may have held the line dirty, which no broadcast lookup can tell
+            if (lost && bcast && op_upgrade && !dirty_q) begin
+              mwr_due_d = 1'b1;
+              sock_poison_d = 1'b1;
+            end
             st_d = step_state(
               STEP_MWR,
               mwr_due_d,

@@ -52,7 +52,8 @@ module vhn_trk_result #(
     q_upd_state,
     q_upd_owner,
     q_upd_sharers,
-    ent_ev
+    ent_ev,
+    prb_done_dropped
 );
 
   // each module uses only part of the shared definitions
@@ -121,6 +122,7 @@ module vhn_trk_result #(
   output wire [PFE_OWNER_W-1:0] q_upd_owner;
   output wire [PFE_SHARERS_W-1:0] q_upd_sharers;
   input wire [TRK_N-1:0] ent_ev;
+  input wire prb_done_dropped;
 
   reg r_valid_q;
   reg [HTAG_W-1:0] r_tid_q;
@@ -138,6 +140,7 @@ module vhn_trk_result #(
   reg q_owner_valid_q;
   reg [SOCKET_W-1:0] q_owner_q;
   reg [NUM_SOCKETS-1:0] q_lost_q;
+  reg q_dropped_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +166,7 @@ module vhn_trk_result #(
     q_owner_valid_q <= prb_done_owner_valid;
     q_owner_q <= prb_done_owner;
     q_lost_q <= prb_done_lost;
+    q_dropped_q <= prb_done_dropped;
   end
 
   // entry fields of the two results
@@ -178,6 +182,7 @@ module vhn_trk_result #(
   reg [1:0] q_lst_state;
   reg [PFE_OWNER_W-1:0] q_lst_owner;
   reg [NUM_SOCKETS-1:0] q_targets;
+  reg q_bcast;
 
   integer i;
   always @(*) begin
@@ -191,6 +196,7 @@ module vhn_trk_result #(
     q_lst_state = PFS_I;
     q_lst_owner = {PFE_OWNER_W{1'b0}};
     q_targets = {NUM_SOCKETS{1'b0}};
+    q_bcast = 1'b0;
     for (i = 0; i < TRK_N; i = i + 1) begin
       r_sel[i] = r_valid_q && (r_tid_q == i[HTAG_W-1:0]);
       q_sel[i] = q_valid_q && (q_tid_q == i[HTAG_W-1:0]);
@@ -207,6 +213,7 @@ module vhn_trk_result #(
         q_lst_state = q_lst_state | ent_lst_state[i*2+:2];
         q_lst_owner = q_lst_owner | ent_lst_owner[i*PFE_OWNER_W+:PFE_OWNER_W];
         q_targets = q_targets | ent_targets[i*NUM_SOCKETS+:NUM_SOCKETS];
+        q_bcast = q_bcast | ent_bcast[i];
       end
     end
   end
@@ -294,12 +301,14 @@ module vhn_trk_result #(
       .mwr_due(r_mwr_due)
   );
 
-  // probe completion, poisoned when the listed owner was lost and no other socket gave dirty data
+  // probe completion, poisoned when no other socket gave dirty data and the listed owner was lost
   wire q_has_owner = (q_lst_state == PFS_EM) || (q_lst_state == PFS_O);
   wire [NUM_SOCKETS-1:0] q_owner_oh = q_has_owner ?
       ({{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << q_lst_owner) : {NUM_SOCKETS{1'b0}};
 
-  assign q_poison = !q_dirty_q && (|(q_lost_q & q_owner_oh));
+  // A transaction looked up outside directed mode has no owner to go by, because warm-up cleared
+  // the filter, so any answer lost with its socket may have been the dirty data.
+  assign q_poison = !q_dirty_q && ((|(q_lost_q & q_owner_oh)) || (q_bcast && q_dropped_q));
   assign q_dirty  = q_dirty_q;
 
   vhn_trk_outcome u_q_outcome (

@@ -313,6 +313,7 @@ module tb_tracker #(
       .trk_flip_ok(trk_flip_ok),
       .ras_port_lost('0),
       .prb_done_lost('0),
+      .prb_done_dropped(1'b0),
       .trk_unexp_count(),
       .trk_sock_wait(),
       .trk_ent_port(),

@@ -60,8 +60,9 @@ The tools behind each make target are listed in `tools/README.rst`.
   a write-response report for flushes.
 - Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
   homes, MMIO and error decode, reverse decode for back-invalidation.
-- RAS: timeouts on probe answers, pulls, acknowledgments and link credits on a
-  programmable prescaled tick, termination of a lost socket's transactions,
+- RAS: timeouts on probe answers, flush-cache answers, pulls, acknowledgments
+  and link credits on a programmable prescaled tick, termination of a lost
+  socket's transactions, poison of lines owned or owed by a lost socket,
   poison kept through every merge, a guard that keeps unexpected data out of
   the data slots with every unexpected response counted, sync flood that
   stops memory writes and probes, and an error log with overflow, port,
@@ -154,7 +155,7 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   in the protocol model check (`doc/model_check.rst`). The RTL has not been
   reviewed against the rules that the models added to the specification
   (design review R27 to R31); their step lists are top-level tests
-  (`model_*`), of which only `model_link_down_warmup` fails.
+  (`model_*`), which pass.
 - The formal progress proof's dwell bound does not cover the posted-write
   order wait, and the formal harnesses never lose a port or run a sweep, so
   termination and the sweep are checked by simulation only.
