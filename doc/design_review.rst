@@ -451,10 +451,12 @@ of socket removal, and R48 on the flush-cache answer.
        removal sweep evicts their entries, the probe of the lost owner counts
        as answered without data, and memory keeps the old data unpoisoned.
      - high
-     - The eviction must write the line poisoned when its owner is lost. The
-       controller relies on the link-down termination to make that probe
-       complete as poisoned dirty data, which is not built yet.
-     - not covered (known issue)
+     - The probe of a lost owner completes with the owner among the lost
+       sockets, and the tracker treats it as poisoned dirty data, so the
+       eviction writes the line with ``m_axi_wuser`` high. The filter does
+       not tell E from M, so clean lines held in E are poisoned too.
+     - ``removal_lost_directed``; an eviction of a miss victim whose owner
+       is lost takes the same path but has no test of its own
    * - R45
      - On a full filter under full load every miss needs eviction room, which
        goes to whichever allocating lookup is in P3 when an eviction entry

@@ -669,6 +669,14 @@ A sweep eviction runs like any other: chained on its line, it looks the line
 up, invalidates the holders, writes dirty data to memory and writes the way
 invalid. It does not leave its chain early, because nothing waits for it.
 
+An eviction whose lookup names a lost socket as owner gets that socket's
+probe answered by the loss (``prb_done_lost``) without data. The tracker
+then treats the completion as dirty and poisoned (see `Termination`_), so
+the eviction writes the slot to memory with ``m_axi_wuser`` high. This is
+how the removal sweep poisons the lines that a lost socket still owns. The
+slot holds no valid data at that point, and none is needed, because the
+poison makes every later reader discard it.
+
 
 Memory path
 -----------

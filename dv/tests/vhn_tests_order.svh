@@ -785,8 +785,14 @@ task automatic t_removal_lost_directed();
   cache_keys(P, held);
   foreach (held[i]) do_op(P, OP_EVICT, lineaddr_t'(held[i]));
   wait_quiet(1 << P);
-  for (int i = 0; i < 8; i++) store_wait(P, L(2600 + i), 7600 + i);
-  for (int i = 8; i < 12; i++) op_wait(P, OP_LOAD, L(2600 + i));
+
+  // four lines it owns dirty and four it shares with socket 7, which fill its cache without evictions;
+  // a line the filter lists it as owner of is poisoned even when clean, so shared lines are the clean case
+  for (int i = 0; i < 4; i++) store_wait(P, L(2600 + i), 7600 + i);
+  for (int i = 4; i < 8; i++) begin
+    op_wait(7, OP_LOAD, L(2600 + i));
+    op_wait(P, OP_LOAD, L(2600 + i));
+  end
 
   // its last acknowledgments must have reached the home, or the loss would have a transaction to end
   wait_ports(1 << P);
@@ -799,21 +805,27 @@ task automatic t_removal_lost_directed();
   socket_removed(P);
   drain_memory();
 
-  // dirty lines poisoned, clean ones read from memory unpoisoned
-  for (int i = 0; i < 12; i++) begin
+  // dirty lines poisoned, shared ones read from memory unpoisoned
+  for (int i = 0; i < 8; i++) begin
     lineaddr_t x;
     x = L(2600 + i);
-    if (i < 8 && !mem_poison.exists(sys_to_local(x)))
+    if (i < 4 && !mem_poison.exists(sys_to_local(x)))
       tb_error($sformatf("line %h owned by the lost socket was not written poisoned", x));
-    if (i >= 8 && mem_poison.exists(sys_to_local(x)))
-      tb_error($sformatf("clean line %h of the lost socket was written poisoned", x));
+    if (i >= 4 && mem_poison.exists(sys_to_local(x)))
+      tb_error($sformatf("shared line %h of the lost socket was written poisoned", x));
     op_wait(7, OP_NC_READ, x);
   end
   apb.read_ok(REG_ERR_INFO, v);
   if (v[3:0] != ERR_LINK_DOWN) tb_error($sformatf("error code %0d after a link fell, expected ERR_LINK_DOWN", v[3:0]));
 
-  // poisoned lines are written again by another socket
-  for (int i = 0; i < 8; i++) store_wait(7, L(2600 + i), 7700 + i);
+  // poisoned lines are written again by another socket, which writes them back unpoisoned
+  for (int i = 0; i < 4; i++) store_wait(7, L(2600 + i), 7700 + i);
+  for (int i = 0; i < 4; i++) do_op(7, OP_EVICT, L(2600 + i));
+  wait_quiet(1 << 7);
+  drain_memory();
+  for (int i = 0; i < 4; i++)
+    if (mem_poison.exists(sys_to_local(L(2600 + i))))
+      tb_error($sformatf("line %h still poisoned after its write-back", L(2600 + i)));
   link_down[P] = 0;
   wait_cycles(50);
   removed_requests(P, 2700);

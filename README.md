@@ -125,12 +125,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   `remove_broadcast` fail: in broadcast mode, transactions allocated after a
   departing socket's ports are held still take their targets from
   `SOCKET_EN` and probe it after the removal ends (design review R47).
-- `removal_lost_directed` fails: a line owned by a socket lost in directed
-  mode, with no transaction in flight, is not written poisoned by the removal
-  sweep (design review R44).
-- `model_link_down_warmup` fails: a transaction looked up in broadcast or
-  warm-up mode does not poison its line for an answer still owed by a lost
-  socket, so the read gets stale data with status OK (design review R30).
 - `link_down_pending_directed` fails: two sockets lost together run two
   removal sweeps back to back with `BUSY` high throughout, and the
   reconfiguration checker's sweep-order assertion fires on the second sweep.
