@@ -1453,9 +1453,11 @@ Poison
 ~~~~~~
 
 A line read from memory with ``m_axi_ruser`` high or an error response, or
-delivered by a socket with ``STS_POISON``, is poisoned. A requester receives
-it with ``STS_POISON`` and the granted state. Dirty data from a probe that
-wins over a poisoned memory read is not poisoned.
+delivered by a socket with ``STS_POISON``, is poisoned. A line whose dirty
+copy may have been lost with a socket is poisoned too
+(see `Loss of a socket`_). A requester receives a poisoned line with
+``STS_POISON`` and the granted state. Dirty data from a probe that wins over
+a poisoned memory read is not poisoned.
 
 A poisoned line keeps its poison through every merge. A partial
 ``NC_WRITE`` or an ``ATOMIC`` on a poisoned line writes the merged line with
