@@ -322,7 +322,8 @@ of socket removal, and R48 on the flush-cache answer.
        for a probe answer lost with a link, and for a lost requester of an
        ``UPGRADE`` or ``WRITEBACK``, unless another socket answered with the
        dirty data.
-     - ``make model-vhn_protocol-warm_up``, ``model_link_down_warmup``
+     - ``make model-vhn_protocol-warm_up``, ``model_link_down_warmup``,
+       ``ras_upgrade_lost``
    * - R31
      - A socket's write-back waits for a REQ credit when the flush-cache
        probe arrives. The socket no longer holds the line, so the flush

@@ -360,6 +360,37 @@ task automatic t_ras_flush_timeout();
   step(2, OP_LOAD, L(951));
 endtask
 
+// an upgrade looked up in broadcast mode whose requester is lost before its data step writes its
+// line poisoned, because the requester may have held the line in O
+task automatic t_ras_upgrade_lost();
+  lineaddr_t owned[$];
+  lineaddr_t x;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  x = L(780);
+  step(3, OP_LOAD, x);
+  step(4, OP_LOAD, x);
+  if (cache_state(3, x) != CST_S) tb_error("the line is not shared before the upgrade");
+
+  // socket 4 holds its probe answer, so the upgrade is still collecting answers when socket 3 goes
+  link_cfg[4].rsp_hold = 1;
+  do_op(3, OP_STORE, x);
+  wait_req_flit(3);
+  wait_cycles(100);
+  lose_link(3, 0, owned);
+  link_cfg[4].rsp_hold = 0;
+  wait_ports(8'hf7, 2000);
+  expect_error_log(ERR_LINK_DOWN, 1, "link down under an upgrade");
+  drain_memory();
+  if (!mem_poison.exists(sys_to_local(x))) tb_error("line of an upgrade whose requester was lost was not written poisoned");
+  do_op(5, OP_NC_READ, x);
+  wait_req_flit(5);
+  expect_poison_for(5, x);
+  wait_ports(8'h20);
+  link_down[3] = 0;
+  idle_mask = '1;
+endtask
+
 task automatic run_ras_test(string name, output bit found);
   found = 1;
   case (name)
@@ -371,6 +402,7 @@ task automatic run_ras_test(string name, output bit found);
     "ras_timeout_credit": t_ras_timeout_credit();
     "ras_sync_flood": t_ras_sync_flood();
     "ras_flush_timeout": t_ras_flush_timeout();
+    "ras_upgrade_lost": t_ras_upgrade_lost();
     default: found = 0;
   endcase
 endtask
