@@ -128,7 +128,7 @@ module vhn_probe_chk #(
 
   a_ack_accounted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ack_valid & ~ack_expected) != '0 |=> prb_err_valid && (prb_err_code == 4'd6))
+    (ack_valid & ~ack_expected) != '0 |=> ##1 prb_err_valid && (prb_err_code == 4'd6))
   else $error("unexpected ack not reported");
 
   // completions

@@ -527,25 +527,47 @@ module vhn_probe #(
 
   assign prb_ack_open = ack_open;
 
-  // unexpected acks are dropped, all are counted and the lowest lane is reported
+  // Unexpected acks are dropped, all are counted and the lowest lane is reported. The lanes and
+  // their headers are registered first, and the lane is chosen a cycle later, to keep the lane
+  // choice and header multiplexer off the path from the ingress through the entry match.
+  reg [NUM_PORTS-1:0] unexpected;
+  reg [NUM_PORTS-1:0] unexpected_q;
+  reg [NUM_PORTS*RSP_HDR_W-1:0] unexpected_hdr_q;
+
+  always @* begin
+    unexpected = ack_valid & ~ack_expected;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unexpected_q <= {NUM_PORTS{1'b0}};
+    end else begin
+      unexpected_q <= unexpected;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|unexpected) begin
+      unexpected_hdr_q <= ing_rsp_hdr;
+    end
+  end
+
   reg err_valid_q;
   reg [PORT_W:0] unexp_count_q;
   reg [PORT_W:0] unexp_count;
   reg [PORT_W-1:0] err_port_q;
   reg [RSP_HDR_W-1:0] err_hdr_q;
-  reg [NUM_PORTS-1:0] unexpected;
   reg [PORT_W-1:0] unexpected_port;
   integer u;
 
   always @* begin
-    unexpected = ack_valid & ~ack_expected;
     unexpected_port = {PORT_W{1'b0}};
     unexp_count = {(PORT_W + 1) {1'b0}};
     for (u = NUM_PORTS - 1; u >= 0; u = u - 1) begin
-      if (unexpected[u]) begin
+      if (unexpected_q[u]) begin
         unexpected_port = u[PORT_W-1:0];
       end
-      unexp_count = unexp_count + {{PORT_W{1'b0}}, unexpected[u]};
+      unexp_count = unexp_count + {{PORT_W{1'b0}}, unexpected_q[u]};
     end
   end
 
@@ -554,15 +576,15 @@ module vhn_probe #(
       err_valid_q   <= 1'b0;
       unexp_count_q <= {(PORT_W + 1) {1'b0}};
     end else begin
-      err_valid_q   <= |unexpected;
+      err_valid_q   <= |unexpected_q;
       unexp_count_q <= unexp_count;
     end
   end
 
   always @(posedge clk) begin
-    if (|unexpected) begin
+    if (|unexpected_q) begin
       err_port_q <= unexpected_port;
-      err_hdr_q  <= ing_rsp_hdr[unexpected_port*RSP_HDR_W+:RSP_HDR_W];
+      err_hdr_q  <= unexpected_hdr_q[unexpected_port*RSP_HDR_W+:RSP_HDR_W];
     end
   end
 
