@@ -237,6 +237,13 @@ module tb #(
       .pslverr(pslverr)
   );
 
+  // a removal with flush in broadcast mode starts refusing the departing socket's cache reads as its
+  // command is written; a test that sees the command refused cancels the window
+  always @(posedge clk)
+    if (psel && penable && pwrite && paddr == REG_CMD && pwdata[CMD_OP_W-1:0] == CMD_REMOVE_SOCKET &&
+        reconfig_busy === 1'b0 && ref_mode == MODE_BROADCAST && !mode_uncertain)
+      grants_refused_begin(int'(pwdata[16+:3]), cycle);
+
   vhn_global_chk #(
       .PF_SETS(PF_SETS)
   ) chk (
@@ -517,8 +524,8 @@ module tb #(
       $display("%0d posted-write pulls and %0d fence or flush answers checked for order", stat_order_pulls,
                stat_order_done);
     else $display("posted-write order not checked in this test");
-    $display("%0d probe-filter inclusion checks of holders in %0d directed-mode sweeps", chk.inclusion_checked,
-             chk.inclusion_sweeps);
+    $display("%0d probe-filter inclusion checks of holders in %0d directed-mode sweeps, %0d warm-up clears",
+             chk.inclusion_checked, chk.inclusion_sweeps, chk.pf_clears);
     if (errors == 0) $display("PASS %s", test_name);
     else begin
       $display("FAIL %s: %0d errors", test_name, errors);
@@ -541,6 +548,7 @@ module tb #(
     if (!$value$plusargs("SEED=%d", seed)) seed = 0;
     if (!$value$plusargs("TRACE=%h", trace_line)) trace_line = -1;
     void'($value$plusargs("ORDER_CHECKS=%d", order_checks));
+    void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
     $display("test %s seed %0d TRK_N %0d PF_SETS %0d WB_LINES %0d", test_name, seed, TRK_N, PF_SETS,
              WB_LINES);
     for (int p = 0; p < NUM_PORTS; p++) port_active[p] = 1;

@@ -15,10 +15,28 @@ module vhn_global_chk #(
   longint inclusion_sweeps = 0;
   longint inclusion_checked = 0;
 
+  // a socket that was removed while its link stayed up holds no line of this home
+  bit removed_reported[NUM_PORTS][longint];
+
+  function automatic void removed_holders();
+    longint lines[$];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!port_active[p] || socket_enabled[p] || socket_leaving[p] || link_down[p] || link_discard[p]) continue;
+      cache_keys(p, lines);
+      foreach (lines[k])
+        if (!removed_reported[p].exists(lines[k])) begin
+          tb_error($sformatf("port %0d holds line %h in %s while its socket is removed", p, lines[k],
+                             cst_name(caches[p][lines[k]].state)));
+          removed_reported[p][lines[k]] = 1;
+        end
+    end
+  endfunction
+
   // every cached line: single writer or readers, and the line's value
   function automatic void sweep();
     bit seen[longint];
     longint lines[$];
+    removed_holders();
     for (int p = 0; p < NUM_PORTS; p++) begin
       cache_keys(p, lines);
       foreach (lines[k])
@@ -52,6 +70,7 @@ module vhn_global_chk #(
   localparam integer ENTRY_W = PFE_TAG_LSB + TAG_W;
 
   logic [ENTRY_W-1:0] pf_words[PF_BANKS][PF_WAYS][int];
+  longint pf_written_at[PF_BANKS][PF_WAYS][int];
 
   function automatic void pf_write(int bank, int way, int row, logic [ENTRY_W-1:0] entry, logic cerr,
                                    logic uerr);
@@ -59,7 +78,31 @@ module vhn_global_chk #(
       tb_error($sformatf("probe filter bank %0d way %0d row %0d written with a word that fails its check bits",
                          bank, way, row));
     pf_words[bank][way][row] = entry;
+    pf_written_at[bank][way][row] = cycle;
   endfunction
+
+  // A reset or an accepted warm-up clears the filter. A word last written before that is ignored, so
+  // that an entry left from an earlier directed period never stands in for a missing one, however the
+  // clear is carried out.
+  longint pf_cleared_at = 0;
+  longint warmup_written_at = -1;
+  longint pf_clears = 0;
+
+  always @(posedge clk) begin
+    if (tb.rst_n !== 1'b1) begin
+      pf_cleared_at = cycle;
+      warmup_written_at = -1;
+    end else begin
+      if (warmup_written_at >= 0 && tb.reconfig_busy === 1'b1) begin
+        pf_cleared_at = warmup_written_at;
+        pf_clears++;
+        warmup_written_at = -1;
+      end else if (warmup_written_at >= 0 && cycle - warmup_written_at > 4) warmup_written_at = -1;
+      if (tb.psel && tb.penable && tb.pwrite && tb.paddr == REG_CMD && tb.pwdata[CMD_OP_W-1:0] == CMD_DIRECTED &&
+          tb.reconfig_busy === 1'b0)
+        warmup_written_at = cycle;
+    end
+  end
 
   genvar gb;
   genvar gw;
@@ -102,7 +145,7 @@ module vhn_global_chk #(
     for (int w = 0; w < PF_WAYS; w++) begin
       logic [ENTRY_W-1:0] e;
       logic [1:0] state;
-      if (!pf_words[bank][w].exists(row)) continue;
+      if (!pf_words[bank][w].exists(row) || pf_written_at[bank][w][row] < pf_cleared_at) continue;
       e = pf_words[bank][w][row];
       state = e[PFE_STATE_LSB+:PFE_STATE_W];
       if (state == PFS_I || e[PFE_TAG_LSB+:TAG_W] != tag) continue;

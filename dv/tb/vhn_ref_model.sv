@@ -312,10 +312,52 @@ package vhn_ref_pkg;
     socket_leaving[p] = 1;
   endfunction
 
-  // a removed socket's own lines are gone; in directed mode the home wrote the dirty ones poisoned
+  // A removal with flush in broadcast mode answers the departing socket's cache reads with errors
+  // from the cycle after the command; a read that reached the home before it may be served either way.
+  // The window is opened when the command is written and closed when the socket is added again.
+  longint grants_refused_after[NUM_PORTS];
+
+  function automatic bit cache_read(logic [3:0] opc);
+    return opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE};
+  endfunction
+
+  function automatic void grants_refused_begin(int socket, longint at);
+    int keys[$];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_socket[p] != socket || !socket_enabled[p] || link_down[p] || link_discard[p]) continue;
+      grants_refused_after[p] = at;
+      outst_keys(p, keys);
+      foreach (keys[k])
+        if (cache_read(outst[p][keys[k]].req.opc) && outst[p][keys[k]].sent) begin
+          if (outst[p][keys[k]].sent_at > at) outst[p][keys[k]].expect_error = 1;
+          else outst[p][keys[k]].maybe_error = 1;
+        end
+    end
+  endfunction
+
+  // a refused removal refuses no grant
+  function automatic void grants_refused_cancel(int socket);
+    int keys[$];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_socket[p] != socket || grants_refused_after[p] < 0) continue;
+      outst_keys(p, keys);
+      foreach (keys[k])
+        if (cache_read(outst[p][keys[k]].req.opc) && outst[p][keys[k]].sent &&
+            outst[p][keys[k]].sent_at > grants_refused_after[p] && socket_enabled[p])
+          outst[p][keys[k]].expect_error = 0;
+      grants_refused_after[p] = -1;
+    end
+  endfunction
+
+  // A socket removed with its flush must have given up every line; one that it still holds was granted
+  // after its flush-cache probe and is reported. A lost socket's lines are dropped with it.
   function automatic void socket_removed(int p);
     longint lines[$];
     cache_keys(p, lines);
+    if (!link_down[p] && !link_discard[p])
+      foreach (lines[k])
+        tb_error($sformatf("port %0d holds line %h in %s after its socket was removed with a flush", p,
+                           lines[k], cst_name(caches[p][lines[k]].state)));
     foreach (lines[k])
       if (caches[p][lines[k]].state inside {CST_M, CST_O}) begin
         unknown_bytes[lines[k]] = '1;
@@ -334,6 +376,7 @@ package vhn_ref_pkg;
 
   function automatic void socket_added(int p);
     socket_enabled[p] = 1;
+    grants_refused_after[p] = -1;
   endfunction
 
   // last line each port read, for tests that observe the order of other ports' writes
@@ -556,6 +599,14 @@ package vhn_ref_pkg;
 
   // a flit that the home received on a port's request channel
   function automatic void home_req_in(int p, logic [REQ_W-1:0] flit);
+    req_msg_t m;
+    m = unpack_req(flit);
+    if (outst[p].exists(int'(m.rtag)) && !outst[p][int'(m.rtag)].sent) begin
+      outst[p][int'(m.rtag)].sent = 1;
+      outst[p][int'(m.rtag)].sent_at = cycle;
+      if (grants_refused_after[p] >= 0 && cycle > grants_refused_after[p] && cache_read(m.opc))
+        outst[p][int'(m.rtag)].expect_error = 1;
+    end
     stat_req_in++;
     stat_req_in_port[p]++;
     last_req_in_cycle = cycle;
@@ -591,6 +642,8 @@ package vhn_ref_pkg;
                          rsp_name(m.opc), m.rtag, m.htag));
       return;
     end
+    // a read that met the start of a removal may be refused
+    if (outst[p][int'(m.rtag)].maybe_error && m.status == STS_ERROR) outst[p][int'(m.rtag)].expect_error = 1;
     o = outst[p][int'(m.rtag)];
     where = where_of(p, m, o);
     // a request that overlapped a mode change may be served under either mode
@@ -771,6 +824,7 @@ package vhn_ref_pkg;
     for (int p = 0; p < NUM_PORTS; p++) begin
       outst[p].delete();
       pull_map[p].delete();
+      grants_refused_after[p] = -1;
       wbbuf_keys(p, lines);
       foreach (lines[k]) if (wbbuf[p][lines[k]].given) wbbuf[p].delete(lines[k]);
     end
@@ -814,6 +868,7 @@ package vhn_ref_pkg;
       port_socket[p] = p;
       socket_enabled[p] = 1;
       socket_leaving[p] = 0;
+      grants_refused_after[p] = -1;
       stat_req_in_port[p] = 0;
       stat_prb_port[p] = 0;
     end

@@ -441,9 +441,10 @@ module vhn_socket_bfm (
   endfunction
 
   // flush cache: write back and invalidate everything, then report
+  // with flush_ignore set, a socket that took the probe neither flushes nor answers
   function automatic void flush_progress();
     lineaddr_t held[$];
-    if (!flush_active) return;
+    if (!flush_active || sock_cfg[port].flush_ignore) return;
     foreach (caches[port][l])
       if (!(sock_cfg[port].flush_keep_late && flush_late.exists(l))) held.push_back(l);
     if (held.size() > 0) begin
@@ -482,9 +483,10 @@ module vhn_socket_bfm (
       end
   endfunction
 
+  // with flush_issue set, test commands keep going out while the flush runs
   function automatic void issue();
     sock_cmd_t c;
-    if (flush_active) return;
+    if (flush_active && !sock_cfg[port].flush_issue) return;
     resend_writebacks();
     if (!cmd_active && cmd_q[port].size() > 0) begin
       cmd = cmd_q[port].pop_front();
@@ -502,7 +504,7 @@ module vhn_socket_bfm (
       endcase
       return;
     end
-    if (sock_cfg[port].random_en && n_outst < sock_cfg[port].max_outst &&
+    if (sock_cfg[port].random_en && !flush_active && n_outst < sock_cfg[port].max_outst &&
         int'($urandom % 100) < sock_cfg[port].issue_pct) begin
       c = random_cmd();
       void'(start_op(c));
@@ -529,6 +531,7 @@ module vhn_socket_bfm (
       issue();
     end
     sock_pending[port] = n_outst + wbbuf[port].size();
+    sock_flushing[port] = flush_active;
     sock_busy[port] = cmd_active || cmd_q[port].size() > 0 || n_outst > 0 || flush_active ||
         wbbuf[port].size() > 0;
   end

@@ -103,6 +103,8 @@ package vhn_tb_pkg;
     bit fresh_lines;
     bit flush_hold;
     bit flush_keep_late;
+    bit flush_issue;
+    bit flush_ignore;
   } sock_cfg_t;
 
   typedef struct {
@@ -158,6 +160,9 @@ package vhn_tb_pkg;
     bit flush_member;
     longint issued;
     int mode_epoch;
+    bit sent;
+    longint sent_at;
+    bit maybe_error;
   } outst_t;
 
   // cycle count and run state
@@ -197,11 +202,15 @@ package vhn_tb_pkg;
   // socket model progress, for tests that wait on it
   int sock_pending[NUM_PORTS];
   bit sock_busy[NUM_PORTS];
+  // a flush-cache probe has reached the socket and its flush done has not been sent
+  bit sock_flushing[NUM_PORTS];
+
+  int error_limit = 30;
 
   function automatic void tb_error(string msg);
     errors++;
-    if (errors <= 30) $display("%0d ERROR %s", cycle, msg);
-    if (errors == 31) $display("%0d ERROR further errors suppressed", cycle);
+    if (errors <= error_limit) $display("%0d ERROR %s", cycle, msg);
+    if (errors == error_limit + 1) $display("%0d ERROR further errors suppressed", cycle);
   endfunction
 
   // a home that left ready forgets every message in flight on the port
@@ -391,6 +400,8 @@ package vhn_tb_pkg;
       sock_cfg[p].fresh_lines = 0;
       sock_cfg[p].flush_hold = 0;
       sock_cfg[p].flush_keep_late = 0;
+      sock_cfg[p].flush_issue = 0;
+      sock_cfg[p].flush_ignore = 0;
       link_cfg[p].prb_depth = 4;
       link_cfg[p].rsp_depth = 4;
       link_cfg[p].lat_min = 1;
@@ -404,6 +415,7 @@ package vhn_tb_pkg;
       link_discard[p] = 0;
       sock_pending[p] = 0;
       sock_busy[p] = 0;
+      sock_flushing[p] = 0;
     end
   endfunction
 
