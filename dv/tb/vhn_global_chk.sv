@@ -14,6 +14,7 @@ module vhn_global_chk #(
   longint sweeps = 0;
   longint inclusion_sweeps = 0;
   longint inclusion_checked = 0;
+  longint inclusion_checked_port[NUM_PORTS];
 
   // a socket that was removed while its link stayed up holds no line of this home
   bit removed_reported[NUM_PORTS][longint];
@@ -177,6 +178,7 @@ module vhn_global_chk #(
       return;
     end
     inclusion_checked++;
+    inclusion_checked_port[p]++;
     if (!pf_lists(sys_to_local(line), port_socket[p]) && !inclusion_reported[p].exists(longint'(line))) begin
       tb_error($sformatf("port %0d (socket %0d) holds line %h %s but no probe-filter entry lists it", p,
                          port_socket[p], line, how));

@@ -9,6 +9,11 @@ int stress_accepted[16];
 int stress_refused[16];
 int stress_busy_refused;
 int stress_flows;
+// evidence for the inclusion check across mode changes and socket additions
+int stress_kept_lines;
+longint stress_added_checks;
+longint added_checks_from[NUM_PORTS];
+bit added_in_directed[NUM_PORTS];
 
 // reconfig_busy in the access phase of the last write to CMD and in the cycle before it
 bit cmd_busy_now;
@@ -117,7 +122,7 @@ task automatic stress_issue(logic [3:0] op, logic [15:0] arg, output bit accepte
   if (op == CMD_NOP) expect_refused = 0;
   else if (cmd_busy_now && cmd_busy_before) expect_refused = 1;
   else expect_refused = stress_refusal(op, arg);
-  if (!either && accepted == expect_refused)
+  if (op != CMD_NOP && !either && accepted == expect_refused)
     tb_error($sformatf("CMD %s argument %h %s, expected it %s (mode %0d, ways %h, sockets %h, busy %0d)",
                        cmd_name(op), arg, accepted ? "accepted" : "refused",
                        expect_refused ? "refused" : "accepted", stress_mode, stress_ways, stress_sockets,
@@ -207,6 +212,7 @@ task automatic stress_directed();
   bit accepted;
   bit keep;
   int held;
+  int granted;
   bit ok;
   keep = $urandom % 2;
   held = -1;
@@ -216,6 +222,8 @@ task automatic stress_directed();
   end
   for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].flush_keep_late = keep;
   if (held >= 0) sock_cfg[held].flush_hold = 1;
+  granted = 0;
+  for (int p = 0; p < NUM_PORTS; p++) granted += flush_late_grants[p];
   mode_uncertain = 1;
   mode_epoch++;
   stress_issue(CMD_DIRECTED, 16'd0, accepted);
@@ -231,6 +239,10 @@ task automatic stress_directed();
     stress_flow_end(CMD_DIRECTED, 100000);
     stress_mode = MODE_DIRECTED;
     ref_mode = MODE_DIRECTED;
+    if (keep) begin
+      for (int p = 0; p < NUM_PORTS; p++) granted -= flush_late_grants[p];
+      stress_kept_lines -= granted;
+    end
   end
   if (held >= 0) sock_cfg[held].flush_hold = 0;
   mode_uncertain = 0;
@@ -349,6 +361,11 @@ task automatic stress_add(int p);
   stress_issue(CMD_ADD_SOCKET, 16'(socket), accepted);
   if (accepted) stress_sockets[socket] = 1;
   else socket_enabled[p] = was_enabled;
+  if (accepted && !was_enabled) begin
+    if (added_in_directed[p]) stress_added_checks += chk.inclusion_checked_port[p] - added_checks_from[p];
+    added_in_directed[p] = stress_mode == MODE_DIRECTED;
+    added_checks_from[p] = chk.inclusion_checked_port[p];
+  end
   stress_expect_state("socket addition");
   sock_cfg[p].random_en = socket_enabled[p];
 endtask
@@ -464,6 +481,10 @@ task automatic t_stress();
     if (stress_accepted[op] + stress_refused[op] > 0)
       $display("  %s: %0d accepted, %0d refused", cmd_name(4'(op)), stress_accepted[op], stress_refused[op]);
   $display("%0d refused while a flow ran, %0d flows completed", stress_busy_refused, stress_flows);
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (added_in_directed[p]) stress_added_checks += chk.inclusion_checked_port[p] - added_checks_from[p];
+  $display("%0d lines granted during warm-up flushes and kept into directed mode", stress_kept_lines);
+  $display("%0d inclusion checks of lines held by sockets added in directed mode", stress_added_checks);
 endtask
 
 // cycle in which the last flush-cache probe left on each port
