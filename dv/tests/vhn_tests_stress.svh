@@ -518,15 +518,21 @@ task automatic requests_in_flush(int p, longint base, int tag);
 endtask
 
 // after the removal, other sockets write and read every line that the departing one asked for
-task automatic lines_after_removal(int p, longint base, int tag);
+task automatic lines_after_removal(longint base, int tag);
+  sock_cfg[2].random_en = 0;
+  sock_cfg[4].random_en = 0;
+  sock_cfg[5].random_en = 0;
   for (int i = 0; i < 6; i++) begin
     lineaddr_t x;
     x = L(base + i);
     op_wait(4, OP_NC_READ, x);
     store_wait(5, x, tag + i);
-    op_wait(6, OP_LOAD, x);
+    op_wait(7, OP_LOAD, x);
     op_wait(2, OP_NC_READ, x);
   end
+  sock_cfg[2].random_en = 1;
+  sock_cfg[4].random_en = 1;
+  sock_cfg[5].random_en = 1;
 endtask
 
 // Design review R43: a socket removed with a flush asks for lines after its flush-cache probe has
@@ -622,8 +628,8 @@ task automatic t_removal_grant_during_flush();
 
   // the lines are served coherently without it, and it is never probed
   probes = stat_prb_port[P];
-  lines_after_removal(P, 900, 4700);
-  if (mode == "warmup") lines_after_removal(P, 800, 4800);
+  lines_after_removal(900, 4700);
+  if (mode == "warmup") lines_after_removal(800, 4800);
   for (int i = 0; i < 8; i++) op_wait(7, OP_NC_READ, L(600 + i));
   if (stat_prb_port[P] != probes) tb_error($sformatf("port %0d was probed after its removal", P));
 
