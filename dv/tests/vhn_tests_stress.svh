@@ -307,8 +307,12 @@ task automatic stress_remove(int p);
   logic [7:0] socket;
   bit accepted;
   bit held;
+  bit broadcast;
+  int late;
   socket = 8'(port_socket[p]);
   sock_cfg[p].random_en = 0;
+  late = flush_late_grants[p];
+  broadcast = stress_mode == MODE_BROADCAST;
   held = $urandom % 3 == 0;
   if (held) sock_cfg[p].flush_hold = 1;
   socket_remove_begin(p);
@@ -323,6 +327,9 @@ task automatic stress_remove(int p);
     stress_flow_end(CMD_REMOVE_SOCKET, 100000);
     if (outst[p].size() != 0) tb_error($sformatf("port %0d has %0d requests outstanding after its removal", p, outst[p].size()));
     if (sock_flushing[p]) tb_error($sformatf("removal of port %0d ended before its flush done", p));
+    if (broadcast && flush_late_grants[p] != late)
+      tb_error($sformatf("port %0d was granted %0d lines after its flush-cache probe in broadcast mode", p,
+                         flush_late_grants[p] - late));
     socket_removed(p);
     stress_sockets[socket] = 0;
   end else begin
@@ -660,6 +667,7 @@ task automatic t_flush_done_timeout();
   logic [31:0] v;
   logic [1:0] now;
   lineaddr_t owned[$];
+  longint held[$];
   int count;
   bit ok;
   if (!$value$plusargs("KIND=%s", kind)) kind = "warmup";
@@ -674,6 +682,8 @@ task automatic t_flush_done_timeout();
   // the silent socket keeps dirty and clean lines of its own
   sock_cfg[P].random_en = 0;
   wait_quiet(1 << P);
+  sock_cfg[P].cache_sets = 16;
+  sock_cfg[P].cache_ways = 4;
   for (int i = 0; i < 6; i++) store_wait(P, L(1100 + i), 5100 + i);
   for (int i = 6; i < 10; i++) op_wait(P, OP_LOAD, L(1100 + i));
   sock_cfg[P].flush_ignore = 1;
@@ -700,6 +710,11 @@ task automatic t_flush_done_timeout();
     tb_error($sformatf("no timeout %0d cycles after the %s began", cycle - written, kind));
     return;
   end
+  // the filter lists it as owner of every line it holds E, M or O
+  held.delete();
+  cache_keys(P, held);
+  foreach (held[i])
+    if (cache_state(P, lineaddr_t'(held[i])) inside {CST_E, CST_M, CST_O}) owned.push_back(lineaddr_t'(held[i]));
   give_up_socket(P, kind == "removal" && mode == "directed");
   if (flush_probe_at[P] < 0) tb_error("no flush-cache probe reached the socket");
   $display("%0d flush done timed out %0d cycles after the probe left, %0d after the command, limit %0d x %0d", cycle,
@@ -731,10 +746,7 @@ task automatic t_flush_done_timeout();
   socket_removed(P);
 
   // in directed mode the lines it still owned were written poisoned
-  if (kind == "removal" && mode == "directed") begin
-    for (int i = 0; i < 6; i++) owned.push_back(L(1100 + i));
-    expect_poisoned(owned, "flush done timeout");
-  end
+  if (kind == "removal" && mode == "directed") expect_poisoned(owned, "flush done timeout");
 
   // a flush done that comes after the socket has left is unexpected
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
