@@ -746,7 +746,13 @@ task automatic t_flush_done_timeout();
   socket_removed(P);
 
   // in directed mode the lines it still owned were written poisoned
-  if (kind == "removal" && mode == "directed") expect_poisoned(owned, "flush done timeout");
+  // memory goes quiet only without the random traffic
+  if (kind == "removal" && mode == "directed") begin
+    stop_random();
+    wait_idle();
+    expect_poisoned(owned, "flush done timeout");
+    for (int p = 0; p < 7; p++) sock_cfg[p].random_en = p != P;
+  end
 
   // a flush done that comes after the socket has left is unexpected
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
