@@ -32,7 +32,7 @@ always @(posedge clk) begin
   busy_last <= reconfig_busy;
 end
 
-// busy ports and a running flow must agree
+// busy is never unknown out of reset
 always @(posedge clk)
   if (rst_n && home_ready && reconfig_busy === 1'bx) tb_error("reconfig_busy is unknown");
 
@@ -69,15 +69,12 @@ task automatic stress_check_flow(string where);
   flow_expected = -1;
 endtask
 
-task automatic stress_read_state();
-  logic [31:0] v;
-  apb.read_ok(REG_STATUS, v);
-  stress_mode = v[STATUS_MODE_LSB+:2];
-  stress_epoch = v[STATUS_EPOCH_BIT];
-  apb.read_ok(REG_WAY_EN, v);
-  stress_ways = v[15:0];
-  apb.read_ok(REG_SOCKET_EN, v);
-  stress_sockets = v[7:0];
+// the state after reset and one epoch switch
+task automatic stress_reset_state();
+  stress_mode = MODE_BROADCAST;
+  stress_ways = '1;
+  stress_sockets = '1;
+  stress_epoch = 1;
 endtask
 
 // the registers show the state that the commands left
@@ -447,7 +444,7 @@ task automatic t_stress();
   stress_knobs(lines);
   // single writer and data are still checked on every change; the full sweep runs less often for speed
   chk.sweep_period = 8;
-  stress_read_state();
+  stress_reset_state();
   stress_expect_state("start");
   wait_cycles(1000);
 
