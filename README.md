@@ -120,8 +120,9 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   write-back needs a pull and a done, so a stream of write-backs moves 0.50
   lines per cycle against the one line per cycle of the write-bandwidth
   budget. A second response lane into the egress is needed.
-- `removal_broadcast`, `removal_dirty_atomics_broadcast`, `add_socket` and
-  `remove_broadcast` fail: in broadcast mode, transactions allocated after a
+- `removal_broadcast`, `removal_dirty_atomics_broadcast`, `add_socket`,
+  `remove_broadcast` and the random reconfiguration tests `stress_1` to
+  `stress_4` fail: in broadcast mode, transactions allocated after a
   departing socket's ports are held still take their targets from
   `SOCKET_EN` and probe it after the removal ends (design review R47).
 - `removal_lost_directed` fails: a line owned by a socket lost in directed
@@ -134,9 +135,15 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   removal sweeps back to back with `BUSY` high throughout, and the
   reconfiguration checker's sweep-order assertion fires on the second sweep.
   Whether the flow or the checker is wrong is not yet resolved.
-- A socket removed with a flush in broadcast or warm-up mode can keep a line
-  granted to it between the flush-cache probe and its answer (design review
-  R43). No test covers it.
+- `removal_grant_during_flush_broadcast` and
+  `removal_grant_during_flush_warmup` fail: a socket removed with a flush in
+  broadcast mode, or while it still owes an aborted warm-up's flush done, is
+  granted the lines it asks for during its flush and keeps them after the
+  removal (design review R43).
+- `flush_done_timeout_warmup`, `flush_done_timeout_removal_broadcast` and
+  `flush_done_timeout_removal_directed` fail: the wait for a flush done has no
+  timeout, so a socket that never answers its flush-cache probe holds the
+  warm-up or the removal for ever.
 - The ingress data-slot guard decodes the tracker's and probe engine's
   expectation from the header in the cycle of the write, a path through a
   128-entry compare into the data-buffer arbiter. The full-size synthesis
@@ -144,7 +151,9 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The global checker's probe-filter inclusion check follows the filter
   through the words written to its entry RAMs, decoded by the SECDED decoder,
   and not through the RAM arrays, so a stored word that changes without a
-  write (an injected error) is not seen by it.
+  write (an injected error) is not seen by it. A word last written before a
+  reset or an accepted warm-up is ignored, because the clear empties the
+  filter.
 - Mutants: of the 30 drawn faults (`make mutants`), M30 is waived with its
   reason in the table and M08 survives (it changes only a signal that the
   bound tracker checker reads); the others are killed by their tests or
