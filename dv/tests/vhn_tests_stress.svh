@@ -654,11 +654,14 @@ endtask
 // a socket never answers its flush-cache probe; the wait is bounded by the probe timeout
 task automatic t_flush_done_timeout();
   localparam int P = 2;
-  localparam int PRESCALE = 2;
-  localparam int LIMIT = 6;
+  localparam int PRESCALE = 0;
+  localparam int LIMIT = 2;
+  // the flush wait counts the probe limit in units of 256 ticks
+  localparam int FLUSH_TICKS = 256;
   string kind;
   string mode;
   int tick;
+  int span;
   longint written;
   longint fired;
   logic [31:0] v;
@@ -670,6 +673,7 @@ task automatic t_flush_done_timeout();
   if (!$value$plusargs("KIND=%s", kind)) kind = "warmup";
   if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
   tick = 1 << (PRESCALE + TB_TICK_BASE_LOG2);
+  span = FLUSH_TICKS * tick;
   configure_map();
   if (mode == "directed") enter_directed();
   removal_knobs();
@@ -684,6 +688,10 @@ task automatic t_flush_done_timeout();
   for (int i = 0; i < 6; i++) store_wait(P, L(1100 + i), 5100 + i);
   for (int i = 6; i < 10; i++) op_wait(P, OP_LOAD, L(1100 + i));
   sock_cfg[P].flush_ignore = 1;
+
+  // a probe limit of two ticks holds only while the other sockets are idle
+  stop_random();
+  wait_idle();
   apb.write_ok(TB_REG_TIMEOUT, 32'(PRESCALE) << TB_TIMEOUT_PRESCALE_LSB | 32'(LIMIT) << TB_TIMEOUT_PROBE_LSB |
                32'hf << TB_TIMEOUT_PULL_LSB | 32'hf << TB_TIMEOUT_CREDIT_LSB);
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
@@ -701,7 +709,7 @@ task automatic t_flush_done_timeout();
   if (v[CMDST_REFUSED_BIT]) tb_error($sformatf("%s refused", kind));
 
   // logged within the limit of the probe's acceptance, which is no earlier than the command
-  while (!irq_error && cycle - written < 4 * LIMIT * tick + 20000) @(posedge clk);
+  while (!irq_error && cycle - written < 2 * LIMIT * span + 2000) @(posedge clk);
   fired = cycle;
   if (!irq_error) begin
     tb_error($sformatf("no timeout %0d cycles after the %s began", cycle - written, kind));
@@ -715,11 +723,11 @@ task automatic t_flush_done_timeout();
   give_up_socket(P, kind == "removal" && mode == "directed");
   if (flush_probe_at[P] < 0) tb_error("no flush-cache probe reached the socket");
   $display("%0d flush done timed out %0d cycles after the probe left, %0d after the command, limit %0d x %0d", cycle,
-           fired - flush_probe_at[P], fired - written, LIMIT, tick);
-  if (fired - flush_probe_at[P] > LIMIT * tick + 8)
-    tb_error($sformatf("flush done timed out %0d cycles after the probe, limit %0d", fired - flush_probe_at[P], LIMIT * tick));
-  if (fired - written < (LIMIT - 1) * tick + 1)
-    tb_error($sformatf("flush done timed out %0d cycles after the command, at least %0d", fired - written, (LIMIT - 1) * tick + 1));
+           fired - flush_probe_at[P], fired - written, LIMIT, span);
+  if (fired - flush_probe_at[P] > LIMIT * span + 8)
+    tb_error($sformatf("flush done timed out %0d cycles after the probe, limit %0d", fired - flush_probe_at[P], LIMIT * span));
+  if (fired - written < (LIMIT - 1) * span + 1)
+    tb_error($sformatf("flush done timed out %0d cycles after the command, at least %0d", fired - written, (LIMIT - 1) * span + 1));
   expect_error_log(ERR_PROBE_TIMEOUT, 1, "flush done timeout");
   apb.read_ok(REG_ERR_ADDR_LO, v);
   if (v[2:0] != 3'(port_socket[P])) tb_error($sformatf("timeout logged for socket %0d, expected %0d", v[2:0], port_socket[P]));
@@ -743,13 +751,7 @@ task automatic t_flush_done_timeout();
   socket_removed(P);
 
   // in directed mode the lines it still owned were written poisoned
-  // memory goes quiet only without the random traffic
-  if (kind == "removal" && mode == "directed") begin
-    stop_random();
-    wait_idle();
-    expect_poisoned(owned, "flush done timeout");
-    for (int p = 0; p < 7; p++) sock_cfg[p].random_en = p != P;
-  end
+  if (kind == "removal" && mode == "directed") expect_poisoned(owned, "flush done timeout");
 
   // a flush done that comes after the socket has left is unexpected
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
@@ -763,6 +765,7 @@ task automatic t_flush_done_timeout();
   for (int i = 0; i < 10; i++) op_wait(7, OP_NC_READ, L(1100 + i));
   apb.write_ok(REG_CTRL, 32'h0);
   apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  for (int p = 0; p < 7; p++) sock_cfg[p].random_en = p != P;
   wait_quiet(1 << P);
   add_socket_back(P);
   sock_cfg[P].random_en = 1;
