@@ -94,8 +94,7 @@ task automatic stress_expect_state(string where);
   stress_check_flow(where);
 endtask
 
-// write a command and check whether it was accepted or refused; busy is set when the command is
-// expected to be refused because a flow runs, and is only a hint while the flow ends in that cycle
+// write a command and check its outcome against the state that the earlier commands left
 task automatic stress_issue(logic [3:0] op, logic [15:0] arg, output bit accepted);
   logic [31:0] st;
   logic [31:0] prior;
