@@ -215,6 +215,11 @@ module vhn_global_chk #(
       order_write_responded(aw_line[int'(tb.m_axi_bid)], aw_at[int'(tb.m_axi_bid)]);
   end
 
+  // the refusal of a departing socket's cache reads ends once it has left SOCKET_EN, whether or not
+  // the test told the model through socket_removed
+  always @(negedge clk)
+    for (int p = 0; p < NUM_PORTS; p++) if (grants_refused_after[p] >= 0 && !socket_enabled[p]) grants_refused_after[p] = -1;
+
   // a test that turns the sweeps off for speed still gets an inclusion check every 1,024 cycles
   always @(negedge clk) begin
     check_touched();

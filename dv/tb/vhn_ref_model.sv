@@ -314,7 +314,7 @@ package vhn_ref_pkg;
 
   // A removal with flush in broadcast mode answers the departing socket's cache reads with errors
   // from the cycle after the command; a read that reached the home before it may be served either way.
-  // The window is opened when the command is written and closed when the socket is added again.
+  // The window is opened when the command is written and closed when the socket leaves SOCKET_EN.
   longint grants_refused_after[NUM_PORTS];
 
   function automatic bit cache_read(logic [3:0] opc);
