@@ -440,8 +440,8 @@ module vhn_socket_bfm (
     endcase
   endfunction
 
-  // flush cache: write back and invalidate everything, then report
-  // with flush_ignore set, a socket that took the probe neither flushes nor answers
+  // flush cache: write back and invalidate everything, then report; with flush_ignore set the
+  // socket does neither
   function automatic void flush_progress();
     lineaddr_t held[$];
     if (!flush_active || sock_cfg[port].flush_ignore) return;
