@@ -120,11 +120,13 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   write-back needs a pull and a done, so a stream of write-backs moves 0.50
   lines per cycle against the one line per cycle of the write-bandwidth
   budget. A second response lane into the egress is needed.
-- `removal_broadcast`, `removal_dirty_atomics_broadcast`, `add_socket`,
-  `remove_broadcast` and the random reconfiguration tests `stress_1` to
-  `stress_4` fail: in broadcast mode, transactions allocated after a
+- `removal_broadcast`, `removal_dirty_atomics_broadcast`, `add_socket` and
+  `remove_broadcast` fail: in broadcast mode, transactions allocated after a
   departing socket's ports are held still take their targets from
   `SOCKET_EN` and probe it after the removal ends (design review R47).
+- The random reconfiguration tests `stress_1` to `stress_4` fail on the same
+  probes and on lines granted to a departing socket after its flush-cache
+  probe in broadcast mode (design review R43).
 - `removal_lost_directed` fails: a line owned by a socket lost in directed
   mode, with no transaction in flight, is not written poisoned by the removal
   sweep (design review R44).
