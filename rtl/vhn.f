@@ -16,9 +16,11 @@ rtl/tracker/vhn_trk_lanes.v
 rtl/tracker/vhn_trk_order.v
 rtl/tracker/vhn_trk_outcome.v
 rtl/tracker/vhn_trk_pick.v
+rtl/tracker/vhn_trk_pick_sweep.v
 rtl/tracker/vhn_trk_result.v
 rtl/pf/vhn_pf.v
 rtl/pf/vhn_pf_pend.v
+rtl/pf/vhn_pf_room.v
 rtl/bie/vhn_bie.v
 rtl/bie/vhn_bie_victim.v
 rtl/probe/vhn_probe.v

@@ -58,7 +58,8 @@ module vhn_pf_chk #(
     p3_valid_q,
     p3_lline_q,
     p3_op_q,
-    p3_reserved_q
+    p3_reserved_q,
+    pf_room_wait
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -126,6 +127,7 @@ module vhn_pf_chk #(
   input logic [LOCAL_LINE_W-1:0] p3_lline_q;
   input logic [1:0] p3_op_q;
   input logic [PF_WAYS-1:0] p3_reserved_q;
+  input logic [TRK_N-1:0] pf_room_wait;
 
   // lookup port, P0
   a_op_hold :
@@ -233,6 +235,12 @@ module vhn_pf_chk #(
     pf_rsp_valid_p3 && ((pf_rsp_result_p3 == PFR_EVICT) || (pf_rsp_result_p3 == PFR_REPLAY))
         |-> p3_op_q == PFOP_LOOKUP_ALLOC)
   else $error("evict or replay for a lookup that does not allocate");
+
+  // a transaction waiting for eviction room does not look up
+  a_room_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pf_rsp_valid_p3 |-> !pf_room_wait[pf_rsp_tid_p3[$clog2(TRK_N)-1:0]])
+  else $error("lookup of a transaction that waits for eviction room");
 
   a_evict_port :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -44,7 +44,8 @@ module vhn_bie #(
     pf_trk_upd_ready,
     trk_pf_upd_lline,
     trk_pf_upd_way,
-    trk_pf_upd_state
+    trk_pf_upd_state,
+    bie_ev_free
 );
 
   // shared definitions, of which this module uses a few
@@ -110,6 +111,9 @@ module vhn_bie #(
   input wire [LOCAL_LINE_W-1:0] trk_pf_upd_lline;
   input wire [PF_WAY_W-1:0] trk_pf_upd_way;
   input wire [1:0] trk_pf_upd_state;
+
+  // eviction room not yet claimed, for the probe filter's room order
+  output wire [$clog2(TRK_N+1)-1:0] bie_ev_free;
 
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
   localparam integer EV_DEPTH = 4;
@@ -237,6 +241,9 @@ module vhn_bie #(
   end
 
   assign bie_ev_ok = ev_ok_q;
+
+  localparam integer FREE_W = $clog2(TRK_N + 1);
+  assign bie_ev_free = TRK_EV_N[FREE_W-1:0] - claimed_q[FREE_W-1:0];
 
   genvar e;
   generate

@@ -49,7 +49,10 @@ module vhn_pf #(
     pf_sw_ways_p3,
     pf_sw_tags_p3,
     rcfg_sw_remove,
-    rcfg_sw_socket
+    rcfg_sw_socket,
+    bie_ev_free,
+    pf_room_wait,
+    pf_bank_room
 );
 
   // shared definitions, of which this module uses a few
@@ -125,6 +128,13 @@ module vhn_pf #(
   output wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
   input wire rcfg_sw_remove;
   input wire [SOCKET_W-1:0] rcfg_sw_socket;
+
+  // eviction room left, and the transactions that wait for a unit of it and must not look up
+  input wire [$clog2(TRK_N+1)-1:0] bie_ev_free;
+  output wire [TRK_N-1:0] pf_room_wait;
+
+  // banks whose queue can take an op now
+  output wire [PF_BANKS-1:0] pf_bank_room;
 
   localparam integer SET_W = $clog2(PF_SETS);
   localparam integer ROW_W = SET_W - PF_BANK_W;
@@ -209,13 +219,19 @@ module vhn_pf #(
     {PFE_SHARERS_W{1'b0}}
   };
 
-  // both ports see the same room, so neither ready depends on the other port's op
-  wire accept_ok = cleared_q && !clear_busy_q && !rcfg_pf_clear && (&queue_room);
+  // Each port needs room for two ops in the bank of its own op, so neither ready depends on the
+  // other port's op, and a bank that a sweep keeps full holds back only the ops for that bank.
+  wire accept_ok = cleared_q && !clear_busy_q && !rcfg_pf_clear;
+  wire lookup_room = queue_room[trk_pf_lline[PF_BANK_W-1:0]];
+  wire update_room = queue_room[trk_pf_upd_lline[PF_BANK_W-1:0]];
+  wire sweep_room = queue_room[rcfg_sw_set[PF_BANK_W-1:0]];
 
-  // A sweep read takes the lookup port in every other cycle while it waits, and in any cycle the
-  // tracker leaves the port idle. The tracker's ready does not look at its own valid.
+  // A sweep read takes the lookup port in every other cycle while it waits and its bank has room,
+  // and in any cycle the tracker leaves the port idle. The tracker's ready does not look at its
+  // own valid.
   reg sweep_turn_q;
-  wire sweep_accept = rcfg_sw_valid && accept_ok && (sweep_turn_q || !trk_pf_valid);
+  wire sweep_first = rcfg_sw_valid && sweep_room && sweep_turn_q;
+  wire sweep_accept = rcfg_sw_valid && accept_ok && sweep_room && (sweep_turn_q || !trk_pf_valid);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,8 +241,9 @@ module vhn_pf #(
     end
   end
 
-  assign pf_trk_ready = accept_ok && !(rcfg_sw_valid && sweep_turn_q);
-  assign pf_trk_upd_ready = accept_ok;
+  assign pf_trk_ready = accept_ok && lookup_room && !sweep_first;
+  assign pf_trk_upd_ready = accept_ok && update_room;
+  assign pf_bank_room = queue_room;
   assign pf_sw_ready = sweep_accept;
 
   wire lookup_accept = (trk_pf_valid && pf_trk_ready) || sweep_accept;
@@ -605,44 +622,28 @@ module vhn_pf #(
   wire take_free = p3_alloc && victim_free;
   wire wants_room = p3_alloc && !victim_free && victim_found;
 
-  // Eviction room goes first to lookups that found none three times in a row. Without this,
-  // fixed eviction and probe latencies let the same transactions win the room round after round
-  // while others wait thousands of cycles.
-  localparam integer TID_BITS = (TRK_N > 1) ? $clog2(TRK_N) : 1;
-  localparam [1:0] URGENT = 2'd3;
-  reg [2*TRK_N-1:0] refusals_q;
-  reg urgent_any_q;
-  wire [TID_BITS-1:0] p3_row = p3_tid_q[TID_BITS-1:0];
-  wire [1:0] p3_refusals = refusals_q[p3_row*2+:2];
-  wire room_eligible = !urgent_any_q || (p3_refusals == URGENT);
-  wire take_victim = wants_room && bie_ev_ok && room_eligible;
+  // Eviction room goes to waiting transactions in the order in which they were refused. Without
+  // an order, fixed eviction and probe latencies let the same transactions win the room round
+  // after round while others wait thousands of cycles.
   wire p3_lookup = p3_valid_q && (p3_op_q != PFOP_SWEEP);
-  wire no_room = wants_room && !bie_ev_ok;
-  wire denied = wants_room && bie_ev_ok && !room_eligible;
-  wire [1:0] refusals_next = denied ? p3_refusals : !no_room ? 2'd0 :
-      (p3_refusals == URGENT) ? URGENT : p3_refusals + 2'd1;
-  reg [TRK_N-1:0] urgent;
-  integer u;
+  wire room_take;
 
-  always @(*) begin
-    for (u = 0; u < TRK_N; u = u + 1) begin
-      urgent[u] = refusals_q[u*2+:2] == URGENT;
-    end
-  end
+  vhn_pf_room #(
+      .TRK_N(TRK_N)
+  ) u_room (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear_busy_q),
+      .p3_valid(p3_lookup),
+      .p3_tid(p3_tid_q),
+      .p3_wants_room(wants_room),
+      .bie_ev_ok(bie_ev_ok),
+      .bie_ev_free(bie_ev_free),
+      .room_take(room_take),
+      .room_wait(pf_room_wait)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refusals_q   <= {2 * TRK_N{1'b0}};
-      urgent_any_q <= 1'b0;
-    end else begin
-      for (u = 0; u < TRK_N; u = u + 1) begin
-        if (p3_lookup && (p3_row == u[TID_BITS-1:0])) begin
-          refusals_q[u*2+:2] <= refusals_next;
-        end
-      end
-      urgent_any_q <= urgent != {TRK_N{1'b0}};
-    end
-  end
+  wire take_victim = wants_room && room_take;
 
   wire [PFE_TAG_LSB-1:0] hit_fields = p3_entry_q[hit_way*ENTRY_W+:PFE_TAG_LSB];
   wire [TAG_W-1:0] victim_tag = p3_entry_q[victim_way*ENTRY_W+PFE_TAG_LSB+:TAG_W];

@@ -501,6 +501,11 @@ module vhn_top #(
   wire rcfg_sw_hold;
   wire [SOCKET_W-1:0] rcfg_sw_socket;
 
+  // eviction room order
+  wire [$clog2(TRK_N+1)-1:0] bie_ev_free;
+  wire [TRK_N-1:0] pf_room_wait;
+  wire [PF_BANKS-1:0] pf_bank_room;
+
   vhn_tracker #(
       .TRK_N(TRK_N),
       .TRK_WB_N(TRK_WB_N),
@@ -638,7 +643,9 @@ module vhn_top #(
       .bie_sw_noprobe(bie_sw_noprobe),
       .trk_sw_ready(trk_sw_ready),
       .trk_sw_busy(trk_sw_busy),
-      .rcfg_sw_hold(rcfg_sw_hold)
+      .rcfg_sw_hold(rcfg_sw_hold),
+      .pf_room_wait(pf_room_wait),
+      .pf_bank_room(pf_bank_room)
   );
 
   vhn_pf #(
@@ -692,7 +699,10 @@ module vhn_top #(
       .pf_sw_ways_p3(pf_sw_ways_p3),
       .pf_sw_tags_p3(pf_sw_tags_p3),
       .rcfg_sw_remove(rcfg_sw_remove),
-      .rcfg_sw_socket(rcfg_sw_socket)
+      .rcfg_sw_socket(rcfg_sw_socket),
+      .bie_ev_free(bie_ev_free),
+      .pf_room_wait(pf_room_wait),
+      .pf_bank_room(pf_bank_room)
   );
 
   vhn_bie #(
@@ -741,7 +751,8 @@ module vhn_top #(
       .pf_trk_upd_ready(pf_trk_upd_ready),
       .trk_pf_upd_lline(trk_pf_upd_lline),
       .trk_pf_upd_way(trk_pf_upd_way),
-      .trk_pf_upd_state(trk_pf_upd_state)
+      .trk_pf_upd_state(trk_pf_upd_state),
+      .bie_ev_free(bie_ev_free)
   );
 
   vhn_probe #(

@@ -135,7 +135,9 @@ module vhn_tracker #(
     bie_sw_noprobe,
     trk_sw_ready,
     trk_sw_busy,
-    rcfg_sw_hold
+    rcfg_sw_hold,
+    pf_room_wait,
+    pf_bank_room
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -313,6 +315,10 @@ module vhn_tracker #(
   output wire trk_sw_ready;
   output wire trk_sw_busy;
   input wire rcfg_sw_hold;
+
+  // requests that wait for eviction room, which look up again only once the filter grants it
+  input wire [TRK_N-1:0] pf_room_wait;
+  input wire [PF_BANKS-1:0] pf_bank_room;
 
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
@@ -511,12 +517,15 @@ module vhn_tracker #(
     end
   end
 
-  wire [TRK_N-1:0] pf_sweep_req = ent_pf_ready & sw_vec;
-  wire [TRK_N-1:0] upd_sweep_req = ent_pf_update & sw_vec;
-  wire [TRK_N-1:0] pf_req = (sweep_turn_q && (pf_sweep_req != {TRK_N{1'b0}})) ? pf_sweep_req :
-      ent_pf_ready;
-  wire [TRK_N-1:0] upd_req = (sweep_turn_q && (upd_sweep_req != {TRK_N{1'b0}})) ? upd_sweep_req :
-      ent_pf_update;
+  // An op is offered only while its filter bank has room. An offer must be held until it is
+  // taken, and one held for a bank that a sweep keeps full would stop the port for every bank.
+  reg [TRK_N-1:0] bank_ok;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < TRK_N; b = b + 1) begin
+      bank_ok[b] = pf_bank_room[ent_lline[b*LOCAL_LINE_W+:PF_BANK_W]];
+    end
+  end
 
   // eviction entries open no data slot: they take no memory data
   assign trk_alloc_valid = req_valid;
@@ -567,26 +576,30 @@ module vhn_tracker #(
       .id(mrd_id)
   );
 
-  vhn_trk_pick #(
+  vhn_trk_pick_sweep #(
       .N(TRK_N),
       .ID_W(HTAG_W)
   ) u_pf_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pf_req),
+      .req(ent_pf_ready & bank_ok & ~(pf_room_wait & ~ent_ev)),
+      .sweep(sw_vec),
+      .sweep_turn(sweep_turn_q),
       .take(pf_trk_ready),
       .valid(pf_valid),
       .grant(pf_grant),
       .id(pf_id)
   );
 
-  vhn_trk_pick #(
+  vhn_trk_pick_sweep #(
       .N(TRK_N),
       .ID_W(HTAG_W)
   ) u_upd_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(upd_req),
+      .req(ent_pf_update & bank_ok),
+      .sweep(sw_vec),
+      .sweep_turn(sweep_turn_q),
       .take(pf_trk_upd_ready),
       .valid(upd_valid),
       .grant(upd_grant),

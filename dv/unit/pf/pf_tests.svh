@@ -444,6 +444,22 @@ task automatic agent(int tid);
     alloc = ($urandom_range(99) < 80);
     lookup(tid, l, alloc);
     r = rsp_got[tid];
+
+    // a replayed lookup is repeated, and one refused eviction room only once it is granted a unit
+    while ((r.result == PFR_REPLAY) && !stop_agents) begin
+      int waited;
+      waited = 0;
+      @(posedge clk);
+      while (pf_room_wait[tid] && !stop_agents && (waited < 20000)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (pf_room_wait[tid] && !stop_agents) tb_error($sformatf("tid %0d waited 20000 cycles for room", tid));
+      if (stop_agents) break;
+      repeat ($urandom_range(3)) @(posedge clk);
+      lookup(tid, l, alloc);
+      r = rsp_got[tid];
+    end
     random_entry(st, ow, sh);
     if ($urandom_range(99) < 15) st = PFS_I;
     repeat ($urandom_range(8)) @(posedge clk);
@@ -722,41 +738,56 @@ task automatic test_sweep();
            sw_victims, sw_wait_max);
 endtask
 
-// eviction room goes to a transaction that found none three times in a row before any other
+// eviction room goes to waiting transactions in the order in which they were refused
 task automatic test_room();
   int holder_count[PF_WAYS];
   int set;
-  lline_t late;
-  lline_t early;
+  lline_t line[3];
   ev_ok_pct = -1;
   bie_ev_ok <= 1'b1;
+  bie_ev_free <= EV_TIDS;
   set = 3 % PF_SETS;
   for (int i = 0; i < PF_WAYS; i++) holder_count[i] = 1 + (i % 3);
   fill_set(set, 500, holder_count, 0);
-  early = make_line(set, 600);
-  late  = make_line(set, 601);
+  for (int i = 0; i < 3; i++) line[i] = make_line(set, 600 + i);
 
+  // no room: both wait, in the order of their refusal
   @(posedge clk);
   bie_ev_ok <= 1'b0;
-  for (int i = 0; i < 3; i++) begin
-    lookup(1, early, 1'b1);
-    expect_rsp(1, PFR_REPLAY, -1, "miss without eviction room");
-  end
-  lookup(2, late, 1'b1);
+  bie_ev_free <= 0;
+  lookup(1, line[0], 1'b1);
+  expect_rsp(1, PFR_REPLAY, -1, "miss without eviction room");
+  lookup(2, line[1], 1'b1);
   expect_rsp(2, PFR_REPLAY, -1, "miss without eviction room");
+  @(posedge clk);
+  if (!pf_room_wait[1] || !pf_room_wait[2]) tb_error("refused transactions not waiting");
 
-  // room again: the newcomer is refused while the waiter is urgent, then the waiter takes it
+  // one unit of room goes to the first waiter, and a newcomer waits behind the second
+  bie_ev_free <= 1;
   bie_ev_ok <= 1'b1;
   repeat (3) @(posedge clk);
-  lookup(2, late, 1'b1);
-  expect_rsp(2, PFR_REPLAY, -1, "newcomer while an urgent transaction waits");
-  lookup(1, early, 1'b1);
-  expect_rsp(1, PFR_EVICT, -1, "urgent transaction");
-  update(1, early, rsp_got[1].way, PFS_I, '0, '0);
+  if (pf_room_wait[1] || !pf_room_wait[2]) tb_error($sformatf("pf_room_wait %h after one unit of room",
+                                                              pf_room_wait));
+  lookup(3, line[2], 1'b1);
+  expect_rsp(3, PFR_REPLAY, -1, "newcomer while others wait");
+  lookup(1, line[0], 1'b1);
+  expect_rsp(1, PFR_EVICT, -1, "first waiter");
+
+  // a granted transaction keeps its unit through a refusal of the engine
   repeat (3) @(posedge clk);
-  lookup(2, late, 1'b1);
-  expect_rsp(2, PFR_MISS, -1, "newcomer once the urgent transaction was served");
-  update(2, late, rsp_got[2].way, PFS_I, '0, '0);
+  if (pf_room_wait[2] || !pf_room_wait[3]) tb_error($sformatf("pf_room_wait %h after the first eviction",
+                                                              pf_room_wait));
+  bie_ev_ok <= 1'b0;
+  lookup(2, line[1], 1'b1);
+  expect_rsp(2, PFR_REPLAY, -1, "granted waiter without eviction room");
+  bie_ev_ok <= 1'b1;
+  lookup(2, line[1], 1'b1);
+  expect_rsp(2, PFR_EVICT, -1, "second waiter");
+  repeat (3) @(posedge clk);
+  lookup(3, line[2], 1'b1);
+  expect_rsp(3, PFR_EVICT, -1, "newcomer after the earlier waiters");
+  for (int i = 0; i < 3; i++) update(i + 1, line[i], rsp_got[i + 1].way, PFS_I, '0, '0);
+  if (pf_room_wait != '0) tb_error($sformatf("pf_room_wait %h at the end", pf_room_wait));
 endtask
 
 task automatic run_test();

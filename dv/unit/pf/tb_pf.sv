@@ -81,6 +81,8 @@ module tb_pf #(
   wire pf_upd_done_valid;
   wire [HTAG_W-1:0] pf_upd_done_tid;
   logic bie_ev_ok = 1'b1;
+  logic [$clog2(TRK_N+1)-1:0] bie_ev_free = EV_TIDS;
+  wire [TRK_N-1:0] pf_room_wait;
   wire pf_ev_valid_p3;
   wire [LOCAL_LINE_W-1:0] pf_ev_lline_p3;
   wire [PF_WAY_W-1:0] pf_ev_way_p3;
@@ -171,7 +173,9 @@ module tb_pf #(
       .pf_sw_ways_p3(pf_sw_ways_p3),
       .pf_sw_tags_p3(pf_sw_tags_p3),
       .rcfg_sw_remove(rcfg_sw_remove),
-      .rcfg_sw_socket(rcfg_sw_socket)
+      .rcfg_sw_socket(rcfg_sw_socket),
+      .bie_ev_free(bie_ev_free),
+      .pf_room_wait(pf_room_wait)
   );
 
   // test control
@@ -205,9 +209,25 @@ module tb_pf #(
   bit hard_err[PF_SETS][PF_WAYS];
   bit pend_valid[TRK_N];
   bit fresh[TRK_N];
-  int refusals[TRK_N];
-  bit urgent_any_d1;
-  bit urgent_any_d2;
+  // eviction room: transactions waiting in refusal order, those granted a unit, units promised
+  int room_q[$];
+  bit room_queued[TRK_N];
+  bit room_granted[TRK_N];
+  int room_promised;
+  bit room_grant_now;
+
+  function automatic void room_reset();
+    room_q.delete();
+    for (int t = 0; t < TRK_N; t++) begin
+      room_queued[t]  = 1'b0;
+      room_granted[t] = 1'b0;
+    end
+    room_promised = 0;
+  endfunction
+
+  function automatic logic [TRK_N-1:0] room_waiting();
+    for (int t = 0; t < TRK_N; t++) room_waiting[t] = room_queued[t];
+  endfunction
   int pend_set[TRK_N];
   int pend_way[TRK_N];
 
@@ -295,14 +315,14 @@ module tb_pf #(
       return r;
     end
 
-    // room goes first to transactions that found none three times in a row
+    // room goes to a granted transaction, or to any while nobody waits and a unit is spare
     r.wants_room = 1'b1;
     if (!ev_ok) begin
       r.no_room = 1'b1;
       r.result  = PFR_REPLAY;
       return r;
     end
-    if (urgent_any_d2 && (refusals[o.tid] != 3)) begin
+    if (!room_granted[o.tid] && ((room_q.size() > 0) || (room_promised >= int'(bie_ev_free)))) begin
       r.denied = 1'b1;
       r.result = PFR_REPLAY;
       return r;
@@ -423,9 +443,14 @@ module tb_pf #(
     if (c - o.cycle < 3) tb_error($sformatf("tid %0d answered %0d cycles after acceptance", tid, c - o.cycle));
 
     exp = predict(o, bie_ev_ok);
-    if (exp.denied) refusals[tid] = refusals[tid];
-    else if (exp.no_room) refusals[tid] = (refusals[tid] == 3) ? 3 : refusals[tid] + 1;
-    else refusals[tid] = 0;
+    if (room_granted[tid] && ((exp.result == PFR_EVICT) || !exp.wants_room)) begin
+      room_granted[tid] = 1'b0;
+      room_promised--;
+    end else if (exp.wants_room && (exp.result != PFR_EVICT) && !room_granted[tid] && !room_queued[tid] &&
+                 !pf_clear_busy) begin
+      room_q.push_back(tid);
+      room_queued[tid] = 1'b1;
+    end
     got = '{pf_rsp_result_p3, int'(pf_rsp_way_p3), pf_rsp_state_p3, pf_rsp_owner_p3, pf_rsp_sharers_p3,
             pf_rsp_uerr_p3, pf_ev_lline_p3, 0, 0, 0};
     results++;
@@ -535,11 +560,17 @@ module tb_pf #(
   // monitor and driver, one clock process so the order within a cycle is fixed:
   // results before update completions, because a write in the cycle before a result cannot reach it
   always @(posedge clk) begin
+    room_grant_now = 1'b0;
     if (!rst_n) begin
       if (pf_trk_ready || pf_trk_upd_ready || pf_rsp_valid_p3 || pf_upd_done_valid || pf_ev_valid_p3 ||
           pf_ecc_cerr || pf_ecc_uerr)
         tb_error("unit active in reset");
+      room_reset();
     end else begin
+      if (pf_room_wait !== room_waiting()) begin
+        tb_error($sformatf("pf_room_wait %h, expected %h", pf_room_wait, room_waiting()));
+      end
+      room_grant_now = !pf_clear_busy && (room_q.size() > 0) && (room_promised < int'(bie_ev_free));
       if (pf_sw_valid_p3) check_sweep();
       if (pf_sw_valid_p3 && pf_rsp_valid_p3) tb_error("sweep result and lookup result in one cycle");
       if (pf_sw_ready && lookup_valid && pf_trk_ready) tb_error("sweep read and lookup taken in one cycle");
@@ -598,11 +629,16 @@ module tb_pf #(
       end
     end
 
-    // the filter sees a transaction's urgency one cycle after its count reaches three
+    // the head of the room order is granted a unit while one is spare, and a clear empties it
     if (rst_n) begin
-      urgent_any_d2 = urgent_any_d1;
-      urgent_any_d1 = 1'b0;
-      for (int t = 0; t < TRK_N; t++) if (refusals[t] == 3) urgent_any_d1 = 1'b1;
+      if (pf_clear_busy) begin
+        room_reset();
+      end else if (room_grant_now) begin
+        room_queued[room_q[0]] = 1'b0;
+        room_granted[room_q[0]] = 1'b1;
+        void'(room_q.pop_front());
+        room_promised++;
+      end
     end
 
     // present the next op; a presented op stays until taken or reset
@@ -637,7 +673,10 @@ module tb_pf #(
         upd_valid <= 1'b0;
       end
     end
-    if (ev_ok_pct >= 0) bie_ev_ok <= (ev_free > 0) && ($urandom_range(99) < ev_ok_pct);
+    if (ev_ok_pct >= 0) begin
+      bie_ev_ok   <= (ev_free > 0) && ($urandom_range(99) < ev_ok_pct);
+      bie_ev_free <= ev_free[$clog2(TRK_N+1)-1:0];
+    end
 
     if (!rst_n) begin
       rcfg_sw_valid <= 1'b0;
@@ -752,9 +791,7 @@ module tb_pf #(
     for (int b = 0; b < PF_BANKS; b++) bank_q[b].delete();
     for (int t = 0; t < TRK_N; t++) pend_valid[t] = 1'b0;
     for (int t = 0; t < TRK_N; t++) fresh[t] = 1'b0;
-    for (int t = 0; t < TRK_N; t++) refusals[t] = 0;
-    urgent_any_d1 = 1'b0;
-    urgent_any_d2 = 1'b0;
+    room_reset();
     for (int s = 0; s < PF_SETS; s++) last_set_rsp[s] = -1;
     clear_state = 0;
     ev_free = EV_TIDS;

@@ -328,7 +328,9 @@ module tb_tracker #(
       .bie_sw_noprobe(1'b0),
       .trk_sw_ready(),
       .trk_sw_busy(),
-      .rcfg_sw_hold(1'b0)
+      .rcfg_sw_hold(1'b0),
+      .pf_room_wait('0),
+      .pf_bank_room('1)
   );
 
   // test control
