@@ -460,14 +460,23 @@ of socket removal.
      - On a full filter under full load every miss needs eviction room, which
        goes to whichever allocating lookup is in P3 when an eviction entry
        frees. With fixed eviction and probe latencies the same transactions
-       win round after round, and others replay for over 4,096 cycles.
+       win round after round, and others replay for over 4,096 cycles. With
+       a way-disable sweep beside the load, the lookup scheduler's one
+       round-robin pointer was moved into the borrowed range by every sweep
+       pick, so requests just below that range got no lookup. Once such a
+       request counted as refused three times, room went to nobody else,
+       the general pool filled with replaying requests, and acceptance
+       stopped for most of the sweep. A lookup held for the bank that the
+       sweep kept full also stopped both filter ports for every bank.
      - high
-     - Room goes first to transactions whose lookup found none three times in
-       a row. This removes the starvation while the filter fills, but with
-       the sweep's entries beside the full load some lookups still replay
-       for over 4,096 cycles, which is not fixed yet.
-     - ``pf_room``; the way-disable full-load test still fails the dwell
-       bound (known issue)
+     - Room is given out in the order in which transactions were refused.
+       A refused request does not look up again until a unit of room is
+       granted to it, so waiting requests take no lookup slots. Sweep and
+       other entries keep separate round-robin pointers. Each filter port
+       needs room only in its own op's bank, and the tracker offers only
+       ops whose bank has room.
+     - ``pf_room``, ``way_disable_full_load``; ``perf_reconfig`` still
+       exceeds the acceptance gap at the shipped size (known issue)
    * - R46
      - A sweep eviction's borrowed entry went back to the general pool when
        it retired. Under full load the ingress won nearly every freed entry,

@@ -306,7 +306,17 @@ the two probe-filter schedulers let one of each leave per cycle.
 
 In every other cycle the lookup and update schedulers pick only among
 borrowed sweep entries, if one of them is waiting, so sweep evictions are
-guaranteed half of both filter ports and requests the other half.
+guaranteed half of both filter ports and requests the other half. The sweep
+entries and the other entries keep separate round-robin pointers
+(``vhn_trk_pick_sweep``). With one pointer, every sweep pick moved it into
+the borrowed range, the other entries' turns wrapped to the lowest index, and
+entries just below the borrowed range were never picked.
+
+An op that is offered must be held until the filter takes it. The two
+filter schedulers therefore offer an op only while its filter bank has room
+(``pf_bank_room``), because an op held for a bank that the sweep keeps full
+would stop the port for every bank. The lookup scheduler also skips requests
+that wait for eviction room (``pf_room_wait``, see `Free way and victim`_).
 
 Ordering
 ~~~~~~~~
@@ -430,15 +440,17 @@ P3     tag match over all valid ways, free-way or victim choice, result
 The filter takes lookups on ``trk_pf_*`` and updates on ``trk_pf_upd_*``, one
 of each per cycle. Each op enters the queue of its bank, which keeps the ops of
 both ports in acceptance order. An update accepted in the same cycle as a
-lookup of the same bank is queued first, so the lookup sees it. Both ports are
-ready while every bank queue has room for two ops. Each bank queue holds four
-ops, enough for 0.9 requests per cycle when each request needs one lookup and
-one update.
+lookup of the same bank is queued first, so the lookup sees it. Each port is
+ready while the queue of its own op's bank has room for two ops, so neither
+ready depends on the other port's op, and ``pf_bank_room`` gives the banks
+with room to the tracker. Each bank queue holds four ops, enough for 0.9
+requests per cycle when each request needs one lookup and one update.
 
 Sweep reads come from the reconfiguration controller on their own input
 (``rcfg_sw_*``) and enter the bank queue through the lookup port. A waiting
-sweep read takes the port in every other cycle, and in any cycle in which
-the tracker offers no lookup. It produces no tracker result.
+sweep read takes the port in every other cycle if its bank has room, and in
+any cycle in which the tracker offers no lookup. It produces no tracker
+result.
 
 Each bank performs one access per cycle. Issue in P1 takes at most one lookup
 and one update per cycle, from different banks, which carries one request per
@@ -476,13 +488,29 @@ If there is none, the victim is the usable way with the fewest holders (the
 owner counts as one holder), the lowest way on a tie. If no way is usable, the
 result is ``PFR_REPLAY``.
 
-A victim is taken only when ``bie_ev_ok`` is high, and otherwise the lookup
-replays. The filter counts, per tracker index, the lookups in a row that
-found no room. While some transaction has reached three, room goes only to
-such a transaction, and another lookup that could take it replays without
-changing its count. Without this rule, fixed eviction and probe latencies let
-the same transactions win the room round after round while others wait for
-thousands of cycles. The tag match covers all valid ways, reserved and
+A victim is taken only when ``bie_ev_ok`` is high and the transaction may
+have the room, and otherwise the lookup replays. Eviction room is given out
+in the order in which transactions were refused it (``vhn_pf_room``):
+
+* A lookup that wants a victim and is refused enters the room order, and its
+  tracker index is reported on ``pf_room_wait``. The tracker does not offer
+  its lookup again until the index leaves the order.
+* While a unit of room is spare, that is while the units promised are fewer
+  than ``bie_ev_free``, the oldest waiting transaction is granted one and
+  leaves the order, one per cycle.
+* A granted transaction takes a victim at its next lookup that wants one,
+  whatever the other lookups do. It keeps its unit through a lookup that
+  replays because ``bie_ev_ok`` is low. A lookup that needs no victim (a free
+  way, or no usable way) gives the unit back.
+* Any other lookup takes a victim only while nobody waits and a unit is
+  spare.
+* A clear empties the order and drops every grant.
+
+Without an order, fixed eviction and probe latencies let the same
+transactions win the room round after round while others wait for thousands
+of cycles, and waiting transactions that replay take lookup slots that the
+evictions need. Only lookups of requests enter the order; evictions never
+want room. The tag match covers all valid ways, reserved and
 disabled ones included, so that an eviction finds its victim in a reserved
 way and a lookup finds an entry in a disabled way that has not yet been
 swept.
@@ -613,6 +641,9 @@ entry (``bie_ev_valid``, ``trk_ev_ready``, ``trk_ev_tid``). It records which
 entry waits for each eviction. ``bie_ev_ok`` tells the probe filter that a
 victim can be accepted, and is low when the eviction pool or the queue is
 full, so a victim is not taken unless it can be given an entry.
+``bie_ev_free`` gives the number of eviction entries not yet claimed by a
+queued victim or a running eviction, from which the filter grants room to
+waiting transactions.
 
 The eviction entry is chained on the victim line like any request. At its turn
 it looks the victim up (the tag match covers the reserved way), invalidates
@@ -1014,6 +1045,25 @@ A lookup that replays because every usable way of its set is reserved waits
 for a reservation to clear. Reservations belong to transactions that wait
 only for evictions, probes and memory, so they clear.
 
+A transaction in the room order waits for a unit of eviction room. Units
+come back as evictions retire or are released, and evictions never enter
+the order, so they run. Every unit that is free and not promised goes to
+the head of the order within a cycle, and a granted transaction is offered
+to the lookup port like any other, so the order moves. A granted unit is
+held only until the transaction's next lookup, which takes a victim, needs
+none, or replays while ``bie_ev_ok`` is low, which it is only while the
+engine's queue or pool is full and therefore draining. A transaction that
+leaves for broadcast probes after a switch to broadcast mode does no further
+lookup and can stay in the order, but no lookup wants room until the
+warm-up clear, which empties the order. Eviction entries and borrowed sweep
+entries are never held back by ``pf_room_wait``.
+
+The filter schedulers offer only ops whose bank has room. A bank queue
+drains at least one op in three cycles (the same-set wait), so every bank
+has room again within a few cycles, and the sweep class has priority only
+in every other cycle, so ops of the other entries for a bank that the sweep
+uses still find it with room.
+
 The way-disable sweep borrows general entries only as they free, up to 32,
 and returns them when it ends. Normal evictions keep all 20
 eviction entries, so the sweep and normal back-invalidation cannot starve
@@ -1022,7 +1072,9 @@ only for the transactions ahead of it on its line, which hit the entry in
 the disabled way or allocate an enabled way, and nothing waits for a sweep
 eviction except later transactions on its line, so it adds no cycle. Its
 share of the filter ports cannot be taken by requests, and the requests'
-share cannot be taken by the sweep.
+share cannot be taken by the sweep. Because the two classes keep separate
+round-robin pointers, every entry of each class is picked within one turn of
+its class.
 
 
 RAMs
@@ -1072,10 +1124,17 @@ Budgets
        the reads of sets that hold few victims not fully hidden behind them,
        up to about 150,000 cycles.
    * - no acceptance stall over 64 cycles
-     - acceptance is not stopped. On a full filter each miss needs a lookup
-       and an update of its own and one of each for its eviction, so the
-       requests' half of the ports carries 0.25 requests per cycle, a request
-       about every 4 cycles. Their 20 eviction entries at about 55 cycles each
-       allow 0.36 evictions per cycle, which is more than that. While the
-       sweep builds up its 32 entries it takes freed general room only in
-       every other cycle, so the ingress keeps picking.
+     - acceptance is not stopped. On a full filter each miss needs eviction
+       room. Its first lookup is refused and enters the room order, a second
+       lookup takes the victim once room is granted, and the eviction needs a
+       lookup of its own, so a request costs three lookups and two updates.
+       The requests' half of the ports then carries about 0.17 requests per
+       cycle, a request about every 6 cycles. Their 20 eviction entries at
+       about 55 cycles each allow 0.36 evictions per cycle, which is more
+       than that. Waiting requests take no lookup slots, and every bank keeps
+       taking ops while the sweep keeps one bank full, so completions are
+       spread out and not bunched. While the sweep builds up its 32 entries
+       it takes freed general room only in every other cycle, so the ingress
+       keeps picking. At the shipped size completions still bunch now and
+       then, and the longest measured gap is above the limit (see the
+       results in the README).
