@@ -308,9 +308,9 @@ In every other cycle the lookup and update schedulers pick only among
 borrowed sweep entries, if one of them is waiting, so sweep evictions are
 guaranteed half of both filter ports and requests the other half. The sweep
 entries and the other entries keep separate round-robin pointers
-(``vhn_trk_pick_sweep``). With one pointer, every sweep pick moved it into
-the borrowed range, the other entries' turns wrapped to the lowest index, and
-entries just below the borrowed range were never picked.
+(``vhn_trk_pick_sweep``). A shared pointer would be moved into the borrowed
+range by every sweep pick, the other entries' turns would wrap to the lowest
+index, and entries just below the borrowed range would never be picked.
 
 An op that is offered must be held until the filter takes it. The two
 filter schedulers therefore offer an op only while its filter bank has room
@@ -509,8 +509,8 @@ in the order in which transactions were refused it (``vhn_pf_room``):
 Without an order, fixed eviction and probe latencies let the same
 transactions win the room round after round while others wait for thousands
 of cycles, and waiting transactions that replay take lookup slots that the
-evictions need. Only lookups of requests enter the order; evictions never
-want room. The tag match covers all valid ways, reserved and
+evictions need. Only lookups of requests enter the order, because evictions
+never want room. The tag match covers all valid ways, reserved and
 disabled ones included, so that an eviction finds its victim in a reserved
 way and a lookup finds an entry in a disabled way that has not yet been
 swept.
@@ -1060,9 +1060,10 @@ entries are never held back by ``pf_room_wait``.
 
 The filter schedulers offer only ops whose bank has room. A bank queue
 drains at least one op in three cycles (the same-set wait), so every bank
-has room again within a few cycles, and the sweep class has priority only
-in every other cycle, so ops of the other entries for a bank that the sweep
-uses still find it with room.
+has room again within a few cycles, and the sweep class has priority only in
+every other cycle. This is not a proved bound: an op for a bank that other
+ops refill whenever it has room can be passed over for a long time, which
+the tracker checker's dwell bound would report.
 
 The way-disable sweep borrows general entries only as they free, up to 32,
 and returns them when it ends. Normal evictions keep all 20
@@ -1073,8 +1074,8 @@ the disabled way or allocate an enabled way, and nothing waits for a sweep
 eviction except later transactions on its line, so it adds no cycle. Its
 share of the filter ports cannot be taken by requests, and the requests'
 share cannot be taken by the sweep. Because the two classes keep separate
-round-robin pointers, every entry of each class is picked within one turn of
-its class.
+round-robin pointers, a sweep pick never moves the pointer of the other
+entries.
 
 
 RAMs
