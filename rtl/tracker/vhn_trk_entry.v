@@ -370,9 +370,10 @@ module vhn_trk_entry #(
   function automatic [8:0] classes;
     input [3:0] code;
     input full_line;
+    input is_ev;
     begin
       classes = 9'd0;
-      if (!ev) begin
+      if (!is_ev) begin
         classes[0] = (code == REQ_RD_SHARED);
         classes[1] = (code == REQ_RD_EXCL);
         classes[2] = (code == REQ_UPGRADE);
@@ -386,7 +387,7 @@ module vhn_trk_entry #(
     end
   endfunction
 
-  wire [8:0] cls = classes(opc, full_q);
+  wire [8:0] cls = classes(opc, full_q, ev);
   wire [3:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
   wire alloc_no_line = (alloc_opc == REQ_FLUSH) || (alloc_opc == REQ_FENCE);
 
