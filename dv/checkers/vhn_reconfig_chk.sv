@@ -277,7 +277,8 @@ module vhn_reconfig_chk #(
     started && mode_d == MODE_DIRECTED && (way_en_d & ~rcfg_way_en) != '0 |-> rcfg_busy);
 
   // sweep: every set read once after the snapshot has drained, victims only in disabled ways,
-  // and the flow ends only when every sweep eviction has retired
+  // and the flow ends only when every sweep eviction has retired. The count restarts at each
+  // snapshot, because two lost sockets are removed back to back without BUSY falling between.
   logic [$clog2(PF_SETS):0] sweep_reads;
   logic sweep_on;
   wire sweep_read = rcfg_sw_valid && pf_sw_ready;
@@ -287,7 +288,7 @@ module vhn_reconfig_chk #(
       sweep_reads <= '0;
       sweep_on <= 1'b0;
     end else begin
-      if (!rcfg_busy) begin
+      if (!rcfg_busy || rcfg_snap) begin
         sweep_reads <= '0;
         sweep_on <= 1'b0;
       end else if (sweep_read) begin
@@ -310,6 +311,17 @@ module vhn_reconfig_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     busy_d && !rcfg_busy && sweep_on |-> !rcfg_sv_valid && !bie_sw_busy && !trk_sw_busy &&
       (sweep_reads == PF_SETS || rcfg_mode == MODE_BROADCAST));
+
+  // a removal sweep reads every set even when another removal follows with BUSY still high
+  logic sw_remove_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sw_remove_d <= 1'b0;
+    else sw_remove_d <= rcfg_sw_remove;
+  end
+
+  a_remove_sweep_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sw_remove_d && !rcfg_sw_remove |-> sweep_reads == PF_SETS || rcfg_mode == MODE_BROADCAST);
 
   // removal: a socket leaves only at the end of a flow, one at a time, and the ports held for it
   // are released; a second lost socket keeps the controller busy

@@ -130,10 +130,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - `model_link_down_warmup` fails: a transaction looked up in broadcast or
   warm-up mode does not poison its line for an answer still owed by a lost
   socket, so the read gets stale data with status OK (design review R30).
-- `link_down_pending_directed` fails: two sockets lost together run two
-  removal sweeps back to back with `BUSY` high throughout, and the
-  reconfiguration checker's sweep-order assertion fires on the second sweep.
-  Whether the flow or the checker is wrong is not yet resolved.
 - A socket removed with a flush in broadcast or warm-up mode can keep a line
   granted to it between the flush-cache probe and its answer (design review
   R43). No test covers it.
