@@ -11,8 +11,9 @@ filter and the early release of evictions, rows R22 to R25 while the
 posted-write order and the epoch fence were designed, R26 by the tests of
 the protocol model's cases, rows R27 to R31 by the protocol and pipeline
 models (see the protocol model check), rows R32 to R41 while the RAS unit
-was built, and rows R42 to R47 on the design of the way-disable sweep and
-of socket removal.
+was built, rows R42 to R47 on the design of the way-disable sweep and
+of socket removal, and row R48 on the refusal of a departing socket's cache
+requests.
 
 .. list-table::
    :header-rows: 1
@@ -442,11 +443,14 @@ of socket removal.
        it, so the removed socket can keep the line, dirty or not, and is never
        probed for it again.
      - high
-     - None yet. In directed mode the removal sweep evicts such lines. A
-       socket that issues no cache request between the probe and its answer
-       is removed cleanly in every mode.
-     - not covered: ``remove_broadcast`` stops the socket's requests before
-       the removal
+     - In broadcast mode the removal refuses the socket's ``RD_SHARED``,
+       ``RD_EXCL`` and ``UPGRADE`` with the error response from its start,
+       and sends the flush-cache probe only after every transaction
+       allocated before the refusal has completed and any flush answer still
+       owed from an earlier flow has arrived. In directed mode the removal
+       sweep evicts such lines.
+     - ``removal_grant_during_flush``, reconfiguration checker
+       ``a_refused_flush_drained``
    * - R44
      - A socket is lost in directed mode while it owns dirty lines. The
        removal sweep evicts their entries, the probe of the lost owner counts
@@ -485,6 +489,21 @@ of socket removal.
        they probe the socket after ``BUSY`` has cleared. A socket taken away
        at that point leaves them waiting.
      - high
-     - None yet. The probe targets must drop the socket at the hold, or the
-       flow must wait for the transactions allocated before its end.
-     - not covered: the removal tests fail earlier on posted-write order
+     - Broadcast targets drop the socket when its ports are held, and the
+       snapshot after the hold covers the transactions that chose their
+       targets before it. Waiting instead for every transaction allocated
+       before the end of the flow would not end under traffic from other
+       ports.
+     - ``removal_broadcast``, ``remove_broadcast``,
+       ``removal_dirty_atomics_broadcast``, ``add_socket``, reconfiguration
+       checker ``a_bcast_drop_held``
+   * - R48
+     - A socket is removed with a flush in directed mode, and a line is
+       granted to it after its flush-cache probe arrived. An uncorrectable
+       probe-filter error before the sweep has reached the line's set
+       switches to broadcast mode and ends the sweep, so the socket leaves
+       with the line.
+     - medium
+     - None yet. The refusal of cache requests that protects a removal in
+       broadcast mode starts only with a removal begun in broadcast mode.
+     - not covered

@@ -537,10 +537,11 @@ Probe targets and grants
 ------------------------
 
 The probe mode decides which sockets are probed. Only enabled sockets
-(``SOCKET_EN``) are probed, and a probe to a socket whose port has
-``link_up`` low, or whose socket is lost (see `Loss of a socket`_), counts as
-answered with ``RSP_PRB_ACK`` state I once the responses received from it
-before have been taken.
+(``SOCKET_EN``) are probed. A socket being removed is left out of broadcast
+probes from the cycle its ports are held (see `Socket removal`_). A probe to
+a socket whose port has ``link_up`` low, or whose socket is lost (see `Loss
+of a socket`_), counts as answered with ``RSP_PRB_ACK`` state I once the
+responses received from it before have been taken.
 Sockets map to ports through ``PORT_SOCKET``, and a request's source socket is
 the socket of the port it arrived on.
 
@@ -815,11 +816,21 @@ resource. "Free" means that either order may be seen and both are correct.
        transactions need not probe it.
    * - a request and a socket removal
      - Requests from the departing socket are served normally until
-       ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty. The socket
-       must send none after ``RSP_FLUSH_DONE``. One sent anyway is served
-       either normally or with an error response (free). A request that
-       waits in a held port's REQ buffer gets an error response once the
-       socket has left ``SOCKET_EN``.
+       ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty, except
+       that in broadcast mode its ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE``
+       requests get the error response from the cycle after the command is
+       accepted. Such a request that reached the home before the command was
+       accepted is served either normally or with the error response (free).
+       The socket must send no request after ``RSP_FLUSH_DONE``. One sent
+       anyway is served either normally or with an error response (free). A
+       request that waits in a held port's REQ buffer gets an error response
+       once the socket has left ``SOCKET_EN``.
+   * - a probe and a socket removal
+     - A transaction that chooses broadcast targets after the departing
+       socket's ports are held does not probe the socket. One that chose
+       them before the hold probes it, and the removal waits for it to
+       complete. Directed targets still come from the entry until the sweep
+       evicts it.
    * - a request and an eviction of its line
      - The eviction is a transaction on the victim line and is serialized
        with the other transactions on it in allocation order.
@@ -918,7 +929,8 @@ Error responses
 
 A request whose address decodes to MMIO, to no range or to another home, or
 that arrives from a port whose socket is not enabled, sends no probe, reads
-no memory and pulls no data. It is answered:
+no memory and pulls no data. So does a cache request that a removal refuses
+(see `Socket removal`_). It is answered:
 
 .. list-table::
    :header-rows: 1
@@ -937,7 +949,7 @@ no memory and pulls no data. It is answered:
      - ``RSP_DONE``, with ``STS_ERROR`` only for a disabled socket
 
 Decode errors are logged (``ERR_DECODE``). Requests from a disabled socket
-are not logged.
+and refused cache requests are not logged.
 
 
 Registers
@@ -1347,23 +1359,37 @@ the sweep and enables all ways again.
 Socket removal
 ~~~~~~~~~~~~~~
 
-1. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
+1. In broadcast mode, from the cycle after the command is accepted, the
+   socket's ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` requests get the error
+   response of a disabled socket (see `Error responses`_), and the socket
+   keeps the copy it had. Its other requests are served normally. The
+   controller then waits until every transaction allocated before the
+   command has completed, and until the socket has answered any flush-cache
+   probe of an earlier flow.
+2. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
    write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
    arrived and the REQ buffers of its ports are empty.
-2. The ports mapped to the socket are held: requests that arrive from then
-   on wait in the REQ buffer. The controller waits until every transaction
-   allocated before the hold has completed.
-3. In directed mode all sets are swept, and every entry that lists the socket
+3. The ports mapped to the socket are held: requests that arrive from then
+   on wait in the REQ buffer. Broadcast probes leave the socket out from
+   the same cycle. The controller waits until every transaction allocated
+   before the hold has completed.
+4. In directed mode all sets are swept, and every entry that lists the socket
    as owner or sharer is evicted as in `Way disable`_. The other holders of
    such a line are invalidated too. A line the socket still owns is written
    to memory poisoned (``m_axi_wuser`` high).
-4. The socket is cleared from ``SOCKET_EN``, the ports are released and
+5. The socket is cleared from ``SOCKET_EN``, the ports are released and
    ``BUSY`` clears. The requests that waited, and all later requests from
    the ports, get error responses.
 
-If the socket's link is down when the command is accepted, step 1 is
+Step 1 makes every line granted to the socket in broadcast mode reach its
+cache before the flush-cache probe, so the flush covers it. In directed mode
+step 1 is skipped, because a line granted after the probe has arrived has an
+entry and the sweep evicts it. An answer that the socket still owes to an
+earlier flush then serves as the removal's answer.
+
+If the socket's link is down when the command is accepted, steps 1 and 2 are
 skipped and the removal proceeds without flush. A link that goes down
-during step 1 ends the wait for ``RSP_FLUSH_DONE``.
+during steps 1 and 2 ends the wait for ``RSP_FLUSH_DONE``.
 
 A socket whose link goes down, or that the RAS unit reports lost after a
 timeout, is removed without flush as soon as no other flow runs. From the

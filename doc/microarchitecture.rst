@@ -602,6 +602,12 @@ Flush-cache probes come from the reconfiguration controller with their own
 target vector, carry htag zero, and expect ``RSP_FLUSH_DONE``, which goes to
 the controller.
 
+In broadcast mode, and for a transaction that falls back to broadcast after
+an uncorrectable error, the tracker builds the target vector from
+``rcfg_bcast_en`` rather than ``SOCKET_EN``. The two differ only while a
+socket is removed and its ports are held, and the departing socket is then
+left out (see `Reconfiguration controller`_).
+
 
 Back-invalidation engine
 ------------------------
@@ -821,15 +827,20 @@ in the interface specification, and runs one flow at a time.
        engine, the sweep queue of the back-invalidation engine and the
        borrowed entries are empty.
    * - socket removal
-     - Send a flush-cache probe to the socket alone, unless its link is down
+     - In broadcast mode, refuse the socket's cache requests
+       (``rcfg_grant_refuse``), wait two cycles, take a snapshot and wait
+       for it and for any flush answer the socket still owes. Send a
+       flush-cache probe to the socket alone, unless its link is down
        or it was lost. Keep its ports' requests enabled until
        ``RSP_FLUSH_DONE`` has arrived (or the link is down) and the ports' REQ
        buffers are empty (``ing_req_empty``). Hold the ports
-       (``rcfg_port_req_en``). Wait two cycles and for ``amap_busy`` to fall,
+       (``rcfg_port_req_en``) and drop the socket from the broadcast targets
+       (``rcfg_bcast_en``). Wait two cycles and for ``amap_busy`` to fall,
        so that every request picked before the hold is allocated, then take a
        snapshot and wait for it. In directed mode, sweep all sets and evict
-       each entry that lists the socket. Clear the socket's enable and release
-       the ports, whose waiting and later requests then get error responses.
+       each entry that lists the socket. Clear the socket's enable and the
+       refusal, and release the ports, whose waiting and later requests then
+       get error responses.
    * - epoch switch
      - Wait for ``trk_flip_ok``, so that no posted write of the previous
        epoch is left unperformed. Raise ``rcfg_arb_hold``. Wait for
@@ -846,6 +857,37 @@ about 46,000 cycles at the shipped size.
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
 a warm-up or a sweep. A sweep that ends this way reads no further set, and
 the victims already taken still run.
+
+Broadcast targets come from ``rcfg_bcast_en``, which equals
+``rcfg_socket_en`` except that it drops the departing socket when its ports
+are held. The alternative, a flow that waits for every transaction allocated
+before its end, cannot finish while other ports keep sending requests,
+because every new transaction would still take the socket as a target.
+Dropping the socket at the hold is safe because by then it holds no line of
+this home, or it is lost and a probe to it would only be counted as
+answered. Every transaction that chose its targets before the hold was
+allocated before it and is waited for by the snapshot, and no probe reaches
+the socket once ``BUSY`` clears.
+
+A line granted to a socket after its flush-cache probe arrived need not be
+flushed. In directed mode the filter records the grant and the removal sweep
+evicts it. In broadcast mode nothing records it. The controller therefore
+refuses the socket's ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` from the
+start of the removal, and sends the probe only when the snapshot taken after
+the refusal has drained. Every grant made before the refusal has then had
+its ``RSP_COMP_ACK``, and the line is in the socket's cache before the probe
+leaves. The tracker answers a refused request as one from a disabled socket,
+by masking ``rcfg_socket_en`` for the allocation stage when the request in
+cycle 3 is a cache request. Write-backs and clean evictions pass, because the
+flush needs them. A second flush after the first answer was not chosen,
+because a request that crosses the first answer on the link could again be
+granted after the second probe. A flush answer owed from an aborted warm-up
+covers only the lines held when that probe arrived. In broadcast mode the
+removal waits for it and then sends its own probe.
+
+An uncorrectable error during a removal in directed mode switches to
+broadcast mode and ends the sweep. A line granted to the socket after its
+flush-cache probe arrived can then stay in its cache when it leaves.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is

@@ -42,7 +42,9 @@ module vhn_reconfig_chk #(
     bie_sw_busy,
     trk_sw_busy,
     rcfg_sw_remove,
-    ing_req_empty
+    ing_req_empty,
+    rcfg_bcast_en,
+    rcfg_grant_refuse
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -93,6 +95,8 @@ module vhn_reconfig_chk #(
   input logic trk_sw_busy;
   input logic rcfg_sw_remove;
   input logic [NUM_PORTS-1:0] ing_req_empty;
+  input logic [NUM_SOCKETS-1:0] rcfg_bcast_en;
+  input logic [NUM_SOCKETS-1:0] rcfg_grant_refuse;
 
 
   wire command = reg_cmd_valid && reg_cmd_op != CMD_NOP;
@@ -334,6 +338,51 @@ module vhn_reconfig_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     started && (socket_en_d & ~rcfg_socket_en) != '0 |-> rcfg_port_req_en == '1);
 
+  // broadcast targets leave out at most the departing socket, and only while it is removed
+  a_bcast_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_bcast_en != rcfg_socket_en |-> rcfg_busy && (rcfg_bcast_en & ~rcfg_socket_en) == '0 &&
+      $onehot(rcfg_socket_en & ~rcfg_bcast_en));
+
+  logic bcast_drop_held;
+  always_comb begin
+    bcast_drop_held = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rcfg_bcast_en[reg_port_socket[p*SOCKET_W+:SOCKET_W]] &&
+          rcfg_socket_en[reg_port_socket[p*SOCKET_W+:SOCKET_W]] && rcfg_port_req_en[p])
+        bcast_drop_held = 1'b0;
+    end
+  end
+
+  a_bcast_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_drop_held);
+
+  // grants are refused to one enabled socket, in broadcast mode, and its removal flush goes
+  // out only after the transactions allocated before the refusal have completed
+  a_refuse_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_grant_refuse != '0 |-> rcfg_busy && rcfg_mode == MODE_BROADCAST &&
+      $onehot(rcfg_grant_refuse) && (rcfg_grant_refuse & ~rcfg_socket_en) == '0);
+
+  // the snapshot counts only if the allocation stage already saw the refusal when it was taken
+  logic [NUM_SOCKETS-1:0] refuse_d;
+  logic refused_snap;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_d <= '0;
+      refused_snap <= 1'b0;
+    end else begin
+      refuse_d <= rcfg_grant_refuse;
+      if (rcfg_grant_refuse == '0) refused_snap <= 1'b0;
+      else if (rcfg_snap && refuse_d == rcfg_grant_refuse) refused_snap <= 1'b1;
+    end
+  end
+
+  a_refused_flush_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && rcfg_flush_valid && !flush_valid_d && mode_d == MODE_BROADCAST |->
+      rcfg_grant_refuse == rcfg_flush_targets && refused_snap && snap_drained);
+
   a_ports_held_in_flow :
   assert property (@(posedge clk) disable iff (!rst_n) rcfg_port_req_en != '1 |-> rcfg_busy);
 
@@ -394,6 +443,10 @@ module vhn_reconfig_chk #(
     mode_d == MODE_WARMUP && rcfg_mode == MODE_BROADCAST);
   c_epoch_flip :
   cover property (@(posedge clk) disable iff (!rst_n) started && rcfg_epoch != epoch_d);
+  c_refuse_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) (rcfg_grant_refuse & owed) != '0);
+  c_bcast_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) rcfg_bcast_en != rcfg_socket_en);
   c_flush_wait :
   cover property (@(posedge clk) disable iff (!rst_n) rcfg_flush_valid && !prb_flush_ready);
 

@@ -344,7 +344,9 @@ module vhn_tracker_formal #(
       .bie_sw_noprobe      (1'b0),
       .trk_sw_ready        (),
       .trk_sw_busy         (),
-      .rcfg_sw_hold        (1'b0)
+      .rcfg_sw_hold        (1'b0),
+      .rcfg_bcast_en       (rcfg_socket_en),
+      .rcfg_grant_refuse   ('0)
   );
 
   // reset in the first cycle

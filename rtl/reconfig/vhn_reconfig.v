@@ -51,7 +51,9 @@ module vhn_reconfig #(
     ing_req_empty,
     ras_lost_valid,
     ras_lost_socket,
-    rcfg_sw_hold
+    rcfg_sw_hold,
+    rcfg_bcast_en,
+    rcfg_grant_refuse
 );
 
   // the shared include files define more names than one unit uses
@@ -131,6 +133,10 @@ module vhn_reconfig #(
   input wire [SOCKET_W-1:0] ras_lost_socket;
   output wire rcfg_sw_hold;
 
+  // broadcast probe targets, and sockets whose cache requests get the error response
+  output wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
+  output wire [NUM_SOCKETS-1:0] rcfg_grant_refuse;
+
   localparam [4:0] ST_INIT = 5'd0;
   localparam [4:0] ST_INIT_WAIT = 5'd1;
   localparam [4:0] ST_IDLE = 5'd2;
@@ -148,6 +154,8 @@ module vhn_reconfig #(
   localparam [4:0] ST_RM_SNAP = 5'd14;
   localparam [4:0] ST_RM_SWEEP = 5'd15;
   localparam [4:0] ST_EPOCH_WAIT = 5'd16;
+  localparam [4:0] ST_RM_GATE = 5'd17;
+  localparam [4:0] ST_RM_DRAIN = 5'd18;
 
   // responders see a pulse within two cycles; busy and empty are trusted after that
   localparam [1:0] SETTLE_CYCLES = 2'd2;
@@ -178,6 +186,8 @@ module vhn_reconfig #(
   reg [SOCKET_W-1:0] rm_socket_q;
   reg [NUM_PORTS-1:0] port_hold_q;
   reg [NUM_SOCKETS-1:0] lost_pending_q;
+  reg [NUM_SOCKETS-1:0] bcast_en_q;
+  reg [NUM_SOCKETS-1:0] grant_refuse_q;
 
   wire settled = settle_q == 2'd0;
   wire sweep_busy;
@@ -282,7 +292,10 @@ module vhn_reconfig #(
   assign rm_pick = lost_start ? lost_id : arg_socket;
   wire rm_flush = !lost_start && !socket_down[rm_pick];
   wire [NUM_SOCKETS-1:0] rm_pick_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_pick;
+  wire [NUM_SOCKETS-1:0] rm_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_socket_q;
   wire rm_flushed = !flush_waiting_q[rm_socket_q] || socket_down[rm_socket_q];
+  wire rm_owes = flush_outstanding_q[rm_socket_q] && !socket_down[rm_socket_q] &&
+      !lost_pending_q[rm_socket_q];
   wire rm_drained = &(ing_req_empty | ~rm_ports);
   wire flush_taken = flush_valid_q && prb_flush_ready;
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
@@ -309,6 +322,8 @@ module vhn_reconfig #(
       rm_socket_q <= {SOCKET_W{1'b0}};
       port_hold_q <= {NUM_PORTS{1'b0}};
       lost_pending_q <= {NUM_SOCKETS{1'b0}};
+      bcast_en_q <= {NUM_SOCKETS{1'b1}};
+      grant_refuse_q <= {NUM_SOCKETS{1'b0}};
     end else begin
       lost_pending_q <= (lost_pending_q | socket_lost) & socket_en_q &
           ~(lost_start ? rm_pick_oh : {NUM_SOCKETS{1'b0}});
@@ -353,7 +368,11 @@ module vhn_reconfig #(
         ST_IDLE: begin
           if (rm_start) begin
             rm_socket_q <= rm_pick;
-            if (rm_flush && !flush_outstanding_q[rm_pick]) begin
+            if (rm_flush && mode_q == MODE_BROADCAST) begin
+              grant_refuse_q <= rm_pick_oh;
+              settle_q <= SETTLE_CYCLES;
+              state_q <= ST_RM_GATE;
+            end else if (rm_flush && !flush_outstanding_q[rm_pick]) begin
               flush_valid_q <= 1'b1;
               flush_targets_q <= rm_pick_oh;
               state_q <= ST_RM_FLUSH;
@@ -362,12 +381,13 @@ module vhn_reconfig #(
               state_q <= ST_RM_DONE;
             end else begin
               port_hold_q <= arg_ports;
+              bcast_en_q <= socket_en_q & ~rm_pick_oh;
               settle_q <= SETTLE_CYCLES;
               state_q <= ST_RM_HOLD;
             end
           end else if (cmd_accept) begin
             case (reg_cmd_op)
-              CMD_BROADCAST:  mode_q <= MODE_BROADCAST;
+              CMD_BROADCAST: mode_q <= MODE_BROADCAST;
               CMD_DIRECTED: begin
                 pf_clear_q <= 1'b1;
                 settle_q <= SETTLE_CYCLES;
@@ -381,7 +401,10 @@ module vhn_reconfig #(
                   state_q  <= ST_WAYS_SNAP;
                 end
               end
-              CMD_ADD_SOCKET: socket_en_q[arg_socket] <= 1'b1;
+              CMD_ADD_SOCKET: begin
+                socket_en_q[arg_socket] <= 1'b1;
+                bcast_en_q[arg_socket]  <= 1'b1;
+              end
               default: state_q <= ST_EPOCH_WAIT;
             endcase
           end
@@ -482,6 +505,26 @@ module vhn_reconfig #(
           end
         end
 
+        // A line granted to the socket after its flush-cache probe arrived would not be flushed,
+        // and in broadcast mode no entry records it. Its cache requests are refused from here on,
+        // and the probe waits until every grant made before the refusal has been acknowledged.
+        ST_RM_GATE: begin
+          if (settled) begin
+            snap_q   <= 1'b1;
+            settle_q <= SETTLE_CYCLES;
+            state_q  <= ST_RM_DRAIN;
+          end
+        end
+
+        // an earlier flush's owed answer covers only the lines held when its probe arrived
+        ST_RM_DRAIN: begin
+          if (settled && trk_snap_empty && !rm_owes) begin
+            flush_valid_q <= 1'b1;
+            flush_targets_q <= rm_oh;
+            state_q <= ST_RM_FLUSH;
+          end
+        end
+
         ST_RM_FLUSH: begin
           if (flush_taken) begin
             flush_valid_q <= 1'b0;
@@ -494,6 +537,7 @@ module vhn_reconfig #(
         ST_RM_DONE: begin
           if (rm_flushed && rm_drained) begin
             port_hold_q <= rm_ports;
+            bcast_en_q <= socket_en_q & ~rm_oh;
             settle_q <= SETTLE_CYCLES;
             state_q <= ST_RM_HOLD;
           end
@@ -516,6 +560,7 @@ module vhn_reconfig #(
             end else begin
               socket_en_q[rm_socket_q] <= 1'b0;
               port_hold_q <= {NUM_PORTS{1'b0}};
+              grant_refuse_q <= {NUM_SOCKETS{1'b0}};
               state_q <= ST_IDLE;
             end
           end
@@ -525,6 +570,7 @@ module vhn_reconfig #(
           if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
             socket_en_q[rm_socket_q] <= 1'b0;
             port_hold_q <= {NUM_PORTS{1'b0}};
+            grant_refuse_q <= {NUM_SOCKETS{1'b0}};
             state_q <= ST_IDLE;
           end
         end
@@ -677,6 +723,8 @@ module vhn_reconfig #(
   assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
   assign rcfg_sw_hold = state_q == ST_WAYS_SWEEP || state_q == ST_RM_SWEEP;
   assign rcfg_sw_socket = rm_socket_q;
+  assign rcfg_bcast_en = bcast_en_q;
+  assign rcfg_grant_refuse = grant_refuse_q;
   assign rcfg_pf_clear = pf_clear_q;
   assign rcfg_snap = snap_q;
   assign rcfg_flush_valid = flush_valid_q;

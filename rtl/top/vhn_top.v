@@ -499,6 +499,8 @@ module vhn_top #(
   // socket removal
   wire rcfg_sw_remove;
   wire rcfg_sw_hold;
+  wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
+  wire [NUM_SOCKETS-1:0] rcfg_grant_refuse;
   wire [SOCKET_W-1:0] rcfg_sw_socket;
 
   vhn_tracker #(
@@ -638,7 +640,9 @@ module vhn_top #(
       .bie_sw_noprobe(bie_sw_noprobe),
       .trk_sw_ready(trk_sw_ready),
       .trk_sw_busy(trk_sw_busy),
-      .rcfg_sw_hold(rcfg_sw_hold)
+      .rcfg_sw_hold(rcfg_sw_hold),
+      .rcfg_bcast_en(rcfg_bcast_en),
+      .rcfg_grant_refuse(rcfg_grant_refuse)
   );
 
   vhn_pf #(
@@ -1013,7 +1017,9 @@ module vhn_top #(
       .ing_req_empty(ing_req_empty),
       .ras_lost_valid(ras_lost_valid),
       .ras_lost_socket(ras_lost_socket),
-      .rcfg_sw_hold(rcfg_sw_hold)
+      .rcfg_sw_hold(rcfg_sw_hold),
+      .rcfg_bcast_en(rcfg_bcast_en),
+      .rcfg_grant_refuse(rcfg_grant_refuse)
   );
 
   vhn_ras #(

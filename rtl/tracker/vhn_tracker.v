@@ -135,7 +135,9 @@ module vhn_tracker #(
     bie_sw_noprobe,
     trk_sw_ready,
     trk_sw_busy,
-    rcfg_sw_hold
+    rcfg_sw_hold,
+    rcfg_bcast_en,
+    rcfg_grant_refuse
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -314,6 +316,10 @@ module vhn_tracker #(
   output wire trk_sw_busy;
   input wire rcfg_sw_hold;
 
+  // socket removal: broadcast targets, and a departing socket's cache requests refused
+  input wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
+  input wire [NUM_SOCKETS-1:0] rcfg_grant_refuse;
+
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
   localparam integer EV_LO = GEN_N + TRK_WB_N;
@@ -430,6 +436,13 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ev_match;
   wire [TRK_N-1:0] sw_vec;
 
+  // a refused cache request is answered as if its socket were disabled
+  wire [REQ_OPC_W-1:0] s3_opcode = amap_req_flit_s3[REQ_OPC_LSB+:REQ_OPC_W];
+  wire s3_grant = (s3_opcode == REQ_RD_SHARED) || (s3_opcode == REQ_RD_EXCL) ||
+      (s3_opcode == REQ_UPGRADE);
+  wire [NUM_SOCKETS-1:0] alloc_socket_en = rcfg_socket_en &
+      ~(s3_grant ? rcfg_grant_refuse : {NUM_SOCKETS{1'b0}});
+
   vhn_trk_alloc #(
       .TRK_N(TRK_N),
       .TRK_WB_N(TRK_WB_N),
@@ -438,7 +451,7 @@ module vhn_tracker #(
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
-      .rcfg_socket_en(rcfg_socket_en),
+      .rcfg_socket_en(alloc_socket_en),
       .reg_port_socket(reg_port_socket),
       .ing_req_valid_s1(ing_req_valid_s1),
       .ing_req_flit_s1(ing_req_flit_s1),
@@ -694,7 +707,7 @@ module vhn_tracker #(
   ) u_result (
       .clk(clk),
       .rst_n(rst_n),
-      .rcfg_socket_en(rcfg_socket_en),
+      .rcfg_bcast_en(rcfg_bcast_en),
       .pf_rsp_valid_p3(pf_rsp_valid_p3),
       .pf_rsp_tid_p3(pf_rsp_tid_p3),
       .pf_rsp_result_p3(pf_rsp_result_p3),
@@ -1016,7 +1029,7 @@ module vhn_tracker #(
           .clk(clk),
           .rst_n(rst_n),
           .rcfg_mode(rcfg_mode),
-          .rcfg_socket_en(rcfg_socket_en),
+          .rcfg_bcast_en(rcfg_bcast_en),
           .alloc(req_vec[g] || ev_vec[g]),
           .alloc_head(ev_vec[g] ? ev_head : req_head),
           .alloc_prev(ev_vec[g] ? ev_prev : req_prev),

@@ -4,7 +4,7 @@ module vhn_trk_entry #(
     clk,
     rst_n,
     rcfg_mode,
-    rcfg_socket_en,
+    rcfg_bcast_en,
     alloc,
     alloc_head,
     alloc_prev,
@@ -137,7 +137,7 @@ module vhn_trk_entry #(
   input wire clk;
   input wire rst_n;
   input wire [1:0] rcfg_mode;
-  input wire [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
 
   // allocation
   input wire alloc;
@@ -463,7 +463,7 @@ module vhn_trk_entry #(
 
   wire [NUM_SOCKETS-1:0] req_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << socket;
   wire [NUM_SOCKETS-1:0] bcast_targets = (op_writeback || op_evict_clean) ? {NUM_SOCKETS{1'b0}} :
-      (rcfg_socket_en & ~(op_coherent ? req_oh : {NUM_SOCKETS{1'b0}}));
+      (rcfg_bcast_en & ~(op_coherent ? req_oh : {NUM_SOCKETS{1'b0}}));
   wire lookup_ok = ev || (rcfg_mode != MODE_BROADCAST) || pf_held;
 
   // an eviction whose system address is unknown writes its way invalid without probes

@@ -3,7 +3,7 @@ module vhn_trk_result #(
 ) (
     clk,
     rst_n,
-    rcfg_socket_en,
+    rcfg_bcast_en,
     pf_rsp_valid_p3,
     pf_rsp_tid_p3,
     pf_rsp_result_p3,
@@ -64,7 +64,7 @@ module vhn_trk_result #(
 
   input wire clk;
   input wire rst_n;
-  input wire [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
 
   input wire pf_rsp_valid_p3;
   input wire [HTAG_W-1:0] pf_rsp_tid_p3;
@@ -248,20 +248,20 @@ module vhn_trk_result #(
   always @(*) begin
     r_targets = {NUM_SOCKETS{1'b0}};
     if (r_is_ev) begin
-      r_targets = r_use_bcast ? rcfg_socket_en : r_listed;
+      r_targets = r_use_bcast ? rcfg_bcast_en : r_listed;
     end else begin
       case (r_opc)
         REQ_RD_SHARED: begin
-          r_targets = r_use_bcast ? (rcfg_socket_en & ~r_req_oh) : (r_owner_known & ~r_req_oh);
+          r_targets = r_use_bcast ? (rcfg_bcast_en & ~r_req_oh) : (r_owner_known & ~r_req_oh);
         end
         REQ_RD_EXCL, REQ_UPGRADE: begin
-          r_targets = (r_use_bcast ? rcfg_socket_en : r_listed) & ~r_req_oh;
+          r_targets = (r_use_bcast ? rcfg_bcast_en : r_listed) & ~r_req_oh;
         end
         REQ_NC_READ: begin
-          r_targets = r_use_bcast ? rcfg_socket_en : r_owner_known;
+          r_targets = r_use_bcast ? rcfg_bcast_en : r_owner_known;
         end
         REQ_NC_WRITE, REQ_ATOMIC: begin
-          r_targets = r_use_bcast ? rcfg_socket_en : r_listed;
+          r_targets = r_use_bcast ? rcfg_bcast_en : r_listed;
         end
         default: begin
           r_targets = {NUM_SOCKETS{1'b0}};

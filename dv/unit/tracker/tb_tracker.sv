@@ -82,6 +82,8 @@ module tb_tracker #(
   // unit ports
   logic [1:0] rcfg_mode = MODE_DIRECTED;
   logic [NUM_SOCKETS-1:0] rcfg_socket_en = '1;
+  logic [NUM_SOCKETS-1:0] rcfg_bcast_en = '1;
+  logic [NUM_SOCKETS-1:0] rcfg_grant_refuse = '0;
   logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
   logic ing_req_valid_s1 = 1'b0;
   logic [REQ_W-1:0] ing_req_flit_s1 = '0;
@@ -328,7 +330,9 @@ module tb_tracker #(
       .bie_sw_noprobe(1'b0),
       .trk_sw_ready(),
       .trk_sw_busy(),
-      .rcfg_sw_hold(1'b0)
+      .rcfg_sw_hold(1'b0),
+      .rcfg_bcast_en(rcfg_bcast_en),
+      .rcfg_grant_refuse(rcfg_grant_refuse)
   );
 
   // test control

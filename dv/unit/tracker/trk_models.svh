@@ -209,7 +209,7 @@ function automatic logic [NUM_SOCKETS-1:0] expected_targets(int t);
   v = '0;
   if (!chained_kind(t) || ent[t].noprobe) return '0;
   if (ent[t].mode != MODE_DIRECTED) begin
-    v = rcfg_socket_en;
+    v = rcfg_bcast_en;
     if (!ent[t].is_ev && is_cache_read(ent[t].opc)) v[r] = 1'b0;
     if (!ent[t].is_ev && (ent[t].opc inside {REQ_WRITEBACK, REQ_EVICT_CLEAN})) v = '0;
     return v;
@@ -331,7 +331,8 @@ task automatic on_alloc(int t, req_t r, int port);
   ent[t].mode = rcfg_mode;
   ent[t].pf_way = -1;
   ent[t].waiter = -1;
-  ent[t].error_case = (r.dec != DEC_OK) || !rcfg_socket_en[ent[t].socket];
+  ent[t].error_case = (r.dec != DEC_OK) || !rcfg_socket_en[ent[t].socket] ||
+      (rcfg_grant_refuse[ent[t].socket] && (ent[t].opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE}));
   if (ent[t].error_case && (ent[t].opc inside {REQ_FLUSH, REQ_FENCE}) && rcfg_socket_en[ent[t].socket])
     ent[t].error_case = 1'b0;
   ent[t].ack_due = 1'b0;

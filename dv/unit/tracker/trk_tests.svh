@@ -215,6 +215,22 @@ task automatic test_errors();
   rcfg_socket_en <= 8'hff;
   @(posedge clk);
   issue(2, REQ_RD_SHARED, line_of(750));
+  drain();
+
+  // a socket under removal in broadcast mode: its cache requests are refused, the rest are served,
+  // and broadcasts leave it out
+  rcfg_mode <= MODE_BROADCAST;
+  rcfg_grant_refuse <= 8'h08;
+  rcfg_bcast_en <= 8'hf7;
+  @(posedge clk);
+  foreach (opcs[i]) issue(3, opcs[i], line_of(760 + i));
+  foreach (opcs[i]) issue(5, opcs[i], line_of(780 + i));
+  drain();
+  if (n_err != errs) tb_error("refused requests logged");
+  rcfg_grant_refuse <= '0;
+  rcfg_bcast_en <= '1;
+  rcfg_mode <= MODE_DIRECTED;
+  @(posedge clk);
 endtask
 
 // pool limits with every response held back

@@ -120,19 +120,18 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   write-back needs a pull and a done, so a stream of write-backs moves 0.50
   lines per cycle against the one line per cycle of the write-bandwidth
   budget. A second response lane into the egress is needed.
-- `removal_broadcast`, `removal_dirty_atomics_broadcast`, `add_socket` and
-  `remove_broadcast` fail: in broadcast mode, transactions allocated after a
-  departing socket's ports are held still take their targets from
-  `SOCKET_EN` and probe it after the removal ends (design review R47).
+- `removal_broadcast` fails: a removal in broadcast mode refuses the
+  departing socket's cache requests with the error response (design review
+  R43), and the reference model does not yet accept that answer.
+- A socket removed with a flush in directed mode can keep a line granted to
+  it after its flush-cache probe arrived when an uncorrectable probe-filter
+  error ends the removal sweep (design review R48). No test covers it.
 - `removal_lost_directed` fails: a line owned by a socket lost in directed
   mode, with no transaction in flight, is not written poisoned by the removal
   sweep (design review R44).
 - `model_link_down_warmup` fails: a transaction looked up in broadcast or
   warm-up mode does not poison its line for an answer still owed by a lost
   socket, so the read gets stale data with status OK (design review R30).
-- A socket removed with a flush in broadcast or warm-up mode can keep a line
-  granted to it between the flush-cache probe and its answer (design review
-  R43). No test covers it.
 - The ingress data-slot guard decodes the tracker's and probe engine's
   expectation from the header in the cycle of the write, a path through a
   128-entry compare into the data-buffer arbiter. The full-size synthesis
