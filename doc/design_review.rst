@@ -449,7 +449,8 @@ requests.
        allocated before the refusal has completed and any flush answer still
        owed from an earlier flow has arrived. In directed mode the removal
        sweep evicts such lines.
-     - ``removal_grant_during_flush``, reconfiguration checker
+     - ``removal_grant_during_flush_broadcast``,
+       ``removal_grant_during_flush_warmup``, reconfiguration checker
        ``a_refused_flush_drained``
    * - R44
      - A socket is lost in directed mode while it owns dirty lines. The
