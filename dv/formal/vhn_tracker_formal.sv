@@ -347,7 +347,9 @@ module vhn_tracker_formal #(
       .trk_sw_busy         (),
       .rcfg_sw_hold        (1'b0),
       .pf_room_wait        ('0),
-      .pf_bank_room        ('1)
+      .pf_bank_room        ('1),
+      .rcfg_bcast_en       (rcfg_socket_en),
+      .rcfg_grant_refuse   ('0)
   );
 
   // reset in the first cycle

@@ -53,7 +53,9 @@ module vhn_reconfig #(
     ras_lost_socket,
     rcfg_sw_hold,
     ras_port_lost,
-    rcfg_flush_wait
+    rcfg_flush_wait,
+    rcfg_bcast_en,
+    rcfg_grant_refuse
 );
 
   // the shared include files define more names than one unit uses
@@ -137,6 +139,10 @@ module vhn_reconfig #(
   input wire [NUM_PORTS-1:0] ras_port_lost;
   output wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
 
+  // broadcast probe targets, and sockets whose cache requests get the error response
+  output wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
+  output wire [NUM_SOCKETS-1:0] rcfg_grant_refuse;
+
   localparam [4:0] ST_INIT = 5'd0;
   localparam [4:0] ST_INIT_WAIT = 5'd1;
   localparam [4:0] ST_IDLE = 5'd2;
@@ -154,6 +160,8 @@ module vhn_reconfig #(
   localparam [4:0] ST_RM_SNAP = 5'd14;
   localparam [4:0] ST_RM_SWEEP = 5'd15;
   localparam [4:0] ST_EPOCH_WAIT = 5'd16;
+  localparam [4:0] ST_RM_GATE = 5'd17;
+  localparam [4:0] ST_RM_DRAIN = 5'd18;
 
   // responders see a pulse within two cycles; busy and empty are trusted after that
   localparam [1:0] SETTLE_CYCLES = 2'd2;
@@ -184,6 +192,8 @@ module vhn_reconfig #(
   reg [SOCKET_W-1:0] rm_socket_q;
   reg [NUM_PORTS-1:0] port_hold_q;
   reg [NUM_SOCKETS-1:0] lost_pending_q;
+  reg [NUM_SOCKETS-1:0] bcast_en_q;
+  reg [NUM_SOCKETS-1:0] grant_refuse_q;
 
   wire settled = settle_q == 2'd0;
   wire sweep_busy;
@@ -292,8 +302,11 @@ module vhn_reconfig #(
   assign rm_pick = lost_start ? lost_id : arg_socket;
   wire rm_flush = !lost_start && !socket_down[rm_pick];
   wire [NUM_SOCKETS-1:0] rm_pick_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_pick;
+  wire [NUM_SOCKETS-1:0] rm_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_socket_q;
   wire rm_flushed = !flush_waiting_q[rm_socket_q] || socket_down[rm_socket_q] ||
       socket_gone[rm_socket_q];
+  wire rm_owes = flush_outstanding_q[rm_socket_q] && !socket_down[rm_socket_q] &&
+      !lost_pending_q[rm_socket_q];
   wire rm_drained = &(ing_req_empty | ~rm_ports);
   wire flush_taken = flush_valid_q && prb_flush_ready;
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
@@ -320,6 +333,8 @@ module vhn_reconfig #(
       rm_socket_q <= {SOCKET_W{1'b0}};
       port_hold_q <= {NUM_PORTS{1'b0}};
       lost_pending_q <= {NUM_SOCKETS{1'b0}};
+      bcast_en_q <= {NUM_SOCKETS{1'b1}};
+      grant_refuse_q <= {NUM_SOCKETS{1'b0}};
     end else begin
       lost_pending_q <= (lost_pending_q | socket_lost) & socket_en_q &
           ~(lost_start ? rm_pick_oh : {NUM_SOCKETS{1'b0}});
@@ -364,7 +379,11 @@ module vhn_reconfig #(
         ST_IDLE: begin
           if (rm_start) begin
             rm_socket_q <= rm_pick;
-            if (rm_flush && !flush_outstanding_q[rm_pick]) begin
+            if (rm_flush && mode_q == MODE_BROADCAST) begin
+              grant_refuse_q <= rm_pick_oh;
+              settle_q <= SETTLE_CYCLES;
+              state_q <= ST_RM_GATE;
+            end else if (rm_flush && !flush_outstanding_q[rm_pick]) begin
               flush_valid_q <= 1'b1;
               flush_targets_q <= rm_pick_oh;
               state_q <= ST_RM_FLUSH;
@@ -373,12 +392,13 @@ module vhn_reconfig #(
               state_q <= ST_RM_DONE;
             end else begin
               port_hold_q <= arg_ports;
+              bcast_en_q <= socket_en_q & ~rm_pick_oh;
               settle_q <= SETTLE_CYCLES;
               state_q <= ST_RM_HOLD;
             end
           end else if (cmd_accept) begin
             case (reg_cmd_op)
-              CMD_BROADCAST:  mode_q <= MODE_BROADCAST;
+              CMD_BROADCAST: mode_q <= MODE_BROADCAST;
               CMD_DIRECTED: begin
                 pf_clear_q <= 1'b1;
                 settle_q <= SETTLE_CYCLES;
@@ -392,7 +412,10 @@ module vhn_reconfig #(
                   state_q  <= ST_WAYS_SNAP;
                 end
               end
-              CMD_ADD_SOCKET: socket_en_q[arg_socket] <= 1'b1;
+              CMD_ADD_SOCKET: begin
+                socket_en_q[arg_socket] <= 1'b1;
+                bcast_en_q[arg_socket]  <= 1'b1;
+              end
               default: state_q <= ST_EPOCH_WAIT;
             endcase
           end
@@ -493,6 +516,26 @@ module vhn_reconfig #(
           end
         end
 
+        // A line granted to the socket after its flush-cache probe arrived would not be flushed,
+        // and in broadcast mode no entry records it. Its cache requests are refused from here on,
+        // and the probe waits until every grant made before the refusal has been acknowledged.
+        ST_RM_GATE: begin
+          if (settled) begin
+            snap_q   <= 1'b1;
+            settle_q <= SETTLE_CYCLES;
+            state_q  <= ST_RM_DRAIN;
+          end
+        end
+
+        // an earlier flush's owed answer covers only the lines held when its probe arrived
+        ST_RM_DRAIN: begin
+          if (settled && trk_snap_empty && !rm_owes) begin
+            flush_valid_q <= 1'b1;
+            flush_targets_q <= rm_oh;
+            state_q <= ST_RM_FLUSH;
+          end
+        end
+
         ST_RM_FLUSH: begin
           if (flush_taken) begin
             flush_valid_q <= 1'b0;
@@ -505,6 +548,7 @@ module vhn_reconfig #(
         ST_RM_DONE: begin
           if (rm_flushed && rm_drained) begin
             port_hold_q <= rm_ports;
+            bcast_en_q <= socket_en_q & ~rm_oh;
             settle_q <= SETTLE_CYCLES;
             state_q <= ST_RM_HOLD;
           end
@@ -527,6 +571,7 @@ module vhn_reconfig #(
             end else begin
               socket_en_q[rm_socket_q] <= 1'b0;
               port_hold_q <= {NUM_PORTS{1'b0}};
+              grant_refuse_q <= {NUM_SOCKETS{1'b0}};
               state_q <= ST_IDLE;
             end
           end
@@ -536,6 +581,7 @@ module vhn_reconfig #(
           if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
             socket_en_q[rm_socket_q] <= 1'b0;
             port_hold_q <= {NUM_PORTS{1'b0}};
+            grant_refuse_q <= {NUM_SOCKETS{1'b0}};
             state_q <= ST_IDLE;
           end
         end
@@ -690,6 +736,8 @@ module vhn_reconfig #(
   assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
   assign rcfg_sw_hold = state_q == ST_WAYS_SWEEP || state_q == ST_RM_SWEEP;
   assign rcfg_sw_socket = rm_socket_q;
+  assign rcfg_bcast_en = bcast_en_q;
+  assign rcfg_grant_refuse = grant_refuse_q;
   assign rcfg_pf_clear = pf_clear_q;
   assign rcfg_snap = snap_q;
   assign rcfg_flush_valid = flush_valid_q;

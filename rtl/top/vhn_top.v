@@ -501,6 +501,8 @@ module vhn_top #(
   // socket removal
   wire rcfg_sw_remove;
   wire rcfg_sw_hold;
+  wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
+  wire [NUM_SOCKETS-1:0] rcfg_grant_refuse;
   wire [SOCKET_W-1:0] rcfg_sw_socket;
 
   // eviction room order
@@ -648,7 +650,9 @@ module vhn_top #(
       .rcfg_sw_hold(rcfg_sw_hold),
       .prb_done_dropped(prb_done_dropped),
       .pf_room_wait(pf_room_wait),
-      .pf_bank_room(pf_bank_room)
+      .pf_bank_room(pf_bank_room),
+      .rcfg_bcast_en(rcfg_bcast_en),
+      .rcfg_grant_refuse(rcfg_grant_refuse)
   );
 
   vhn_pf #(
@@ -1030,7 +1034,9 @@ module vhn_top #(
       .ras_lost_socket(ras_lost_socket),
       .rcfg_sw_hold(rcfg_sw_hold),
       .ras_port_lost(ras_port_lost),
-      .rcfg_flush_wait(rcfg_flush_wait)
+      .rcfg_flush_wait(rcfg_flush_wait),
+      .rcfg_bcast_en(rcfg_bcast_en),
+      .rcfg_grant_refuse(rcfg_grant_refuse)
   );
 
   vhn_ras #(

@@ -121,26 +121,9 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   write-back needs a pull and a done, so a stream of write-backs moves 0.50
   lines per cycle against the one line per cycle of the write-bandwidth
   budget. A second response lane into the egress is needed.
-- `removal_broadcast`, `removal_dirty_atomics_broadcast`, `add_socket` and
-  `remove_broadcast` fail: in broadcast mode, transactions allocated after a
-  departing socket's ports are held still take their targets from
-  `SOCKET_EN` and probe it after the removal ends (design review R47).
-- The random reconfiguration tests `stress_1` to `stress_4` fail on the same
-  probes and on lines granted to a departing socket after its flush-cache
-  probe in broadcast mode (design review R43).
-- `link_down_pending_directed` fails: two sockets lost together run two
-  removal sweeps back to back with `BUSY` high throughout, and the
-  reconfiguration checker's sweep-order assertion fires on the second sweep.
-  Whether the flow or the checker is wrong is not yet resolved.
-- `removal_grant_during_flush_broadcast` and
-  `removal_grant_during_flush_warmup` fail: a socket removed with a flush in
-  broadcast mode, or while it still owes an aborted warm-up's flush done, is
-  granted the lines it asks for during its flush and keeps them after the
-  removal (design review R43).
-- `flush_done_timeout_warmup`, `flush_done_timeout_removal_broadcast` and
-  `flush_done_timeout_removal_directed` fail: the wait for a flush done has no
-  timeout, so a socket that never answers its flush-cache probe holds the
-  warm-up or the removal for ever.
+- A socket removed with a flush in directed mode can keep a line granted to
+  it after its flush-cache probe arrived when an uncorrectable probe-filter
+  error ends the removal sweep (design review R49). No test covers it.
 - The ingress data-slot guard decodes the tracker's and probe engine's
   expectation from the header in the cycle of the write, a path through a
   128-entry compare into the data-buffer arbiter. The full-size synthesis
