@@ -687,10 +687,20 @@ Write buffer
 The write buffer holds 64 lines in 4 single-port banks of 16, with a line
 address, state and poison bit per line in flops. A line is written once
 (whole-slot write from the tracker through ``mem_dr_*``, or merged line from
-the atomics and I/O unit into a line reserved by ``trk_rsv_*``) and read once
-for the W beat, so each line costs one write and one read. New lines are
-steered to a bank that the W read and the forwarding reads leave free in that
-cycle, which keeps one line per cycle in each direction.
+the atomics and I/O unit into a line reserved by ``trk_rsv_*``) and read at
+most once for the W beat, so each line costs one write and at most one read. New
+lines are steered to a bank that the W read and the forwarding reads leave
+free in that cycle, which keeps one line per cycle in each direction.
+
+A whole-slot write is also pushed straight into the AW and W queues, with the
+fill data, when no filled line is sent in that cycle or the cycle before, the
+queues have room, no sync flood is active and no older write of its address
+is on AXI. The line then goes from free to sent without a bank read. This
+takes two cycles off the time from fill to free, which must stay below 64
+cycles for one line per cycle against 60-cycle write responses. In a
+write-back stream the line is busy for 62 cycles. Lines that were held back
+are sent from the bank as before, and direct sends resume once they have
+drained.
 
 =============  ==============================================================
 state          meaning

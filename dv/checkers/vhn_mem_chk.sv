@@ -67,6 +67,7 @@ module vhn_mem_chk #(
     mem_aio_ready,
     mem_wr_done_valid,
     mem_wr_done_tid,
+    mem_wr_done_line,
     mem_err_valid,
     mem_err_code,
     mem_err_addr,
@@ -151,6 +152,7 @@ module vhn_mem_chk #(
   input logic mem_aio_ready;
   input logic mem_wr_done_valid;
   input logic [HTAG_W-1:0] mem_wr_done_tid;
+  input logic [$clog2(WB_LINES)-1:0] mem_wr_done_line;
   input logic mem_err_valid;
   input logic [3:0] mem_err_code;
   input logic [LINE_ADDR_W-1:0] mem_err_addr;
@@ -312,25 +314,31 @@ module vhn_mem_chk #(
   a_one_write_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !aw_line_busy);
 
-  // a line is buffered from its performed write until the B of an AW sent after that write
+  // a line is buffered from its performed write until the B of an AW sent after that write; a
+  // write sent straight from the fill has its AW in the cycle its performed write is reported
   logic [LOCAL_LINE_W-1:0] wr_line_q[2**HTAG_W];
   longint performed_q[logic [LOCAL_LINE_W-1:0]];
+  int performed_in_q[logic [LOCAL_LINE_W-1:0]];
   bit buffered_q[logic [LOCAL_LINE_W-1:0]];
 
   // a reset of the home empties the write buffer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       performed_q.delete();
+      performed_in_q.delete();
       buffered_q.delete();
     end else begin
       if (mwr_fire) wr_line_q[trk_mwr_tid] <= trk_mwr_lline;
       if (aio_fire) wr_line_q[aio_mwr_tid] <= aio_mwr_lline;
       if (mem_wr_done_valid) begin
         performed_q[wr_line_q[mem_wr_done_tid]] = now_q;
+        performed_in_q[wr_line_q[mem_wr_done_tid]] = int'(mem_wr_done_line);
         buffered_q[wr_line_q[mem_wr_done_tid]]  = 1'b1;
       end
       if (b_fire && aw_open_q[m_axi_bid] && performed_q.exists(aw_line_q[m_axi_bid])) begin
-        if (aw_time_q[m_axi_bid] > performed_q[aw_line_q[m_axi_bid]]) begin
+        if ((aw_time_q[m_axi_bid] > performed_q[aw_line_q[m_axi_bid]]) ||
+            ((aw_time_q[m_axi_bid] == performed_q[aw_line_q[m_axi_bid]]) &&
+             (int'(m_axi_bid) == performed_in_q[aw_line_q[m_axi_bid]]))) begin
           buffered_q[aw_line_q[m_axi_bid]] = 1'b0;
         end
       end

@@ -27,7 +27,10 @@ module vhn_mem_wbuf_chk #(
     b_oh,
     superseded,
     wait_on,
-    w_room
+    w_room,
+    fill_direct,
+    direct_oh,
+    w_read_q
 );
 
   localparam int BANKS = 4;
@@ -59,6 +62,9 @@ module vhn_mem_wbuf_chk #(
   input logic [WB_LINES-1:0] wait_on;
   input logic w_room;
   input logic sync_flood;
+  input logic fill_direct;
+  input logic [WB_LINES-1:0] direct_oh;
+  input logic w_read_q;
 
   wire [WB_LINES-1:0] free = ~(rsv_q | filled_q | sent_q);
   wire [BANKS-1:0] send_bank_oh = send_go ? send_bank_grant : '0;
@@ -110,6 +116,13 @@ module vhn_mem_wbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       wait_on
   ) && (wait_on & ~(sent_q | send_oh)) == '0);
+
+  // a fill sent straight to AXI takes a free line, shares the queues with no other send, and
+  // has no older copy of its line on AXI
+  a_direct_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_direct |-> fill_take && !send_go && !w_read_q && !sync_flood && wait_on == '0 &&
+      (direct_oh & free) != '0 && $onehot(direct_oh));
 
   // lookups find at most one line
   a_read_single :

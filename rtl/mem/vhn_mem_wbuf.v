@@ -438,6 +438,11 @@ module vhn_mem_wbuf #(
     end
   end
 
+  // a fill goes straight to AW and W when no other line leaves and no older copy is on AXI;
+  // skipping the bank read keeps a line within 64 cycles from fill to free at 60-cycle write
+  // responses
+  wire fill_direct = fill_go && !send_go && !w_read_q && w_room && !sync_flood && !(|wait_on);
+
   // banks: one access each per cycle
   wire [LINE_BITS-1:0] bank_rdata[0:BANKS-1];
   generate
@@ -474,6 +479,7 @@ module vhn_mem_wbuf #(
   // line state
   wire [WB_LINES-1:0] rsv_oh = rsv_go ? ({{(WB_LINES - 1) {1'b0}}, 1'b1} << rsv_line) : {WB_LINES{1'b0}};
   wire [WB_LINES-1:0] wr_oh = wr_go ? ({{(WB_LINES - 1) {1'b0}}, 1'b1} << wr_line) : {WB_LINES{1'b0}};
+  wire [WB_LINES-1:0] direct_oh = fill_direct ? wr_oh : {WB_LINES{1'b0}};
   reg [WB_LINES-1:0] unblock;
   always @(*) begin
     for (i = 0; i < WB_LINES; i = i + 1) begin
@@ -491,8 +497,8 @@ module vhn_mem_wbuf #(
       merge_wait_q <= {BANKS{1'b0}};
     end else begin
       rsv_q <= (rsv_q & ~wr_oh) | rsv_oh;
-      filled_q <= (filled_q & ~send_oh & ~superseded) | wr_oh;
-      sent_q <= (sent_q & ~b_oh) | send_oh;
+      filled_q <= (filled_q & ~send_oh & ~superseded) | (wr_oh & ~direct_oh);
+      sent_q <= (sent_q & ~b_oh) | send_oh | direct_oh;
       blocked_q <= (blocked_q & ~unblock & ~superseded & ~wr_oh) | (wr_oh & {WB_LINES{|wait_on}});
       if (aio_valid && fill_valid) begin
         aio_turn_q <= !aio_go;
@@ -580,8 +586,8 @@ module vhn_mem_wbuf #(
   ) u_aw_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(send_go),
-      .push_data({send_line, tag_q[send_line]}),
+      .push(send_go || fill_direct),
+      .push_data(fill_direct ? {fill_line, fill_lline} : {send_line, tag_q[send_line]}),
       .pop(aw_pop),
       .pop_data(aw_head),
       .empty(aw_empty),
@@ -637,8 +643,8 @@ module vhn_mem_wbuf #(
   ) u_w_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(w_read_q),
-      .push_data({w_poison_q, bank_rdata[w_bank_q]}),
+      .push(w_read_q || fill_direct),
+      .push_data(fill_direct ? {fill_poison, fill_data} : {w_poison_q, bank_rdata[w_bank_q]}),
       .pop(w_pop),
       .pop_data(w_head),
       .empty(w_empty),
