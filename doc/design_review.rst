@@ -115,10 +115,11 @@ of socket removal.
        so it moves at most half a line per cycle.
      - medium
      - 64 lines in 4 single-port banks, with new lines steered away from busy
-       banks.
-     - ``writeback_stream``, which fails: the tracker sends one response
-       per cycle and each write-back needs a pull and a done, so the stream
-       moves 0.50 lines per cycle in ``make perf``
+       banks. A write-back also needs a pull and a done, so the tracker sends
+       pulls on a lane of their own beside the other responses, and a line
+       filled while nothing else is sent goes straight to AW and W, which
+       keeps it within 64 cycles from fill to free.
+     - ``writeback_stream`` in ``make perf`` (1.000 lines per cycle)
    * - R12
      - An epoch switch that drains the tracker stops acceptance for over 100
        cycles, and a request decoded under the old epoch can still be

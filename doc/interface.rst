@@ -749,6 +749,11 @@ resource. "Free" means that either order may be seen and both are correct.
      - Allowed with different ARIDs, because a speculative read can still be
        in flight when the next transaction on the line starts. Its data is
        discarded.
+   * - two responses to one port
+     - A transaction's ``RSP_PULL`` is sent before its final response, and
+       the responses of transactions on one line are sent in the line's
+       serialization order. Between transactions on different lines the
+       order is free.
    * - responses from several sockets in one cycle
      - All are accepted. Acknowledgments from different sockets to one
        transaction in one cycle are all counted. Data answers go to the slot

@@ -299,14 +299,44 @@ Schedulers
 
 Separate round-robin schedulers pick, each cycle, one entry for a
 probe-filter lookup, one for a probe-filter update, one for a memory read, one
-for a memory write or reservation, one for probe issue and one for a response.
-Each picks among entries whose phase asks for that work, so no unit waits on
-another unit's queue. A directed-mode read needs a lookup and an update, and
-the two probe-filter schedulers let one of each leave per cycle.
+for a memory write or reservation, one for probe issue, and two for
+responses. Each picks among entries whose phase asks for that work, so no
+unit waits on another unit's queue. A directed-mode read needs a lookup and an
+update, and the two probe-filter schedulers let one of each leave per cycle.
 
 In every other cycle the lookup and update schedulers pick only among
 borrowed sweep entries, if one of them is waiting, so sweep evictions are
 guaranteed half of both filter ports and requests the other half.
+
+Response issue
+~~~~~~~~~~~~~~
+
+The response issue (``vhn_trk_rsp``) sends up to two responses per cycle to
+the egress on two lanes, each with its own round-robin scheduler:
+
+=================  ==========================================  =============================
+lane               carries                                     ports
+=================  ==========================================  =============================
+completion         ``RSP_DATA``, ``RSP_UPG_GRANT``,            ``trk_rsp_valid``,
+                   ``RSP_DONE``                                ``trk_rsp_port``, ``trk_rsp_hdr``
+pull               ``RSP_PULL``                                ``trk_pull_valid``,
+                                                               ``trk_pull_port``, ``trk_pull_hdr``
+=================  ==========================================  =============================
+
+A transaction sends at most one pull and one final response, and the ingress
+allocates at most one request per cycle, so neither lane is asked for more
+than one response per cycle on average. A write-back stream at one line per
+cycle fills both lanes. Splitting the lanes by tid instead would leave a lane
+idle whenever all waiting responses fall on the other one, and every lost
+cycle is lost for good at full load.
+
+A response is offered only to a port that has room for it, so the egress
+takes every offer. The lane that goes first alternates every cycle. It needs
+``egr_rsp_ready`` of its port. The other lane needs ``egr_rsp_ready_both``,
+or ``egr_rsp_ready`` when the first lane has no response waiting for that
+port. The egress therefore never gets two responses for a port with one free
+entry, and because the first lane alternates, a port that is short of room
+is shared fairly between the lanes.
 
 Ordering
 ~~~~~~~~
@@ -797,6 +827,13 @@ against a credit. A port out of credits holds only its own queues.
 which ports can take another flit. Nothing is sent before
 ``rcfg_home_ready``.
 
+The RSP queue of a port has two entries and takes a response from each
+tracker lane in the same cycle when both are free (``egr_rsp_ready_both``).
+The completion lane's response is then placed first. Responses leave a port
+in the order they were placed, so the order in which the tracker issued them
+is kept per port. Only the completion lane reads data slots, one per cycle,
+in the order the responses were accepted.
+
 The queues of a lost port drain without credits, and their flits are
 dropped. A data response still reads its slot first, so the slot reads keep
 their order. ``egr_credit_wait`` flags a port whose ready probe or response
@@ -1069,8 +1106,10 @@ Budgets
        the completion acknowledgment and its probe-filter write, up to 115
        cycles, which 104 general entries cover at 0.9 per cycle.
    * - write bandwidth of one line per cycle
-     - 64 write-buffer lines in 4 banks against about 60 cycles of write
-       response
+     - A write-back needs a pull and a done, which the tracker sends on its
+       two response lanes in the same cycle. 64 write-buffer lines in 4
+       banks, each busy for 62 cycles from fill to free against 60 cycles of
+       write response when it is sent straight from the fill.
    * - directed probes at most 10% of broadcast on an 80% private mix
      - no probe for a line that only the requester holds or that nobody holds
    * - 8 ways disabled within 300,000 cycles under load

@@ -17,6 +17,7 @@ rtl/tracker/vhn_trk_order.v
 rtl/tracker/vhn_trk_outcome.v
 rtl/tracker/vhn_trk_pick.v
 rtl/tracker/vhn_trk_result.v
+rtl/tracker/vhn_trk_rsp.v
 rtl/pf/vhn_pf.v
 rtl/pf/vhn_pf_pend.v
 rtl/bie/vhn_bie.v

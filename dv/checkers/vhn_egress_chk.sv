@@ -24,7 +24,11 @@ module vhn_egress_chk (
     ras_port_lost,
     sync_flood_req,
     prb_leave,
-    rsp_leave
+    rsp_leave,
+    trk_pull_valid,
+    trk_pull_port,
+    trk_pull_hdr,
+    egr_rsp_ready_both
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -57,6 +61,10 @@ module vhn_egress_chk (
   input logic dbuf_egr_rready;
   input logic dbuf_egr_rvalid;
   input logic [LINE_BITS-1:0] dbuf_egr_rdata;
+  input logic trk_pull_valid;
+  input logic [PORT_W-1:0] trk_pull_port;
+  input logic [RSP_HDR_W-1:0] trk_pull_hdr;
+  input logic [NUM_PORTS-1:0] egr_rsp_ready_both;
 
   // the egress counts up to this many credits per port and channel
   localparam integer CREDIT_MAX = 63;
@@ -67,6 +75,21 @@ module vhn_egress_chk (
   endfunction
 
   wire rsp_acc_data = rsp_acc && reads_slot(trk_rsp_hdr);
+
+  // a pull to the port of an accepted completion needs both entries of that port
+  wire pull_acc = trk_pull_valid && ((rsp_acc && (trk_pull_port == trk_rsp_port)) ?
+      egr_rsp_ready_both[trk_pull_port] : egr_rsp_ready[trk_pull_port]);
+
+  // the tracker offers only what the egress takes, and the pull lane carries pulls alone
+  a_rsp_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_rsp_valid |-> rsp_acc);
+  a_pull_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_pull_valid |-> pull_acc);
+  a_pull_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_pull_valid |-> trk_pull_hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_PULL && !trk_pull_hdr[RSP_DATA_BIT]);
+  a_both_within_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (egr_rsp_ready_both & ~egr_rsp_ready) == '0);
   wire read_acc = egr_dr_valid && dbuf_egr_rready;
 
   // nothing leaves, and nothing is taken, while the home is not ready
@@ -241,6 +264,9 @@ module vhn_egress_chk (
       end
       if (rsp_acc) begin
         rsp_q[trk_rsp_port].push_back(trk_rsp_hdr);
+      end
+      if (pull_acc) begin
+        rsp_q[trk_pull_port].push_back(trk_pull_hdr);
       end
       if (rsp_acc_data) begin
         slot_q.push_back(trk_rsp_hdr[RSP_HTAG_LSB+:HTAG_W]);

@@ -104,6 +104,10 @@ module vhn_tracker_chk #(
     trk_rsp_port,
     trk_rsp_hdr,
     egr_rsp_ready,
+    egr_rsp_ready_both,
+    trk_pull_valid,
+    trk_pull_port,
+    trk_pull_hdr,
     rcfg_snap,
     trk_snap_empty,
     trk_err_valid,
@@ -253,6 +257,10 @@ module vhn_tracker_chk #(
   input logic [PORT_W-1:0] trk_rsp_port;
   input logic [RSP_HDR_W-1:0] trk_rsp_hdr;
   input logic [NUM_PORTS-1:0] egr_rsp_ready;
+  input logic [NUM_PORTS-1:0] egr_rsp_ready_both;
+  input logic trk_pull_valid;
+  input logic [PORT_W-1:0] trk_pull_port;
+  input logic [RSP_HDR_W-1:0] trk_pull_hdr;
   input logic rcfg_snap;
   input logic trk_snap_empty;
   input logic trk_err_valid;
@@ -507,6 +515,23 @@ module vhn_tracker_chk #(
     trk_rsp_valid |-> egr_rsp_ready[trk_rsp_port] &&
         ent_valid[trk_rsp_hdr[RSP_HTAG_LSB+:TID_W]])
   else $error("response to a full port or from an idle entry");
+
+  // the pull lane carries pulls alone, and two responses go to one port only when it has room
+  a_pull_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_pull_valid |-> egr_rsp_ready[trk_pull_port] && ent_valid[trk_pull_hdr[RSP_HTAG_LSB+:TID_W]] &&
+        (trk_pull_hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_PULL))
+  else $error("pull to a full port, from an idle entry or with another opcode");
+
+  a_rsp_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_rsp_valid && trk_pull_valid && (trk_rsp_port == trk_pull_port) |-> egr_rsp_ready_both[trk_pull_port])
+  else $error("two responses to a port with room for one");
+
+  a_rsp_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_rsp_valid |-> trk_rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] != RSP_PULL)
+  else $error("pull on the completion lane");
 
   a_rsp_data :
   assert property (@(posedge clk) disable iff (!rst_n)

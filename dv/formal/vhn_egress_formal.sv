@@ -13,6 +13,9 @@ module vhn_egress_formal (
     trk_rsp_valid,
     trk_rsp_port,
     trk_rsp_hdr,
+    trk_pull_valid,
+    trk_pull_port,
+    trk_pull_hdr,
     dbuf_egr_rready,
     dbuf_egr_rvalid
 );
@@ -39,6 +42,9 @@ module vhn_egress_formal (
   input logic trk_rsp_valid;
   input logic [PORT_W-1:0] trk_rsp_port;
   input logic [RSP_HDR_W-1:0] trk_rsp_hdr;
+  input logic trk_pull_valid;
+  input logic [PORT_W-1:0] trk_pull_port;
+  input logic [RSP_HDR_W-1:0] trk_pull_hdr;
   input logic dbuf_egr_rready;
   input logic dbuf_egr_rvalid;
 
@@ -52,6 +58,7 @@ module vhn_egress_formal (
   logic [NUM_PORTS*LINE_BITS-1:0] rsp_out_data;
   logic [NUM_PORTS-1:0] egr_prb_ready;
   logic [NUM_PORTS-1:0] egr_rsp_ready;
+  logic [NUM_PORTS-1:0] egr_rsp_ready_both;
   logic egr_dr_valid;
   logic [HTAG_W-1:0] egr_dr_slot;
 
@@ -80,7 +87,11 @@ module vhn_egress_formal (
       .dbuf_egr_rdata (dbuf_egr_rdata),
       .ras_port_lost  ('0),
       .sync_flood_req (1'b0),
-      .egr_credit_wait()
+      .egr_credit_wait(),
+      .trk_pull_valid (trk_pull_valid),
+      .trk_pull_port  (trk_pull_port),
+      .trk_pull_hdr   (trk_pull_hdr),
+      .egr_rsp_ready_both(egr_rsp_ready_both)
   );
 
   // reset in the first cycle

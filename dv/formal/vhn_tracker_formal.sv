@@ -344,7 +344,11 @@ module vhn_tracker_formal #(
       .bie_sw_noprobe      (1'b0),
       .trk_sw_ready        (),
       .trk_sw_busy         (),
-      .rcfg_sw_hold        (1'b0)
+      .rcfg_sw_hold        (1'b0),
+      .egr_rsp_ready_both  (egr_rsp_ready),
+      .trk_pull_valid      (),
+      .trk_pull_port       (),
+      .trk_pull_hdr        ()
   );
 
   // reset in the first cycle

@@ -23,7 +23,11 @@ module vhn_egress (
     dbuf_egr_rdata,
     ras_port_lost,
     sync_flood_req,
-    egr_credit_wait
+    egr_credit_wait,
+    trk_pull_valid,
+    trk_pull_port,
+    trk_pull_hdr,
+    egr_rsp_ready_both
 );
 
   // the shared definitions hold more names than this unit needs
@@ -67,6 +71,12 @@ module vhn_egress (
   input wire sync_flood_req;
   output wire [NUM_PORTS-1:0] egr_credit_wait;
 
+  // pulls on a second lane; a port takes one on each lane when both entries are free
+  input wire trk_pull_valid;
+  input wire [PORT_W-1:0] trk_pull_port;
+  input wire [RSP_HDR_W-1:0] trk_pull_hdr;
+  output wire [NUM_PORTS-1:0] egr_rsp_ready_both;
+
   localparam integer PRB_DEPTH = 4;
   localparam integer PRB_LEVEL_W = 3;
   localparam integer RSP_DEPTH = 2;
@@ -76,6 +86,8 @@ module vhn_egress (
   localparam integer RDQ_W = TAG_W + HTAG_W;
   localparam integer RDQ_LEVEL_W = $clog2(NUM_ENT + 1);
   localparam integer CREDIT_W = 6;
+  localparam [ENT_W-1:0] ENT_NONE = 0;
+  localparam [ENT_W-1:0] ENT_ONE = 1;
 
   // home readiness
   reg  live_q;
@@ -175,10 +187,17 @@ module vhn_egress (
   reg [ENT_W-1:0] head_ptr_q[0:NUM_PORTS-1];
 
   wire rsp_accept = trk_rsp_valid && egr_rsp_ready[trk_rsp_port];
+  wire same_port = rsp_accept && (trk_pull_port == trk_rsp_port);
+  wire pull_accept = trk_pull_valid &&
+      (same_port ? egr_rsp_ready_both[trk_pull_port] : egr_rsp_ready[trk_pull_port]);
   // an error response carries a zero line and reads no slot
   wire rsp_with_data = trk_rsp_hdr[RSP_DATA_BIT]
       && (trk_rsp_hdr[RSP_STATUS_LSB+:RSP_STATUS_W] != STS_ERROR);
   wire [TAG_W-1:0] accept_tag = {trk_rsp_port, alloc_ptr_q[trk_rsp_port]};
+
+  // a pull to the port of the completion lane goes in behind it
+  wire [ENT_W-1:0] pull_ptr = alloc_ptr_q[trk_pull_port] + (same_port ? ENT_ONE : ENT_NONE);
+  wire [TAG_W-1:0] pull_tag = {trk_pull_port, pull_ptr};
 
   // slot reads, in acceptance order
   wire rdq_push = rsp_accept && rsp_with_data;
@@ -245,10 +264,14 @@ module vhn_egress (
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_rsp
       wire [TAG_W-1:0] head_tag = {p[PORT_W-1:0], head_ptr_q[p]};
       wire [TAG_W-1:0] tail_tag = {p[PORT_W-1:0], alloc_ptr_q[p]};
+      wire [ENT_W-1:0] next_ptr = alloc_ptr_q[p] + ENT_ONE;
+      wire [TAG_W-1:0] next_tag = {p[PORT_W-1:0], next_ptr};
       wire accept_here = rsp_accept && (trk_rsp_port == p);
+      wire pull_here = pull_accept && (trk_pull_port == p);
       reg [CREDIT_W-1:0] credit_q;
 
       assign egr_rsp_ready[p] = live && !ent_busy_q[tail_tag];
+      assign egr_rsp_ready_both[p] = live && !ent_busy_q[tail_tag] && !ent_busy_q[next_tag];
       assign rsp_leave[p] = live && ent_busy_q[head_tag] && ent_full_q[head_tag]
           && (ras_port_lost[p] || (credit_q != {CREDIT_W{1'b0}}));
       assign rsp_send[p] = rsp_leave[p] && !ras_port_lost[p];
@@ -263,9 +286,8 @@ module vhn_egress (
           alloc_ptr_q[p] <= {ENT_W{1'b0}};
           head_ptr_q[p]  <= {ENT_W{1'b0}};
         end else begin
-          if (accept_here) begin
-            alloc_ptr_q[p] <= alloc_ptr_q[p] + 1'b1;
-          end
+          alloc_ptr_q[p] <= alloc_ptr_q[p] + (accept_here ? ENT_ONE : ENT_NONE) +
+              (pull_here ? ENT_ONE : ENT_NONE);
           if (rsp_leave[p]) begin
             head_ptr_q[p] <= head_ptr_q[p] + 1'b1;
           end
@@ -311,6 +333,7 @@ module vhn_egress (
   generate
     for (k = 0; k < NUM_ENT; k = k + 1) begin : g_ent
       wire alloc = rsp_accept && (accept_tag == k);
+      wire alloc_pull = pull_accept && (pull_tag == k);
       wire fill = ret_valid && (ret_tag == k);
       localparam integer PORT = k / RSP_DEPTH;
       localparam integer ENTRY = k % RSP_DEPTH;
@@ -326,6 +349,9 @@ module vhn_egress (
         end else if (alloc) begin
           ent_busy_q[k] <= 1'b1;
           ent_full_q[k] <= !rsp_with_data;
+        end else if (alloc_pull) begin
+          ent_busy_q[k] <= 1'b1;
+          ent_full_q[k] <= 1'b1;
         end else begin
           if (leave) begin
             ent_busy_q[k] <= 1'b0;
@@ -340,6 +366,9 @@ module vhn_egress (
         if (alloc) begin
           ent_hdr_q[k]  <= trk_rsp_hdr;
           ent_line_q[k] <= rsp_with_data;
+        end else if (alloc_pull) begin
+          ent_hdr_q[k]  <= trk_pull_hdr;
+          ent_line_q[k] <= 1'b0;
         end
         if (fill) begin
           ent_data_q[k] <= dbuf_egr_rdata;

@@ -214,6 +214,9 @@ module vhn_top #(
   wire trk_rsp_valid;
   wire [PORT_W-1:0] trk_rsp_port;
   wire [RSP_HDR_W-1:0] trk_rsp_hdr;
+  wire trk_pull_valid;
+  wire [PORT_W-1:0] trk_pull_port;
+  wire [RSP_HDR_W-1:0] trk_pull_hdr;
   wire trk_snap_empty;
   wire trk_err_valid;
   wire [3:0] trk_err_code;
@@ -327,6 +330,7 @@ module vhn_top #(
   // egress
   wire [NUM_PORTS-1:0] egr_prb_ready;
   wire [NUM_PORTS-1:0] egr_rsp_ready;
+  wire [NUM_PORTS-1:0] egr_rsp_ready_both;
   wire egr_dr_valid;
   wire [HTAG_W-1:0] egr_dr_slot;
 
@@ -638,7 +642,11 @@ module vhn_top #(
       .bie_sw_noprobe(bie_sw_noprobe),
       .trk_sw_ready(trk_sw_ready),
       .trk_sw_busy(trk_sw_busy),
-      .rcfg_sw_hold(rcfg_sw_hold)
+      .rcfg_sw_hold(rcfg_sw_hold),
+      .egr_rsp_ready_both(egr_rsp_ready_both),
+      .trk_pull_valid(trk_pull_valid),
+      .trk_pull_port(trk_pull_port),
+      .trk_pull_hdr(trk_pull_hdr)
   );
 
   vhn_pf #(
@@ -957,7 +965,11 @@ module vhn_top #(
       .dbuf_egr_rdata(dbuf_egr_rdata),
       .ras_port_lost(ras_port_lost),
       .sync_flood_req(sync_flood_req),
-      .egr_credit_wait(egr_credit_wait)
+      .egr_credit_wait(egr_credit_wait),
+      .trk_pull_valid(trk_pull_valid),
+      .trk_pull_port(trk_pull_port),
+      .trk_pull_hdr(trk_pull_hdr),
+      .egr_rsp_ready_both(egr_rsp_ready_both)
   );
 
   vhn_reconfig #(

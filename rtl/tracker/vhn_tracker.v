@@ -135,7 +135,11 @@ module vhn_tracker #(
     bie_sw_noprobe,
     trk_sw_ready,
     trk_sw_busy,
-    rcfg_sw_hold
+    rcfg_sw_hold,
+    egr_rsp_ready_both,
+    trk_pull_valid,
+    trk_pull_port,
+    trk_pull_hdr
 );
   // each module uses only part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -313,6 +317,12 @@ module vhn_tracker #(
   output wire trk_sw_ready;
   output wire trk_sw_busy;
   input wire rcfg_sw_hold;
+
+  // pull lane of the response issue, beside the completion lane above
+  input wire [NUM_PORTS-1:0] egr_rsp_ready_both;
+  output wire trk_pull_valid;
+  output wire [PORT_W-1:0] trk_pull_port;
+  output wire [RSP_HDR_W-1:0] trk_pull_hdr;
 
 
   localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
@@ -535,9 +545,7 @@ module vhn_tracker #(
   wire prb_valid;
   wire [TRK_N-1:0] prb_grant;
   wire [HTAG_W-1:0] prb_id;
-  wire rsp_valid;
   wire [TRK_N-1:0] rsp_grant;
-  wire [HTAG_W-1:0] rsp_id;
   wire mwr_valid;
   wire [TRK_N-1:0] mwr_grant;
   wire [HTAG_W-1:0] mwr_id;
@@ -545,14 +553,7 @@ module vhn_tracker #(
   wire [TRK_N-1:0] rsv_grant;
   wire [HTAG_W-1:0] rsv_id;
 
-  // a response goes only to a port whose queue has room, so it is never held
-  reg [TRK_N-1:0] rsp_cand;
   integer i;
-  always @(*) begin
-    for (i = 0; i < TRK_N; i = i + 1) begin
-      rsp_cand[i] = ent_rsp_ready[i] && egr_rsp_ready[ent_port[i*PORT_W+:PORT_W]];
-    end
-  end
 
   vhn_trk_pick #(
       .N(TRK_N),
@@ -606,17 +607,27 @@ module vhn_tracker #(
       .id(prb_id)
   );
 
-  vhn_trk_pick #(
-      .N(TRK_N),
-      .ID_W(HTAG_W)
-  ) u_rsp_pick (
+  vhn_trk_rsp #(
+      .TRK_N(TRK_N)
+  ) u_rsp (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rsp_cand),
-      .take(1'b1),
-      .valid(rsp_valid),
-      .grant(rsp_grant),
-      .id(rsp_id)
+      .ent_rsp_ready(ent_rsp_ready),
+      .ent_port(ent_port),
+      .ent_rtag(ent_rtag),
+      .ent_rsp_opc(ent_rsp_opc),
+      .ent_rsp_state(ent_rsp_state),
+      .ent_rsp_status(ent_rsp_status),
+      .ent_rsp_data(ent_rsp_data),
+      .egr_rsp_ready(egr_rsp_ready),
+      .egr_rsp_ready_both(egr_rsp_ready_both),
+      .rsp_take(rsp_grant),
+      .trk_rsp_valid(trk_rsp_valid),
+      .trk_rsp_port(trk_rsp_port),
+      .trk_rsp_hdr(trk_rsp_hdr),
+      .trk_pull_valid(trk_pull_valid),
+      .trk_pull_port(trk_pull_port),
+      .trk_pull_hdr(trk_pull_hdr)
   );
 
   vhn_trk_pick #(
@@ -1153,12 +1164,6 @@ module vhn_tracker #(
   reg [3:0] prb_opc;
   reg [SYS_ADDR_W-1:0] prb_addr;
   reg [NUM_SOCKETS-1:0] prb_targets;
-  reg [PORT_W-1:0] rsp_port;
-  reg [RTAG_W-1:0] rsp_rtag;
-  reg [3:0] rsp_opc;
-  reg [2:0] rsp_state;
-  reg [1:0] rsp_status;
-  reg rsp_data;
   reg [LOCAL_LINE_W-1:0] mwr_lline;
   reg mwr_poison;
   always @(*) begin
@@ -1173,12 +1178,6 @@ module vhn_tracker #(
     prb_opc = 4'd0;
     prb_addr = {SYS_ADDR_W{1'b0}};
     prb_targets = {NUM_SOCKETS{1'b0}};
-    rsp_port = {PORT_W{1'b0}};
-    rsp_rtag = {RTAG_W{1'b0}};
-    rsp_opc = 4'd0;
-    rsp_state = 3'd0;
-    rsp_status = 2'd0;
-    rsp_data = 1'b0;
     mwr_lline = {LOCAL_LINE_W{1'b0}};
     mwr_poison = 1'b0;
     for (i = 0; i < TRK_N; i = i + 1) begin
@@ -1200,14 +1199,6 @@ module vhn_tracker #(
         prb_opc = prb_opc | ent_opc[i*4+:4];
         prb_addr = prb_addr | ent_addr[i*SYS_ADDR_W+:SYS_ADDR_W];
         prb_targets = prb_targets | ent_targets[i*NUM_SOCKETS+:NUM_SOCKETS];
-      end
-      if (rsp_grant[i]) begin
-        rsp_port = rsp_port | ent_port[i*PORT_W+:PORT_W];
-        rsp_rtag = rsp_rtag | ent_rtag[i*RTAG_W+:RTAG_W];
-        rsp_opc = rsp_opc | ent_rsp_opc[i*4+:4];
-        rsp_state = rsp_state | ent_rsp_state[i*3+:3];
-        rsp_status = rsp_status | ent_rsp_status[i*2+:2];
-        rsp_data = rsp_data | ent_rsp_data[i];
       end
       if (mwr_grant[i]) begin
         mwr_lline  = mwr_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
@@ -1250,22 +1241,6 @@ module vhn_tracker #(
       ((prb_opc == REQ_NC_READ) ? PRB_READ : PRB_INV));
   assign trk_prb_sline = prb_addr[SYS_ADDR_W-1:LINE_OFF_W];
   assign trk_prb_targets = prb_targets;
-
-  // responses
-  reg [RSP_HDR_W-1:0] rsp_hdr;
-  always @(*) begin
-    rsp_hdr = {RSP_HDR_W{1'b0}};
-    rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] = rsp_opc;
-    rsp_hdr[RSP_RTAG_LSB+:RTAG_W] = rsp_rtag;
-    rsp_hdr[RSP_HTAG_LSB+:HTAG_W] = rsp_id;
-    rsp_hdr[RSP_STATE_LSB+:RSP_STATE_W] = rsp_state;
-    rsp_hdr[RSP_STATUS_LSB+:RSP_STATUS_W] = rsp_status;
-    rsp_hdr[RSP_DATA_BIT] = rsp_data;
-  end
-
-  assign trk_rsp_valid = rsp_valid;
-  assign trk_rsp_port = rsp_port;
-  assign trk_rsp_hdr = rsp_hdr;
 
   // memory writes and write-buffer reservations
   assign trk_mwr_valid = mwr_valid;

@@ -183,6 +183,10 @@ module tb_tracker #(
   wire [PORT_W-1:0] trk_rsp_port;
   wire [RSP_HDR_W-1:0] trk_rsp_hdr;
   logic [NUM_PORTS-1:0] egr_rsp_ready = '0;
+  logic [NUM_PORTS-1:0] egr_rsp_ready_both = '0;
+  wire trk_pull_valid;
+  wire [PORT_W-1:0] trk_pull_port;
+  wire [RSP_HDR_W-1:0] trk_pull_hdr;
   logic rcfg_snap = 1'b0;
   wire trk_snap_empty;
   wire trk_err_valid;
@@ -328,7 +332,11 @@ module tb_tracker #(
       .bie_sw_noprobe(1'b0),
       .trk_sw_ready(),
       .trk_sw_busy(),
-      .rcfg_sw_hold(1'b0)
+      .rcfg_sw_hold(1'b0),
+      .egr_rsp_ready_both(egr_rsp_ready_both),
+      .trk_pull_valid(trk_pull_valid),
+      .trk_pull_port(trk_pull_port),
+      .trk_pull_hdr(trk_pull_hdr)
   );
 
   // test control

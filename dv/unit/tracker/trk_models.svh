@@ -618,7 +618,7 @@ task automatic on_mwr();
   n_mwr++;
 endtask
 
-task automatic on_rsp();
+task automatic on_rsp(input logic [PORT_W-1:0] rsp_port, input logic [RSP_HDR_W-1:0] hdr, input bit pull_lane);
   int t;
   int p;
   logic [3:0] opc;
@@ -628,21 +628,24 @@ task automatic on_rsp();
   cst_t want_state;
   logic [1:0] want_status;
   bit want_data;
-  p = int'(trk_rsp_port);
-  t = int'(trk_rsp_hdr[RSP_HTAG_LSB+:HTAG_W]);
-  opc = trk_rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W];
-  state = trk_rsp_hdr[RSP_STATE_LSB+:RSP_STATE_W];
-  status = trk_rsp_hdr[RSP_STATUS_LSB+:RSP_STATUS_W];
+  p = int'(rsp_port);
+  t = int'(hdr[RSP_HTAG_LSB+:HTAG_W]);
+  opc = hdr[RSP_OPC_LSB+:RSP_OPC_W];
+  state = hdr[RSP_STATE_LSB+:RSP_STATE_W];
+  status = hdr[RSP_STATUS_LSB+:RSP_STATUS_W];
   if (trace) $display("%0d response %0d to port %0d for %0d state %0d status %0d", cycle, opc, p, t, state, status);
   n_rsp++;
   if (!egr_rsp_ready[p]) tb_error($sformatf("response to port %0d while its queue is full", p));
+  if (pull_lane != (opc == RSP_PULL)) tb_error($sformatf("response %0d for %0d on the %s lane", opc, t, pull_lane ? "pull" : "completion"));
+  if (pull_lane && trk_rsp_valid && (trk_rsp_port == rsp_port) && !egr_rsp_ready_both[p])
+    tb_error($sformatf("two responses to port %0d, which had room for one", p));
   if (!ent[t].live || ent[t].is_ev) begin
     tb_error($sformatf("response with htag %0d, which no request holds", t));
     return;
   end
-  if ((p != ent[t].port) || (trk_rsp_hdr[RSP_RTAG_LSB+:RTAG_W] != ent[t].rtag)) begin
+  if ((p != ent[t].port) || (hdr[RSP_RTAG_LSB+:RTAG_W] != ent[t].rtag)) begin
     tb_error($sformatf("entry %0d answered on port %0d rtag %0d, expected port %0d rtag %0d", t, p,
-                       trk_rsp_hdr[RSP_RTAG_LSB+:RTAG_W], ent[t].port, ent[t].rtag));
+                       hdr[RSP_RTAG_LSB+:RTAG_W], ent[t].port, ent[t].rtag));
   end
 
   // data pull
@@ -712,9 +715,9 @@ task automatic on_rsp();
   end
   want_data = (want_opc == RSP_DATA);
   if ((opc != want_opc) || (status != want_status) || ((want_opc == RSP_DATA) && (state != want_state)) ||
-      ((want_opc == RSP_UPG_GRANT) && (state != CST_M)) || (trk_rsp_hdr[RSP_DATA_BIT] != want_data)) begin
+      ((want_opc == RSP_UPG_GRANT) && (state != CST_M)) || (hdr[RSP_DATA_BIT] != want_data)) begin
     tb_error($sformatf("entry %0d (opc %0d, socket %0d, mode %0d) answered opc %0d state %0d status %0d data %0d, expected opc %0d state %0d status %0d",
-                       t, ent[t].opc, ent[t].socket, ent[t].mode, opc, state, status, trk_rsp_hdr[RSP_DATA_BIT],
+                       t, ent[t].opc, ent[t].socket, ent[t].mode, opc, state, status, hdr[RSP_DATA_BIT],
                        want_opc, want_state, want_status));
   end
   ent[t].grant = state;
@@ -780,7 +783,8 @@ always @(posedge clk) begin
       ent[trk_rsv_tid].rsv = 1'b1;
       wr_q.push_back('{cycle + 40000000, int'(trk_rsv_tid), 1, 0});
     end
-    if (trk_rsp_valid) on_rsp();
+    if (trk_rsp_valid) on_rsp(trk_rsp_port, trk_rsp_hdr, 1'b0);
+    if (trk_pull_valid) on_rsp(trk_pull_port, trk_pull_hdr, 1'b1);
     // completion acks presented in the cycle that ended
     foreach (ack_next[k]) begin
       ent[ack_next[k]].acked = 1'b1;
@@ -972,7 +976,12 @@ always @(posedge clk) begin
   end
 
   // egress
-  for (int p = 0; p < NUM_PORTS; p++) egr_rsp_ready[p] <= !hold_egress && ($urandom_range(99) < egr_ready_pct);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit ready;
+    ready = !hold_egress && ($urandom_range(99) < egr_ready_pct);
+    egr_rsp_ready[p] <= ready;
+    egr_rsp_ready_both[p] <= ready && ($urandom_range(1) == 0);
+  end
 
   // ingress pick from the pool flags of the cycle that ended, then the two decode stages
   pipe_last_valid = pipe_valid[3];

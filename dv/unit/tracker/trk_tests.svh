@@ -564,6 +564,7 @@ always @(posedge clk) begin
   if (rst_n && (silent_tid >= 0)) begin
     if (trk_alloc_valid && (int'(trk_alloc_tid) == silent_tid)) silent_tid = -1;
     else if ((trk_rsp_valid && (int'(trk_rsp_hdr[RSP_HTAG_LSB+:HTAG_W]) == silent_tid)) ||
+             (trk_pull_valid && (int'(trk_pull_hdr[RSP_HTAG_LSB+:HTAG_W]) == silent_tid)) ||
              (trk_pf_valid && (int'(trk_pf_tid) == silent_tid)) ||
              (trk_pf_upd_valid && (int'(trk_pf_upd_tid) == silent_tid)) ||
              (trk_prb_valid && (int'(trk_prb_tid) == silent_tid)) ||
@@ -793,8 +794,7 @@ task automatic test_posted_evict();
   for (int n = 0; (n < 3000) && !idle(); n++) begin
     @(negedge clk);
     if (mem_wr_done_valid && (int'(mem_wr_done_tid) == write_1) && (write_1_done < 0)) write_1_done = cycle;
-    if (trk_rsp_valid && (trk_rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_PULL) &&
-        (int'(trk_rsp_hdr[RSP_HTAG_LSB+:HTAG_W]) == write_2) && (write_2_pull < 0))
+    if (trk_pull_valid && (int'(trk_pull_hdr[RSP_HTAG_LSB+:HTAG_W]) == write_2) && (write_2_pull < 0))
       write_2_pull = cycle;
   end
   if (!idle()) tb_error("read T, P1, P2 and the eviction did not finish within 3000 cycles");

@@ -96,11 +96,11 @@ and 16 write-buffer lines. Everything else is as shipped.
 | --- | --- | --- |
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
-| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
+| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.017 (267 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | not met: the sweep finishes in 186,772 cycles at the shipped size on a filled filter under full read load, but the longest run in which a waiting request was not accepted is 183,741 cycles (512 sets: 15,665 and 12,628 cycles) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
-| write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | not met: 0.50 lines per cycle (2,008 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
+| write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 91.6% of line points (532 of 581) and 91.1% of branch points (970 of 1,065), reduced build, merged from the 41 passing top-level runs, on the RTL with the counters but before the ordering, sweep and RAS logic was added; not remeasured since | `make coverage` |
-| timing at 400 MHz, full size | 636,786 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 76 ps to spare, on this revision (latest path from an ingress response-buffer pointer to the tracker's error-log address); not laid out at full size | `make synth` |
+| timing at 400 MHz, full size | 636,786 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 76 ps to spare, on the revision before the second response lane and the direct write path (latest path from an ingress response-buffer pointer to the tracker's error-log address); not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
 | routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
 
@@ -116,10 +116,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   far longer than 64 cycles while the sweep's borrowed entries compete for
   the same room (design review R45). `perf_reconfig` and
   `way_disable_full_load` fail, also on the tracker checker's dwell bound.
-- `writeback_stream` fails: the tracker sends one response per cycle and each
-  write-back needs a pull and a done, so a stream of write-backs moves 0.50
-  lines per cycle against the one line per cycle of the write-bandwidth
-  budget. A second response lane into the egress is needed.
 - `removal_broadcast`, `removal_dirty_atomics_broadcast`, `add_socket` and
   `remove_broadcast` fail: in broadcast mode, transactions allocated after a
   departing socket's ports are held still take their targets from
