@@ -18,6 +18,7 @@ rtl/tracker/vhn_trk_outcome.v
 rtl/tracker/vhn_trk_pick.v
 rtl/tracker/vhn_trk_pick_sweep.v
 rtl/tracker/vhn_trk_result.v
+rtl/tracker/vhn_trk_rsp.v
 rtl/pf/vhn_pf.v
 rtl/pf/vhn_pf_pend.v
 rtl/pf/vhn_pf_room.v

@@ -349,7 +349,11 @@ module vhn_tracker_formal #(
       .pf_room_wait        ('0),
       .pf_bank_room        ('1),
       .rcfg_bcast_en       (rcfg_socket_en),
-      .rcfg_grant_refuse   ('0)
+      .rcfg_grant_refuse   ('0),
+      .egr_rsp_ready_both  (egr_rsp_ready),
+      .trk_pull_valid      (),
+      .trk_pull_port       (),
+      .trk_pull_hdr        ()
   );
 
   // reset in the first cycle
