@@ -295,6 +295,21 @@ module vhn_pf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pend_enter |-> !reserved_twice)
   else $error("way reserved twice");
 
+  // a way is disabled while an allocation into it is in flight
+  logic [PF_WAYS-1:0] way_en_d;
+  logic [PF_WAYS-1:0] reserved_ways;
+  always_ff @(posedge clk) way_en_d <= rcfg_way_en;
+  always_comb begin
+    reserved_ways = '0;
+    for (int r = 0; r < TRK_N; r++) begin
+      if (shadow_valid[r]) reserved_ways[shadow_way[r]] = 1'b1;
+    end
+  end
+
+  c_disable_reserved_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (reserved_ways & way_en_d & ~rcfg_way_en) != '0);
+
   // clear sweep: one cycle per set of a bank
   a_clear_length :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -236,6 +236,30 @@ module vhn_ras_chk (
   c_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) ras_log_count == 16'hffff);
 
+  // every error class logged
+  c_logged_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_log_valid && ras_log_code == ERR_DECODE);
+  c_logged_pf_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ras_log_valid && ras_log_code == ERR_PF_CORRECTED);
+  c_logged_pf_uncorrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ras_log_valid && ras_log_code == ERR_PF_UNCORRECTED);
+  c_logged_axi :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_log_valid && ras_log_code == ERR_AXI);
+  c_logged_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_log_valid && ras_log_code == ERR_POISON);
+  c_logged_unexpected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ras_log_valid && ras_log_code == ERR_UNEXPECTED);
+  c_logged_probe_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ras_log_valid && ras_log_code == ERR_PROBE_TIMEOUT);
+  c_logged_link_down :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_log_valid && ras_log_code == ERR_LINK_DOWN);
+  c_logged_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_log_valid && ras_log_code == ERR_REFUSED);
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule

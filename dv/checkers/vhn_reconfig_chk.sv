@@ -384,6 +384,11 @@ module vhn_reconfig_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) started && rcfg_epoch != epoch_d);
   c_flush_wait :
   cover property (@(posedge clk) disable iff (!rst_n) rcfg_flush_valid && !prb_flush_ready);
+  c_removal_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) rcfg_sw_remove && sweep_read);
+  c_sweep_ended_uerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sweep_on && busy_d && !rcfg_busy && rcfg_mode == MODE_BROADCAST);
 
   // verilator lint_on SYNCASYNCNET
 

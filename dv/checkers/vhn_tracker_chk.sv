@@ -676,6 +676,54 @@ module vhn_tracker_chk #(
     trk_err_valid |-> (trk_err_code == ERR_DECODE) || (trk_err_code == ERR_UNEXPECTED))
   else $error("tracker error with an unknown code");
 
+  // probe jobs in every probe mode
+  wire probe_taken = trk_prb_valid && prb_trk_ready;
+
+  c_probe_broadcast :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_taken && rcfg_mode == MODE_BROADCAST);
+  c_probe_warmup :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_taken && rcfg_mode == MODE_WARMUP);
+  c_probe_directed :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_taken && rcfg_mode == MODE_DIRECTED);
+
+  // entries holding an eviction, and transactions that have received dirty probe data
+  logic [TRK_N-1:0] evicting;
+  logic [TRK_N-1:0] dirty_seen;
+  logic [NUM_PORTS-1:0] wb_crossed;
+  logic [NUM_PORTS-1:0] dirty_answer;
+  logic [TRK_N-1:0] dirty_now;
+  always_comb begin
+    dirty_now = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic logic [RSP_HDR_W-1:0] hdr = ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W];
+      automatic logic [HTAG_W-1:0] htag = hdr[RSP_HTAG_LSB+:HTAG_W];
+      dirty_answer[p] = ing_rsp_valid[p] && hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_PRB_ACK_DATA;
+      wb_crossed[p] = dirty_answer[p] && hdr[RSP_STATE_LSB+:RSP_STATE_W] == CST_I &&
+          evicting[htag[TID_W-1:0]];
+      if (dirty_answer[p]) dirty_now[htag[TID_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evicting   <= '0;
+      dirty_seen <= '0;
+    end else begin
+      evicting   <= (evicting | ev_vec) & ~req_vec;
+      dirty_seen <= (dirty_seen | dirty_now) & ~req_vec & ~ev_vec;
+    end
+  end
+
+  // a back-invalidation probe crosses the owner's write-back of the same line: the owner answers
+  // it from the pending write-back (state I with data)
+  c_bie_crosses_writeback :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_crossed != '0);
+
+  // a speculative memory read returns after the owner's dirty data
+  c_spec_read_after_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mem_mrd_done_valid && dirty_seen[mem_mrd_done_tid[TID_W-1:0]]);
+
 endmodule
 
 bind vhn_tracker vhn_tracker_chk #(
