@@ -1,5 +1,6 @@
 # line and branch coverage of the RTL: the top-level testbench built by Verilator at the reduced
-# size, the top-level tests run on it, and the passing runs merged; each figure must reach 90%
+# size, the top-level tests run on it, and the passing runs merged; each figure must reach 90%,
+# and every cover property of the bound checkers is reported as hit or not hit
 
 VL_TB_DIR := build/tb_vl
 COV_DIR := build/coverage
@@ -8,13 +9,15 @@ VL_JOBS ?= $(TEST_JOBS)
 
 # the compiled test body and socket models are single functions of several megabytes, which the
 # compiler takes in minutes without optimization and in far longer with it
-VL_TB_FLAGS := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+VL_TB_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O0 -j $(VL_JOBS)
 
 # every top-level test runs at the reduced size whatever size it asks for, except the performance
-# measurements, whose targets hold for the shipped build, and the runs from random register
-# values, whose start is an option of the other simulator
-COV_TESTS := $(filter-out $(PERF_TESTS) %_random_start_1 %_random_start_2 %_random_start_3,\
+# measurements, whose targets hold for the shipped build, the runs from random register values,
+# whose start is an option of the other simulator, and the known failing tests, whose runs stop at
+# their first error and are never merged
+COV_KNOWN := $(shell awk '{ print $$1 }' $(KNOWN_ISSUES))
+COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
   $(foreach t,$(TESTS),$(if $($(t)_TOP),,$(t))))
 
 .PHONY: tb-verilator coverage $(addprefix cov-,$(COV_TESTS))
@@ -40,6 +43,8 @@ coverage: tb-verilator
 	  if [ "$$(cat $(COV_DIR)/$$t.rc)" = 0 ] && grep -q "^PASS " $(COV_DIR)/$$t.log; then echo $(COV_DIR)/$$t.dat; fi; done)
 	@verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null
 	@verilator_coverage --report summary $(COV_DIR)/merged.dat | grep -E '^ +(line|branch) ' | tee $(COV_DIR)/summary.txt
+	@sh dv/tests/covers.sh $(COV_DIR)/merged.dat >$(COV_DIR)/covers.txt || { cat $(COV_DIR)/covers.txt; exit 1; }
+	@grep -v '^hit ' $(COV_DIR)/covers.txt || true
 	@awk -v target=$(COV_TARGET) '{ sub("%", "", $$3); if ($$3 + 0 < target) low = 1 } \
 	  END { if (NR != 2) { print "coverage: line or branch figure missing"; exit 1 } \
 	  if (low) { print "coverage: below " target "%"; exit 1 } }' $(COV_DIR)/summary.txt
