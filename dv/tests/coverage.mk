@@ -15,9 +15,14 @@ VL_TB_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-f
 # every top-level test runs at the reduced size whatever size it asks for, except the performance
 # measurements, whose targets hold for the shipped build, the runs from random register values,
 # whose start is an option of the other simulator, and the known failing tests, whose runs stop at
-# their first error and are never merged
+# their first error and are never merged; order_evict_deadlock and perf_counters are left out as
+# well, because their length grows with the filter sets (twice the sets, and a filled filter) and at
+# 512 sets they would take most of the CI time
+# measured: the 87 runs take 2,221 s of processor time (the longest 175 s) and the build about
+# 9 minutes, most of it in parallel compiles, so the target adds about 8 minutes to CI on 8 cores
 COV_KNOWN := $(shell awk '{ print $$1 }' $(KNOWN_ISSUES))
-COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
+COV_LONG := order_evict_deadlock perf_counters
+COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) $(COV_LONG) %_random_start_1 %_random_start_2 %_random_start_3,\
   $(foreach t,$(TESTS),$(if $($(t)_TOP),,$(t))))
 
 .PHONY: tb-verilator coverage $(addprefix cov-,$(COV_TESTS))

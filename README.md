@@ -75,16 +75,23 @@ The tools behind each make target are listed in `tools/README.rst`.
 The test command that CI runs is
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 through `bash .ci/run`, which runs each target in turn and ends with a line
 `N passed, N failed` over them. `make test` runs the top-level and unit tests
 on fixed seeds and prints one line per test and its own `N passed, N failed`
-line. Other targets: `make perf` (latency, throughput, write-back stream,
-probe-traffic and reconfiguration measurements), `make coverage` (line and
-branch coverage of the RTL, outside CI), `make model` (outside CI),
-`make synth` (full-size synthesis at the slow corner) and `make pnr`.
+line. `make coverage` builds the top-level testbench at the reduced size in
+Verilator, runs on it every top-level test that is not a performance
+measurement, a run from random register values or a known issue (two long
+tests are also left out, see the known issues), and merges the runs that
+pass. It fails when the line or branch figure is below 90% or
+cannot be read, and lists every cover property of the bound checkers as hit
+or missed (`build/coverage/covers.txt`). The exclusions, each with its
+reason, are in `dv/tests/coverage.vlt`. Other targets: `make perf` (latency,
+throughput, write-back stream, probe-traffic and reconfiguration
+measurements), `make model` (outside CI), `make synth` (full-size synthesis
+at the slow corner) and `make pnr`.
 
 `make pnr` builds the reduced configuration that the open flow can take:
 32 tracker entries (pools of 26, 2 and 4, sweep limit 8), 512 probe-filter sets
@@ -99,7 +106,7 @@ and 16 write-buffer lines. Everything else is as shipped.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | not met: the sweep finishes in 186,772 cycles at the shipped size on a filled filter under full read load, but the longest run in which a waiting request was not accepted is 183,741 cycles (512 sets: 15,665 and 12,628 cycles) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | not met: 0.50 lines per cycle (2,008 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 91.6% of line points (532 of 581) and 91.1% of branch points (970 of 1,065), reduced build, merged from the 41 passing top-level runs, on the RTL with the counters but before the ordering, sweep and RAS logic was added; not remeasured since | `make coverage` |
+| line and branch coverage of the RTL, at least 90% each | 93.4% of line points (732 of 784) and 92.5% of branch points (1,354 of 1,463), reduced build, merged from the 87 passing top-level runs, on this revision; 38 of 47 cover points hit | `make coverage` |
 | timing at 400 MHz, full size | 636,786 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 76 ps to spare, on this revision (latest path from an ingress response-buffer pointer to the tracker's error-log address); not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
 | routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
@@ -158,8 +165,20 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The formal progress proof's dwell bound does not cover the posted-write
   order wait, and the formal harnesses never lose a port or run a sweep, so
   termination and the sweep are checked by simulation only.
-- Line and branch coverage is measured outside CI and was not remeasured on
-  the merged RTL.
+- Of the cover points of the bound checkers, these are not hit by any
+  passing top-level run (`make coverage`): a request decoded to another home
+  or to MMIO and a reverse decode that no range maps back (address-map
+  checker), a corrected probe-filter error captured by the log, a
+  non-fatal logged error replaced by an uncorrectable one, four error sources
+  in one cycle and a saturated error count (RAS checker), a way-disable sweep
+  ended by an uncorrectable error (reconfiguration checker) and back-to-back
+  APB accesses (register checker).
+- The coverage runs use one Verilator build at the reduced size, so a test
+  that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
+  and `perf_counters` grow with the filter sets and are left out of the
+  coverage runs, so their share of the figures is not measured.
+  The SECDED encoder and decoder are continuous assignments, which carry no
+  line points, so line and branch coverage says nothing about them.
 - The routed netlist is not proved equal to the RTL: the equivalence check
   gave no answer within its 3,000-second budget at the reduced size. It needs
   a unit-by-unit check with the hierarchy kept.
