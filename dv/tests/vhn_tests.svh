@@ -321,6 +321,45 @@ task automatic t_decode_error();
   step_store(2, L(1), 9);
 endtask
 
+// requests to an MMIO range get error responses and are logged as decode errors
+task automatic t_decode_mmio();
+  logic [31:0] v;
+  lineaddr_t io;
+  configure_map();
+
+  // the copy not in use gets the same DRAM range and one MMIO block
+  apb.write_ok(REG_AMAP0_BASE + AMAP_RANGE_BASE_OFS, 32'd1);
+  apb.write_ok(REG_AMAP0_BASE + AMAP_RANGE_LIMIT_OFS, 32'd1);
+  apb.write_ok(REG_AMAP0_BASE + AMAP_RANGE_LOCAL_OFS, 32'd0);
+  apb.write_ok(REG_AMAP0_BASE + AMAP_RANGE_CTRL_OFS, 32'h1);
+  apb.write_ok(REG_AMAP0_BASE + AMAP_MMIO_OFS, 32'h8000_0000 | 32'd60);
+  apb.write_ok(REG_AMAP0_BASE + AMAP_MMIO_OFS + 12'h4, 32'd60);
+  apb.read_ok(REG_AMAP0_BASE + AMAP_MMIO_OFS, v);
+  if (v != (32'h8000_0000 | 32'd60)) tb_error($sformatf("MMIO base reads %h", v));
+  apb.read_ok(REG_AMAP0_BASE + AMAP_MMIO_OFS + 12'h4, v);
+  if (v != 32'd60) tb_error($sformatf("MMIO limit reads %h", v));
+  order_epoch_begin();
+  expect_command(CMD_EPOCH_SWITCH, 16'd0);
+  order_epoch_end();
+
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  io = lineaddr_t'(longint'(60) * BLOCK_LINES + 5);
+  step(1, OP_LOAD, io);
+  step(2, OP_NC_READ, io);
+  do_nc_write(2, io, pattern(1), '1, 0, 1);
+  wait_idle();
+
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] != ERR_DECODE) tb_error($sformatf("error code %0d, expected ERR_DECODE", v[3:0]));
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (v != io[31:0]) tb_error($sformatf("error address %h, expected %h", v, io[31:0]));
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v[15:0] != 3) tb_error($sformatf("error count %0d, expected 3", v[15:0]));
+
+  step(1, OP_LOAD, L(1));
+  step_store(2, L(1), 9);
+endtask
+
 // an upgrade chained behind a read exclusive that took its copy
 task automatic upgrade_chain_suite(longint base);
   for (int i = 0; i < 8; i++) begin
@@ -1063,6 +1102,7 @@ task automatic run_test(string name);
     "nc": t_nc();
     "atomics": t_atomics();
     "decode_error": t_decode_error();
+    "decode_mmio": t_decode_mmio();
     "upgrade_chain": t_upgrade_chain();
     "wb_cross": t_wb_cross();
     "axi_reorder": t_axi_reorder();
