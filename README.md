@@ -106,7 +106,7 @@ and 16 write-buffer lines. Everything else is as shipped.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (287 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | not met: the sweep finishes in 186,772 cycles at the shipped size on a filled filter under full read load, but the longest run in which a waiting request was not accepted is 183,741 cycles (512 sets: 15,665 and 12,628 cycles) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | not met: 0.50 lines per cycle (2,008 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 93.4% of line points (732 of 784) and 92.5% of branch points (1,354 of 1,463), reduced build, merged from the 87 passing top-level runs, on this revision before `decode_mmio` was added; 38 of 47 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, at least 90% each | 93.4% of line points (732 of 784) and 92.8% of branch points (1,358 of 1,463), reduced build, merged from the 88 passing top-level runs, on this revision; 39 of 47 cover points hit | `make coverage` |
 | timing at 400 MHz, full size | 636,786 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 76 ps to spare, on this revision (latest path from an ingress response-buffer pointer to the tracker's error-log address); not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
 | routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
@@ -167,13 +167,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   termination and the sweep are checked by simulation only.
 - Of the cover points of the bound checkers, these are not hit by any
   passing top-level run (`make coverage`): a request decoded to another home
-  or to MMIO and a reverse decode that no range maps back (address-map
-  checker), a corrected probe-filter error captured by the log, a
+  and a reverse decode that no range maps back (address-map checker), a corrected probe-filter error captured by the log, a
   non-fatal logged error replaced by an uncorrectable one, four error sources
   in one cycle and a saturated error count (RAS checker), a way-disable sweep
   ended by an uncorrectable error (reconfiguration checker) and back-to-back
-  APB accesses (register checker). `decode_mmio`, which sends requests to an
-  MMIO range, was added after that measurement.
+  APB accesses (register checker).
 - The coverage runs use one Verilator build at the reduced size, so a test
   that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
   and `perf_counters` grow with the filter sets and are left out of the
