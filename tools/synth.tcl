@@ -3,6 +3,8 @@ set parameters {}
 set stages ""
 set reset ""
 set threads 1
+set keep ""
+set blackbox ""
 foreach word $argv {
   set key [lindex [split $word =] 0]
   set value [string range $word [expr {[string length $key] + 1}] end]
@@ -48,6 +50,9 @@ foreach line [split [read $list_file] "\n"] {
   }
 }
 close $list_file
+foreach module [split $blackbox ,] {
+  lappend read_options -blackbox $module
+}
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
 }
@@ -58,6 +63,9 @@ set_port_buffer BUFx2_ASAP7_75t_R
 set_design_rules -same_polarity
 if {$reset ne ""} {
   set_reset_inputs $reset
+}
+if {$keep ne ""} {
+  set_keep_hierarchy -ports [split $keep ,]
 }
 read_rtl {*}$read_options $sources
 read_sdc $sdc

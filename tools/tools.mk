@@ -1,8 +1,15 @@
 # tool commands, included by the top Makefile
 
+# the machine is shared, so the tools that take a thread count get a few
+TOOL_THREADS ?= 3
+
 # simulator: $(SIM_RUN) <sources and options> --top <top> --seed <n>
 SIM_RUN = poppy sim --check on
 SIM_LINT = poppy sim --lint-only
+
+# a netlist in the simulator, with the platform's cell models and no timing checks: $(SIM_RUN) $(SIM_NETLIST) ..
+SIM_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+SIM_NETLIST = --timescale 1ns/1ps -nospecify $(SIM_CELLS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 # every register and memory of the design starts from a random two-state value: $(call SIM_RANDOM_INIT,SEED)
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(TOP)
@@ -16,7 +23,7 @@ ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_SLOW_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 ASAP7_RAM_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib)
 SYNTH_RUN = gatesyn $(CURDIR)/tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(CURDIR)/syn/constraints.sdc \
-  platform=$(ASAP7_DIR) reset=rst_n threads=$(shell nproc)
+  platform=$(ASAP7_DIR) reset=rst_n threads=$(TOOL_THREADS)
 
 # reference of the RTL for the equivalence check: $(SYNTH_REF) -o FILE [-GNAME=VALUE ..]
 SYNTH_REF = gatesyn ref --top $(TOP) -f $(RTL_F) $(addprefix --lib ,$(ASAP7_RAM_LIBS))
@@ -27,9 +34,9 @@ PNR_EXE = laypnr
 # the flow drops PNR_ALIGN_VIRTUAL_CLOCKS with the variables that its steps do not know, so a
 # hook after detailed placement turns the alignment on
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
-  NUM_CORES=$(shell nproc) POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_align.tcl
+  NUM_CORES=$(TOOL_THREADS) POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_align.tcl
 
-# equivalence of a netlist to the reference: $(EQ_RUN) WORK NETLIST REFERENCE STAGES $(EQ_LIBS)
+# equivalence of a netlist to the rtl, unit by unit: $(EQ_RUN) WORK NETLIST STAGES FILELIST "UNITS" "PARAMS" $(EQ_LIBS)
 EQ_CHECK = eqcheck
 EQ_RUN = $(CURDIR)/tools/equiv.sh $(TOP)
 EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_RAM_LIBS)
