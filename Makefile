@@ -7,7 +7,7 @@ RTL_F := rtl/vhn.f
 TOP := vhn_top
 PNR_PARAMS := -GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=4 -GTRK_SWEEP_N=8 -GPF_SETS=512 -GWB_LINES=16
 
-.PHONY: all ci lint elab test perf coverage formal mutants model synth pnr clean
+.PHONY: all ci lint elab test perf coverage formal mutants model synth pnr gate clean
 
 all: lint test elab
 
@@ -36,24 +36,47 @@ synth:
 	cat $(SYNTH_DIR)/results.txt
 
 # pnr: reduced build through synthesis, the layout flow and the equivalence check
+# the units below keep their boundaries through synthesis and layout, so that each is proved
+# against its own RTL and the top only wires them
 PNR_DIR := $(CURDIR)/$(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/vhn/base
+PNR_UNITS := vhn_rst_sync vhn_ingress vhn_addr_map vhn_tracker vhn_trk_alloc vhn_trk_entry \
+  vhn_trk_lanes vhn_trk_order vhn_trk_pick vhn_trk_result vhn_pf vhn_bie vhn_probe vhn_mem \
+  vhn_mem_wbuf vhn_databuf vhn_atomic_io vhn_egress vhn_reconfig vhn_ras vhn_regs vhn_perf
+comma := ,
+empty :=
+space := $(empty) $(empty)
 
 pnr:
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)/synth $(PNR_RESULTS)
-# the netlist and the reference of the equivalence check must read the same copy of the RTL
+# the netlist and the references of the equivalence check must read the same copy of the RTL
 	cp -r rtl $(PNR_DIR)/rtl
-	cd $(PNR_DIR) && $(SYNTH_RUN) out=synth stages=synth/stages $(PNR_PARAMS:-G%=param=%) \
-	  >synth/synth.log 2>&1 || { tail -20 synth/synth.log; exit 1; }
-	cd $(PNR_DIR) && $(SYNTH_REF) $(PNR_PARAMS) -o synth/ref.v >synth/ref.log 2>&1
+	cd $(PNR_DIR) && $(SYNTH_RUN) out=synth stages=synth/stages keep=$(subst $(space),$(comma),$(PNR_UNITS)) \
+	  $(PNR_PARAMS:-G%=param=%) >synth/synth.log 2>&1 || { tail -20 synth/synth.log; exit 1; }
 	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)/flow \
 	  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
-	$(EQ_RUN) $(PNR_DIR)/equiv $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/stages \
-	  $(EQ_LIBS)
+	cd $(PNR_DIR) && $(EQ_RUN) equiv $(PNR_RESULTS)/6_final.v synth/stages rtl/vhn.f "$(PNR_UNITS)" \
+	  "$(PNR_PARAMS)" $(EQ_LIBS)
+
+# gate: the reduced netlist in the simulator from X, with every control output known after reset
+# and the smoke test passing; the platform's RAM macros have no simulation model, so the RAM
+# wrapper stays a box in this synthesis run and the simulator takes its RTL model
+GATE_DIR := $(BUILD)/gate
+
+gate:
+	@test -n "$(SIM_CELLS)" || { echo "the platform has no cell models for the simulator"; exit 1; }
+	rm -rf $(GATE_DIR)
+	mkdir -p $(GATE_DIR)
+	$(SYNTH_RUN) out=$(GATE_DIR) keep=$(subst $(space),$(comma),$(PNR_UNITS)) blackbox=vhn_ram_sp \
+	  $(PNR_PARAMS:-G%=param=%) >$(GATE_DIR)/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+	$(SIM_RUN) $(SIM_NETLIST) $(GATE_DIR)/$(TOP).v rtl/common/vhn_ram_sp.v -f $(TB_F) dv/tb/vhn_netlist_chk.sv \
+	  +define+VHN_NETLIST --top tb --seed 1 +SEED=1 +TEST=smoke $(PNR_PARAMS) >$(GATE_DIR)/smoke.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/smoke.log; exit 1; }
+	grep -h -E "^(PASS|netlist check)" $(GATE_DIR)/smoke.log
 
 # mutants: each drawn fault in its own copy of the tree, against the test named for it
 mutants:

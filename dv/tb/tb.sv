@@ -87,6 +87,10 @@ module tb #(
   wire sync_flood_req;
   wire reconfig_busy;
 
+  // a netlist has its sizes built in, and the testbench is given the same ones
+`ifdef VHN_NETLIST
+  vhn_top dut (
+`else
   vhn_top #(
       .TRK_N(TRK_N),
       .TRK_WB_N(TRK_WB_N),
@@ -95,6 +99,7 @@ module tb #(
       .PF_SETS(PF_SETS),
       .WB_LINES(WB_LINES)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .req_in_valid(req_in_valid),
@@ -242,6 +247,28 @@ module tb #(
   ) chk (
       .clk(clk)
   );
+
+`ifdef VHN_NETLIST
+  vhn_netlist_chk u_netlist_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_in_credit(req_in_credit),
+      .rsp_in_credit(rsp_in_credit),
+      .prb_out_valid(prb_out_valid),
+      .rsp_out_valid(rsp_out_valid),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_bready(m_axi_bready),
+      .pready(pready),
+      .pslverr(pslverr),
+      .home_ready(home_ready),
+      .irq_error(irq_error),
+      .sync_flood_req(sync_flood_req),
+      .reconfig_busy(reconfig_busy)
+  );
+`endif
 
   string test_name;
   longint watchdog_limit;

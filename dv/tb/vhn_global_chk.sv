@@ -61,6 +61,9 @@ module vhn_global_chk #(
     pf_words[bank][way][row] = entry;
   endfunction
 
+  // the filter's RAM ports and update report are read inside the RTL, so a netlist run has no
+  // inclusion check
+`ifndef VHN_NETLIST
   genvar gb;
   genvar gw;
   for (gb = 0; gb < PF_BANKS; gb++) begin : g_bank
@@ -88,6 +91,7 @@ module vhn_global_chk #(
         if (ram_ce === 1'b1 && ram_we === 1'b1) pf_write(gb, gw, int'(ram_addr), entry, cerr, uerr);
     end
   end
+`endif
 
   // the socket is listed as owner or sharer of the line's valid entry
   function automatic bit pf_lists(longint local_line, int socket);
@@ -112,14 +116,16 @@ module vhn_global_chk #(
     return 0;
   endfunction
 
+  // an uncorrectable filter error sends the home to broadcast mode, which only a new warm-up leaves
+  int uerr_mode_epoch = -1;
+
+`ifndef VHN_NETLIST
   // a grant's window closes when the filter reports its transaction's update written
   always @(posedge clk)
     if (tb.dut.u_pf.pf_upd_done_valid === 1'b1) inclusion_update_done(int'(tb.dut.u_pf.pf_upd_done_tid));
 
-  // an uncorrectable filter error sends the home to broadcast mode, which only a new warm-up leaves
-  int uerr_mode_epoch = -1;
-
   always @(posedge clk) if (tb.dut.u_pf.pf_ecc_uerr === 1'b1) uerr_mode_epoch = mode_epoch;
+`endif
 
   // in directed mode every valid copy and every write-back still holding data is listed in the filter
   bit inclusion_reported[NUM_PORTS][longint];
@@ -143,6 +149,9 @@ module vhn_global_chk #(
 
   function automatic void inclusion_sweep();
     longint lines[$];
+`ifdef VHN_NETLIST
+    return;
+`endif
     if (!inclusion_active() || uerr_mode_epoch == mode_epoch) return;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!inclusion_port(p)) continue;

@@ -634,8 +634,12 @@ task automatic t_apb();
     // a carry between the two reads does not tear the value: the high half comes from the
     // copy that the low-half read took, until another counter's low half is read
     @(negedge clk);
+`ifdef VHN_NETLIST
+    tb_error("the counter preset needs the RTL");
+`else
     dut.u_perf.count_q[PERF_AXI_READ] = 48'h0000_ffff_ffff;
     dut.u_perf.u_chk.model[PERF_AXI_READ] = 64'h0000_ffff_ffff;
+`endif
     apb.read_ok(REG_PERF_BASE + 12'(8 * PERF_AXI_READ), v);
     if (v != 32'hffff_ffff) tb_error($sformatf("AXI_READ low half %h after the preset", v));
     step(3, OP_LOAD, L(3));

@@ -361,6 +361,9 @@ task automatic pf_flip_tag(lineaddr_t line);
   logic [PFE_STATE_W-1:0] state;
   set = sys_to_local(line) % PF_SETS;
   row = int'(set / PF_BANKS);
+`ifdef VHN_NETLIST
+  state = PFS_I;
+`else
   case (set % PF_BANKS)
     0: begin
       state = dut.u_pf.g_bank[0].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
@@ -379,6 +382,7 @@ task automatic pf_flip_tag(lineaddr_t line);
       dut.u_pf.g_bank[3].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= 2'b11;
     end
   endcase
+`endif
   if (state == PFS_I) tb_error($sformatf("no live entry for line %h in way 0 before the error was injected", line));
 endtask
 

@@ -276,8 +276,10 @@ endtask
 // victim lines the filter handed to the back-invalidation engine, with the cycle
 longint victim_at[longint];
 
+`ifndef VHN_NETLIST
 always @(posedge clk)
   if (dut.u_pf.pf_ev_valid_p3 === 1'b1) victim_at[longint'(dut.u_pf.pf_ev_lline_p3)] = cycle;
+`endif
 
 // an eviction chained behind a posted write that waits for an older posted write of its stream,
 // which waits behind the read whose lookup chose the eviction's victim
