@@ -1,17 +1,18 @@
 #!/bin/bash
-# usage: equiv.sh TOP WORK NETLIST STAGES FILELIST "UNITS" "PARAMS" LIBS..
+# usage: equiv.sh TOP WORK ROUTED SYNTHESIZED STAGES FILELIST "UNITS" "PARAMS" LIBS..
 # run from the folder that FILELIST's paths start from
 set -eu
 export LC_ALL=C
 
 top=$1
 work=$(realpath -m "$2")
-netlist=$3
-stages=$4
-files=$5
-units=" $6 "
-params=$7
-shift 7
+routed=$3
+netlist=$4
+stages=$5
+files=$6
+units=" $7 "
+params=$8
+shift 8
 
 rm -rf "$work"
 mkdir -p "$work/lib" "$work/ref" "$work/net" "$work/job"
@@ -31,8 +32,7 @@ for lib in "$@"; do
   esac
 done
 
-# physical cells have no function and no liberty model
-grep -Ev '^ *(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]* [^ ]+ \(\);$' "$netlist" >"$work/net/full.v"
+cp "$netlist" "$work/net/full.v"
 
 base_of() {
   sed -E 's/(__[0-9a-f]+|\$v?[0-9]+)$//' <<<"$1"
@@ -176,5 +176,48 @@ JOB
   fi
 done
 
-echo "units checked: $(wc -l <"$summary"), failed: $(grep -vc ': equivalent, exit 0,' "$summary" || true)"
+# The router adds ports to the units when it removes and inserts buffers across their borders,
+# so the routed netlist is proved flat, register by register, against the synthesized one.
+job="$work/job/routed"
+mkdir -p "$job/in/lib"
+cp "$netlist" "$job/in/synth.v"
+# physical cells have no function and no liberty model
+grep -Ev '^ *(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]* [^ ]+ \(\);$' "$routed" >"$job/in/routed.v"
+libs=""
+for lib in "${lib_names[@]}"; do
+  ln "$work/lib/$lib" "$job/in/lib/$lib"
+  libs="$libs${libs:+, }'in/lib/$lib'"
+done
+cat >"$job/job.yaml" <<JOB
+input_paths:
+  - ['in/synth.v']
+  - ['in/routed.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libs]
+registers: paired
+clock: ['clk']
+budget_wall_s: ${EQ_BUDGET:-1800}
+threads: ${EQ_THREADS:-3}
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+start=$(date +%s)
+set +e
+(cd "$job" && eqcheck --config job.yaml >run.log 2>&1)
+code=$?
+set -e
+seconds=$(($(date +%s) - start))
+case $code in
+  0) verdict="equivalent" ;;
+  1) verdict="not equivalent" ;;
+  2) verdict="no answer" ;;
+  *) verdict="not run" ;;
+esac
+echo "routed $top against the synthesized netlist: $verdict, exit $code, ${seconds} s" | tee -a "$summary"
+if [ $code -ne 0 ]; then
+  failed=1
+fi
+
+echo "checks: $(wc -l <"$summary"), failed: $(grep -vc ': equivalent, exit 0,' "$summary" || true)"
 exit $failed

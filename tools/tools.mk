@@ -36,7 +36,8 @@ PNR_EXE = laypnr
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
   NUM_CORES=$(TOOL_THREADS) POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_align.tcl
 
-# equivalence of a netlist to the rtl, unit by unit: $(EQ_RUN) WORK NETLIST STAGES FILELIST "UNITS" "PARAMS" $(EQ_LIBS)
+# equivalence of the synthesized netlist to the rtl unit by unit, and of the routed netlist to the
+# synthesized one: $(EQ_RUN) WORK ROUTED SYNTHESIZED STAGES FILELIST "UNITS" "PARAMS" $(EQ_LIBS)
 EQ_CHECK = eqcheck
 EQ_RUN = $(CURDIR)/tools/equiv.sh $(TOP)
 EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_RAM_LIBS)
