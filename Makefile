@@ -36,8 +36,8 @@ synth:
 	cat $(SYNTH_DIR)/results.txt
 
 # pnr: reduced build through synthesis, the layout flow and the equivalence check
-# the units below keep their boundaries through synthesis and layout, so that each is proved
-# against its own RTL and the top only wires them
+# the units below keep their boundaries in synthesis, so that each is proved against its own RTL
+# and the top only wires them; the routed netlist is then proved against the synthesized one
 PNR_DIR := $(CURDIR)/$(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/vhn/base
 PNR_UNITS := vhn_rst_sync vhn_ingress vhn_addr_map vhn_tracker vhn_trk_alloc vhn_trk_entry \
@@ -59,8 +59,8 @@ pnr:
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)/flow \
 	  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
-	cd $(PNR_DIR) && $(EQ_RUN) equiv $(PNR_RESULTS)/6_final.v synth/stages rtl/vhn.f "$(PNR_UNITS)" \
-	  "$(PNR_PARAMS)" $(EQ_LIBS)
+	cd $(PNR_DIR) && $(EQ_RUN) equiv $(PNR_RESULTS)/6_final.v synth/$(TOP).v synth/stages rtl/vhn.f \
+	  "$(PNR_UNITS)" "$(PNR_PARAMS)" $(EQ_LIBS)
 
 # gate: the reduced netlist in the simulator from X, with every control output known after reset
 # and the smoke test passing; the platform's RAM macros have no simulation model, so the RAM
