@@ -134,6 +134,14 @@ module vhn_databuf #(
   wire [NUM_BANKS*NUM_REQ-1:0] bank_grant;
   wire [NUM_BANKS*LINE_BITS-1:0] bank_rdata;
   reg [NUM_REQ-1:0] req_grant;
+  wire [NUM_BANKS-1:0] ing_win;
+
+  // requests as they stand if the ingress asks
+  wire [NUM_REQ-1:0] req_valid_if_ing = {
+    req_valid[NUM_REQ-1:REQ_MEM_WR+1],
+    mem_dw_valid && !landed_q[mem_dw_slot[TID_W-1:0]] && (ing_dw_slot != mem_dw_slot),
+    1'b1
+  };
 
   genvar b;
   generate
@@ -148,17 +156,38 @@ module vhn_databuf #(
         end
       end
 
-      vhn_rr_arb #(
-          .N(NUM_REQ)
-      ) u_arb (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .req    (bank_req),
-          .advance(1'b1),
-          .grant  (bank_grant[b*NUM_REQ+:NUM_REQ])
-      );
+      // round robin, the requester after the last winner first
+      reg  [NUM_REQ-1:0] mask_q;
+      wire [NUM_REQ-1:0] req_masked = bank_req & mask_q;
+      wire [NUM_REQ-1:0] grant_masked = req_masked & (~req_masked + 1'b1);
+      wire [NUM_REQ-1:0] grant_plain = bank_req & (~bank_req + 1'b1);
+      wire [NUM_REQ-1:0] grant = (|req_masked) ? grant_masked : grant_plain;
 
-      wire [NUM_REQ-1:0] grant = bank_grant[b*NUM_REQ+:NUM_REQ];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_q <= {NUM_REQ{1'b1}};
+        end else if (|bank_req) begin
+          mask_q <= ~((grant << 1) - 1'b1);
+        end
+      end
+
+      assign bank_grant[b*NUM_REQ+:NUM_REQ] = grant;
+
+      // The ingress is told whether its write would win this bank before its own request is
+      // known, because that request comes late through the tracker's and probe engine's
+      // expectation. It holds the lowest index, so it loses only to a requester past the last
+      // winner.
+      reg [NUM_REQ-1:0] other_req;
+
+      always @(*) begin
+        for (r = 0; r < NUM_REQ; r = r + 1) begin
+          other_req[r] = (r != REQ_ING) && req_valid_if_ing[r] &&
+              (req_bank[r*BANK_SEL_W+:BANK_SEL_W] == b);
+        end
+      end
+
+      assign ing_win[b] = mask_q[REQ_ING] || !(|(other_req & mask_q));
+
       wire write = grant[REQ_ING] || grant[REQ_MEM_WR];
 
       always @(*) begin
@@ -192,7 +221,7 @@ module vhn_databuf #(
   end
 
   // writer handshakes
-  assign dbuf_ing_ready = req_grant[REQ_ING];
+  assign dbuf_ing_ready = ing_win[req_bank[REQ_ING*BANK_SEL_W+:BANK_SEL_W]];
   assign dbuf_mem_wready = req_grant[REQ_MEM_WR] || mem_drop;
   assign dbuf_mem_wdropped = mem_drop;
 
