@@ -84,11 +84,24 @@ on fixed seeds and prints one line per test and its own `N passed, N failed`
 line. Other targets: `make perf` (latency, throughput, write-back stream,
 probe-traffic and reconfiguration measurements), `make coverage` (line and
 branch coverage of the RTL, outside CI), `make model` (outside CI),
-`make synth` (full-size synthesis at the slow corner) and `make pnr`.
+`make synth` (full-size synthesis at the slow corner), `make pnr` and
+`make gate`.
 
 `make pnr` builds the reduced configuration that the open flow can take:
 32 tracker entries (pools of 26, 2 and 4, sweep limit 8), 512 probe-filter sets
-and 16 write-buffer lines. Everything else is as shipped.
+and 16 write-buffer lines. Everything else is as shipped. Synthesis and the
+router keep the units listed in `PNR_UNITS` of the Makefile (the top-level
+units, the tracker's entry, allocation, ordering, result, lane and pick blocks,
+and the write buffer) as modules of their own, so that the equivalence check
+proves each unit against its own RTL and the top only wires them.
+
+`make gate` synthesizes the same reduced build and runs the netlist in the
+simulator from unknown register values, through reset and the `smoke` test,
+and fails if any control output (credits, valids, AXI and APB handshakes,
+`home_ready`, `irq_error`, `sync_flood_req`, `reconfig_busy`) is unknown on a
+clock edge after the first reset. The platform has no simulation models for
+its RAM macros, so in this run the RAM wrapper `vhn_ram_sp` is kept as a box
+and simulated from its RTL model. The target runs outside CI.
 
 ## Measured results
 
@@ -100,9 +113,10 @@ and 16 write-buffer lines. Everything else is as shipped.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | not met: the sweep finishes in 186,772 cycles at the shipped size on a filled filter under full read load, but the longest run in which a waiting request was not accepted is 183,741 cycles (512 sets: 15,665 and 12,628 cycles) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | not met: 0.50 lines per cycle (2,008 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 91.6% of line points (532 of 581) and 91.1% of branch points (970 of 1,065), reduced build, merged from the 41 passing top-level runs, on the RTL with the counters but before the ordering, sweep and RAS logic was added; not remeasured since | `make coverage` |
-| timing at 400 MHz, full size | 636,786 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 76 ps to spare, on this revision (latest path from an ingress response-buffer pointer to the tracker's error-log address); not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
-| routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
+| timing at 400 MHz, full size | 628,807 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 7 ps to spare (76 ps on the revision before the data-buffer change), latest path from the tracker's fence-open bits into its fence arbiter; not laid out at full size | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | not finished: the run on the RTL before the data-buffer change below was in detailed routing when handed over (global routing left an overflow of 101 on 31,982,899 resources); with the parasitics of global routing, the worst setup slack is +187.72 ps (WC) and the worst hold slack +0.38 ps (BC, an output port), after setup repair had taken the slow corner from -307.85 ps after placement to +101.45 ps after clock-tree synthesis and hold repair had added 71,988 buffers; the last complete routing (worst setup +353.6 ps WC, +1,108 ps BC, worst hold +15.4 ps WC, +20.4 ps BC, no router DRC) was on an older revision | `make pnr` |
+| routed netlist equal to the RTL | partly shown: the synthesized reduced netlist is equal to the RTL in all 25 unit checks (the top, 20 units and the three variants of the tracker entry, longest 453 s for the ingress), and the netlists after floorplanning, after detailed placement and after clock-tree synthesis with hold repair are equal to it, flat and register by register (about 2, 5 and 5 minutes); the routed netlist is not yet checked because the layout has not finished | `make pnr` |
+| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the revisions before and after the data-buffer change | `make gate` |
 
 ## Known issues
 
@@ -138,9 +152,18 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   granted to it between the flush-cache probe and its answer (design review
   R43). No test covers it.
 - The ingress data-slot guard decodes the tracker's and probe engine's
-  expectation from the header in the cycle of the write, a path through a
-  128-entry compare into the data-buffer arbiter. The full-size synthesis
-  above covers it, but it has not been laid out.
+  expectation from the header in the cycle of the write. After placement of
+  the reduced build this was the worst setup path (-307.85 ps at the slow
+  corner): from an ingress response-buffer pointer through the tracker's
+  lanes, back to the ingress, through the data-buffer bank arbiter, back to
+  the ingress and into the probe engine's error capture (`err_hdr_q`), which
+  the router's setup repair then closed by rebuilding logic. The data buffer
+  now tells the ingress whether its write would win the bank before the
+  ingress's own request is known, which takes the arbiter off the path. With it, synthesis's layout estimate for the reduced build misses
+  2,500 ps by 92 ps instead of 151 ps, and its latest path is now the add of
+  the probe count into a 48-bit performance counter. The probe engine's
+  share (about 900 ps from the response valid to `err_hdr_q`) is unchanged.
+  The reduced build has not been laid out with the change.
 - The global checker's probe-filter inclusion check follows the filter
   through the words written to its entry RAMs, decoded by the SECDED decoder,
   and not through the RAM arrays, so a stored word that changes without a
@@ -160,10 +183,25 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   termination and the sweep are checked by simulation only.
 - Line and branch coverage is measured outside CI and was not remeasured on
   the merged RTL.
-- The routed netlist is not proved equal to the RTL: the equivalence check
-  gave no answer within its 3,000-second budget at the reduced size. It needs
-  a unit-by-unit check with the hierarchy kept.
-- The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
-  input delay against the clock-tree spread. The port delays must be agreed
-  with the neighbouring blocks. The reduced build has not been laid out again
-  since the ordering, sweep, RAS and counter logic was added.
+- The routed netlist is proved in two steps (`tools/README.rst`): the
+  synthesized netlist against the RTL unit by unit, and the routed netlist
+  against the synthesized one, flat. The router adds ports to the units when
+  it removes or inserts buffers across their borders, so a routed unit cannot
+  be compared with its RTL alone.
+- `vhn_trk_entry` reads the wire `ev` inside the function `classes` without
+  passing it, so the simulator does not re-evaluate the request classes of a
+  borrowed sweep entry when only its eviction mode changes, while the netlist
+  does. Neither the equivalence check nor `make gate` sees this, because
+  both follow synthesis's reading of the RTL.
+- `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
+  without the global checker's probe-filter inclusion check.
+- Hold at the ports. After clock-tree synthesis of the reduced build, 41,162
+  endpoints missed hold, the worst on paths from input ports into data
+  registers (ingress response buffers, the memory read FIFO), and hold
+  repair met them
+  with 71,988 buffers (the previous layout needed about 97,000). The virtual
+  clock that the port delays count from follows the clock tree with one
+  latency for both corners (298.8 ps early to 542.5 ps late, across the two
+  corners), so the 50 ps minimum input delay is checked against the whole
+  spread. A timing mode for each corner would give each corner its own
+  latency. The port delays must also be agreed with the neighbouring blocks.
