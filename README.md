@@ -115,7 +115,7 @@ and simulated from its RTL model. The target runs outside CI.
 | line and branch coverage of the RTL, at least 90% each | 91.6% of line points (532 of 581) and 91.1% of branch points (970 of 1,065), reduced build, merged from the 41 passing top-level runs, on the RTL with the counters but before the ordering, sweep and RAS logic was added; not remeasured since | `make coverage` |
 | timing at 400 MHz, full size | 628,807 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 7 ps to spare (76 ps on the revision before the data-buffer change), latest path from the tracker's fence-open bits into its fence arbiter; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | not finished: the run on the RTL before the data-buffer change below was in detailed routing when handed over (global routing left an overflow of 101 on 31,982,899 resources); with the parasitics of global routing, the worst setup slack is +187.72 ps (WC) and the worst hold slack +0.38 ps (BC, an output port), after setup repair had taken the slow corner from -307.85 ps after placement to +101.45 ps after clock-tree synthesis and hold repair had added 71,988 buffers; the last complete routing (worst setup +353.6 ps WC, +1,108 ps BC, worst hold +15.4 ps WC, +20.4 ps BC, no router DRC) was on an older revision | `make pnr` |
-| routed netlist equal to the RTL | partly shown: the synthesized reduced netlist is equal to the RTL in all 25 unit checks (the top, 20 units and the three variants of the tracker entry, longest 453 s for the ingress), and the netlists after floorplanning, after detailed placement and after clock-tree synthesis with hold repair are equal to it, flat and register by register (about 2, 5 and 5 minutes); the routed netlist is not yet checked because the layout has not finished | `make pnr` |
+| routed netlist equal to the RTL | partly shown: the synthesized reduced netlist is equal to the RTL in all 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 453 s for the ingress), and the netlists after floorplanning, after detailed placement and after clock-tree synthesis with hold repair are equal to it, flat and register by register (about 2, 5 and 5 minutes); the routed netlist is not yet checked because the layout has not finished | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the revisions before and after the data-buffer change | `make gate` |
 
 ## Known issues
