@@ -114,8 +114,8 @@ and simulated from its RTL model. The target runs outside CI.
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | not met: 0.50 lines per cycle (2,008 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 91.6% of line points (532 of 581) and 91.1% of branch points (970 of 1,065), reduced build, merged from the 41 passing top-level runs, on the RTL with the counters but before the ordering, sweep and RAS logic was added; not remeasured since | `make coverage` |
 | timing at 400 MHz, full size | 628,807 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 7 ps to spare (76 ps on the revision before the data-buffer change), latest path from the tracker's fence-open bits into its fence arbiter; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | not finished: the run on the RTL before the data-buffer change below was in detailed routing when handed over (global routing left an overflow of 101 on 31,982,899 resources); with the parasitics of global routing, the worst setup slack is +187.72 ps (WC) and the worst hold slack +0.38 ps (BC, an output port), after setup repair had taken the slow corner from -307.85 ps after placement to +101.45 ps after clock-tree synthesis and hold repair had added 71,988 buffers; the last complete routing (worst setup +353.6 ps WC, +1,108 ps BC, worst hold +15.4 ps WC, +20.4 ps BC, no router DRC) was on an older revision | `make pnr` |
-| routed netlist equal to the RTL | partly shown: the synthesized reduced netlist is equal to the RTL in all 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 453 s for the ingress), and the netlists after floorplanning, after detailed placement and after clock-tree synthesis with hold repair are equal to it, flat and register by register (about 2, 5 and 5 minutes); the routed netlist is not yet checked because the layout has not finished | `make pnr` |
+| reduced build routed, no DRC, no negative slack at both corners | not met, on the RTL before the data-buffer change below: every net routed with 0 router DRC violations (1,399,673 instances); worst setup slack +250.65 ps (WC) and +1,135.96 ps (BC); worst hold slack +49.94 ps (WC) and +21.71 ps (BC) at registers, but -8.40 ps at the fast corner on output ports (`m_axi_wdata`), with +202.02 ps on output ports at the slow corner; hold repair added 71,988 buffers | `make pnr` |
+| routed netlist equal to the RTL | equal, in two steps with exit code 0 of the checker in every check: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 272 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in under a minute, with the 64 RAM macros compared at their pins; the routed check was run by hand with the job that `tools/equiv.sh` writes, because the layout run had been started with the script's earlier arguments | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the revisions before and after the data-buffer change | `make gate` |
 
 ## Known issues
@@ -195,13 +195,14 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   both follow synthesis's reading of the RTL.
 - `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
   without the global checker's probe-filter inclusion check.
-- Hold at the ports. After clock-tree synthesis of the reduced build, 41,162
-  endpoints missed hold, the worst on paths from input ports into data
-  registers (ingress response buffers, the memory read FIFO), and hold
-  repair met them
-  with 71,988 buffers (the previous layout needed about 97,000). The virtual
-  clock that the port delays count from follows the clock tree with one
-  latency for both corners (298.8 ps early to 542.5 ps late, across the two
-  corners), so the 50 ps minimum input delay is checked against the whole
-  spread. A timing mode for each corner would give each corner its own
-  latency. The port delays must also be agreed with the neighbouring blocks.
+- Hold at the ports. The reduced layout misses hold at the fast corner by
+  up to 8.40 ps on output ports (`m_axi_wdata`). After clock-tree synthesis
+  41,162 endpoints missed hold, the worst on paths from input ports into
+  data registers (ingress response buffers, the memory read FIFO), and hold
+  repair met them with 71,988 buffers (the previous layout needed about
+  97,000). The virtual clock that the port delays count from follows the
+  clock tree with one latency for both corners (298.8 ps early to 542.5 ps
+  late, across the two corners), so the 50 ps minimum port delays are
+  checked against the whole spread. A timing mode for each corner would give
+  each corner its own latency. The port delays must also be agreed with the
+  neighbouring blocks.
