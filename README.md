@@ -93,7 +93,9 @@ and 16 write-buffer lines. Everything else is as shipped. Synthesis and the
 router keep the units listed in `PNR_UNITS` of the Makefile (the top-level
 units, the tracker's entry, allocation, ordering, result, lane and pick blocks,
 and the write buffer) as modules of their own, so that the equivalence check
-proves each unit against its own RTL and the top only wires them.
+proves each unit against its own RTL and the top only wires them. The
+routed netlist is then proved against the synthesized one, flat, because
+the router adds ports to the units.
 
 `make gate` synthesizes the same reduced build and runs the netlist in the
 simulator from unknown register values, through reset and the `smoke` test,
