@@ -93,11 +93,25 @@ or missed (`build/coverage/covers.txt`). The exclusions, each with its
 reason, are in `dv/tests/coverage.vlt`. Other targets: `make perf` (latency,
 throughput, write-back stream, probe-traffic and reconfiguration
 measurements), `make model` (outside CI), `make synth` (full-size synthesis
-at the slow corner) and `make pnr`.
+at the slow corner), `make pnr` and `make gate`.
 
 `make pnr` builds the reduced configuration that the open flow can take:
 32 tracker entries (pools of 26, 2 and 4, sweep limit 8), 512 probe-filter sets
-and 16 write-buffer lines. Everything else is as shipped.
+and 16 write-buffer lines. Everything else is as shipped. Synthesis and the
+router keep the units listed in `PNR_UNITS` of the Makefile (the top-level
+units, the tracker's entry, allocation, ordering, result, lane and pick blocks,
+and the write buffer) as modules of their own, so that the equivalence check
+proves each unit against its own RTL and the top only wires them. The
+routed netlist is then proved against the synthesized one, flat, because
+the router adds ports to the units.
+
+`make gate` synthesizes the same reduced build and runs the netlist in the
+simulator from unknown register values, through reset and the `smoke` test,
+and fails if any control output (credits, valids, AXI and APB handshakes,
+`home_ready`, `irq_error`, `sync_flood_req`, `reconfig_busy`) is unknown on a
+clock edge after the first reset. The platform has no simulation models for
+its RAM macros, so in this run the RAM wrapper `vhn_ram_sp` is kept as a box
+and simulated from its RTL model. The target runs outside CI.
 
 ## Measured results
 
@@ -109,9 +123,10 @@ and 16 write-buffer lines. Everything else is as shipped.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | partly met: the sweep finishes in 149,505 cycles at the shipped size on a filled filter under full read load, but the longest run in which a waiting request was not accepted is 84 cycles (512 sets: 10,043 and 53 cycles, met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.4% of line points (732 of 784) and 92.8% of branch points (1,358 of 1,463), reduced build, merged from the 88 passing top-level runs, on the revision before the socket-removal, poison, eviction-room and response-lane changes; 39 of 47 cover points hit | `make coverage` |
-| timing at 400 MHz, full size | 636,786 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 76 ps to spare, on the revision before the probe filter's room order, the second response lane and the direct write path (latest path from an ingress response-buffer pointer to the tracker's error-log address); not rerun since, and not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | every net routed, 0 router DRC violations; worst setup +353.6 ps (WC) and +1,108 ps (BC), worst hold +15.4 ps (WC) and +20.4 ps (BC), on the RTL of an earlier revision | `make pnr` |
-| routed netlist equal to the RTL | not met: the equivalence check gave no answer within its budget | `make pnr` |
+| timing at 400 MHz, full size | 628,807 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 7 ps to spare (76 ps on the revision before the data-buffer change), latest path from the tracker's fence-open bits into its fence arbiter; not laid out at full size | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | not met, on the RTL before the data-buffer change below: every net routed with 0 router DRC violations (1,399,673 instances); worst setup slack +250.65 ps (WC) and +1,135.96 ps (BC); worst hold slack +49.94 ps (WC) and +21.71 ps (BC) at registers, but -8.40 ps at the fast corner on output ports (`m_axi_wdata`), with +202.02 ps on output ports at the slow corner; hold repair added 71,988 buffers | `make pnr` |
+| routed netlist equal to the RTL | equal, in two steps with exit code 0 of the checker in every check: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 272 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in under a minute, with the 64 RAM macros compared at their pins; the routed check was run by hand with the job that `tools/equiv.sh` writes, because the layout run had been started with the script's earlier arguments | `make pnr` |
+| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the revisions before and after the data-buffer change | `make gate` |
 
 ## Known issues
 
@@ -128,9 +143,18 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   it after its flush-cache probe arrived when an uncorrectable probe-filter
   error ends the removal sweep (design review R49). No test covers it.
 - The ingress data-slot guard decodes the tracker's and probe engine's
-  expectation from the header in the cycle of the write, a path through a
-  128-entry compare into the data-buffer arbiter. The full-size synthesis
-  above covers it, but it has not been laid out.
+  expectation from the header in the cycle of the write. After placement of
+  the reduced build this was the worst setup path (-307.85 ps at the slow
+  corner): from an ingress response-buffer pointer through the tracker's
+  lanes, back to the ingress, through the data-buffer bank arbiter, back to
+  the ingress and into the probe engine's error capture (`err_hdr_q`), which
+  the router's setup repair then closed by rebuilding logic. The data buffer
+  now tells the ingress whether its write would win the bank before the
+  ingress's own request is known, which takes the arbiter off the path. With it, synthesis's layout estimate for the reduced build misses
+  2,500 ps by 92 ps instead of 151 ps, and its latest path is now the add of
+  the probe count into a 48-bit performance counter. The probe engine's
+  share (about 900 ps from the response valid to `err_hdr_q`) is unchanged.
+  The reduced build has not been laid out with the change.
 - The global checker's probe-filter inclusion check follows the filter
   through the words written to its entry RAMs, decoded by the SECDED decoder,
   and not through the RAM arrays, so a stored word that changes without a
@@ -163,10 +187,21 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   coverage runs, so their share of the figures is not measured.
   The SECDED encoder and decoder are continuous assignments, which carry no
   line points, so line and branch coverage says nothing about them.
-- The routed netlist is not proved equal to the RTL: the equivalence check
-  gave no answer within its 3,000-second budget at the reduced size. It needs
-  a unit-by-unit check with the hierarchy kept.
-- The layout needed about 97,000 hold buffers, driven by the 50 ps minimum
-  input delay against the clock-tree spread. The port delays must be agreed
-  with the neighbouring blocks. The reduced build has not been laid out again
-  since the ordering, sweep, RAS and counter logic was added.
+- The routed netlist is proved in two steps (`tools/README.rst`): the
+  synthesized netlist against the RTL unit by unit, and the routed netlist
+  against the synthesized one, flat. The router adds ports to the units when
+  it removes or inserts buffers across their borders, so a routed unit cannot
+  be compared with its RTL alone.
+- `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
+  without the global checker's probe-filter inclusion check.
+- Hold at the ports. The reduced layout misses hold at the fast corner by
+  up to 8.40 ps on output ports (`m_axi_wdata`). After clock-tree synthesis
+  41,162 endpoints missed hold, the worst on paths from input ports into
+  data registers (ingress response buffers, the memory read FIFO), and hold
+  repair met them with 71,988 buffers (the previous layout needed about
+  97,000). The virtual clock that the port delays count from follows the
+  clock tree with one latency for both corners (298.8 ps early to 542.5 ps
+  late, across the two corners), so the 50 ps minimum port delays are
+  checked against the whole spread. A timing mode for each corner would give
+  each corner its own latency. The port delays must also be agreed with the
+  neighbouring blocks.
