@@ -1,0 +1,315 @@
+module vhn_order_formal #(
+    parameter integer TRK_N = 4
+) (
+    clk,
+    rst_n,
+    rcfg_epoch,
+    alloc_valid,
+    alloc_tid,
+    alloc_port,
+    alloc_flit,
+    alloc_err,
+    wr_done_valid,
+    wr_done_tid,
+    wr_resp_valid,
+    wr_resp_line,
+    rel_valid,
+    rel_tid
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // each entry has a write-buffer line of its own index, and two sources and two streams are used
+  localparam integer WB_LINES = TRK_N;
+  localparam integer LINE_W = $clog2(WB_LINES);
+  localparam integer SOURCES = 2;
+  localparam integer STREAMS = 2;
+
+  input logic clk;
+  input logic rst_n;
+  input logic rcfg_epoch;
+  input logic alloc_valid;
+  input logic [HTAG_W-1:0] alloc_tid;
+  input logic [PORT_W-1:0] alloc_port;
+  input logic [REQ_W-1:0] alloc_flit;
+  input logic alloc_err;
+  input logic wr_done_valid;
+  input logic [HTAG_W-1:0] wr_done_tid;
+  input logic wr_resp_valid;
+  input logic [LINE_W-1:0] wr_resp_line;
+  input logic [1:0] rel_valid;
+  input logic [2*HTAG_W-1:0] rel_tid;
+
+  logic [TRK_N-1:0] ord_hold;
+  logic [TRK_N-1:0] ord_resp_wait;
+  logic flip_ok;
+
+  // entry fields, written at allocation
+  logic [PORT_W-1:0] port_q[TRK_N];
+  logic [STREAM_W-1:0] stream_q[TRK_N];
+  logic [TRK_N-1:0] epoch_q;
+  logic [TRK_N*PORT_W-1:0] ent_port;
+  logic [TRK_N*STREAM_W-1:0] ent_stream;
+
+  for (genvar g = 0; g < TRK_N; g++) begin : g_field
+    assign ent_port[g*PORT_W+:PORT_W] = port_q[g];
+    assign ent_stream[g*STREAM_W+:STREAM_W] = stream_q[g];
+  end
+
+  vhn_trk_order #(
+      .TRK_N   (TRK_N),
+      .WB_LINES(WB_LINES)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rcfg_epoch   (rcfg_epoch),
+      .alloc_valid  (alloc_valid),
+      .alloc_tid    (alloc_tid),
+      .alloc_port   (alloc_port),
+      .alloc_flit   (alloc_flit),
+      .alloc_epoch  (rcfg_epoch),
+      .alloc_err    (alloc_err),
+      .ent_port     (ent_port),
+      .ent_stream   (ent_stream),
+      .ent_epoch    (epoch_q),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_tid  (wr_done_tid),
+      .wr_done_line (wr_done_tid[LINE_W-1:0]),
+      .wr_done_moved(1'b0),
+      .wr_done_from ('0),
+      .wr_resp_valid(wr_resp_valid),
+      .wr_resp_line (wr_resp_line),
+      .rel_valid    (rel_valid),
+      .rel_tid      (rel_tid),
+      .ord_hold     (ord_hold),
+      .ord_resp_wait(ord_resp_wait),
+      .flip_ok      (flip_ok)
+  );
+
+  // reset in the first cycle
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) first_q <= 1'b0;
+
+  always_comb begin
+    if (first_q) assume (!rst_n);
+  end
+
+  wire check = rst_n && !first_q;
+
+  // what the entries have done
+  wire [3:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
+  wire alloc_ok = alloc_valid && !alloc_err;
+  wire alloc_posted = alloc_ok && alloc_opc == REQ_NC_WRITE && alloc_flit[REQ_POSTED_BIT];
+  wire alloc_barrier = alloc_ok && (alloc_opc == REQ_FENCE || alloc_opc == REQ_FLUSH);
+
+  logic [TRK_N-1:0] live_q;
+  logic [TRK_N-1:0] posted_q;
+  logic [TRK_N-1:0] barrier_q;
+  logic [TRK_N-1:0] released_q;
+  logic [TRK_N-1:0] performed_q;
+  logic [TRK_N-1:0] responded_q;
+  logic [TRK_N-1:0] rel_vec;
+  logic [TRK_N-1:0] alloc_vec;
+  logic flip_ok_q;
+  logic epoch_q1;
+  logic alloc_q;
+
+  always_comb begin
+    rel_vec = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (rel_valid[k] && int'(rel_tid[k*HTAG_W+:HTAG_W]) < TRK_N) begin
+        rel_vec[rel_tid[k*HTAG_W+:HTAG_W]] = 1'b1;
+      end
+    end
+    alloc_vec = '0;
+    if (alloc_valid && int'(alloc_tid) < TRK_N) alloc_vec[alloc_tid] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      posted_q <= '0;
+      barrier_q <= '0;
+      released_q <= '0;
+      performed_q <= '0;
+      responded_q <= '0;
+      epoch_q <= '0;
+      flip_ok_q <= 1'b0;
+      epoch_q1 <= 1'b0;
+      alloc_q <= 1'b0;
+      for (int i = 0; i < TRK_N; i++) begin
+        port_q[i]   <= '0;
+        stream_q[i] <= '0;
+      end
+    end else begin
+      flip_ok_q <= flip_ok;
+      epoch_q1  <= rcfg_epoch;
+      alloc_q   <= alloc_valid;
+      for (int i = 0; i < TRK_N; i++) begin
+        if (alloc_vec[i]) begin
+          live_q[i] <= 1'b1;
+          posted_q[i] <= alloc_posted;
+          barrier_q[i] <= alloc_barrier;
+          released_q[i] <= 1'b0;
+          performed_q[i] <= 1'b0;
+          responded_q[i] <= 1'b0;
+          port_q[i] <= alloc_port;
+          stream_q[i] <= alloc_flit[REQ_STREAM_LSB+:STREAM_W];
+          epoch_q[i] <= rcfg_epoch;
+        end else begin
+          if (rel_vec[i]) live_q[i] <= 1'b0;
+          if (live_q[i] && !ord_hold[i]) released_q[i] <= 1'b1;
+          if (wr_done_valid && int'(wr_done_tid) == i) performed_q[i] <= 1'b1;
+          if (wr_resp_valid && int'(wr_resp_line) == i) responded_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // only the opcode and the posted-write fields of a request reach the order unit
+  localparam [REQ_W-1:0] FLIT_USED = (REQ_W'((1 << REQ_OPC_W) - 1) << REQ_OPC_LSB)
+      | (REQ_W'((1 << STREAM_W) - 1) << REQ_STREAM_LSB) | (REQ_W'(1) << REQ_RELAXED_BIT)
+      | (REQ_W'(1) << REQ_POSTED_BIT);
+  wire [REQ_W-1:0] flit_used = FLIT_USED;
+
+  // Entries are allocated free, from two sources and two streams, in the current epoch, which
+  // flips only while flip_ok has been high and nothing is allocated around the flip.
+  always_comb begin
+    if (alloc_valid) begin
+      assume (int'(alloc_tid) < TRK_N && (!live_q[alloc_tid] || rel_vec[alloc_tid]));
+      assume (int'(alloc_port) < SOURCES);
+      assume (int'(alloc_flit[REQ_STREAM_LSB+:STREAM_W]) < STREAMS);
+      assume ((alloc_flit & ~flit_used) == '0);
+    end
+    if (!first_q && rcfg_epoch != epoch_q1) assume (flip_ok_q && !alloc_q && !alloc_valid);
+  end
+
+  // A posted write is performed once after its hold has fallen, and answered once after that. A
+  // posted write retires after its answer, or unperformed once released (a lost requester), and a
+  // barrier once released. Other requests retire at any time.
+  always_comb begin
+    if (wr_done_valid) begin
+      assume (int'(wr_done_tid) < TRK_N && live_q[wr_done_tid] && !performed_q[wr_done_tid]);
+      if (posted_q[wr_done_tid]) assume (released_q[wr_done_tid] && !rel_vec[wr_done_tid]);
+    end
+    if (wr_resp_valid) begin
+      assume (live_q[wr_resp_line] && posted_q[wr_resp_line] && performed_q[wr_resp_line]
+              && !responded_q[wr_resp_line]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (rel_valid[k]) assume (int'(rel_tid[k*HTAG_W+:HTAG_W]) < TRK_N);
+    end
+    if (rel_valid[0] && rel_valid[1]) assume (rel_tid[0+:HTAG_W] != rel_tid[HTAG_W+:HTAG_W]);
+    for (int i = 0; i < TRK_N; i++) begin
+      if (rel_vec[i]) begin
+        assume (live_q[i]);
+        if (posted_q[i]) assume (responded_q[i] || (released_q[i] && !performed_q[i]));
+        if (barrier_q[i]) assume (released_q[i]);
+      end
+    end
+  end
+
+  // allocation order: older_q[i][j] is set while entry j was allocated before entry i
+  logic [TRK_N-1:0] older_q[TRK_N];
+  logic [TRK_N-1:0] relaxed_q;
+  logic [TRK_N-1:0] fence_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < TRK_N; i++) older_q[i] <= '0;
+      relaxed_q <= '0;
+      fence_q   <= '0;
+    end else begin
+      for (int i = 0; i < TRK_N; i++) begin
+        if (alloc_vec[i]) begin
+          older_q[i]   <= live_q & ~rel_vec;
+          relaxed_q[i] <= alloc_flit[REQ_RELAXED_BIT];
+          fence_q[i]   <= alloc_ok && alloc_opc == REQ_FENCE;
+        end else begin
+          older_q[i] <= older_q[i] & ~alloc_vec;
+        end
+      end
+    end
+  end
+
+  // What each entry must wait for, from the rules of the posted-write order. An open fence, and a
+  // previous barrier of the same kind, count until their own hold has fallen.
+  logic [TRK_N-1:0] open_write;
+  logic [TRK_N-1:0] fence_done;
+  logic [TRK_N-1:0] flush_done;
+  logic [TRK_N-1:0] blocked;
+
+  always_comb begin
+    for (int i = 0; i < TRK_N; i++) begin
+      open_write[i] = live_q[i] && posted_q[i] && !performed_q[i];
+    end
+    for (int w = 0; w < TRK_N; w++) begin
+      fence_done[w] = 1'b1;
+      flush_done[w] = 1'b1;
+      for (int x = 0; x < TRK_N; x++) begin
+        if (older_q[w][x] && port_q[x] == port_q[w]) begin
+          if (open_write[x]) fence_done[w] = 1'b0;
+          if (live_q[x] && posted_q[x]) flush_done[w] = 1'b0;
+        end
+      end
+    end
+    for (int w = 0; w < TRK_N; w++) begin
+      blocked[w] = 1'b0;
+      for (int x = 0; x < TRK_N; x++) begin
+        if (older_q[w][x] && port_q[x] == port_q[w] && posted_q[w]) begin
+          if (open_write[x] && !relaxed_q[w] && !relaxed_q[x] && stream_q[x] == stream_q[w]) begin
+            blocked[w] = 1'b1;
+          end
+          if (open_write[x] && epoch_q[x] != epoch_q[w]) blocked[w] = 1'b1;
+          if (live_q[x] && barrier_q[x] && fence_q[x] && ord_hold[x]) blocked[w] = 1'b1;
+        end
+        if (older_q[w][x] && port_q[x] == port_q[w] && barrier_q[w] && live_q[x] && barrier_q[x]
+            && fence_q[x] == fence_q[w] && ord_hold[x]) begin
+          blocked[w] = 1'b1;
+        end
+      end
+      if (barrier_q[w] && (fence_q[w] ? !fence_done[w] : !flush_done[w])) blocked[w] = 1'b1;
+    end
+  end
+
+  // O1: no entry passes the order. O2: a hold ends within ORDER_LAG cycles once nothing older
+  // that it must wait for is left, so every hold is bounded by the entries ahead of it. Both apply
+  // until the hold first falls, because the entry leaves its order wait in the next cycle and the
+  // tracker reads the hold of no other state.
+  localparam integer ORDER_LAG = 3;
+  logic [2:0] free_age_q[TRK_N];
+
+  for (genvar g = 0; g < TRK_N; g++) begin : g_order
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_age_q[g] <= '0;
+      end else if (live_q[g] && !alloc_vec[g] && !blocked[g]) begin
+        free_age_q[g] <= (free_age_q[g] != '1) ? free_age_q[g] + 1'b1 : free_age_q[g];
+      end else begin
+        free_age_q[g] <= '0;
+      end
+    end
+
+    always_comb begin
+      if (check && live_q[g] && !released_q[g]) begin
+        if (!ord_hold[g]) assert (!blocked[g]);
+        if (int'(free_age_q[g]) >= ORDER_LAG) assert (!ord_hold[g]);
+      end
+    end
+  end
+
+  // a write held behind another, a fence and a flush reach the end of their holds
+  always_comb begin
+    if (check) begin
+      for (int i = 0; i < TRK_N; i++) begin
+        cover (live_q[i] && posted_q[i] && released_q[i] && older_q[i] != '0 && performed_q != '0);
+        cover (live_q[i] && barrier_q[i] && fence_q[i] && released_q[i] && older_q[i] != '0);
+        cover (live_q[i] && barrier_q[i] && !fence_q[i] && released_q[i] && older_q[i] != '0);
+      end
+    end
+  end
+
+endmodule
