@@ -2,6 +2,7 @@
 order8
 order4
 progress
+lost
 cover
 handoff
 
@@ -12,6 +13,8 @@ order4: mode bmc
 order4: depth 16
 progress: mode bmc
 progress: depth 16
+lost: mode bmc
+lost: depth 16
 cover: mode cover
 cover: depth 16
 handoff: mode cover
@@ -27,7 +30,8 @@ order8: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_alloc.v
 order4: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1
 handoff: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1
 progress: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1
-cover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1
+lost: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1 -G LOSS=1
+cover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1 -G LOSS=1
 prep -top vhn_tracker_formal
 
 [files]

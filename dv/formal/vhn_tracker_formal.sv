@@ -3,7 +3,8 @@ module vhn_tracker_formal #(
     parameter integer TRK_WB_N = 2,
     parameter integer TRK_EV_N = 2,
     parameter integer LINE_SEL_W = 2,
-    parameter integer ENV_BOUND = 0
+    parameter integer ENV_BOUND = 0,
+    parameter integer LOSS = 0
 ) (
     clk,
     rst_n,
@@ -59,7 +60,9 @@ module vhn_tracker_formal #(
     rcfg_snap,
     rcfg_epoch,
     mem_wr_resp_valid,
-    mem_wr_resp_line
+    mem_wr_resp_line,
+    port_lost,
+    prb_done_lost
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -129,7 +132,11 @@ module vhn_tracker_formal #(
   input logic rcfg_epoch;
   input logic mem_wr_resp_valid;
   input logic [WB_LINE_W-1:0] mem_wr_resp_line;
+  input logic [NUM_PORTS-1:0] port_lost;
+  input logic [NUM_SOCKETS-1:0] prb_done_lost;
   logic trk_flip_ok;
+  logic [TRK_N-1:0] trk_sock_wait;
+  wire [NUM_PORTS-1:0] ras_port_lost = (LOSS > 0) ? port_lost : '0;
 
   logic trk_gen_ok;
   logic trk_wb_ok;
@@ -327,10 +334,10 @@ module vhn_tracker_formal #(
       .mem_wr_resp_valid   (mem_wr_resp_valid),
       .mem_wr_resp_line    (mem_wr_resp_line),
       .trk_flip_ok         (trk_flip_ok),
-      .ras_port_lost       ('0),
-      .prb_done_lost       ('0),
+      .ras_port_lost       (ras_port_lost),
+      .prb_done_lost       ((LOSS > 0) ? prb_done_lost : '0),
       .trk_unexp_count     (),
-      .trk_sock_wait       (),
+      .trk_sock_wait       (trk_sock_wait),
       .trk_ent_port        (),
       .trk_wr_open         (),
       .trk_aio_poison      (),
@@ -482,14 +489,18 @@ module vhn_tracker_formal #(
         && (state[g] != S_IDLE);
     assign pull_open[g] = (state[g] == S_PULLW) && !dut.g_ent[g].u_ent.wr_seen_q;
 
+    logic hold_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        hold_q <= 1'b0;
         state_q[g] <= S_IDLE;
         dwell_q[g] <= '0;
         read_age_q[g] <= '0;
         merge_age_q[g] <= '0;
         evict_age_q[g] <= '0;
       end else begin
+        hold_q <= dut.ord_hold[g];
         state_q[g] <= state[g];
         dwell_q[g] <= dwell;
         read_age_q[g] <= read_busy[g] ? read_age_q[g] + 1'b1 : '0;
@@ -558,8 +569,25 @@ module vhn_tracker_formal #(
       assume (int'(bie_release_tid) < TRK_N && evict_wait[bie_release_tid]);
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (ing_rsp_valid[p]) assume (lane_ok[p]);
+      if (ing_rsp_valid[p]) assume (lane_ok[p] && !ras_port_lost[p]);
     end
+  end
+
+  // a lost port stays lost, and sends nothing more
+  logic [NUM_PORTS-1:0] lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lost_q <= '0;
+    else lost_q <= ras_port_lost;
+  end
+
+  always_comb begin
+    if (!first_q && rst_n) assume ((lost_q & ~ras_port_lost) == '0);
+  end
+
+  // an entry retires only while valid, so never twice for one allocation
+  always_comb begin
+    if (check) assert ((dut.retire_vec & ~dut.ent_valid) == '0);
   end
 
   // without timing a line hand-off to a waiting entry is reached
@@ -655,7 +683,9 @@ module vhn_tracker_formal #(
       assume (due_tid(write_due, mem_wr_done_valid, mem_wr_done_tid));
       assume (due_tid(aio_due, aio_done_valid, aio_done_tid));
       assume (due_tid(release_due, bie_release_valid, bie_release_tid));
-      assume (due_tid(resp_due, mem_wr_resp_valid, {{(HTAG_W - WB_LINE_W) {1'b0}}, mem_wr_resp_line}));
+      assume (due_tid(
+          resp_due, mem_wr_resp_valid, {{(HTAG_W - WB_LINE_W) {1'b0}}, mem_wr_resp_line}
+      ));
     end
 
     // a socket lane answers the entry that is due on it
@@ -665,8 +695,10 @@ module vhn_tracker_formal #(
       wire hit = ing_rsp_valid[port] && int'(hdr[RSP_HTAG_LSB+:HTAG_W]) == g;
 
       always_comb begin
-        if (ack_due[g]) assume (hit && hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_COMP_ACK);
-        if (pull_due[g]) begin
+        if (ack_due[g] && !ras_port_lost[port]) begin
+          assume (hit && hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_COMP_ACK);
+        end
+        if (pull_due[g] && !ras_port_lost[port]) begin
           assume (hit && hdr[RSP_OPC_LSB+:RSP_OPC_W] == RSP_WR_DATA
                   && (!hdr[RSP_CANCEL_BIT] || dut.ent_cancel_ok[g]));
         end
@@ -678,6 +710,7 @@ module vhn_tracker_formal #(
       if (check) begin
         cover (dut.retire_vec != '0);
         cover (state_q[0] == S_PRBW && state[0] != S_PRBW);
+        cover (state_q[0] == S_ORD && state[0] != S_ORD);
       end
     end
 
@@ -687,6 +720,36 @@ module vhn_tracker_formal #(
         // like a chained entry, one in its order wait waits for other entries
         if (check && state[g] != S_IDLE && state[g] != S_CHAIN && state[g] != S_ORD) begin
           assert (int'(g_wait[g].dwell) < DWELL_MAX);
+        end
+
+        // the order wait ends in the cycle after its hold falls
+        if (check && state_q[g] == S_ORD && state[g] == S_ORD) assert (g_wait[g].hold_q);
+      end
+    end
+
+    // an entry waiting on a lost socket stops waiting within LOSS_MAX cycles
+    if (LOSS > 0) begin : g_loss
+      localparam integer LOSS_MAX = 3;
+
+      for (g = 0; g < TRK_N; g = g + 1) begin : g_entry
+        wire  [PORT_W-1:0] port = dut.ent_port[g*PORT_W+:PORT_W];
+        logic [ AGE_W-1:0] lost_wait_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) lost_wait_q <= '0;
+          else lost_wait_q <= (trk_sock_wait[g] && ras_port_lost[port]) ? lost_wait_q + 1'b1 : '0;
+        end
+
+        always_comb begin
+          if (check) assert (int'(lost_wait_q) < LOSS_MAX);
+        end
+      end
+
+      // a transaction of a lost port is terminated
+      always_comb begin
+        if (check) begin
+          cover (g_entry[0].lost_wait_q != '0 && !trk_sock_wait[0] && state[0] != S_IDLE);
+          cover (g_entry[1].lost_wait_q != '0 && !trk_sock_wait[1] && dut.retire_vec[1]);
         end
       end
     end
