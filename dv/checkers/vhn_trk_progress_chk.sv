@@ -1,0 +1,164 @@
+module vhn_trk_progress_chk #(
+    parameter integer TRK_N = 128,
+    // cycles an order hold may last
+    parameter integer HOLD_LIMIT = 4096,
+    // cycles an entry may keep waiting on a socket whose port is lost
+    parameter integer LOSS_LIMIT = 3
+) (
+    clk,
+    rst_n
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+
+  localparam [4:0] S_ORD = 5'd19;
+
+  // an entry retires only while it holds its entry, so once per allocation
+  a_retire_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (vhn_tracker.retire_vec & ~vhn_tracker.ent_valid) == '0)
+  else $error("entry retired while free");
+
+  // what each entry is, by allocation order, to tell what its order hold waits for
+  // The order unit sees a retirement one cycle after the entry is freed, so the lag here is one
+  // cycle longer than the unit's own.
+  localparam integer ORDER_LAG = 4;
+
+  typedef struct {
+    bit live;
+    longint seq;
+    int port;
+    int stream;
+    bit posted;
+    bit relaxed;
+    bit fence;
+    bit flush;
+    bit epoch;
+    bit performed;
+  } order_t;
+
+  order_t ent[TRK_N];
+  longint seq_next;
+  wire alloc = vhn_tracker.req_valid && !vhn_tracker.req_err;
+  wire [REQ_W-1:0] alloc_flit = vhn_tracker.req_flit;
+  wire [3:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TRK_N; t++) ent[t].live <= 1'b0;
+      seq_next <= 0;
+    end else begin
+      if (vhn_tracker.mem_wr_done_valid) ent[vhn_tracker.mem_wr_done_tid].performed <= 1'b1;
+      for (int t = 0; t < TRK_N; t++) begin
+        if (vhn_tracker.retire_vec[t]) ent[t].live <= 1'b0;
+      end
+      if (alloc) begin
+        ent[vhn_tracker.req_tid] <= '{
+            live: 1'b1,
+            seq: seq_next,
+            port: int'(vhn_tracker.req_port),
+            stream: int'(alloc_flit[REQ_STREAM_LSB+:STREAM_W]),
+            posted: alloc_opc == REQ_NC_WRITE && alloc_flit[REQ_POSTED_BIT],
+            relaxed: alloc_flit[REQ_RELAXED_BIT],
+            fence: alloc_opc == REQ_FENCE,
+            flush: alloc_opc == REQ_FLUSH,
+            epoch: vhn_tracker.req_epoch,
+            performed: 1'b0
+        };
+        seq_next <= seq_next + 1;
+      end
+    end
+  end
+
+  // An entry is blocked by an older unperformed write of its stream or of the other epoch, or by
+  // an open fence of its source. A barrier is blocked by older writes of its source, unperformed
+  // (fence) or not retired (flush), and by the previous barrier of its kind until that is released.
+  function automatic bit blocked(int w);
+    for (int x = 0; x < TRK_N; x++) begin
+      if (x != w && ent[x].live && ent[x].port == ent[w].port && ent[x].seq < ent[w].seq) begin
+        bit open_write;
+        open_write = ent[x].posted && !ent[x].performed;
+        if (ent[w].posted) begin
+          if (open_write && !ent[w].relaxed && !ent[x].relaxed && ent[x].stream == ent[w].stream)
+            return 1'b1;
+          if (open_write && ent[x].epoch != ent[w].epoch) return 1'b1;
+          if (ent[x].fence && vhn_tracker.ord_hold[x]) return 1'b1;
+        end
+        if (ent[w].fence && (open_write || (ent[x].fence && vhn_tracker.ord_hold[x]))) return 1'b1;
+        if (ent[w].flush && (ent[x].posted || (ent[x].flush && vhn_tracker.ord_hold[x])))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar g = 0; g < TRK_N; g++) begin : g_entry
+    wire [4:0] state = vhn_tracker.g_ent[g].u_ent.st_q;
+    wire [PORT_W-1:0] port = vhn_tracker.ent_port[g*PORT_W+:PORT_W];
+    wire held = state == S_ORD && vhn_tracker.ord_hold[g];
+    wire lost_wait = vhn_tracker.trk_sock_wait[g] && vhn_tracker.ras_port_lost[port];
+    int hold_q;
+    int free_q;
+    int lost_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q <= 0;
+        free_q <= 0;
+        lost_q <= 0;
+      end else begin
+        hold_q <= held ? hold_q + 1 : 0;
+        free_q <= (state == S_ORD && !blocked(g)) ? free_q + 1 : 0;
+        lost_q <= lost_wait ? lost_q + 1 : 0;
+      end
+    end
+
+    // the order wait ends in the cycle after its hold falls, and a hold ends
+    a_order_exit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_ORD && !vhn_tracker.ord_hold[g] |=> vhn_tracker.g_ent[g].u_ent.st_q != S_ORD)
+    else $error("entry %0d stayed in its order wait after its hold fell", g);
+    a_order_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_q < HOLD_LIMIT)
+    else $error("entry %0d held by the posted-write order for %0d cycles", g, hold_q);
+    a_order_passed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_ORD && !vhn_tracker.ord_hold[g] |-> !blocked(
+        g
+    ))
+    else $error("entry %0d released by the posted-write order while an older entry holds it", g);
+    a_order_lag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_ORD && free_q >= ORDER_LAG |-> !vhn_tracker.ord_hold[g])
+    else begin
+      $error(
+          "entry %0d (posted %0d fence %0d flush %0d) still held %0d cycles after its order was free",
+          g, ent[g].posted, ent[g].fence, ent[g].flush, free_q);
+      for (int x = 0; x < TRK_N; x++) begin
+        if (ent[x].live && ent[x].port == ent[g].port && ent[x].seq < ent[g].seq) begin
+          $display("  older %0d posted %0d fence %0d flush %0d performed %0d hold %0d", x,
+                   ent[x].posted, ent[x].fence, ent[x].flush, ent[x].performed,
+                   vhn_tracker.ord_hold[x]);
+        end
+      end
+    end
+
+    // a transaction waiting on a lost socket is terminated
+    a_lost_terminated :
+    assert property (@(posedge clk) disable iff (!rst_n) lost_q < LOSS_LIMIT)
+    else $error("entry %0d still waits on lost port %0d", g, port);
+  end
+
+endmodule
+
+bind vhn_tracker vhn_trk_progress_chk #(
+    .TRK_N(TRK_N)
+) u_progress_chk (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
