@@ -21,8 +21,8 @@ cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -U SYNTHESIS -I . vhn_rcfg_sweep.v vhn_sweep_formal.sv --top vhn_sweep_formal
-bound: read_slang -U SYNTHESIS -I . vhn_rcfg_sweep.v vhn_sweep_formal.sv --top vhn_sweep_formal -G ENV_BOUND=1
-cover: read_slang -U SYNTHESIS -I . vhn_rcfg_sweep.v vhn_sweep_formal.sv --top vhn_sweep_formal -G ENV_BOUND=1
+bound: read_slang -U SYNTHESIS -I . vhn_rcfg_sweep.v vhn_sweep_formal.sv --top vhn_sweep_formal -G ENV_BOUND=1 -G PF_SETS=2
+cover: read_slang -U SYNTHESIS -I . vhn_rcfg_sweep.v vhn_sweep_formal.sv --top vhn_sweep_formal -G ENV_BOUND=1 -G PF_SETS=2
 prep -top vhn_sweep_formal
 bound: flatten
 bound: techmap
