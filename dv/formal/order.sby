@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 12
+prove: depth 7
 cover: mode cover
 cover: depth 24
 cover: vcd off

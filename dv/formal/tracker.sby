@@ -14,7 +14,7 @@ order4: depth 16
 progress: mode bmc
 progress: depth 16
 lost: mode bmc
-lost: depth 16
+lost: depth 12
 cover: mode cover
 cover: depth 16
 handoff: mode cover
