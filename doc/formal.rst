@@ -1,8 +1,9 @@
 Formal verification
 ===================
 
-The credit loops of the ingress and egress and the line serialization of the
-tracker are checked with SymbiYosys on the unit RTL itself. Each unit is
+The credit loops of the ingress and egress, the line serialization and
+progress of the tracker, its posted-write order unit and the way-disable
+sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is
 instantiated in a harness under ``dv/formal`` that leaves its inputs free,
 constrains them with assumptions that model its neighbours, and states the
 properties as immediate assertions, because the SystemVerilog front end of
@@ -12,9 +13,11 @@ checked in every simulation as well.
 
 ``make formal`` runs every job in parallel, writes the job folders and logs
 to ``build/formal``, prints one status line per job and a count, and fails
-when a job fails, stays undecided or passes its 420-second timeout. A job is
-one task of a ``.sby`` file and is named ``<file>-<task>``, so that
-``make formal-tracker-order8`` runs a single job. All jobs use the
+when a job fails, stays undecided or passes its timeout. The timeout is
+1,200 seconds for the tracker jobs, the order proof and the sweep bound, and
+420 seconds for the others. A job is one task of a ``.sby`` file and is named
+``<file>-<task>``, so that ``make formal-tracker-order8`` runs a single job. The sweep bound uses
+property-directed reachability (``abc pdr``), and all other jobs use the
 ``smtbmc`` engine with Bitwuzla.
 
 
@@ -45,26 +48,45 @@ harness                       unit       sizes                             envir
                                                                            ``RSP_WR_DATA``. A write response names the buffer
                                                                            line of a performed posted write, which is the low
                                                                            bits of its tracker index. Mode, epoch, socket
-                                                                           enables, evictions and every ready are free.
+                                                                           enables, evictions and every ready are free. In the
+                                                                           lost and cover jobs a port can be lost in any cycle
+                                                                           and stays lost. A lost port sends no response, and
+                                                                           a probe completion names lost sockets freely.
+``vhn_order_formal.sv``       order      ``TRK_N`` 4, two sources and two  A request is allocated into a free index, in the
+                              unit       streams, each write in the        current epoch, which flips only after ``flip_ok``
+                                         buffer line of its own index      and with no allocation around the flip. A posted
+                                                                           write is performed once after its hold has fallen
+                                                                           and gets one write response after that. It retires
+                                                                           after its response, or unperformed once its hold
+                                                                           has fallen (a lost requester). A barrier retires
+                                                                           once its hold has fallen, and other requests at any
+                                                                           time. No write moves to another buffer line.
+``vhn_sweep_formal.sv``       sweep      4 sets (2 in the bound and        A sweep is started only while none runs. Each
+                              engine     cover jobs), 16 ways              accepted read gets exactly one report, 3 to 6
+                                                                           cycles later, with free ways and tags. Stop, filter
+                                                                           ready and victim ready are free. In the bound job a
+                                                                           read is accepted by its second cycle and a victim
+                                                                           taken by its second cycle.
 ============================  =========  ================================  =====================================================
 
-No port is lost in any harness (``ras_port_lost`` is zero), sync flood is
-low, every line that reaches the ingress data lane is expected, the tracker
-sees no probe answer forced by a loss, and the merge unit always takes a
-cancelled merge. The termination of a lost socket's transactions and the
-data-slot guard are therefore covered by simulation only.
+In the tracker jobs ``order8``, ``order4``, ``progress`` and ``handoff`` no
+port is lost (``ras_port_lost`` is zero). Sync flood is low in every harness, every line
+that reaches the ingress data lane is expected, and the merge unit always
+takes a cancelled merge, so the data-slot guard is covered by simulation
+only.
 
-For the progress job the tracker harness is built with ``ENV_BOUND`` = 1. Each
-answer then comes at most one cycle after its entry starts to wait for it,
-every ready is high while its request is valid, every egress response queue
-has room, and no lookup returns ``PFR_REPLAY``.
+For the progress, lost and cover jobs the tracker harness is built with
+``ENV_BOUND`` = 1. Each answer then comes at most one cycle after its entry
+starts to wait for it, every ready is high while its request is valid, every
+egress response queue has room, and no lookup returns ``PFR_REPLAY``. In the
+lost job the answers of a lost port are not given.
 
 
 Properties and results
 ----------------------
 
-Run times are the wall-clock times of one ``make formal`` with all nine jobs
-in parallel on a shared machine with eight cores. The tracker jobs were
+Run times are the wall-clock times of one ``make formal`` with the nine jobs
+of that time in parallel on a shared machine with eight cores. The tracker jobs were
 last run with the order unit in place, on the same machine under a load
 of 40 to 60 runnable processes, and their limit is 1,200 s. The cover jobs took 15 s
 (egress), 252 s (ingress, most of it spent writing the traces), 68 s
@@ -73,6 +95,16 @@ flops, the ingress jobs were run again on a machine loaded far beyond its
 cores. The proof took between 33 s and 116 s and the cover 328 s. In a full
 ``make formal`` at that load the ingress cover and the tracker progress job
 passed the 420-second timeout, and both passed when run again two at a time.
+
+The order, sweep and lost jobs were run beside other work under a load
+average of 75 to 135 on the eight cores, so their times are far above those
+of an idle machine. The sweep proof took 56 s, the sweep bound 373 s, the
+sweep cover 22 s, the order cover 164 s and the tracker cover, which now
+loses ports, 1,088 s. The lost job took 835 s and the order proof 224 s. At
+that load the order proof did not finish 8 cycles deep within 20 minutes,
+and the progress job with T5 added did not finish within 50 minutes, so T5
+is checked in the lost job. A full ``make formal`` with all 15 jobs has not
+been run at that load, and the 8-minute aim for it is not shown.
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +177,62 @@ passed the 420-second timeout, and both passed when run again two at a time.
        the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
      - bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s
+   * - T5
+     - An entry leaves the order wait in the cycle after its order hold
+       (``ord_hold``) falls.
+     - ``a_order_exit``
+     - bounded with L1
+   * - L1
+     - With the bounded environment and ports lost at any time, an entry
+       that waits on the pulled data or ``RSP_COMP_ACK`` of a lost port
+       stops waiting within 3 cycles, and T4 and T5 still hold although a
+       lost port answers nothing.
+     - ``a_lost_terminated``, ``a_dwell``, ``a_order_exit``
+     - bounded: 12 cycles from reset at ``TRK_N`` 4, 835 s
+   * - L2
+     - An entry retires only while it is valid, so never twice for one
+       allocation, also when its port is lost.
+     - ``a_retire_valid``
+     - bounded with L1
+   * - O1
+     - An entry leaves the order only when nothing older of its source
+       holds it: an unperformed non-relaxed posted write of its stream, an
+       unperformed posted write of the other epoch, or a fence whose hold
+       has not fallen. A fence waits until every older posted write of its
+       source is performed, a flush until every one has retired, and both
+       until the previous barrier of their kind has been released.
+     - ``a_order_passed``
+     - bounded: 7 cycles from reset at ``TRK_N`` 4, 224 s
+   * - O2
+     - Once nothing holds an entry by the rules of O1, its hold falls
+       within 3 cycles. The tracker reports a retirement to the order unit a
+       cycle late, so its checker allows 4.
+     - ``a_order_lag``, and ``a_order_hold`` with a limit of 4,096 cycles
+     - bounded with O1
+   * - S1
+     - A sweep reads every set once, in order, and no set after a stop. A
+       sweep that was not stopped has read every set when it ends.
+     - ``a_sweep_set_order``, ``a_sweep_all_sets``, and
+       ``a_sweep_start_idle`` for the harness assumption
+     - proved, k-induction of depth 4 at 4 sets, 56 s
+   * - S2
+     - One read is in the filter at a time. Each report answers it, and
+       arrives only when every victim of the last one has been taken.
+     - ``a_sweep_one_read``, ``a_sweep_report``
+     - proved with S1
+   * - S3
+     - Every reported way is handed to the back-invalidation engine exactly
+       once, lowest way first, with the tag of that way and the set of the
+       read.
+     - ``a_sweep_victim_owed``, ``a_sweep_victim_line``
+     - proved with S1
+   * - S4
+     - With the bounded filter and engine, a sweep of 2 sets ends within
+       2 × (2 + 6 + 16 × 2) + 2 = 82 cycles of its start.
+     - ``a_sweep_own_cycles`` counts the cycles in which the sweep waits on
+       neither, which is the part of S4 that holds whatever the filter and
+       engine do, against a limit of 18 cycles per set plus 2
+     - proved by property-directed reachability at 2 sets, 373 s
 
 The harness of the egress also proves two facts about its own link model,
 that the link's free space, buffered flits and granted credits add up to its
@@ -156,32 +244,43 @@ Cover tasks show that the assumptions leave the interesting states
 reachable. They reach a full REQ buffer, a full RSP buffer with four lines in
 the line buffer, a full link buffer and a send on the last credit, a request
 and an eviction chained behind another entry, a line hand-off to a chained
-entry, a probe answer and a retirement under the bounded environment.
+entry, a probe answer, an exit from the order wait, the termination and
+retirement of an entry of a lost port and a retirement under the bounded
+environment. In the order unit they reach a posted write, a fence and a flush
+released after an older entry of their source, and in the sweep engine a
+sweep that reads every set, a set with all 16 ways to evict and a stopped
+sweep.
 
 Each proof was also run once on a copy of the RTL with a planted one-line
 fault, and each failed: a probe sent without a credit check (egress), eight
 initial credits raised to nine (ingress), a line left in the line buffer when
 its header is flushed (ingress, the induction step fails on the line count),
 every request allocated as the
-head of its line (tracker order), and a completion acknowledgment ignored
-unless a read is outstanding (tracker progress, caught at cycle 15).
+head of its line (tracker order), a completion acknowledgment ignored
+unless a read is outstanding (tracker progress, caught at cycle 15), and a
+sweep that goes on reading after its last set (sweep proof, the induction
+step fails). The order, lost and sweep bound jobs have not been run against
+a planted fault.
 
 
 Bound on retirement
 -------------------
 
 An entry passes each of its 18 working states at most once, because only a
-lookup replay takes it back to an earlier state. T4 bounds 17 of them. The
-order wait is bounded instead by the older posted writes and barriers of the
-same source that it waits for, as a chained entry is bounded by its
-predecessor. With the dwell bound of T4 a head that does not wait for its
-order therefore retires within 17 × 8 = 136 cycles at ``TRK_N`` 4. A chained
-entry becomes head two cycles after its predecessor retires or hands its
-line on, and a held posted write or barrier leaves the order wait a few
-cycles after the last write it waits for is performed or retires, so every
-entry retires within ``TRK_N`` × 138 cycles of its allocation plus a few
-cycles per older entry. This bound is derived from T4 and the state graph.
-It is not itself proved, and T4 holds only to the depth given above.
+lookup replay takes it back to an earlier state. T4 bounds 17 of them at 8
+cycles each. The order wait ends one cycle after the hold falls (T5), and
+the hold falls within 4 cycles once the older posted writes and barriers of
+its source that O1 names are performed, retired or released (O2). Every such
+entry is older, as is the entry ahead of an entry on its line, which hands
+the line on two cycles before it retires. A wait therefore never names an
+entry allocated later, and a chain of waits passes through at most
+``TRK_N`` - 1 other entries. With the bounded environment each entry adds at
+most 17 × 8 + 4 + 1 + 2 = 143 cycles, so every entry retires within
+``TRK_N`` × 143 = 572 cycles of its allocation at ``TRK_N`` 4, also when
+ports are lost (L1). This bound is derived from T4, T5, O2 and L1. It is not
+itself proved, and T4, T5 and L1 hold only to the depths given above. The
+rule at the shipped size is given in the interface specification under
+timeouts.
 
 
 What is not proved
@@ -195,10 +294,22 @@ What is not proved
   A replay waits for reservations held by other lines, which the harness
   does not model. Depth 16 reaches only the states that an entry enters in
   its first few cycles.
-* Posted-write, flush and fence ordering and the epoch fence are checked in
-  simulation by the bound checker ``vhn_trk_posted_chk``, not proved. Data
-  values and the probe-filter contents are not covered. The socket protocol
-  is model-checked separately.
+* The posted-write order is proved on the order unit alone (O1, O2), with
+  writes that never move to another write-buffer line. The order seen at
+  the tracker's ports is checked in simulation by the bound checker
+  ``vhn_trk_posted_chk``. Data values and the probe-filter contents are not
+  covered. The socket protocol is model-checked separately.
+* The order unit's hold of a write can rise again after the write has left
+  its order wait. The tracker reads the hold only in the order wait, so O1
+  and O2 are stated up to the first fall of the hold.
+* The sweep is proved on the sweep engine alone. The limit of entries
+  borrowed by a sweep (``TRK_SWEEP_N``) is not proved, and the sweep queue
+  of the back-invalidation engine and the tracker's sweep entries are
+  checked only in simulation, by the reconfiguration checker. S4 depends on
+  the filter and the engine answering within their stated cycles, which
+  the design does not bound under load.
+* A lost port stays lost for the rest of a run in the harness, so a port
+  that comes back is covered by simulation only.
 * The tracker runs at reduced sizes only. The ingress and egress run at their
   shipped port counts and buffer depths, which are localparams of
   ``vhn_msg.vh``.

@@ -1551,8 +1551,14 @@ A wait for a probe-filter port, the memory path or egress space ends because
 the schedulers are round-robin and those units drain at a fixed rate once
 their own waits have ended. A wait on memory ends when the AXI slave answers.
 An entry that is the head of its line therefore retires within (PROBE + 2 x
-PULL + 2 x CREDIT) x T cycles plus its memory accesses and scheduling. An
-entry behind k others on its line waits at most k such periods first.
+PULL + 2 x CREDIT) x T cycles plus its memory accesses and scheduling, once
+nothing holds it in the posted-write order. A posted write, ``FENCE`` or
+``FLUSH`` in the order wait waits only for older posted writes and barriers
+of its source, and is released at most 4 cycles after the last of them has
+been performed, retired or released. An entry on a line or in an order wait
+waits only for older entries, so an entry that k other entries are ahead of,
+on its line or in its order, retires within k + 1 such periods. A wait on a
+lost socket ends within 3 cycles of the loss reaching the tracker.
 
 
 Reset of the home alone

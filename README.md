@@ -155,9 +155,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   reviewed against the rules that the models added to the specification
   (design review R27 to R31); their step lists are top-level tests
   (`model_*`), of which only `model_link_down_warmup` fails.
-- The formal progress proof's dwell bound does not cover the posted-write
-  order wait, and the formal harnesses never lose a port or run a sweep, so
-  termination and the sweep are checked by simulation only.
+- The tracker's retirement bound is derived from bounded checks of 12 to 16
+  cycles at 4 entries (`make formal`), not proved itself. The posted-write
+  order is checked only 7 cycles deep and on the order unit alone, the sweep
+  is proved on the sweep engine alone, and the limit of entries a sweep
+  borrows is checked by simulation only (`doc/formal.rst`).
 - Line and branch coverage is measured outside CI and was not remeasured on
   the merged RTL.
 - The routed netlist is not proved equal to the RTL: the equivalence check
