@@ -299,9 +299,10 @@ What is not proved
   the tracker's ports is checked in simulation by the bound checker
   ``vhn_trk_posted_chk``. Data values and the probe-filter contents are not
   covered. The socket protocol is model-checked separately.
-* The order unit's hold of a write can rise again after the write has left
-  its order wait. The tracker reads the hold only in the order wait, so O1
-  and O2 are stated up to the first fall of the hold.
+* The order unit's hold of a posted write was seen to rise again after the
+  write had been performed. The tracker reads the hold only in the order
+  wait, which the write has left by then, so O1 and O2 are stated up to the
+  first fall of the hold.
 * The sweep is proved on the sweep engine alone. The limit of entries
   borrowed by a sweep (``TRK_SWEEP_N``) is not proved, and the sweep queue
   of the back-invalidation engine and the tracker's sweep entries are
