@@ -259,7 +259,8 @@ every request allocated as the
 head of its line (tracker order), a completion acknowledgment ignored
 unless a read is outstanding (tracker progress, caught at cycle 15), and a
 sweep that goes on reading after its last set (sweep proof, the induction
-step fails). The order, lost and sweep bound jobs have not been run against
+step fails), and a posted write that ignores an open fence (order proof,
+caught at cycle 3). The lost and sweep bound jobs have not been run against
 a planted fault.
 
 
