@@ -171,9 +171,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   reviewed against the rules that the models added to the specification
   (design review R27 to R31); their step lists are top-level tests
   (`model_*`), which pass.
-- The formal progress proof's dwell bound does not cover the posted-write
-  order wait, and the formal harnesses never lose a port or run a sweep, so
-  termination and the sweep are checked by simulation only.
+- The tracker's retirement bound is derived from bounded checks of 12 to 16
+  cycles at 4 entries (`make formal`), not proved itself. The posted-write
+  order is checked only 7 cycles deep and on the order unit alone, the sweep
+  is proved on the sweep engine alone, and the limit of entries a sweep
+  borrows is checked by simulation only (`doc/formal.rst`).
 - Of the cover points of the bound checkers, these are not hit by any
   passing top-level run (`make coverage`): a request decoded to another home
   and a reverse decode that no range maps back (address-map checker), a corrected probe-filter error captured by the log, a
