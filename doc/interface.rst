@@ -981,30 +981,30 @@ A read of a write-only register returns zero without error.
 Register map
 ~~~~~~~~~~~~
 
-===========  ===================  ======  =============  ==============================
-address      register             access  reset          use
-===========  ===================  ======  =============  ==============================
-0x000        ``ID``               RO      0x5648_4E01    block identifier
-0x004        ``STATUS``           RO      0x0000_0000    state of the home
-0x008        ``CTRL``             RW      0x0000_0000    interrupt and sync-flood enables
-0x010        ``PORT_SOCKET``      RW      0x00FA_C688    socket of each port
-0x014        ``SOCKET_EN``        RO      0x0000_00FF    enabled sockets
-0x018        ``WAY_EN``           RO      0x0000_FFFF    enabled probe-filter ways
-0x01C        ``CMD``              WO                     reconfiguration command
-0x020        ``CMD_STATUS``       RO      0x0000_0000    state of the last command
-0x024        ``PERF_CTRL``        RW      0x0000_0000    performance counter freeze and clear
-0x028        ``ERR_STATUS``       RO      0x0000_0000    error log state
-0x02C        ``ERR_INFO``         RO      0x0000_0000    error code
-0x030        ``ERR_ADDR_LO``      RO      0x0000_0000    error address bits 31:0
-0x034        ``ERR_ADDR_HI``      RO      0x0000_0000    error address bits 39:32
-0x038        ``ERR_CLEAR``        WO                     clears the log and counts
-0x03C        ``ERR_COUNT``        RO      0x0000_0000    error counts
-0x044        ``TIMEOUT``          RW      0x000F_FF04    timeout tick and limits
-0x050-0x060  ``ERR_CLASS0``-4     RO      0x0000_0000    error counts per code
-0x100-0x14C  address map copy 0   RW      0              see `Address map registers`_
-0x200-0x24C  address map copy 1   RW      0              see `Address map registers`_
-0x300-0x3A4  performance counters RO      0              see `Performance counters`_
-===========  ===================  ======  =============  ==============================
+===========  ====================  ======  =============  ==============================
+address      register              access  reset          use
+===========  ====================  ======  =============  ==============================
+0x000        ``ID``                RO      0x5648_4E01    block identifier
+0x004        ``STATUS``            RO      0x0000_0000    state of the home
+0x008        ``CTRL``              RW      0x0000_0000    interrupt and sync-flood enables
+0x010        ``PORT_SOCKET``       RW      0x00FA_C688    socket of each port
+0x014        ``SOCKET_EN``         RO      0x0000_00FF    enabled sockets
+0x018        ``WAY_EN``            RO      0x0000_FFFF    enabled probe-filter ways
+0x01C        ``CMD``               WO                     reconfiguration command
+0x020        ``CMD_STATUS``        RO      0x0000_0000    state of the last command
+0x024        ``PERF_CTRL``         RW      0x0000_0000    performance counter freeze and clear
+0x028        ``ERR_STATUS``        RO      0x0000_0000    error log state
+0x02C        ``ERR_INFO``          RO      0x0000_0000    error code
+0x030        ``ERR_ADDR_LO``       RO      0x0000_0000    error address bits 31:0
+0x034        ``ERR_ADDR_HI``       RO      0x0000_0000    error address bits 39:32
+0x038        ``ERR_CLEAR``         WO                     clears the log and counts
+0x03C        ``ERR_COUNT``         RO      0x0000_0000    error counts
+0x044        ``TIMEOUT``           RW      0x000F_FF04    timeout tick and limits
+0x050-0x060  ``ERR_CLASS0``-4      RO      0x0000_0000    error counts per code
+0x100-0x14C  address map copy 0    RW      0              see `Address map registers`_
+0x200-0x24C  address map copy 1    RW      0              see `Address map registers`_
+0x300-0x3A4  performance counters  RO      0              see `Performance counters`_
+===========  ====================  ======  =============  ==============================
 
 Fields
 ~~~~~~
