@@ -54,7 +54,12 @@ The tools behind each make target are listed in `tools/README.rst`.
   throughout.
 - Socket removal and addition: flush of the departing socket, hold of its
   ports, a removal sweep in directed mode, error responses afterwards, and a
-  removal without flush of a socket whose link goes down or times out.
+  removal without flush of a socket whose link goes down or times out. In
+  broadcast mode the departing socket's cache requests are refused from the
+  command on, so the flush covers every line granted to it, and broadcast
+  probes leave it out from the hold of its ports.
+- Two response lanes from the tracker to the egress (data pulls beside all
+  other responses), so a stream of write-backs moves one line per cycle.
 - Per-line chaining in allocation order, reserved write-back and eviction pools,
   speculative memory reads discarded when an owner supplies dirty data, a
   64-line write buffer with forwarding, at most one write per line on AXI, and
@@ -142,6 +147,30 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - A socket removed with a flush in directed mode can keep a line granted to
   it after its flush-cache probe arrived when an uncorrectable probe-filter
   error ends the removal sweep (design review R49). No test covers it.
+- After a socket is lost outside directed mode, the reference model accepts
+  either status (OK or poisoned) for lines that were in flight at the loss
+  and for requests sent within 500 cycles after it, so these reads are
+  checked for their data but not for their exact status.
+- Poison for a lost socket is not written in three cases: a transaction
+  outside directed mode whose probe was issued after its target was already
+  lost, a broadcast-mode `UPGRADE` whose requester is lost after its data
+  step, and a lookup that fell back to broadcast after an uncorrectable
+  probe-filter error.
+- The random reconfiguration tests (`stress_*`) mix mode changes, way
+  disable and enable, socket removal and addition and epoch switches under
+  traffic, but no link loss or timeout, and the departing socket stops its
+  own requests before its removal (the directed tests
+  `removal_grant_during_flush_*` cover requests during the flush).
+- The second response lane, the eviction-room order and the bank-room offers
+  of the probe-filter ports changed the architecture without a separate
+  design review of their own beyond the rows R11 and R45.
+- The write-back stream runs each response lane at exactly one response per
+  cycle, so it has no slack. With write responses much slower than 60 cycles
+  the 64-line write buffer becomes the limit again.
+- Fairness of the bank-room offers at the probe-filter ports is argued in the
+  microarchitecture (deadlock freedom) but not proved. An operation for a bank
+  that is refilled whenever it has room could wait long, which only the
+  tracker checker's dwell bound would catch.
 - The ingress data-slot guard decodes the tracker's and probe engine's
   expectation from the header in the cycle of the write. After placement of
   the reduced build this was the worst setup path (-307.85 ps at the slow
