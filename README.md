@@ -204,7 +204,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   cycles at 4 entries (`make formal`), not proved itself. The posted-write
   order is checked only 7 cycles deep and on the order unit alone, the sweep
   is proved on the sweep engine alone, and the limit of entries a sweep
-  borrows is checked by simulation only (`doc/formal.rst`).
+  borrows is checked by simulation only (`doc/formal.rst`). In one trace of
+  the order proof the order unit raised its hold of a posted write again after
+  the write had been performed. The tracker reads the hold only during the
+  order wait, which the write has left by then, so the order properties are
+  stated up to the first fall of the hold, and the cause was not traced.
 - Of the cover points of the bound checkers, these are not hit by any
   passing top-level run (`make coverage`): a request decoded to another home
   and a reverse decode that no range maps back (address-map checker), a corrected probe-filter error captured by the log, a
