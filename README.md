@@ -124,8 +124,8 @@ and simulated from its RTL model. The target runs outside CI.
 | --- | --- | --- |
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
-| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.017 (264 directed against 15,806 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | partly met: the sweep finishes in 149,505 cycles at the shipped size on a filled filter under full read load, but the longest run in which a waiting request was not accepted is 84 cycles (512 sets: 10,043 and 53 cycles, met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
+| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (279 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | partly met: at the shipped size on a filled filter under full read load the sweep finishes in 149,505 cycles (met), but the longest run in which a waiting request was not accepted is 84 cycles (missed); at 512 sets 10,043 and 53 cycles (both met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.4% of line points (732 of 784) and 92.8% of branch points (1,358 of 1,463), reduced build, merged from the 88 passing top-level runs, on the revision before the socket-removal, poison, eviction-room and response-lane changes; 39 of 47 cover points hit | `make coverage` |
 | timing at 400 MHz, full size | 647,960 cells and 125,178 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 21 ps to spare, on this revision (latest path from the reconfiguration controller's epoch bit into the address map's second-stage offset); not laid out at full size | `make synth` |
