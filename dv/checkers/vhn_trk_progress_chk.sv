@@ -97,6 +97,17 @@ module vhn_trk_progress_chk #(
     return 1'b0;
   endfunction
 
+  // older entries of the same source, listed when the order lags
+  function automatic void show_older(int w);
+    for (int x = 0; x < TRK_N; x++) begin
+      if (ent[x].live && ent[x].port == ent[w].port && ent[x].seq < ent[w].seq) begin
+        $display("  older %0d posted %0d fence %0d flush %0d performed %0d hold %0d", x,
+                 ent[x].posted, ent[x].fence, ent[x].flush, ent[x].performed,
+                 vhn_tracker.ord_hold[x]);
+      end
+    end
+  endfunction
+
   for (genvar g = 0; g < TRK_N; g++) begin : g_entry
     wire [4:0] state = vhn_tracker.g_ent[g].u_ent.st_q;
     wire [PORT_W-1:0] port = vhn_tracker.ent_port[g*PORT_W+:PORT_W];
@@ -139,13 +150,7 @@ module vhn_trk_progress_chk #(
       $error(
           "entry %0d (posted %0d fence %0d flush %0d) still held %0d cycles after its order was free",
           g, ent[g].posted, ent[g].fence, ent[g].flush, free_q);
-      for (int x = 0; x < TRK_N; x++) begin
-        if (ent[x].live && ent[x].port == ent[g].port && ent[x].seq < ent[g].seq) begin
-          $display("  older %0d posted %0d fence %0d flush %0d performed %0d hold %0d", x,
-                   ent[x].posted, ent[x].fence, ent[x].flush, ent[x].performed,
-                   vhn_tracker.ord_hold[x]);
-        end
-      end
+      show_older(g);
     end
 
     // a transaction waiting on a lost socket is terminated
