@@ -127,7 +127,7 @@ and simulated from its RTL model. The target runs outside CI.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (279 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | partly met: at the shipped size on a filled filter under full read load the sweep finishes in 149,505 cycles (met), but the longest run in which a waiting request was not accepted is 84 cycles (missed); at 512 sets 10,043 and 53 cycles (both met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 93.4% of line points (732 of 784) and 92.8% of branch points (1,358 of 1,463), reduced build, merged from the 88 passing top-level runs, on the revision before the socket-removal, poison, eviction-room and response-lane changes; 39 of 47 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on this revision; 41 of 49 cover points hit | `make coverage` |
 | timing at 400 MHz, full size | 647,960 cells and 125,178 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 21 ps to spare, on this revision (latest path from the reconfiguration controller's epoch bit into the address map's second-stage offset); not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | not met, on the RTL before the data-buffer change below: every net routed with 0 router DRC violations (1,399,673 instances); worst setup slack +250.65 ps (WC) and +1,135.96 ps (BC); worst hold slack +49.94 ps (WC) and +21.71 ps (BC) at registers, but -8.40 ps at the fast corner on output ports (`m_axi_wdata`), with +202.02 ps on output ports at the slow corner; hold repair added 71,988 buffers | `make pnr` |
 | routed netlist equal to the RTL | equal, in two steps with exit code 0 of the checker in every check: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 272 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in under a minute, with the 64 RAM macros compared at their pins; the routed check was run by hand with the job that `tools/equiv.sh` writes, because the layout run had been started with the script's earlier arguments | `make pnr` |
