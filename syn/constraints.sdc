@@ -1,16 +1,16 @@
 create_clock -name clk -period 2500 [get_ports clk]
 
 # port delays
-# the neighbouring blocks register their ports on the same clock tree, so the delays count from a
-# virtual clock that the router keeps aligned with the tree (without that, every input misses hold
-# by the tree's latency); 500 ps of the period is kept for their logic and wire beyond the port,
-# and 50 ps is their shortest clock-to-output and wire, which the fast corner must hold against
-create_clock -name clk_io -period 2500
+# the neighbouring blocks register their ports on this clock tree, so the delays count from the
+# clock's arrival at one of its registers, and each corner takes the latency of its own tree.
+# 500 ps of the period is kept for their logic and wire beyond the port, and 50 ps is their
+# shortest clock-to-output and wire, which the fast corner must hold against.
+set port_reference [get_pins {u_rst_sync/sync_q\[1\]$_DFF_PN0_/CLK}]
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max 500 -clock clk_io $data_inputs
-set_input_delay -min 50 -clock clk_io $data_inputs
-set_output_delay -max 500 -clock clk_io [all_outputs]
-set_output_delay -min 50 -clock clk_io [all_outputs]
+set_input_delay -max 500 -clock clk -reference_pin $port_reference $data_inputs
+set_input_delay -min 50 -clock clk -reference_pin $port_reference $data_inputs
+set_output_delay -max 500 -clock clk -reference_pin $port_reference [all_outputs]
+set_output_delay -min 50 -clock clk -reference_pin $port_reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
