@@ -29,12 +29,9 @@ SYNTH_RUN = gatesyn $(CURDIR)/tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(CU
 SYNTH_REF = gatesyn ref --top $(TOP) -f $(RTL_F) $(addprefix --lib ,$(ASAP7_RAM_LIBS))
 
 # router under the layout flow: $(PNR_FLOW) DESIGN_CONFIG=FILE WORK_HOME=DIR [targets]
-# port delays count from a virtual clock that the router keeps aligned with the clock tree
 PNR_EXE = laypnr
-# the flow drops PNR_ALIGN_VIRTUAL_CLOCKS with the variables that its steps do not know, so a
-# hook after detailed placement turns the alignment on
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
-  NUM_CORES=$(TOOL_THREADS) POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_align.tcl
+  NUM_CORES=$(TOOL_THREADS)
 
 # equivalence of the synthesized netlist to the rtl unit by unit, and of the routed netlist to the
 # synthesized one: $(EQ_RUN) WORK ROUTED SYNTHESIZED STAGES FILELIST "UNITS" "PARAMS" $(EQ_LIBS)
