@@ -129,8 +129,8 @@ and simulated from its RTL model. The target runs outside CI.
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.4% of line points (732 of 784) and 92.8% of branch points (1,358 of 1,463), reduced build, merged from the 88 passing top-level runs, on the revision before the socket-removal, poison, eviction-room and response-lane changes; 39 of 47 cover points hit | `make coverage` |
 | timing at 400 MHz, full size | 628,807 cells and 123,460 registers; the synthesis layout estimate meets 2,500 ps at the slow corner with 7 ps to spare (76 ps on the revision before the data-buffer change), latest path from the tracker's fence-open bits into its fence arbiter; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | not met, on the RTL before the data-buffer change below: every net routed with 0 router DRC violations (1,399,673 instances); worst setup slack +250.65 ps (WC) and +1,135.96 ps (BC); worst hold slack +49.94 ps (WC) and +21.71 ps (BC) at registers, but -8.40 ps at the fast corner on output ports (`m_axi_wdata`), with +202.02 ps on output ports at the slow corner; hold repair added 71,988 buffers | `make pnr` |
-| routed netlist equal to the RTL | equal, in two steps with exit code 0 of the checker in every check: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 272 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in under a minute, with the 64 RAM macros compared at their pins; the routed check was run by hand with the job that `tools/equiv.sh` writes, because the layout run had been started with the script's earlier arguments | `make pnr` |
+| reduced build routed, no DRC, no negative slack at both corners | met, on the RTL with the data-buffer change and the merged socket-removal, poison, eviction-room and response-lane work: every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from the port checks of the final report (`syn/corner_slack.tcl`), which were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too | `make pnr` |
+| routed netlist equal to the RTL | equal, on the same run, in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 58 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in 46 s, with the RAM macros compared at their pins | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the revisions before and after the data-buffer change | `make gate` |
 
 ## Known issues
@@ -183,7 +183,7 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   2,500 ps by 92 ps instead of 151 ps, and its latest path is now the add of
   the probe count into a 48-bit performance counter. The probe engine's
   share (about 900 ps from the response valid to `err_hdr_q`) is unchanged.
-  The reduced build has not been laid out with the change.
+  The reduced build has been laid out with the change (see the results).
 - The global checker's probe-filter inclusion check follows the filter
   through the words written to its entry RAMs, decoded by the SECDED decoder,
   and not through the RAM arrays, so a stored word that changes without a
@@ -229,14 +229,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   be compared with its RTL alone.
 - `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
   without the global checker's probe-filter inclusion check.
-- Hold at the ports. The reduced layout misses hold at the fast corner by
-  up to 8.40 ps on output ports (`m_axi_wdata`). After clock-tree synthesis
-  41,162 endpoints missed hold, the worst on paths from input ports into
-  data registers (ingress response buffers, the memory read FIFO), and hold
-  repair met them with 71,988 buffers (the previous layout needed about
-  97,000). The virtual clock that the port delays count from follows the
-  clock tree with one latency for both corners (298.8 ps early to 542.5 ps
-  late, across the two corners), so the 50 ps minimum port delays are
-  checked against the whole spread. A timing mode for each corner would give
-  each corner its own latency. The port delays must also be agreed with the
-  neighbouring blocks.
+- Port timing. The port delays (500 ps and 50 ps) count from the clock's
+  arrival at one register of the tree, a flip-flop of the reset
+  synchronizer, so each corner times them with its own tree latency. With
+  this, no endpoint of the reduced layout missed hold after clock-tree
+  synthesis. The delays have not been agreed with the neighbouring blocks,
+  and a neighbour whose registers sit elsewhere in the tree sees its margin
+  change by up to the skew of the tree (103.56 ps at the slow corner and
+  53.64 ps at the fast one in the routed reduced build).
