@@ -131,7 +131,7 @@ and simulated from its RTL model. The target runs outside CI.
 | timing at 400 MHz, full size | 647,980 cells and 125,178 registers, on the same RTL as the reduced layout below; the synthesis layout estimate meets 2,500 ps at the slow corner with 5 ps to spare, latest path from an ingress response buffer's header read pointer into a tracker entry's handoff flag; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | met, on the RTL with the data-buffer change and the merged socket-removal, poison, eviction-room and response-lane work: every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from the port checks of the final report (`syn/corner_slack.tcl`), which were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too | `make pnr` |
 | routed netlist equal to the RTL | equal, on the same run, in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 58 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in 46 s, with the RAM macros compared at their pins | `make pnr` |
-| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the revisions before and after the data-buffer change | `make gate` |
+| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the same RTL and constraints as the reduced layout | `make gate` |
 
 ## Known issues
 
