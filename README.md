@@ -216,6 +216,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   in one cycle and a saturated error count (RAS checker), a way-disable sweep
   ended by an uncorrectable error (reconfiguration checker) and back-to-back
   APB accesses (register checker).
+- `bash .ci/run` took 41 minutes on a clean clone on 8 cores (tests 14,
+  formal proofs 3, mutants 6 and coverage 16 minutes), against the aim of
+  half an hour. The coverage target runs the top-level tests a second time
+  under Verilator.
 - The coverage runs use one Verilator build at the reduced size, so a test
   that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
   and `perf_counters` grow with the filter sets and are left out of the
