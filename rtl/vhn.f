@@ -32,6 +32,7 @@ rtl/atomic_io/vhn_atomic_io.v
 rtl/reconfig/vhn_rcfg_sweep.v
 rtl/reconfig/vhn_reconfig.v
 rtl/ras/vhn_ras.v
+rtl/ras/vhn_ras_age.v
 rtl/ras/vhn_ras_timer.v
 rtl/regs/vhn_regs.v
 rtl/regs/vhn_perf.v

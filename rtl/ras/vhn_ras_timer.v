@@ -111,47 +111,29 @@ module vhn_ras_timer #(
     end
 
     for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_port
-      reg [AGE_W-1:0] age_q;
-      reg expired_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          age_q <= {AGE_W{1'b0}};
-          expired_q <= 1'b0;
-        end else begin
-          expired_q <= egr_credit_wait[g] && tick_q && (credit_limit != {AGE_W{1'b0}}) &&
-              (age_q == credit_limit - 1'b1);
-          if (!egr_credit_wait[g]) begin
-            age_q <= {AGE_W{1'b0}};
-          end else if (tick_q && (age_q != {AGE_W{1'b1}})) begin
-            age_q <= age_q + 1'b1;
-          end
-        end
-      end
-
-      assign credit_expired[g] = expired_q;
+      vhn_ras_age #(
+          .AGE_W(AGE_W)
+      ) u_age (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wait_valid(egr_credit_wait[g]),
+          .tick(tick_q),
+          .limit(credit_limit),
+          .expired(credit_expired[g])
+      );
     end
 
     for (g = 0; g < NUM_SOCKETS; g = g + 1) begin : g_flush
-      reg [AGE_W-1:0] age_q;
-      reg expired_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          age_q <= {AGE_W{1'b0}};
-          expired_q <= 1'b0;
-        end else begin
-          expired_q <= rcfg_flush_wait[g] && flush_tick_q && (flush_limit != {AGE_W{1'b0}}) &&
-              (age_q == flush_limit - 1'b1);
-          if (!rcfg_flush_wait[g]) begin
-            age_q <= {AGE_W{1'b0}};
-          end else if (flush_tick_q && (age_q != {AGE_W{1'b1}})) begin
-            age_q <= age_q + 1'b1;
-          end
-        end
-      end
-
-      assign flush_expired[g] = expired_q;
+      vhn_ras_age #(
+          .AGE_W(AGE_W)
+      ) u_age (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wait_valid(rcfg_flush_wait[g]),
+          .tick(flush_tick_q),
+          .limit(flush_limit),
+          .expired(flush_expired[g])
+      );
     end
   endgenerate
 
