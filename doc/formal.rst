@@ -81,6 +81,13 @@ starts to wait for it, every ready is high while its request is valid, every
 egress response queue has room, and no lookup returns ``PFR_REPLAY``. In the
 lost job the answers of a lost port are not given.
 
+The way-disable sweep port of the tracker is tied off in every tracker job
+except ``borrow`` and ``borrowcover``, which build the harness with
+``BORROW`` = 1 at ``TRK_N`` 8. There, sweep evictions, their fields and
+``rcfg_sw_hold`` are free, ``TRK_SWEEP_N`` is 2 (general entries 2 and 3),
+and only the borrow properties (B1) are asserted, because the line
+properties T1 to T3 are not inductive.
+
 
 Properties and results
 ----------------------
@@ -209,6 +216,16 @@ been run at that load, and the 8-minute aim for it is not shown.
        cycle late, so its checker allows 4.
      - ``a_order_lag``, and ``a_order_hold`` with a limit of 4,096 cycles
      - bounded with O1
+   * - B1
+     - The sweep holds only entries among the top ``TRK_SWEEP_N`` of the
+       general pool, as many as its borrow count, and the count never
+       exceeds ``TRK_SWEEP_N``. Every entry of that range that runs an
+       eviction is held. A sweep eviction is allocated only into a held entry
+       that is free, and a request never into a held entry.
+     - ``a_sweep_range``, ``a_sweep_count``, ``a_sweep_limit``,
+       ``a_sweep_ev_held``, ``a_sweep_alloc``, ``a_sweep_held``
+     - proved, k-induction of depth 4 at ``TRK_N`` 8 and ``TRK_SWEEP_N`` 2,
+       28 s of process time
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
@@ -249,7 +266,9 @@ retirement of an entry of a lost port and a retirement under the bounded
 environment. In the order unit they reach a posted write, a fence and a flush
 released after an older entry of their source, and in the sweep engine a
 sweep that reads every set, a set with all 16 ways to evict and a stopped
-sweep.
+sweep. The borrow cover reaches a sweep that holds both entries of its range
+with an eviction in each (step 5) and a held entry that goes back to the
+general pool (step 8).
 
 Each proof was also run once on a copy of the RTL with a planted one-line
 fault, and each failed: a probe sent without a credit check (egress), eight
@@ -259,9 +278,10 @@ every request allocated as the
 head of its line (tracker order), a completion acknowledgment ignored
 unless a read is outstanding (tracker progress, caught at cycle 15), and a
 sweep that goes on reading after its last set (sweep proof, the induction
-step fails), and a posted write that ignores an open fence (order proof,
-caught at cycle 3). The lost and sweep bound jobs have not been run against
-a planted fault.
+step fails), a posted write that ignores an open fence (order proof,
+caught at cycle 3), and a borrow count that is not lowered when a held entry
+goes back (borrow proof, the induction step fails). The lost and sweep bound
+jobs have not been run against a planted fault.
 
 
 Bound on retirement
@@ -304,12 +324,11 @@ What is not proved
   write had been performed. The tracker reads the hold only in the order
   wait, which the write has left by then, so O1 and O2 are stated up to the
   first fall of the hold.
-* The sweep is proved on the sweep engine alone. The limit of entries
-  borrowed by a sweep (``TRK_SWEEP_N``) is not proved, and the sweep queue
-  of the back-invalidation engine and the tracker's sweep entries are
-  checked only in simulation, by the reconfiguration checker. S4 depends on
-  the filter and the engine answering within their stated cycles, which
-  the design does not bound under load.
+* The sweep engine is proved alone, and the borrow limit (B1) on the
+  tracker with a free sweep port. The sweep queue of the back-invalidation
+  engine is checked only in simulation, by the reconfiguration checker. S4
+  depends on the filter and the engine answering within their stated
+  cycles, which the design does not bound under load.
 * A lost port stays lost for the rest of a run in the harness, so a port
   that comes back is covered by simulation only.
 * The tracker runs at reduced sizes only. The ingress and egress run at their

@@ -621,6 +621,28 @@ module vhn_tracker_chk #(
       (!trk_sw_busy || sw_vec != '0))
   else $error("sweep holds more general entries than its limit");
 
+  // the held entries are counted by the borrow count, and every entry that runs a sweep eviction
+  // is held
+  logic [TRK_N-1:0] sweep_ev;
+
+  for (genvar g = 0; g < TRK_N; g++) begin : g_sweep_ev
+    if (g >= SW_LO && g < SW_LO + TRK_SWEEP_N) begin : g_range
+      assign sweep_ev[g] = ent_valid[g] && vhn_tracker.g_ent[g].u_ent.ev_mode_q;
+    end else begin : g_other
+      assign sweep_ev[g] = 1'b0;
+    end
+  end
+
+  a_sweep_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      sw_vec
+  ) == int'(vhn_tracker.u_alloc.borrowed_count_q))
+  else $error("borrow count differs from the entries the sweep holds");
+
+  a_sweep_ev_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (sweep_ev & ~sw_vec) == '0)
+  else $error("sweep eviction in an entry the sweep does not hold");
+
   a_sweep_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
     ev_vec[EV_LO-1:0] != '0 |-> (ev_vec & ~sw_vec) == '0 && (ev_vec & ent_valid) == '0)

@@ -5,6 +5,8 @@ progress
 lost
 cover
 handoff
+borrow
+borrowcover
 
 [options]
 order8: mode bmc
@@ -19,6 +21,10 @@ cover: mode cover
 cover: depth 16
 handoff: mode cover
 handoff: depth 16
+borrow: mode prove
+borrow: depth 4
+borrowcover: mode cover
+borrowcover: depth 12
 vcd_sim on
 timeout 1200
 
@@ -32,6 +38,8 @@ handoff: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_pick_s
 progress: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1
 lost: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1 -G LOSS=1
 cover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1 -G LOSS=1
+borrow: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2 -G BORROW=1
+borrowcover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2 -G BORROW=1
 prep -top vhn_tracker_formal
 
 [files]

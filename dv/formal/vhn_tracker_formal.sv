@@ -4,7 +4,9 @@ module vhn_tracker_formal #(
     parameter integer TRK_EV_N = 2,
     parameter integer LINE_SEL_W = 2,
     parameter integer ENV_BOUND = 0,
-    parameter integer LOSS = 0
+    parameter integer LOSS = 0,
+    // 1: the sweep port is free and only the borrow properties are asserted
+    parameter integer BORROW = 0
 ) (
     clk,
     rst_n,
@@ -62,7 +64,13 @@ module vhn_tracker_formal #(
     mem_wr_resp_valid,
     mem_wr_resp_line,
     port_lost,
-    prb_done_lost
+    prb_done_lost,
+    bie_sw_valid,
+    bie_sw_lline,
+    bie_sw_sline,
+    bie_sw_way,
+    bie_sw_noprobe,
+    rcfg_sw_hold
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -72,6 +80,8 @@ module vhn_tracker_formal #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer EV_LO = TRK_N - TRK_EV_N;
+  localparam integer SWEEP_N = 2;
+  localparam integer SW_LO = EV_LO - TRK_WB_N - SWEEP_N;
 
   input logic clk;
   input logic rst_n;
@@ -134,6 +144,14 @@ module vhn_tracker_formal #(
   input logic [WB_LINE_W-1:0] mem_wr_resp_line;
   input logic [NUM_PORTS-1:0] port_lost;
   input logic [NUM_SOCKETS-1:0] prb_done_lost;
+  input logic bie_sw_valid;
+  input logic [LOCAL_LINE_W-1:0] bie_sw_lline;
+  input logic [LINE_ADDR_W-1:0] bie_sw_sline;
+  input logic [PF_WAY_W-1:0] bie_sw_way;
+  input logic bie_sw_noprobe;
+  input logic rcfg_sw_hold;
+  logic trk_sw_ready;
+  logic trk_sw_busy;
   logic trk_flip_ok;
   logic [TRK_N-1:0] trk_sock_wait;
   wire [NUM_PORTS-1:0] ras_port_lost = (LOSS > 0) ? port_lost : '0;
@@ -220,7 +238,7 @@ module vhn_tracker_formal #(
       .TRK_WB_N   (TRK_WB_N),
       .TRK_EV_N   (TRK_EV_N),
       .WB_LINES   (WB_LINES),
-      .TRK_SWEEP_N(2)
+      .TRK_SWEEP_N(SWEEP_N)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -345,14 +363,14 @@ module vhn_tracker_formal #(
       .trk_mw_cancel_valid (),
       .trk_mw_cancel_tid   (),
       .aio_cancel_ready    (1'b1),
-      .bie_sw_valid        (1'b0),
-      .bie_sw_lline        ('0),
-      .bie_sw_sline        ('0),
-      .bie_sw_way          ('0),
-      .bie_sw_noprobe      (1'b0),
-      .trk_sw_ready        (),
-      .trk_sw_busy         (),
-      .rcfg_sw_hold        (1'b0),
+      .bie_sw_valid        ((BORROW > 0) && bie_sw_valid),
+      .bie_sw_lline        (bie_sw_lline),
+      .bie_sw_sline        (bie_sw_sline),
+      .bie_sw_way          (bie_sw_way),
+      .bie_sw_noprobe      (bie_sw_noprobe),
+      .trk_sw_ready        (trk_sw_ready),
+      .trk_sw_busy         (trk_sw_busy),
+      .rcfg_sw_hold        ((BORROW > 0) && rcfg_sw_hold),
       .pf_room_wait        ('0),
       .pf_bank_room        ('1),
       .rcfg_bcast_en       (rcfg_socket_en),
@@ -381,6 +399,7 @@ module vhn_tracker_formal #(
     if (pick) assume (trk_gen_ok || (trk_wb_ok && pick_writeback));
     assume (amap_req_lline_s3 < (1 << LINE_SEL_W));
     assume (bie_ev_lline < (1 << LINE_SEL_W));
+    assume (bie_sw_lline < (1 << LINE_SEL_W));
   end
 
   // entry state seen from outside
@@ -437,7 +456,7 @@ module vhn_tracker_formal #(
         wire same = line[g*LOCAL_LINE_W+:LOCAL_LINE_W] == line[h*LOCAL_LINE_W+:LOCAL_LINE_W];
 
         always_comb begin
-          if (check) begin
+          if (check && BORROW == 0) begin
             if (h > g) assert (!(head[g] && head[h] && same));
             assert (!(head[g] && on_line[h] && same && older_q[g][h]));
           end
@@ -446,7 +465,7 @@ module vhn_tracker_formal #(
     end
 
     always_comb begin
-      if (check) begin
+      if (check && BORROW == 0) begin
         if (dut.ent_chained[g]) assert (!busy[g]);
         if (had_line_q[g] && !on_line[g]) assert (!busy[g]);
       end
@@ -459,6 +478,35 @@ module vhn_tracker_formal #(
       cover (on_line[0] && on_line[1] && !head[1]
              && line[0+:LOCAL_LINE_W] == line[LOCAL_LINE_W+:LOCAL_LINE_W]);
       cover (on_line[EV_LO] && !head[EV_LO]);
+    end
+  end
+
+  // The sweep holds only entries of its own range, as many as its borrow count, which never passes
+  // SWEEP_N. Every entry of the range that runs an eviction is held, a sweep eviction goes only
+  // to a held entry that is free, and a request never goes to a held entry.
+  if (BORROW > 0) begin : g_borrow
+    wire  [TRK_N-1:0] sw_range = ((TRK_N'(1) << SWEEP_N) - 1) << SW_LO;
+    logic [TRK_N-1:0] sweep_ev;
+
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_mode
+      if (g >= SW_LO && g < SW_LO + SWEEP_N) begin : g_range
+        assign sweep_ev[g] = dut.ent_valid[g] && dut.g_ent[g].u_ent.ev_mode_q;
+      end else begin : g_other
+        assign sweep_ev[g] = 1'b0;
+      end
+    end
+
+    always_comb begin
+      if (check) begin
+        assert ((dut.sw_vec & ~sw_range) == '0);
+        assert ($countones(dut.sw_vec) == int'(dut.u_alloc.borrowed_count_q));
+        assert (int'(dut.u_alloc.borrowed_count_q) <= SWEEP_N);
+        assert ((sweep_ev & ~dut.sw_vec) == '0);
+        assert ((dut.ev_vec[EV_LO-1:0] & ~(dut.sw_vec[EV_LO-1:0] & ~dut.ent_valid[EV_LO-1:0])) == '0);
+        assert ((dut.req_vec & dut.sw_vec) == '0);
+        cover (dut.sw_vec == sw_range && sweep_ev == sw_range);
+        cover (dut.u_alloc.give_back);
+      end
     end
   end
 
@@ -602,7 +650,7 @@ module vhn_tracker_formal #(
   // without timing a line hand-off to a waiting entry is reached
   if (ENV_BOUND == 0) begin : g_free
     always_comb begin
-      if (check) cover (dut.handoff_valid_q && dut.ent_chained != '0);
+      if (check && BORROW == 0) cover (dut.handoff_valid_q && dut.ent_chained != '0);
     end
   end
 
