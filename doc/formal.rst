@@ -113,6 +113,16 @@ and the progress job with T5 added did not finish within 50 minutes, so T5
 is checked in the lost job. A full ``make formal`` with all 15 jobs has not
 been run at that load, and the 8-minute aim for it is not shown.
 
+The jobs changed last (the order proof and cover, the borrow proof and cover,
+and the tracker jobs with T6) were run one at a time with
+``make formal-<job>`` under a load average of about 100 to 120 on the eight
+cores, at which their wall-clock times were five to ten times their process
+times. The results give process times for them. The order proof took 87 s,
+the order cover 57 s, the borrow proof 28 s and the borrow cover 47 s. The tracker jobs took 100 s (``order8``), ORDER4TIME s
+(``order4``), PROGTIME s (``progress``) and 61 s (``lost``). A full
+``make formal`` has not been run with them, so the 5-minute limit for it on
+an idle machine is not shown.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 44 26 24
@@ -209,13 +219,25 @@ been run at that load, and the 8-minute aim for it is not shown.
        source is performed, a flush until every one has retired, and both
        until the previous barrier of their kind has been released.
      - ``a_order_passed``
-     - bounded: 7 cycles from reset at ``TRK_N`` 4, 224 s
+     - bounded: 8 cycles from reset at ``TRK_N`` 4, 87 s of process
+       time
    * - O2
      - Once nothing holds an entry by the rules of O1, its hold falls
-       within 3 cycles. The tracker reports a retirement to the order unit a
-       cycle late, so its checker allows 4.
+       within 3 cycles, as long as its write has not been performed. The
+       tracker reports a retirement to the order unit a cycle late, so its
+       checker allows 4.
      - ``a_order_lag``, and ``a_order_hold`` with a limit of 4,096 cycles
      - bounded with O1
+   * - O3
+     - Once the hold of an entry has fallen, it stays low until the write of
+       the entry is performed.
+     - ``a_order_hold_kept``
+     - bounded with O1
+   * - T6
+     - An entry is in the order wait only while its write has not been
+       performed, so the tracker never reads a hold that has risen again.
+     - ``a_order_unperformed``
+     - bounded with T1, and in the progress and lost jobs
    * - B1
      - The sweep holds only entries among the top ``TRK_SWEEP_N`` of the
        general pool, as many as its borrow count, and the count never
@@ -264,7 +286,9 @@ and an eviction chained behind another entry, a line hand-off to a chained
 entry, a probe answer, an exit from the order wait, the termination and
 retirement of an entry of a lost port and a retirement under the bounded
 environment. In the order unit they reach a posted write, a fence and a flush
-released after an older entry of their source, and in the sweep engine a
+released after an older entry of their source (step 6), a whole fence and
+flush sequence of one source (step 10) and a performed write whose hold rises
+again (step 6), and in the sweep engine a
 sweep that reads every set, a set with all 16 ways to evict and a stopped
 sweep. The borrow cover reaches a sweep that holds both entries of its range
 with an eviction in each (step 5) and a held entry that goes back to the
@@ -304,6 +328,28 @@ rule at the shipped size is given in the interface specification under
 timeouts.
 
 
+Hold of a performed write
+-------------------------
+
+The epoch hold of a posted write is high while the epoch bit of the write
+matches the current epoch and its source has unperformed writes of the
+other epoch. The bit is kept until the write retires, and the hold does not
+depend on whether the write has been performed. A performed write that still
+waits for its write response therefore sees its hold rise again after two
+epoch flips, because its bit then matches the current epoch again. The order
+cover reaches this at step 6: a write is performed, the epoch flips, the
+source allocates a write in the new epoch, and the epoch flips back while
+that write is unperformed. The epoch counts are not affected, because a
+write leaves them when it is performed.
+
+The tracker reads the hold only in the order wait, and a posted write leaves
+that wait before it pulls its data, so before it is performed. O3 shows that
+a hold that has fallen stays low until the performance, and T6 that no entry
+is in the order wait after it. A hold that rises again is therefore never
+read, and the order properties are stated for the whole life of an entry
+except O2, which ends at the performance.
+
+
 What is not proved
 ------------------
 
@@ -315,15 +361,22 @@ What is not proved
   A replay waits for reservations held by other lines, which the harness
   does not model. Depth 16 reaches only the states that an entry enters in
   its first few cycles.
-* The posted-write order is proved on the order unit alone (O1, O2), with
-  writes that never move to another write-buffer line. The order seen at
-  the tracker's ports is checked in simulation by the bound checker
-  ``vhn_trk_posted_chk``. Data values and the probe-filter contents are not
-  covered. The socket protocol is model-checked separately.
-* The order unit's hold of a posted write was seen to rise again after the
-  write had been performed. The tracker reads the hold only in the order
-  wait, which the write has left by then, so O1 and O2 are stated up to the
-  first fall of the hold.
+* The posted-write order (O1 to O3) is a bounded check of 8 cycles on the
+  order unit alone, with writes that never move to another write-buffer
+  line. Within 8 cycles a fence and a flush are each released after an older
+  write (order cover, step 6), but a whole fence and flush sequence of one
+  source, in which a fence is released after an older write has been
+  performed and a flush and a younger write are both released after the
+  fence, first appears at step 10 of the order cover. A check 11 cycles deep
+  does not fit the time of ``make formal``: the eighth cycle alone took about
+  90 s of process time, and a check 10 cycles deep passed its 20-minute
+  limit in the ninth cycle on the loaded machine. A proof by induction needs
+  invariants that tie the counts, tags and chain pointers of the unit to the
+  harness, which have not been written.
+* The order seen at the tracker's ports is checked in simulation by the
+  bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter
+  contents are not covered. The socket protocol is model-checked
+  separately.
 * The sweep engine is proved alone, and the borrow limit (B1) on the
   tracker with a free sweep port. The sweep queue of the back-invalidation
   engine is checked only in simulation, by the reconfiguration checker. S4

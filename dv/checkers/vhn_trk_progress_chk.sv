@@ -116,13 +116,17 @@ module vhn_trk_progress_chk #(
     int hold_q;
     int free_q;
     int lost_q;
+    bit fell_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_q <= 0;
         free_q <= 0;
         lost_q <= 0;
+        fell_q <= 1'b0;
       end else begin
+        fell_q <= !(vhn_tracker.req_vec[g] || vhn_tracker.ev_vec[g]) &&
+            (fell_q || (ent[g].live && !vhn_tracker.ord_hold[g]));
         hold_q <= held ? hold_q + 1 : 0;
         free_q <= (state == S_ORD && !blocked(g)) ? free_q + 1 : 0;
         lost_q <= lost_wait ? lost_q + 1 : 0;
@@ -152,6 +156,17 @@ module vhn_trk_progress_chk #(
           g, ent[g].posted, ent[g].fence, ent[g].flush, free_q);
       show_older(g);
     end
+
+    // The hold of a performed write can rise again, so the order wait must come before the
+    // performance and a hold that has fallen must stay low until then.
+    a_order_unperformed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_ORD && ent[g].live |-> !ent[g].performed)
+    else $error("entry %0d in its order wait after its write was performed", g);
+    a_order_hold_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ent[g].live && fell_q && !ent[g].performed |-> !vhn_tracker.ord_hold[g])
+    else $error("entry %0d held again by the posted-write order before its write", g);
 
     // a transaction waiting on a lost socket is terminated
     a_lost_terminated :

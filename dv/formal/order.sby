@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 7
+prove: depth 8
 cover: mode cover
 cover: depth 24
 cover: vcd off

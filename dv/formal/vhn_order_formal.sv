@@ -276,9 +276,11 @@ module vhn_order_formal #(
   end
 
   // O1: no entry passes the order. O2: a hold ends within ORDER_LAG cycles once nothing older
-  // that it must wait for is left, so every hold is bounded by the entries ahead of it. Both apply
-  // until the hold first falls, because the entry leaves its order wait in the next cycle and the
-  // tracker reads the hold of no other state.
+  // that it must wait for is left, so every hold is bounded by the entries ahead of it. O3: once a
+  // hold has fallen it stays low until the write is performed.
+  // The epoch hold of a performed write that still waits for its response rises again after two
+  // flips, because its epoch bit then matches the current epoch. The tracker reads the hold only in
+  // the order wait, which a write leaves before it is performed, so O2 stops at the performance.
   localparam integer ORDER_LAG = 3;
   logic [2:0] free_age_q[TRK_N];
 
@@ -294,17 +296,59 @@ module vhn_order_formal #(
     end
 
     always_comb begin
-      if (check && live_q[g] && !released_q[g]) begin
+      if (check && live_q[g]) begin
         if (!ord_hold[g]) assert (!blocked[g]);
-        if (int'(free_age_q[g]) >= ORDER_LAG) assert (!ord_hold[g]);
+        if (!performed_q[g] && int'(free_age_q[g]) >= ORDER_LAG) assert (!ord_hold[g]);
+        if (!performed_q[g] && released_q[g]) assert (!ord_hold[g]);
       end
     end
   end
 
-  // a write held behind another, a fence and a flush reach the end of their holds
+  // an older write of the same source performed while the entry waits
+  logic [TRK_N-1:0] write_ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ahead_q <= '0;
+    end else begin
+      for (int i = 0; i < TRK_N; i++) begin
+        if (alloc_vec[i]) begin
+          write_ahead_q[i] <= 1'b0;
+        end else if (wr_done_valid && older_q[i][wr_done_tid] && posted_q[wr_done_tid]
+                     && port_q[wr_done_tid] == port_q[i]) begin
+          write_ahead_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // One trace of a whole fence and flush sequence of a source: a fence released after an older
+  // write was performed, and a flush and a younger write both released after the fence.
+  logic full_sequence;
+
+  always_comb begin
+    full_sequence = 1'b0;
+    for (int f = 0; f < TRK_N; f++) begin
+      for (int l = 0; l < TRK_N; l++) begin
+        for (int w = 0; w < TRK_N; w++) begin
+          if (live_q[f] && barrier_q[f] && fence_q[f] && released_q[f] && write_ahead_q[f]
+              && live_q[l] && barrier_q[l] && !fence_q[l] && released_q[l] && older_q[l][f]
+              && write_ahead_q[l] && live_q[w] && posted_q[w] && released_q[w] && older_q[w][f]
+              && port_q[l] == port_q[f] && port_q[w] == port_q[f]) begin
+            full_sequence = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // a write held behind another, a fence and a flush reach the end of their holds, and a performed
+  // write is held again
   always_comb begin
     if (check) begin
+      cover (full_sequence);
       for (int i = 0; i < TRK_N; i++) begin
+        cover (live_q[i] && posted_q[i] && performed_q[i] && ord_hold[i]);
         cover (live_q[i] && posted_q[i] && released_q[i] && older_q[i] != '0 && performed_q != '0);
         cover (live_q[i] && barrier_q[i] && fence_q[i] && released_q[i] && older_q[i] != '0);
         cover (live_q[i] && barrier_q[i] && !fence_q[i] && released_q[i] && older_q[i] != '0);

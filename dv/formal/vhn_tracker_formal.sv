@@ -567,6 +567,25 @@ module vhn_tracker_formal #(
     end
   end
 
+  // A write is performed only after its order wait, so the hold that the wait reads has not risen
+  // again after the performance.
+  logic [TRK_N-1:0] performed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      performed_q <= '0;
+    end else begin
+      performed_q <= (performed_q | (mem_wr_done_valid ? TRK_N'(1) << mem_wr_done_tid : '0))
+          & ~alloc;
+    end
+  end
+
+  for (g = 0; g < TRK_N; g = g + 1) begin : g_performed
+    always_comb begin
+      if (check && BORROW == 0 && state[g] == S_ORD) assert (!performed_q[g]);
+    end
+  end
+
   // a lookup or probe result reaches its entry a cycle after it is given
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
