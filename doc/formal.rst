@@ -114,14 +114,17 @@ is checked in the lost job. A full ``make formal`` with all 15 jobs has not
 been run at that load, and the 8-minute aim for it is not shown.
 
 The jobs changed last (the order proof and cover, the borrow proof and cover,
-and the tracker jobs with T6) were run one at a time with
-``make formal-<job>`` under a load average of about 100 to 120 on the eight
-cores, at which their wall-clock times were five to ten times their process
-times. The results give process times for them. The order proof took 87 s,
-the order cover 57 s, the borrow proof 28 s and the borrow cover 47 s. The tracker jobs took 100 s (``order8``), ORDER4TIME s
-(``order4``), PROGTIME s (``progress``) and 61 s (``lost``). A full
-``make formal`` has not been run with them, so the 5-minute limit for it on
-an idle machine is not shown.
+and the tracker jobs with T6) were run on their own, each with the same
+``.sby`` task that ``make formal`` runs, under a load average of about 100 to
+120 on the eight cores. At that load their wall-clock times were five to ten
+times their process times, so the results give process times for them. The
+order proof took 87 s, the order cover 57 s, the borrow proof 28 s and the
+borrow cover 47 s. The tracker jobs took 100 s (``order8``), 151 s
+(``order4``) and 61 s (``lost``). The progress job passed its 1,200-second
+limit twice at that load, with no failed assertion in the first 15 of its 16
+cycles, so T6 is shown by the other three. A full ``make formal`` has not
+been run with them, so the 5-minute limit for it on an idle machine is not
+shown.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +240,7 @@ an idle machine is not shown.
      - An entry is in the order wait only while its write has not been
        performed, so the tracker never reads a hold that has risen again.
      - ``a_order_unperformed``
-     - bounded with T1, and in the progress and lost jobs
+     - bounded with T1, and with L1
    * - B1
      - The sweep holds only entries among the top ``TRK_SWEEP_N`` of the
        general pool, as many as its borrow count, and the count never
