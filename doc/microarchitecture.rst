@@ -899,6 +899,16 @@ probe-filter clear and raises ``rcfg_home_ready`` when the clear has
 finished. It accepts commands from the register file, refuses those listed
 in the interface specification, and runs one flow at a time.
 
+The flow sequencer ``vhn_reconfig`` holds the state listed above and
+contains four blocks. The command decoder ``vhn_rcfg_cmd`` applies the
+refusal rules, picks the lowest lost socket whose removal is due, and keeps
+``rcfg_refused`` and ``rcfg_last_op``. The socket view ``vhn_rcfg_socket``
+maps ports to sockets, tracks falling links and the flush answers still
+owed, and flags unexpected ``RSP_FLUSH_DONE`` answers. The error reporter
+``vhn_rcfg_err`` sends one refusal, link loss or unexpected answer per cycle
+to the error log, in that order of priority. The sweep engine
+``vhn_rcfg_sweep`` is described below.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80

@@ -29,6 +29,9 @@ rtl/mem/vhn_mem.v
 rtl/mem/vhn_mem_wbuf.v
 rtl/databuf/vhn_databuf.v
 rtl/atomic_io/vhn_atomic_io.v
+rtl/reconfig/vhn_rcfg_cmd.v
+rtl/reconfig/vhn_rcfg_err.v
+rtl/reconfig/vhn_rcfg_socket.v
 rtl/reconfig/vhn_rcfg_sweep.v
 rtl/reconfig/vhn_reconfig.v
 rtl/ras/vhn_ras.v

@@ -18,12 +18,11 @@ files=$file
 case $id in
   M17) top=vhn_databuf params="TRK_N=16" method=eqy files="$file rtl/common/vhn_rr_arb.v rtl/common/vhn_ram_sp.v" ;;
   M25 | M35) top=vhn_atomic_io params="TRK_N=32" method=eqy ;;
-  # the sweep engine is unchanged by the mutant and is compared at its pins
-  M28) top=vhn_reconfig params="" method=eqy blackbox=rtl/reconfig/vhn_rcfg_sweep.v ;;
+  M28) top=vhn_rcfg_err params="" method=eqy ;;
   M03) top=vhn_trk_entry params="" method=pdr state=evict_q ;;
   M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q ;;
   M36) top=vhn_trk_entry params="" method=pdr state=dirty_q ;;
-  M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/reconfig/vhn_rcfg_sweep.v" ;;
+  M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/reconfig/vhn_rcfg_cmd.v rtl/reconfig/vhn_rcfg_err.v rtl/reconfig/vhn_rcfg_socket.v rtl/reconfig/vhn_rcfg_sweep.v" ;;
   # vhn_tracker leaves upd_owed unconnected, so the entry is compared without it
   M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed ;;
   *) echo "no proof set up for $id"; exit 2 ;;

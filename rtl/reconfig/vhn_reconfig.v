@@ -166,11 +166,6 @@ module vhn_reconfig #(
   // responders see a pulse within two cycles; busy and empty are trusted after that
   localparam [1:0] SETTLE_CYCLES = 2'd2;
 
-  localparam integer CMD_WORD_W = 32;
-
-  genvar p;
-  genvar s;
-
   reg [4:0] state_q;
   reg [1:0] settle_q;
   reg aborting_q;
@@ -185,10 +180,6 @@ module vhn_reconfig #(
   reg flush_valid_q;
   reg [NUM_SOCKETS-1:0] flush_targets_q;
   reg [NUM_SOCKETS-1:0] flush_waiting_q;
-  reg [NUM_SOCKETS-1:0] flush_outstanding_q;
-  reg refused_q;
-  reg [CMD_OP_W-1:0] last_op_q;
-  reg [NUM_PORTS-1:0] link_up_q;
   reg [SOCKET_W-1:0] rm_socket_q;
   reg [NUM_PORTS-1:0] port_hold_q;
   reg [NUM_SOCKETS-1:0] lost_pending_q;
@@ -199,116 +190,94 @@ module vhn_reconfig #(
   wire sweep_busy;
   wire in_warmup = state_q == ST_WARM_CLEAR || state_q == ST_WARM_SNAP ||
       state_q == ST_WARM_PREP || state_q == ST_WARM_FLUSH || state_q == ST_WARM_WAIT;
+  wire idle = state_q == ST_IDLE;
 
-  // per-socket view of the links and of flush-done answers
-  wire [NUM_PORTS-1:0] link_fell = link_up_q & ~link_up;
-  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_down;
-  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_fell;
-  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_done;
-  wire [NUM_SOCKETS*NUM_PORTS-1:0] socket_port_lost;
-  wire [NUM_PORTS-1:0] port_flush_done;
-  wire [NUM_PORTS-1:0] port_flush_expected;
   wire [NUM_SOCKETS-1:0] socket_down;
   wire [NUM_SOCKETS-1:0] socket_fell;
   wire [NUM_SOCKETS-1:0] socket_flush_done;
   wire [NUM_SOCKETS-1:0] socket_gone;
+  wire [NUM_SOCKETS-1:0] socket_lost;
   wire [NUM_PORTS-1:0] rm_ports;
   wire [NUM_PORTS-1:0] arg_ports;
+  wire [NUM_SOCKETS-1:0] flush_outstanding;
+  wire [NUM_PORTS-1:0] unexpected;
+  wire cmd_accept;
+  wire cmd_refuse;
+  wire lost_start;
+  wire [NUM_SOCKETS-1:0] lost_live;
   wire [SOCKET_W-1:0] rm_pick;
+  wire [PF_WAYS-1:0] arg_ways;
+  wire [SOCKET_W-1:0] arg_socket;
+  wire ways_sweep;
+  wire flush_taken = flush_valid_q && prb_flush_ready;
 
-  generate
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
-      wire [ SOCKET_W-1:0] socket = reg_port_socket[p*SOCKET_W+:SOCKET_W];
-      wire [RSP_OPC_W-1:0] opcode = ing_rsp_hdr[p*RSP_HDR_W+RSP_OPC_LSB+:RSP_OPC_W];
+  // sockets, links and flush answers
+  vhn_rcfg_socket u_socket (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_port_socket(reg_port_socket),
+      .link_up(link_up),
+      .ing_rsp_valid(ing_rsp_valid),
+      .ing_rsp_hdr(ing_rsp_hdr),
+      .ras_port_lost(ras_port_lost),
+      .ras_lost_valid(ras_lost_valid),
+      .ras_lost_socket(ras_lost_socket),
+      .rcfg_socket_en(rcfg_socket_en),
+      .rm_socket(rm_socket_q),
+      .rm_pick(rm_pick),
+      .flush_taken(flush_taken),
+      .flush_targets(flush_targets_q),
+      .socket_down(socket_down),
+      .socket_fell(socket_fell),
+      .socket_flush_done(socket_flush_done),
+      .socket_gone(socket_gone),
+      .socket_lost(socket_lost),
+      .rm_ports(rm_ports),
+      .arg_ports(arg_ports),
+      .flush_outstanding(flush_outstanding),
+      .unexpected(unexpected)
+  );
 
-      assign port_flush_done[p] = ing_rsp_valid[p] && opcode == RSP_FLUSH_DONE;
-      assign rm_ports[p] = socket == rm_socket_q;
-      assign arg_ports[p] = socket == rm_pick;
-      assign port_flush_expected[p] = flush_outstanding_q[socket];
-
-      for (s = 0; s < NUM_SOCKETS; s = s + 1) begin : g_map
-        wire mapped = socket == s;
-
-        assign socket_port_down[s*NUM_PORTS+p] = mapped && !link_up[p];
-        assign socket_port_fell[s*NUM_PORTS+p] = mapped && link_fell[p];
-        assign socket_port_done[s*NUM_PORTS+p] = mapped && port_flush_done[p];
-        assign socket_port_lost[s*NUM_PORTS+p] = mapped && ras_port_lost[p];
-      end
-    end
-
-    for (s = 0; s < NUM_SOCKETS; s = s + 1) begin : g_socket
-      assign socket_down[s] = |socket_port_down[s*NUM_PORTS+:NUM_PORTS];
-      assign socket_fell[s] = |socket_port_fell[s*NUM_PORTS+:NUM_PORTS];
-      assign socket_flush_done[s] = |socket_port_done[s*NUM_PORTS+:NUM_PORTS];
-      assign socket_gone[s] = |socket_port_lost[s*NUM_PORTS+:NUM_PORTS];
-    end
-  endgenerate
-
-  // sockets lost by a falling link or a report from the RAS unit
-  wire [NUM_SOCKETS-1:0] ras_lost = ras_lost_valid ?
-      ({{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << ras_lost_socket) : {NUM_SOCKETS{1'b0}};
-  wire [NUM_SOCKETS-1:0] socket_lost = (socket_fell | ras_lost) & socket_en_q;
+  // command decode and refusal
+  vhn_rcfg_cmd u_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_cmd_valid(reg_cmd_valid),
+      .reg_cmd_op(reg_cmd_op),
+      .reg_cmd_arg(reg_cmd_arg),
+      .sync_flood_req(sync_flood_req),
+      .idle(idle),
+      .rcfg_mode(rcfg_mode),
+      .rcfg_way_en(rcfg_way_en),
+      .rcfg_socket_en(rcfg_socket_en),
+      .lost_pending(lost_pending_q),
+      .cmd_accept(cmd_accept),
+      .cmd_refuse(cmd_refuse),
+      .lost_start(lost_start),
+      .lost_live(lost_live),
+      .rm_pick(rm_pick),
+      .arg_ways(arg_ways),
+      .arg_socket(arg_socket),
+      .ways_sweep(ways_sweep),
+      .rcfg_refused(rcfg_refused),
+      .rcfg_last_op(rcfg_last_op)
+  );
 
   // warm-up ends in broadcast mode on an uncorrectable error or on the loss of a socket that has
   // not answered its flush yet
   wire [NUM_SOCKETS-1:0] unanswered = (state_q == ST_WARM_WAIT) ? flush_waiting_q : socket_en_q;
   wire warm_abort = in_warmup && !aborting_q && (pf_ecc_uerr || |(socket_lost & unanswered));
 
-  // command decode; a lost socket's removal goes ahead of any command
-  wire cmd = reg_cmd_valid && reg_cmd_op != CMD_NOP;
-  wire idle = state_q == ST_IDLE;
-  wire [NUM_SOCKETS-1:0] lost_live = lost_pending_q & socket_en_q;
-  wire lost_start = idle && |lost_live;
-  wire [NUM_SOCKETS-1:0] lost_first = lost_live & (~lost_live + 1'b1);
-  reg [SOCKET_W-1:0] lost_id;
-  integer f;
-
-  always @(*) begin
-    lost_id = {SOCKET_W{1'b0}};
-    for (f = 0; f < NUM_SOCKETS; f = f + 1) begin
-      if (lost_first[f]) begin
-        lost_id = lost_id | f[SOCKET_W-1:0];
-      end
-    end
-  end
-
-  wire [PF_WAYS-1:0] arg_ways = reg_cmd_arg[PF_WAYS-1:0];
-  wire [SOCKET_W-1:0] arg_socket = reg_cmd_arg[SOCKET_W-1:0];
-
-  wire ways_refused = mode_q != MODE_BROADCAST && arg_ways == {PF_WAYS{1'b0}};
-  wire ways_sweep = mode_q == MODE_DIRECTED && |(way_en_q & ~arg_ways);
-
-  reg cmd_accept;
-
-  always @(*) begin
-    cmd_accept = 1'b0;
-    if (cmd && idle && !lost_start && !sync_flood_req) begin
-      case (reg_cmd_op)
-        CMD_BROADCAST: cmd_accept = 1'b1;
-        CMD_DIRECTED: cmd_accept = mode_q == MODE_BROADCAST && |way_en_q;
-        CMD_SET_WAYS: cmd_accept = !ways_refused;
-        CMD_ADD_SOCKET: cmd_accept = 1'b1;
-        CMD_REMOVE_SOCKET: cmd_accept = socket_en_q[arg_socket];
-        CMD_EPOCH_SWITCH: cmd_accept = 1'b1;
-        default: cmd_accept = 1'b0;
-      endcase
-    end
-  end
-
-  wire cmd_refuse = cmd && !cmd_accept;
-
   // a removal flushes the socket unless its link is down or it was lost
   wire rm_start = lost_start || (cmd_accept && reg_cmd_op == CMD_REMOVE_SOCKET);
-  assign rm_pick = lost_start ? lost_id : arg_socket;
   wire rm_flush = !lost_start && !socket_down[rm_pick];
   wire [NUM_SOCKETS-1:0] rm_pick_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_pick;
   wire [NUM_SOCKETS-1:0] rm_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << rm_socket_q;
   wire rm_flushed = !flush_waiting_q[rm_socket_q] || socket_down[rm_socket_q] ||
       socket_gone[rm_socket_q];
-  wire rm_owes = flush_outstanding_q[rm_socket_q] && !socket_down[rm_socket_q] &&
+  wire rm_owes = flush_outstanding[rm_socket_q] && !socket_down[rm_socket_q] &&
       !lost_pending_q[rm_socket_q];
   wire rm_drained = &(ing_req_empty | ~rm_ports);
-  wire flush_taken = flush_valid_q && prb_flush_ready;
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
 
   // flow control
@@ -328,8 +297,6 @@ module vhn_reconfig #(
       flush_valid_q <= 1'b0;
       flush_targets_q <= {NUM_SOCKETS{1'b0}};
       flush_waiting_q <= {NUM_SOCKETS{1'b0}};
-      refused_q <= 1'b0;
-      last_op_q <= CMD_NOP;
       rm_socket_q <= {SOCKET_W{1'b0}};
       port_hold_q <= {NUM_PORTS{1'b0}};
       lost_pending_q <= {NUM_SOCKETS{1'b0}};
@@ -342,13 +309,6 @@ module vhn_reconfig #(
       snap_q <= 1'b0;
       if (!settled) begin
         settle_q <= settle_q - 2'd1;
-      end
-
-      if (cmd_accept) begin
-        refused_q <= 1'b0;
-        last_op_q <= reg_cmd_op;
-      end else if (cmd_refuse) begin
-        refused_q <= 1'b1;
       end
 
       // a double-bit error drops directed mode at once, in or out of a flow
@@ -383,7 +343,7 @@ module vhn_reconfig #(
               grant_refuse_q <= rm_pick_oh;
               settle_q <= SETTLE_CYCLES;
               state_q <= ST_RM_GATE;
-            end else if (rm_flush && !flush_outstanding_q[rm_pick]) begin
+            end else if (rm_flush && !flush_outstanding[rm_pick]) begin
               flush_valid_q <= 1'b1;
               flush_targets_q <= rm_pick_oh;
               state_q <= ST_RM_FLUSH;
@@ -451,7 +411,7 @@ module vhn_reconfig #(
           end else if (flush_goal == {NUM_SOCKETS{1'b0}}) begin
             mode_q  <= MODE_DIRECTED;
             state_q <= ST_IDLE;
-          end else if ((flush_goal & flush_outstanding_q) == {NUM_SOCKETS{1'b0}}) begin
+          end else if ((flush_goal & flush_outstanding) == {NUM_SOCKETS{1'b0}}) begin
             flush_valid_q <= 1'b1;
             flush_targets_q <= flush_goal;
             state_q <= ST_WARM_FLUSH;
@@ -620,112 +580,26 @@ module vhn_reconfig #(
       .bie_sv_ready(bie_sv_ready)
   );
 
-  // flush answers still owed, across flows
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_outstanding_q <= {NUM_SOCKETS{1'b0}};
-      link_up_q <= {NUM_PORTS{1'b0}};
-    end else begin
-      link_up_q <= link_up;
-      flush_outstanding_q <= (flush_outstanding_q | (flush_taken ? flush_targets_q :
-          {NUM_SOCKETS{1'b0}})) & ~socket_flush_done & ~socket_down & ~socket_gone;
-    end
-  end
+  assign rcfg_flush_wait = flush_outstanding;
 
-  assign rcfg_flush_wait = flush_outstanding_q;
-
-  // error reports: refusals, link losses and unexpected flush-done answers, one per cycle
-  reg refuse_pending_q;
-  reg [CMD_WORD_W-1:0] refuse_word_q;
-  reg [NUM_SOCKETS-1:0] link_pending_q;
-  reg [NUM_PORTS-1:0] unexpected_pending_q;
-  reg [NUM_PORTS*RSP_HDR_W-1:0] unexpected_hdr_q;
-  reg err_valid_q;
-  reg [3:0] err_code_q;
-  reg [LINE_ADDR_W-1:0] err_addr_q;
-
+  // error reports
   wire [NUM_SOCKETS-1:0] link_lost = socket_fell & socket_en_q;
-  wire [NUM_PORTS-1:0] unexpected = port_flush_done & ~port_flush_expected;
-  wire [NUM_SOCKETS-1:0] link_pick = link_pending_q & (~link_pending_q + 1'b1);
-  wire [NUM_PORTS-1:0] unexpected_pick = unexpected_pending_q & (~unexpected_pending_q + 1'b1);
 
-  reg [SOCKET_W-1:0] link_pick_id;
-  reg [PORT_W-1:0] unexpected_pick_port;
-  reg [RSP_HDR_W-1:0] unexpected_pick_hdr;
-  integer i;
-
-  always @(*) begin
-    link_pick_id = {SOCKET_W{1'b0}};
-    unexpected_pick_port = {PORT_W{1'b0}};
-    unexpected_pick_hdr = {RSP_HDR_W{1'b0}};
-    for (i = 0; i < NUM_SOCKETS; i = i + 1) begin
-      if (link_pick[i]) begin
-        link_pick_id = i[SOCKET_W-1:0];
-      end
-    end
-    for (i = 0; i < NUM_PORTS; i = i + 1) begin
-      if (unexpected_pick[i]) begin
-        unexpected_pick_port = i[PORT_W-1:0];
-        unexpected_pick_hdr  = unexpected_hdr_q[i*RSP_HDR_W+:RSP_HDR_W];
-      end
-    end
-  end
-
-  wire report_refuse = refuse_pending_q;
-  wire report_link = !report_refuse && |link_pending_q;
-  wire report_unexpected = !report_refuse && !report_link && |unexpected_pending_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refuse_pending_q <= 1'b0;
-      refuse_word_q <= {CMD_WORD_W{1'b0}};
-      link_pending_q <= {NUM_SOCKETS{1'b0}};
-      unexpected_pending_q <= {NUM_PORTS{1'b0}};
-      err_valid_q <= 1'b0;
-      err_code_q <= ERR_NONE;
-      err_addr_q <= {LINE_ADDR_W{1'b0}};
-    end else begin
-      refuse_pending_q <= cmd_refuse;
-      if (cmd_refuse) begin
-        refuse_word_q <= {reg_cmd_arg, {(CMD_WORD_W - CMD_ARG_W - CMD_OP_W) {1'b0}}, reg_cmd_op};
-      end
-      link_pending_q <= (link_pending_q & ~(report_link ? link_pick : {NUM_SOCKETS{1'b0}})) |
-          link_lost;
-      unexpected_pending_q <= (unexpected_pending_q &
-          ~(report_unexpected ? unexpected_pick : {NUM_PORTS{1'b0}})) | unexpected;
-
-      err_valid_q <= report_refuse || report_link || report_unexpected;
-      if (report_refuse) begin
-        err_code_q <= ERR_REFUSED;
-        err_addr_q <= {{(LINE_ADDR_W - CMD_WORD_W) {1'b0}}, refuse_word_q};
-      end else if (report_link) begin
-        err_code_q <= ERR_LINK_DOWN;
-        err_addr_q <= {{(LINE_ADDR_W - SOCKET_W) {1'b0}}, link_pick_id};
-      end else if (report_unexpected) begin
-        err_code_q <= ERR_UNEXPECTED;
-        err_addr_q <= {
-          {(LINE_ADDR_W - RSP_HDR_W - 6) {1'b0}},
-          unexpected_pick_hdr,
-          {(6 - PORT_W) {1'b0}},
-          unexpected_pick_port
-        };
-      end
-    end
-  end
-
-  generate
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_unexpected
-      always @(posedge clk) begin
-        if (unexpected[p]) begin
-          unexpected_hdr_q[p*RSP_HDR_W+:RSP_HDR_W] <= ing_rsp_hdr[p*RSP_HDR_W+:RSP_HDR_W];
-        end
-      end
-    end
-  endgenerate
+  vhn_rcfg_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_refuse(cmd_refuse),
+      .reg_cmd_op(reg_cmd_op),
+      .reg_cmd_arg(reg_cmd_arg),
+      .link_lost(link_lost),
+      .unexpected(unexpected),
+      .ing_rsp_hdr(ing_rsp_hdr),
+      .rcfg_err_valid(rcfg_err_valid),
+      .rcfg_err_code(rcfg_err_code),
+      .rcfg_err_addr(rcfg_err_addr)
+  );
 
   assign rcfg_busy = home_ready_q && (!idle || |lost_live);
-  assign rcfg_refused = refused_q;
-  assign rcfg_last_op = last_op_q;
   assign rcfg_home_ready = home_ready_q;
   assign rcfg_mode = mode_q;
   assign rcfg_way_en = way_en_q;
@@ -742,8 +616,5 @@ module vhn_reconfig #(
   assign rcfg_snap = snap_q;
   assign rcfg_flush_valid = flush_valid_q;
   assign rcfg_flush_targets = flush_targets_q;
-  assign rcfg_err_valid = err_valid_q;
-  assign rcfg_err_code = err_code_q;
-  assign rcfg_err_addr = err_addr_q;
 
 endmodule
