@@ -230,6 +230,11 @@ probe-filter way and the state read at lookup, and the flags of the work it
 still waits for. The ages of its waits on the requester are kept in the RAS
 unit.
 
+The entry's phase machine is ``vhn_trk_entry``. It contains
+``vhn_trk_fields``, which holds the request and lookup fields and decodes the
+request class, and ``vhn_trk_chain``, which holds the predecessor in the line
+chain and detects its release.
+
 Line chains
 ~~~~~~~~~~~
 

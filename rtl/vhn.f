@@ -11,7 +11,9 @@ rtl/egress/vhn_egress.v
 rtl/addr_map/vhn_addr_map.v
 rtl/tracker/vhn_tracker.v
 rtl/tracker/vhn_trk_alloc.v
+rtl/tracker/vhn_trk_chain.v
 rtl/tracker/vhn_trk_entry.v
+rtl/tracker/vhn_trk_fields.v
 rtl/tracker/vhn_trk_lanes.v
 rtl/tracker/vhn_trk_order.v
 rtl/tracker/vhn_trk_outcome.v

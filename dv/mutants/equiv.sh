@@ -15,16 +15,17 @@ ignore=""
 state=""
 blackbox=""
 files=$file
+entry_parts="rtl/tracker/vhn_trk_chain.v rtl/tracker/vhn_trk_fields.v"
 case $id in
   M17) top=vhn_databuf params="TRK_N=16" method=eqy files="$file rtl/common/vhn_rr_arb.v rtl/common/vhn_ram_sp.v" ;;
   M25 | M35) top=vhn_atomic_io params="TRK_N=32" method=eqy ;;
   M28) top=vhn_rcfg_err params="" method=eqy ;;
-  M03) top=vhn_trk_entry params="" method=pdr state=evict_q ;;
-  M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q ;;
-  M36) top=vhn_trk_entry params="" method=pdr state=dirty_q ;;
+  M03) top=vhn_trk_entry params="" method=pdr state=evict_q files="$file $entry_parts" ;;
+  M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q files="$file $entry_parts" ;;
+  M36) top=vhn_trk_entry params="" method=pdr state=dirty_q files="$file $entry_parts" ;;
   M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/reconfig/vhn_rcfg_cmd.v rtl/reconfig/vhn_rcfg_err.v rtl/reconfig/vhn_rcfg_socket.v rtl/reconfig/vhn_rcfg_sweep.v" ;;
   # vhn_tracker leaves upd_owed unconnected, so the entry is compared without it
-  M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed ;;
+  M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed files="$file $entry_parts" ;;
   *) echo "no proof set up for $id"; exit 2 ;;
 esac
 

@@ -222,28 +222,28 @@ module vhn_trk_entry #(
   // entry fields
   output wire valid;
   output reg linked;
-  output reg [LOCAL_LINE_W-1:0] lline;
-  output reg [SYS_ADDR_W-1:0] addr;
-  output reg [3:0] opc;
-  output reg [PORT_W-1:0] port;
-  output reg [SOCKET_W-1:0] socket;
-  output reg [RTAG_W-1:0] rtag;
-  output reg [REQ_AOP_W-1:0] aop;
-  output reg asize;
-  output reg posted;
-  output reg relaxed;
-  output reg [STREAM_W-1:0] stream;
-  output reg epoch;
+  output wire [LOCAL_LINE_W-1:0] lline;
+  output wire [SYS_ADDR_W-1:0] addr;
+  output wire [3:0] opc;
+  output wire [PORT_W-1:0] port;
+  output wire [SOCKET_W-1:0] socket;
+  output wire [RTAG_W-1:0] rtag;
+  output wire [REQ_AOP_W-1:0] aop;
+  output wire asize;
+  output wire posted;
+  output wire relaxed;
+  output wire [STREAM_W-1:0] stream;
+  output wire epoch;
   output reg bcast;
-  output reg [NUM_SOCKETS-1:0] listed;
-  output reg [1:0] lst_state;
-  output reg [PFE_OWNER_W-1:0] lst_owner;
-  output reg [NUM_SOCKETS-1:0] targets;
+  output wire [NUM_SOCKETS-1:0] listed;
+  output wire [1:0] lst_state;
+  output wire [PFE_OWNER_W-1:0] lst_owner;
+  output wire [NUM_SOCKETS-1:0] targets;
   output reg upg_data;
-  output reg [PF_WAY_W-1:0] way;
-  output reg [1:0] upd_state;
-  output reg [PFE_OWNER_W-1:0] upd_owner;
-  output reg [PFE_SHARERS_W-1:0] upd_sharers;
+  output wire [PF_WAY_W-1:0] way;
+  output wire [1:0] upd_state;
+  output wire [PFE_OWNER_W-1:0] upd_owner;
+  output wire [PFE_SHARERS_W-1:0] upd_sharers;
 
   // scheduler requests
   output wire mrd_ready;
@@ -323,7 +323,6 @@ module vhn_trk_entry #(
   end
 
   reg err_q;
-  reg full_q;
   reg pfon_q;
   reg has_way_q;
   reg evict_q;
@@ -337,7 +336,6 @@ module vhn_trk_entry #(
   reg mwr_due_q;
   reg merge_q;
   reg wr_seen_q;
-  reg [HTAG_W-1:0] prev_q;
   reg [2:0] grant_q;
   reg gone_q;
   reg handoff_q;
@@ -366,42 +364,22 @@ module vhn_trk_entry #(
   reg gone_d;
   reg take_r;
 
-  // request classes, from the stored opcode or from the allocating flit
-  function automatic [8:0] classes;
-    input [3:0] code;
-    input full_line;
-    input is_ev;
-    begin
-      classes = 9'd0;
-      if (!is_ev) begin
-        classes[0] = (code == REQ_RD_SHARED);
-        classes[1] = (code == REQ_RD_EXCL);
-        classes[2] = (code == REQ_UPGRADE);
-        classes[3] = (code == REQ_WRITEBACK);
-        classes[4] = (code == REQ_EVICT_CLEAN);
-        classes[5] = (code == REQ_NC_READ);
-        classes[6] = (code == REQ_NC_WRITE) && full_line;
-        classes[7] = ((code == REQ_NC_WRITE) && !full_line) || (code == REQ_ATOMIC);
-        classes[8] = (code == REQ_ATOMIC);
-      end
-    end
-  endfunction
+  // request classes of the stored fields
+  wire full;
+  wire op_rd_shared;
+  wire op_rd_excl;
+  wire op_upgrade;
+  wire op_writeback;
+  wire op_evict_clean;
+  wire op_nc_read;
+  wire op_full_write;
+  wire op_merge;
+  wire op_atomic;
+  wire op_coherent;
+  wire op_posted;
 
-  wire [8:0] cls = classes(opc, full_q, ev);
   wire [3:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
   wire alloc_no_line = (alloc_opc == REQ_FLUSH) || (alloc_opc == REQ_FENCE);
-
-  wire op_rd_shared = cls[0];
-  wire op_rd_excl = cls[1];
-  wire op_upgrade = cls[2];
-  wire op_writeback = cls[3];
-  wire op_evict_clean = cls[4];
-  wire op_nc_read = cls[5];
-  wire op_full_write = cls[6];
-  wire op_merge = cls[7];
-  wire op_atomic = cls[8];
-  wire op_coherent = op_rd_shared || op_rd_excl || op_upgrade;
-  wire op_posted = (opc == REQ_NC_WRITE) && posted && !ev;
 
   // an upgrade reads memory only when its copy cannot be confirmed
   function automatic read_at_start;
@@ -448,19 +426,27 @@ module vhn_trk_entry #(
     end
   endfunction
 
-  // the line may be released by one of up to three retirements or a hand-off of the previous cycle
-  wire prev_released = (rel_valid[0] && (rel_tid[0*HTAG_W+:HTAG_W] == prev_q)) ||
-      (rel_valid[1] && (rel_tid[1*HTAG_W+:HTAG_W] == prev_q)) ||
-      (rel_valid[2] && (rel_tid[2*HTAG_W+:HTAG_W] == prev_q)) ||
-      (handoff_valid && (handoff_tid == prev_q));
+  // predecessor in the line's chain
+  wire alloc_take = alloc && (st_q == S_IDLE);
+  wire prev_spliced;
+  wire pred_gone;
 
-  // a release of the spliced predecessor's own predecessor in the same cycle counts as ours
-  wire prev_spliced = splice_valid && (splice_tid == prev_q);
-  wire splice_released = (rel_valid[0] && (rel_tid[0*HTAG_W+:HTAG_W] == splice_prev)) ||
-      (rel_valid[1] && (rel_tid[1*HTAG_W+:HTAG_W] == splice_prev)) ||
-      (rel_valid[2] && (rel_tid[2*HTAG_W+:HTAG_W] == splice_prev)) ||
-      (handoff_valid && (handoff_tid == splice_prev));
-  wire pred_gone = prev_released || (prev_spliced && splice_released);
+  vhn_trk_chain u_chain (
+      .clk(clk),
+      .alloc_take(alloc_take),
+      .alloc_prev(alloc_prev),
+      .chain_wait(st_q == S_CHAIN),
+      .rel_valid(rel_valid),
+      .rel_tid(rel_tid),
+      .handoff_valid(handoff_valid),
+      .handoff_tid(handoff_tid),
+      .splice_valid(splice_valid),
+      .splice_tid(splice_tid),
+      .splice_prev(splice_prev),
+      .prev(prev),
+      .prev_spliced(prev_spliced),
+      .pred_gone(pred_gone)
+  );
 
   wire [NUM_SOCKETS-1:0] req_oh = {{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << socket;
   wire [NUM_SOCKETS-1:0] bcast_targets = (op_writeback || op_evict_clean) ? {NUM_SOCKETS{1'b0}} :
@@ -543,7 +529,7 @@ module vhn_trk_entry #(
           st_d = S_DONE;
         end else if (pred_gone) begin
           st_d = S_ISSUE;
-          mrd_req_d = !ev && read_at_start(opc, full_q, rcfg_mode);
+          mrd_req_d = !ev && read_at_start(opc, full, rcfg_mode);
           upg_data_d = op_upgrade && (rcfg_mode != MODE_DIRECTED);
         end
       end
@@ -763,8 +749,15 @@ module vhn_trk_entry #(
       // the reserved way is written only once the victim's eviction has released it
       S_EVW: begin
         if (released_d) begin
-          st_d = step_state(STEP_UPD, 1'b0, 1'b0, 1'b0, 1'b0, pfon_q && has_way_q,
-                            mrd_req_d || mrd_busy_d || resp_wait);
+          st_d = step_state(
+            STEP_UPD,
+            1'b0,
+            1'b0,
+            1'b0,
+            1'b0,
+            pfon_q && has_way_q,
+            mrd_req_d || mrd_busy_d || resp_wait
+          );
         end
       end
 
@@ -896,67 +889,67 @@ module vhn_trk_entry #(
   end
 
   // fields written at allocation and at each result
-  always @(posedge clk) begin
-    if (prev_spliced && (st_q == S_CHAIN)) begin
-      prev_q <= splice_prev;
-    end
-
-    if (alloc && (st_q == S_IDLE)) begin
-      prev_q <= alloc_prev;
-      if (alloc_as_ev) begin
-        way <= ev_way;
-        lline <= ev_lline;
-        addr <= {ev_sline, {LINE_OFF_W{1'b0}}};
-        opc <= 4'd0;
-        port <= {PORT_W{1'b0}};
-        socket <= {SOCKET_W{1'b0}};
-        rtag <= {RTAG_W{1'b0}};
-        aop <= {REQ_AOP_W{1'b0}};
-        asize <= 1'b0;
-        posted <= 1'b0;
-        relaxed <= 1'b0;
-        stream <= {STREAM_W{1'b0}};
-        epoch <= 1'b0;
-        full_q <= 1'b0;
-      end else begin
-        lline <= alloc_lline;
-        addr <= alloc_flit[REQ_ADDR_LSB+:SYS_ADDR_W];
-        opc <= alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
-        port <= alloc_port;
-        socket <= alloc_socket;
-        rtag <= alloc_flit[REQ_RTAG_LSB+:RTAG_W];
-        aop <= alloc_flit[REQ_AOP_LSB+:REQ_AOP_W];
-        asize <= alloc_flit[REQ_ASIZE_BIT];
-        posted <= alloc_flit[REQ_POSTED_BIT];
-        relaxed <= alloc_flit[REQ_RELAXED_BIT];
-        stream <= alloc_flit[REQ_STREAM_LSB+:STREAM_W];
-        epoch <= alloc_epoch;
-        full_q <= alloc_flit[REQ_FULL_BIT];
-      end
-    end
-
-    if (take_r && (st_q == S_ISSUE)) begin
-      listed <= {NUM_SOCKETS{1'b0}};
-      lst_state <= PFS_I;
-      lst_owner <= {PFE_OWNER_W{1'b0}};
-      targets <= bcast_targets;
-    end else if (r_hit && (st_q == S_LOOK)) begin
-      way <= r_way;
-      listed <= r_listed;
-      lst_state <= r_lst_state;
-      lst_owner <= r_lst_owner;
-      targets <= look_targets;
-      upd_state <= ev ? PFS_I : r_upd_state;
-      upd_owner <= r_upd_owner;
-      upd_sharers <= r_upd_sharers;
-    end
-
-    if (q_hit && (st_q == S_PRBW)) begin
-      upd_state   <= q_upd_state;
-      upd_owner   <= q_upd_owner;
-      upd_sharers <= q_upd_sharers;
-    end
-  end
+  vhn_trk_fields u_fields (
+      .clk(clk),
+      .alloc_take(alloc_take),
+      .alloc_as_ev(alloc_as_ev),
+      .alloc_flit(alloc_flit),
+      .alloc_lline(alloc_lline),
+      .alloc_port(alloc_port),
+      .alloc_socket(alloc_socket),
+      .alloc_epoch(alloc_epoch),
+      .ev_lline(ev_lline),
+      .ev_sline(ev_sline),
+      .ev_way(ev_way),
+      .ev(ev),
+      .issue_take(take_r && (st_q == S_ISSUE)),
+      .bcast_targets(bcast_targets),
+      .look_take(r_hit && (st_q == S_LOOK)),
+      .r_way(r_way),
+      .r_listed(r_listed),
+      .r_lst_state(r_lst_state),
+      .r_lst_owner(r_lst_owner),
+      .look_targets(look_targets),
+      .r_upd_state(r_upd_state),
+      .r_upd_owner(r_upd_owner),
+      .r_upd_sharers(r_upd_sharers),
+      .probe_take(q_hit && (st_q == S_PRBW)),
+      .q_upd_state(q_upd_state),
+      .q_upd_owner(q_upd_owner),
+      .q_upd_sharers(q_upd_sharers),
+      .lline(lline),
+      .addr(addr),
+      .opc(opc),
+      .port(port),
+      .socket(socket),
+      .rtag(rtag),
+      .aop(aop),
+      .asize(asize),
+      .posted(posted),
+      .relaxed(relaxed),
+      .stream(stream),
+      .epoch(epoch),
+      .full(full),
+      .op_rd_shared(op_rd_shared),
+      .op_rd_excl(op_rd_excl),
+      .op_upgrade(op_upgrade),
+      .op_writeback(op_writeback),
+      .op_evict_clean(op_evict_clean),
+      .op_nc_read(op_nc_read),
+      .op_full_write(op_full_write),
+      .op_merge(op_merge),
+      .op_atomic(op_atomic),
+      .op_coherent(op_coherent),
+      .op_posted(op_posted),
+      .listed(listed),
+      .lst_state(lst_state),
+      .lst_owner(lst_owner),
+      .targets(targets),
+      .way(way),
+      .upd_state(upd_state),
+      .upd_owner(upd_owner),
+      .upd_sharers(upd_sharers)
+  );
 
   // scheduler requests
   assign valid = (st_q != S_IDLE);
@@ -974,7 +967,6 @@ module vhn_trk_entry #(
   assign cancel_ok = op_writeback;
   assign chained = (st_q == S_CHAIN);
   assign splice = ev && (st_q == S_CHAIN) && gone_q && !pred_gone && !prev_spliced;
-  assign prev = prev_q;
   assign handoff = handoff_q;
   assign upd_owed = pfon_q && has_way_q && (st_q != S_IDLE) && (st_q != S_FIN) && (st_q != S_DONE);
   assign done = (st_q == S_DONE) && !handoff_q;
