@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # proves a mutant equivalent to the original RTL: dv/mutants/equiv.sh ID
 # loop-bound and default-value mutants are compared by eqy with matched registers as cut points;
+# a mutant on a net that only a checker reads by the equivalence passes of Yosys on the flat unit;
 # reset-value and state mutants by a miter of both modules from reset, closed by PDR
 set -eu
 id=$1
@@ -24,8 +25,14 @@ case $id in
   M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q files="$file $entry_parts" ;;
   M36) top=vhn_trk_entry params="" method=pdr state=dirty_q files="$file $entry_parts" ;;
   M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/reconfig/vhn_rcfg_cmd.v rtl/reconfig/vhn_rcfg_err.v rtl/reconfig/vhn_rcfg_socket.v rtl/reconfig/vhn_rcfg_sweep.v" ;;
-  # vhn_tracker leaves upd_owed unconnected, so the entry is compared without it
+  # upd_owed drives no logic of the tracker, so the entry is compared without it
   M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed files="$file $entry_parts" ;;
+  # upd_owed is read only by the bound tracker checker, so the whole tracker is compared, at the
+  # pool sizes of the tracker proofs
+  M08)
+    top=vhn_tracker params="TRK_N=8 TRK_WB_N=2 TRK_EV_N=2 WB_LINES=16 TRK_SWEEP_N=2" method=equiv
+    files="$file $(ls rtl/common/vhn_rr_arb.v rtl/tracker/*.v | grep -v -x -F "$file" | tr '\n' ' ')"
+    ;;
   *) echo "no proof set up for $id"; exit 2 ;;
 esac
 
@@ -48,6 +55,42 @@ read_cmd="read_verilog -sv -I$PWD/rtl/include"
 macros="read_verilog -lib $PWD/syn/fakeram_ports.v"
 [ -z "$blackbox" ] || macros="$macros
 read_verilog -lib -sv -I$PWD/rtl/include $PWD/$blackbox"
+
+# every net of the two flat designs is matched by name and proved equal by induction over the
+# matched registers
+if [ "$method" = equiv ]; then
+  cat >"$work/$id.ys" <<YS
+$macros
+$read_cmd $gold_files
+$chparam
+prep -top $top
+flatten
+memory_map
+opt_clean
+rename $top gold
+design -stash gold
+$macros
+$read_cmd $gate_files
+$chparam
+prep -top $top
+flatten
+memory_map
+opt_clean
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+async2sync
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+YS
+  (cd "$work" && yosys -ql equiv.log "$id.ys") || { tail -20 "$work/equiv.log"; echo "$id not proved"; exit 1; }
+  echo "$id equivalent"
+  exit 0
+fi
 
 if [ "$method" = eqy ]; then
   cat >"$work/$id.eqy" <<EQY

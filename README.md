@@ -191,9 +191,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   reset or an accepted warm-up is ignored, because the clear empties the
   filter.
 - Mutants: of the 30 drawn faults (`make mutants`), M30 is waived with its
-  reason in the table and M08 survives (it changes only a signal that the
-  bound tracker checker reads); the others are killed by their tests or
-  proved equivalent by `dv/mutants/equiv.sh`.
+  reason in the table, and the others are killed by their tests or proved
+  equivalent by `dv/mutants/equiv.sh`. M08 changes only a signal that the
+  bound tracker checker reads and is proved equivalent on the whole tracker
+  at 8 entries, not at the shipped size.
 - The protocol model runs in six scopes, because the whole protocol at its
   size does not finish in five minutes. What the scopes leave out is listed
   in the protocol model check (`doc/model_check.rst`). The RTL has not been
@@ -202,13 +203,16 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   (`model_*`), which pass.
 - The tracker's retirement bound is derived from bounded checks of 12 to 16
   cycles at 4 entries (`make formal`), not proved itself. The posted-write
-  order is checked only 7 cycles deep and on the order unit alone, the sweep
-  is proved on the sweep engine alone, and the limit of entries a sweep
-  borrows is checked by simulation only (`doc/formal.rst`). In one trace of
-  the order proof the order unit raised its hold of a posted write again after
-  the write had been performed. The tracker reads the hold only during the
-  order wait, which the write has left by then, so the order properties are
-  stated up to the first fall of the hold, and the cause was not traced.
+  order is checked 8 cycles deep on the order unit alone, which does not
+  reach a whole fence and flush sequence of one source (10 cycles), and the
+  sweep engine is proved alone (`doc/formal.rst`). The limit of entries a
+  sweep borrows is proved on the tracker at 8 entries.
+- The order unit raises the hold of a performed posted write again after two
+  epoch flips, because the write keeps its epoch bit until it retires. The
+  tracker reads the hold only in the order wait, which the write has left
+  before it is performed, so the raised hold is never read. That the wait
+  comes first is a bounded check of 11 to 16 cycles (`make formal`) and a
+  simulator assertion.
 - Of the cover points of the bound checkers, these are not hit by any
   passing top-level run (`make coverage`): a request decoded to another home
   and a reverse decode that no range maps back (address-map checker), a corrected probe-filter error captured by the log, a
