@@ -15,15 +15,14 @@ VL_TB_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-f
 # every top-level test runs at the reduced size whatever size it asks for, except the performance
 # measurements, whose targets hold for the shipped build, the runs from random register values,
 # whose start is an option of the other simulator, and the known failing tests, whose runs stop at
-# their first error and are never merged; order_evict_deadlock and perf_counters are left out as
-# well, because their length grows with the filter sets (twice the sets, and a filled filter) and at
-# 512 sets they would take most of the CI time
-# measured: the 88 runs take 2,222 s of processor time (the longest 175 s) and the build about
-# 9 minutes, most of it in parallel compiles, so the target adds about 8 minutes to CI on 8 cores
+# their first error and are never merged
 COV_KNOWN := $(shell awk '{ print $$1 }' $(KNOWN_ISSUES))
-COV_LONG := order_evict_deadlock perf_counters
-COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) $(COV_LONG) %_random_start_1 %_random_start_2 %_random_start_3,\
+COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
   $(foreach t,$(TESTS),$(if $($(t)_TOP),,$(t))))
+
+# a test that asks for a smaller filter is told its set count, so that a test whose length grows
+# with the filter (order_evict_deadlock, perf_counters) keeps to that many sets of the 512
+cov_sets = $(patsubst -GPF_SETS=%,+FILTER_SETS=%,$(filter -GPF_SETS=%,$($(1)_PARAMS)))
 
 .PHONY: tb-verilator coverage $(addprefix cov-,$(COV_TESTS))
 
@@ -37,7 +36,7 @@ $(addprefix cov-,$(COV_TESTS)): cov-%:
 	@mkdir -p $(COV_DIR)
 	@rm -f $(COV_DIR)/$*.log $(COV_DIR)/$*.rc $(COV_DIR)/$*.dat
 	@echo "coverage run $*"
-	@$(VL_TB_DIR)/Vtb +TEST=$($*_TEST) +SEED=$($*_SEED) $($*_ARGS) +verilator+seed+$($*_SEED) \
+	@$(VL_TB_DIR)/Vtb +TEST=$($*_TEST) +SEED=$($*_SEED) $($*_ARGS) $(call cov_sets,$*) +verilator+seed+$($*_SEED) \
 	  +verilator+coverage+file+$(COV_DIR)/$*.dat >$(COV_DIR)/$*.log 2>&1; echo $$? >$(COV_DIR)/$*.rc
 
 coverage: tb-verilator

@@ -8,6 +8,18 @@ function automatic lineaddr_t unmapped(longint i);
   return lineaddr_t'(longint'(50) * BLOCK_LINES + i);
 endfunction
 
+// sets of the filter that a test sized by the filter spreads its lines over, all of them unless
+// +FILTER_SETS limits the test to the first ones
+function automatic int filter_sets();
+  int sets;
+  if (!$value$plusargs("FILTER_SETS=%d", sets)) return PF_SETS;
+  if (sets <= 0 || sets > PF_SETS) begin
+    tb_error($sformatf("FILTER_SETS %0d outside 1 to %0d", sets, PF_SETS));
+    return PF_SETS;
+  end
+  return sets;
+endfunction
+
 function automatic line_t pattern(int tag);
   line_t r;
   for (int w = 0; w < LINE_BITS / 32; w++) r[w*32+:32] = {16'(tag), 16'(w)} ^ 32'h0f0f_0000;

@@ -285,18 +285,20 @@ always @(posedge clk)
 // which waits behind the read whose lookup chose the eviction's victim
 task automatic t_order_evict_deadlock();
   int hits;
+  int sets;
   logic [31:0] v;
+  sets = filter_sets();
   configure_map();
   expect_command(CMD_SET_WAYS, 16'h0001);
   apb.read_ok(REG_WAY_EN, v);
   if (v != 32'h1) tb_error($sformatf("WAY_EN %h after setting one way", v));
   enter_directed();
   hits = 0;
-  for (int d = 0; d < 2 * PF_SETS; d++) begin
+  for (int d = 0; d < 2 * sets; d++) begin
     lineaddr_t n;
     lineaddr_t victim;
     int set;
-    set = d % PF_SETS;
+    set = d % sets;
     n = L(set + PF_SETS * (2 * d + 10));
     victim = L(set + PF_SETS * (2 * d + 11));
 
@@ -332,7 +334,7 @@ task automatic t_order_evict_deadlock();
       tb_error($sformatf("victim line %h does not hold the posted write", victim));
   end
   $display("%0d of %0d rounds took the write to the victim before its line was chosen as victim", hits,
-           2 * PF_SETS);
+           2 * sets);
   if (hits == 0) tb_error("no round built the case");
 endtask
 

@@ -1159,6 +1159,8 @@ task automatic t_perf_counters();
   longint lines;
   longint requests;
   longint start;
+  int sets;
+  sets = filter_sets();
   configure_map();
   all_unlimited();
 
@@ -1213,14 +1215,14 @@ task automatic t_perf_counters();
   inv_lines.delete();
   hits = 0;
   misses = 0;
-  lines = (longint'(PF_SETS) * PF_WAYS + 40) * 3 / 2;
+  lines = (longint'(sets) * PF_WAYS + 40) * 3 / 2;
   for (longint i = 0; i < lines; i++) begin
     lineaddr_t x;
     int r;
-    x = L(i);
+    x = L(i % sets + PF_SETS * (i / sets));
     r = 1;
     if (i % 3 == 2) begin
-      x = L(i - 2);
+      x = L((i - 2) % sets + PF_SETS * ((i - 2) / sets));
       r = 2;
     end
     if (holds(r, x)) continue;
