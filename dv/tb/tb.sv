@@ -566,6 +566,7 @@ module tb #(
   `include "vhn_tests_model.svh"
   `include "vhn_tests_ras.svh"
   `include "vhn_tests_stress.svh"
+  `include "vhn_tests_cover.svh"
   `include "vhn_tests.svh"
 
   initial begin

@@ -50,6 +50,40 @@ module vhn_apb_bfm (
     penable <= 0;
   endtask
 
+  // two transfers with psel held, the second setup phase in the cycle after the first access phase
+  task automatic pair(input bit write0, input logic [APB_ADDR_W-1:0] addr0, input logic [31:0] wdata0,
+                      output logic [31:0] rdata0, output bit err0, input bit write1,
+                      input logic [APB_ADDR_W-1:0] addr1, input logic [31:0] wdata1, output logic [31:0] rdata1,
+                      output bit err1);
+    @(posedge clk);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= write0;
+    paddr <= addr0;
+    pwdata <= wdata0;
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    if (!pready) tb_error($sformatf("APB access to %h took a wait state", addr0));
+    rdata0 = prdata;
+    err0 = pslverr;
+
+    penable <= 0;
+    pwrite <= write1;
+    paddr <= addr1;
+    pwdata <= wdata1;
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    if (!pready) tb_error($sformatf("APB access to %h took a wait state", addr1));
+    rdata1 = prdata;
+    err1 = pslverr;
+    if (trace)
+      $display("%0d APB pair %h err %0d, %h err %0d", cycle, addr0, err0, addr1, err1);
+    psel <= 0;
+    penable <= 0;
+  endtask
+
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data, output bit err);
     logic [31:0] unused;
     access(1, addr, data, unused, err);

@@ -1144,6 +1144,7 @@ task automatic run_test(string name);
       if (!found) run_model_test(name, found);
       if (!found) run_ras_test(name, found);
       if (!found) run_stress_test(name, found);
+      if (!found) run_cover_test(name, found);
       if (!found) tb_error($sformatf("no test named %s", name));
     end
   endcase

@@ -1,0 +1,8 @@
+# conditions of the bound checkers' cover points that the other tests do not reach
+$(eval $(call add_test,cover_other_home,cover_other_home,1,,$(SMALL)))
+$(eval $(call add_test,cover_reverse_miss,cover_reverse_miss,1,,$(SMALL)))
+$(eval $(call add_test,cover_pf_ecc_log,cover_pf_ecc_log,1,,$(SMALL)))
+$(eval $(call add_test,cover_sweep_uerr,cover_sweep_uerr,1,,$(SMALL)))
+$(eval $(call add_test,cover_error_sources,cover_error_sources,1,,$(SMALL)))
+$(eval $(call add_test,cover_count_saturate,cover_count_saturate,1,,$(SMALL)))
+$(eval $(call add_test,cover_apb_back_to_back,cover_apb_back_to_back,1,,$(SMALL)))

@@ -1,0 +1,418 @@
+// flip the given tag bits of the line's entry in way 0 of its set, in the RAM model behind the filter
+task automatic pf_damage(lineaddr_t line, logic [1:0] bits);
+  longint set;
+  int row;
+  logic [PFE_STATE_W-1:0] state;
+  set = sys_to_local(line) % PF_SETS;
+  row = int'(set / PF_BANKS);
+`ifdef VHN_NETLIST
+  state = PFS_I;
+`else
+  case (set % PF_BANKS)
+    0: begin
+      state = dut.u_pf.g_bank[0].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[0].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= bits;
+    end
+    1: begin
+      state = dut.u_pf.g_bank[1].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[1].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= bits;
+    end
+    2: begin
+      state = dut.u_pf.g_bank[2].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[2].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= bits;
+    end
+    default: begin
+      state = dut.u_pf.g_bank[3].g_way[0].u_ram.g_model.mem_q[row][PFE_STATE_LSB+:PFE_STATE_W];
+      dut.u_pf.g_bank[3].g_way[0].u_ram.g_model.mem_q[row][PFE_TAG_LSB+:2] ^= bits;
+    end
+  endcase
+`endif
+  if (state == PFS_I) tb_error($sformatf("no live entry for line %h in way 0 to damage", line));
+endtask
+
+task automatic expect_err_count(int errors, int corrected, string where);
+  logic [31:0] v;
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v[15:0] != 16'(errors) || v[31:16] != 16'(corrected))
+    tb_error($sformatf("%s: ERR_COUNT %0d errors and %0d corrected, expected %0d and %0d", where, v[15:0],
+                       v[31:16], errors, corrected));
+endtask
+
+task automatic expect_err_addr(longint addr, string where);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  apb.read_ok(REG_ERR_ADDR_LO, lo);
+  apb.read_ok(REG_ERR_ADDR_HI, hi);
+  if ({hi[7:0], lo} != 40'(addr))
+    tb_error($sformatf("%s: error address %h, expected %h", where, {hi[7:0], lo}, 40'(addr)));
+endtask
+
+task automatic expect_overflow(bit overflow, string where);
+  logic [31:0] v;
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[ERR_STATUS_OVERFLOW_BIT] != overflow)
+    tb_error($sformatf("%s: ERR_STATUS.OVERFLOW %0d, expected %0d", where, v[ERR_STATUS_OVERFLOW_BIT], overflow));
+endtask
+
+task automatic write_range(logic [11:0] copy, int index, longint base, longint limit, longint local_block,
+                           logic [31:0] ctrl);
+  logic [11:0] range;
+  range = copy + AMAP_RANGE_STRIDE * 12'(index);
+  apb.write_ok(range + AMAP_RANGE_BASE_OFS, 32'(base));
+  apb.write_ok(range + AMAP_RANGE_LIMIT_OFS, 32'(limit));
+  apb.write_ok(range + AMAP_RANGE_LOCAL_OFS, 32'(local_block));
+  apb.write_ok(range + AMAP_RANGE_CTRL_OFS, ctrl);
+endtask
+
+// requests to interleaved ranges whose way belongs to another home
+task automatic t_cover_other_home();
+  logic [31:0] st;
+  logic [11:0] copy;
+  lineaddr_t far[4];
+  longint ar_before;
+  longint aw_before;
+  longint prb_before;
+  configure_map();
+
+  // range 0 as the model knows it, range 1 two ways of 64 bytes at index 0, range 2 four ways of
+  // 256 bytes at index 3; the model sees blocks 5 and 6 as outside every range, so it expects
+  // exactly the error answers that another home's lines get
+  apb.read_ok(REG_STATUS, st);
+  copy = st[STATUS_EPOCH_BIT] ? REG_AMAP0_BASE : REG_AMAP1_BASE;
+  write_range(copy, 0, map_base_block, map_limit_block, map_local_block, 32'h1);
+  write_range(copy, 1, 5, 5, 8, (32'd1 << RCFG_EN_BIT) | (32'd1 << RCFG_WAYS_LSB));
+  write_range(copy, 2, 6, 6, 12,
+              (32'd1 << RCFG_EN_BIT) | (32'd2 << RCFG_WAYS_LSB) | (32'd2 << RCFG_GRAN_LSB) | (32'd3 << RCFG_INDEX_LSB));
+  order_epoch_begin();
+  expect_command(CMD_EPOCH_SWITCH, 16'd0);
+  order_epoch_end();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // address bit 6 set in range 1, address bits 9:8 other than 3 in range 2
+  far[0] = lineaddr_t'(5 * BLOCK_LINES + 1);
+  far[1] = lineaddr_t'(5 * BLOCK_LINES + 77);
+  far[2] = lineaddr_t'(6 * BLOCK_LINES + 2);
+  far[3] = lineaddr_t'(6 * BLOCK_LINES + 'h24);
+  ar_before = stat_ar;
+  aw_before = stat_aw;
+  prb_before = stat_prb_out;
+  step(1, OP_LOAD, far[0]);
+  step(2, OP_NC_READ, far[1]);
+  do_nc_write(3, far[2], pattern(40), '1, 0, 1);
+  wait_ports(8'h08);
+  step(4, OP_RD_EXCL, far[3]);
+
+  expect_error_log(ERR_DECODE, 0, "requests of another home");
+  expect_err_addr(longint'(far[0]), "first request of another home");
+  expect_err_count(4, 0, "requests of another home");
+  expect_class(ERR_DECODE, 4, "requests of another home");
+  expect_overflow(1, "requests of another home");
+  if (stat_ar != ar_before || stat_aw != aw_before)
+    tb_error($sformatf("%0d memory reads and %0d writes for requests of another home", stat_ar - ar_before,
+                       stat_aw - aw_before));
+  if (stat_prb_out != prb_before) tb_error($sformatf("%0d probes for requests of another home", stat_prb_out - prb_before));
+  if (cache_state(1, far[0]) != CST_I || cache_state(4, far[3]) != CST_I)
+    tb_error("a line of another home was granted");
+
+  // the home's own lines are still served under the new copy
+  step_store(5, L(3), 41);
+  step(6, OP_LOAD, L(3));
+endtask
+
+// a filter victim that no range of the current copy maps back to a system address
+task automatic t_cover_reverse_miss();
+  lineaddr_t x;
+  lineaddr_t y;
+  longint old_local;
+  longint prb_before;
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // a clean copy whose entry stays behind when the socket drops it silently
+  x = L(5);
+  step(2, OP_LOAD, x);
+  if (cache_state(2, x) == CST_I) tb_error($sformatf("port 2 does not hold line %h after its load", x));
+  wait_cycles(20);
+  cache_set_state(2, x, CST_I);
+  old_local = sys_to_local(x);
+
+  // the new copy maps system block 2 to local block 1, so local block 0 has no range
+  configure_map(2, 2, 1);
+
+  // the same set, one enabled way: the miss chooses the old entry as victim
+  y = L(5);
+  if (sys_to_local(y) % PF_SETS != old_local % PF_SETS) tb_error("the new line is not in the old line's set");
+  prb_before = stat_prb_out;
+  step(3, OP_LOAD, y);
+  if (stat_prb_out != prb_before)
+    tb_error($sformatf("%0d probes sent for a victim that no range maps back", stat_prb_out - prb_before));
+  expect_error_log(ERR_DECODE, 0, "victim that no range maps back");
+  expect_err_addr(old_local, "victim that no range maps back");
+  expect_err_count(1, 0, "victim that no range maps back");
+  if (cache_state(3, y) == CST_I) tb_error($sformatf("port 3 does not hold line %h after its load", y));
+
+  // the new line's entry works as usual
+  step_store(4, y, 50);
+  step(3, OP_LOAD, y);
+  step(1, OP_LOAD, y);
+endtask
+
+// a corrected filter error is logged and counted once, then an uncorrectable one replaces it
+task automatic t_cover_pf_ecc_log();
+  lineaddr_t x;
+  lineaddr_t y;
+  logic [1:0] mode;
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  x = L(40);
+  y = L(41);
+  step_store(1, x, 60);
+  step_store(1, y, 61);
+  wait_cycles(20);
+
+  pf_damage(x, 2'b01);
+  step(3, OP_LOAD, x);
+  read_mode(mode);
+  if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after a corrected filter error, expected directed", mode));
+  expect_error_log(ERR_PF_CORRECTED, 0, "single-bit filter error");
+  expect_err_addr(sys_to_local(x), "single-bit filter error");
+  expect_err_count(1, 1, "single-bit filter error");
+  expect_class(ERR_PF_CORRECTED, 1, "single-bit filter error");
+  expect_overflow(0, "single-bit filter error");
+
+  // the entry was written back corrected, so the next lookup finds no error
+  step(4, OP_LOAD, x);
+  step_store(5, x, 62);
+  expect_err_count(1, 1, "lookups after the correction");
+
+  // a fatal error replaces the logged corrected one
+  pf_damage(y, 2'b11);
+  read_through_pf_error(y);
+  expect_err_count(2, 1, "double-bit error after a corrected one");
+  expect_class(ERR_PF_CORRECTED, 1, "double-bit error after a corrected one");
+  expect_class(ERR_PF_UNCORRECTED, 1, "double-bit error after a corrected one");
+  expect_overflow(1, "double-bit error after a corrected one");
+  step(0, OP_LOAD, x);
+endtask
+
+// an uncorrectable filter error met by a way-disable sweep ends it in broadcast mode
+task automatic t_cover_sweep_uerr();
+  lineaddr_t bad;
+  lineaddr_t lines[$];
+  logic [31:0] v;
+  logic [1:0] mode;
+  longint bad_set;
+  bit ok;
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // entries in way 0 spread over the filter, one of them damaged
+  for (int i = 0; i < 8; i++) begin
+    lines.push_back(L(i * (PF_SETS / 8) + 1));
+    step_store(1 + i % 6, lines[i], 70 + i);
+  end
+  step(7, OP_LOAD, lines[2]);
+  bad = L(PF_SETS * 5 / 8 + 3);
+  step_store(3, bad, 80);
+  wait_cycles(20);
+  pf_damage(bad, 2'b11);
+  bad_set = sys_to_local(bad) % PF_SETS;
+
+  // way 0 is disabled, so the sweep evicts every entry above until it reads the damaged one
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'h0002, 12'd0, CMD_SET_WAYS});
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
+  if (!ok) tb_error("way-disable sweep still busy after an uncorrectable filter error");
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after the sweep met a double-bit error, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  apb.read_ok(REG_WAY_EN, v);
+  if (v != 32'h2) tb_error($sformatf("WAY_EN %h after the sweep ended early, expected the ways left disabled (2)", v));
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (v[CMDST_REFUSED_BIT]) tb_error("CMD_SET_WAYS refused");
+  expect_error_log(ERR_PF_UNCORRECTED, 1, "sweep through a double-bit error");
+  expect_err_count(1, 0, "sweep through a double-bit error");
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (longint'(v) % PF_SETS != bad_set)
+    tb_error($sformatf("error address %h is not in set %0d of the damaged entry", v, bad_set));
+
+  // every line keeps one writer and its last value in broadcast mode
+  step(0, OP_LOAD, bad);
+  foreach (lines[i]) step(7 - i % 3, OP_LOAD, lines[i]);
+  step_store(6, lines[7], 90);
+  step(2, OP_LOAD, lines[7]);
+
+  // directed mode returns through warm-up with the ways as they were left
+  enter_directed();
+  apb.read_ok(REG_WAY_EN, v);
+  if (v != 32'h2) tb_error($sformatf("WAY_EN %h after warm-up, expected 2", v));
+  step_store(1, bad, 91);
+  step(4, OP_LOAD, bad);
+endtask
+
+// memory, tracker, probe engine and filter errors at once, every one counted
+int cover_axi_errors = 0;
+bit cover_axi_count = 0;
+always @(posedge clk)
+  if (cover_axi_count && m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rresp != AXI_RESP_OKAY)
+    cover_axi_errors++;
+
+task automatic t_cover_error_sources();
+  localparam int DAMAGED = 32;
+  localparam int FLOOD = 4000;
+  lineaddr_t damaged[DAMAGED];
+  longint injected;
+  longint start;
+  int unexpected;
+  int readers[3] = '{0, 4, 5};
+  configure_map();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+
+  // damaged entries in sets of their own, failing memory lines in other sets; port 1 gets a cache
+  // large enough to keep every damaged line, so that no clean eviction rewrites an entry
+  sock_cfg[1].cache_sets = DAMAGED;
+  for (int k = 0; k < DAMAGED; k++) begin
+    damaged[k] = L(k);
+    do_op(1, OP_LOAD, damaged[k]);
+  end
+  for (int j = 0; j < 32; j++) mem_rresp[sys_to_local(L(200 + j))] = j % 2 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  wait_ports(8'h02);
+  wait_cycles(20);
+  for (int k = 0; k < DAMAGED; k++) pf_damage(damaged[k], 2'b01);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  cover_axi_errors = 0;
+  cover_axi_count = 1;
+  injected = stat_rsp_injected;
+
+  // ports 6 and 7 hold nothing and are never probed, so each of their responses is unexpected
+  start = cycle + 10;
+  for (int c = 0; c < FLOOD; c++) begin
+    inject_unexpected(6, RSP_PRB_ACK, TRK_N - 1, 0, start + c);
+    inject_unexpected(7, RSP_WR_DATA, TRK_N - 1, 1, start + c);
+  end
+  foreach (readers[i])
+    for (int r = 0; r < 8; r++) begin
+      for (int j = 0; j < 32; j++) do_op(readers[i], OP_NC_READ, L(200 + j));
+      do_wait(readers[i], 150 + 40 * i);
+    end
+  for (int k = 0; k < DAMAGED; k++) begin
+    do_wait(2 + k % 2, 60 + 17 * k % 50);
+    do_op(2 + k % 2, OP_LOAD, damaged[k]);
+  end
+  wait_idle();
+  while (stat_rsp_injected - injected < 2 * FLOOD && cycle - start < 4 * FLOOD) wait_cycles(100);
+  wait_cycles(50);
+  cover_axi_count = 0;
+  mem_rresp.delete();
+
+  unexpected = int'(stat_rsp_injected - injected);
+  if (unexpected != 2 * FLOOD) tb_error($sformatf("%0d of %0d injected responses left the links", unexpected, 2 * FLOOD));
+  if (cover_axi_errors == 0) tb_error("no memory read answered with an error");
+  $display("%0d unexpected responses, %0d memory errors and %0d corrected filter errors", unexpected,
+           cover_axi_errors, DAMAGED);
+  expect_err_count(unexpected + cover_axi_errors + DAMAGED, DAMAGED, "errors of four sources");
+  expect_class(ERR_UNEXPECTED, unexpected, "errors of four sources");
+  expect_class(ERR_AXI, cover_axi_errors, "errors of four sources");
+  expect_class(ERR_PF_CORRECTED, DAMAGED, "errors of four sources");
+  expect_class(ERR_DECODE, 0, "errors of four sources");
+  expect_class(ERR_PF_UNCORRECTED, 0, "errors of four sources");
+  expect_overflow(1, "errors of four sources");
+  foreach (damaged[k]) step(5, OP_LOAD, damaged[k]);
+endtask
+
+// more errors than the counts hold
+task automatic t_cover_count_saturate();
+  localparam int ROUNDS = 8250;
+  longint injected;
+  longint start;
+  logic [31:0] v;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  injected = stat_rsp_injected;
+  start = cycle + 10;
+  for (int c = 0; c < ROUNDS; c++)
+    for (int p = 0; p < NUM_PORTS; p++) inject_unexpected(p, p % 2 ? RSP_PRB_ACK : RSP_COMP_ACK, TRK_N - 1, 0, start + c);
+  while (stat_rsp_injected - injected < NUM_PORTS * ROUNDS && cycle - start < 4 * ROUNDS) wait_cycles(100);
+  wait_cycles(50);
+  if (stat_rsp_injected - injected != NUM_PORTS * ROUNDS)
+    tb_error($sformatf("%0d of %0d injected responses left the links", stat_rsp_injected - injected, NUM_PORTS * ROUNDS));
+  expect_err_count(16'hffff, 0, "more errors than the count holds");
+  expect_class(ERR_UNEXPECTED, 16'hffff, "more errors than the count holds");
+  expect_error_log(ERR_UNEXPECTED, 0, "more errors than the count holds");
+  expect_overflow(1, "more errors than the count holds");
+
+  // a clear starts the counts again
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v != 0) tb_error($sformatf("ERR_STATUS %h after a clear", v));
+  expect_err_count(0, 0, "after a clear");
+  inject_unexpected(3, RSP_PRB_ACK, TRK_N - 1, 0, cycle + 2);
+  wait_cycles(30);
+  expect_err_count(1, 0, "one error after a clear");
+  expect_class(ERR_UNEXPECTED, 1, "one error after a clear");
+  step(2, OP_LOAD, L(7));
+endtask
+
+// register accesses whose setup phase follows the previous access phase directly
+task automatic expect_pair(bit write0, logic [11:0] addr0, logic [31:0] wdata0, logic [31:0] rdata0, bit err0,
+                           bit write1, logic [11:0] addr1, logic [31:0] wdata1, logic [31:0] rdata1, bit err1);
+  logic [31:0] seen0;
+  logic [31:0] seen1;
+  bit e0;
+  bit e1;
+  apb.pair(write0, addr0, wdata0, seen0, e0, write1, addr1, wdata1, seen1, e1);
+  if (e0 != err0 || (!write0 && seen0 !== rdata0))
+    tb_error($sformatf("first of a pair, %s %h: data %h error %0d, expected %h error %0d", write0 ? "write" : "read",
+                       addr0, seen0, e0, rdata0, err0));
+  if (e1 != err1 || (!write1 && seen1 !== rdata1))
+    tb_error($sformatf("second of a pair, %s %h: data %h error %0d, expected %h error %0d", write1 ? "write" : "read",
+                       addr1, seen1, e1, rdata1, err1));
+endtask
+
+task automatic t_cover_apb_back_to_back();
+  logic [31:0] st;
+  logic [11:0] spare;
+  logic [11:0] live;
+  configure_map();
+  apb.read_ok(REG_STATUS, st);
+  spare = st[STATUS_EPOCH_BIT] ? REG_AMAP0_BASE : REG_AMAP1_BASE;
+  live = st[STATUS_EPOCH_BIT] ? REG_AMAP1_BASE : REG_AMAP0_BASE;
+
+  expect_pair(0, REG_ID, 0, VHN_ID_VALUE, 0, 0, REG_STATUS, 0, st, 0);
+  expect_pair(1, REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT, 0, 0, 0, REG_CTRL, 0, 32'h1 << CTRL_IRQ_EN_BIT, 0);
+  expect_pair(1, REG_CTRL, 32'h0, 0, 0, 1, REG_PERF_CTRL, 32'h1 << PERF_CTRL_FREEZE_BIT, 0, 0);
+  expect_pair(0, REG_PERF_CTRL, 0, 32'h1 << PERF_CTRL_FREEZE_BIT, 0, 0, REG_CTRL, 0, 0, 0);
+  expect_pair(1, spare + AMAP_RANGE_BASE_OFS, 32'h123, 0, 0, 0, spare + AMAP_RANGE_BASE_OFS, 0, 32'h123, 0);
+
+  // a refused access next to an accepted one
+  expect_pair(1, REG_ID, 32'h5, 0, 1, 0, REG_ID, 0, VHN_ID_VALUE, 0);
+  expect_pair(1, live + AMAP_RANGE_BASE_OFS, 32'h7, 0, 1, 0, live + AMAP_RANGE_BASE_OFS, 0, 32'(map_base_block), 0);
+  expect_pair(0, 12'hffc, 0, 0, 1, 1, REG_PERF_CTRL, 32'h0, 0, 0);
+  expect_pair(0, REG_PERF_CTRL, 0, 0, 0, 0, REG_CMD, 0, 0, 0);
+  apb.write_ok(spare + AMAP_RANGE_BASE_OFS, 32'h0);
+  step_store(2, L(9), 95);
+  step(3, OP_LOAD, L(9));
+endtask
+
+task automatic run_cover_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "cover_other_home": t_cover_other_home();
+    "cover_reverse_miss": t_cover_reverse_miss();
+    "cover_pf_ecc_log": t_cover_pf_ecc_log();
+    "cover_sweep_uerr": t_cover_sweep_uerr();
+    "cover_error_sources": t_cover_error_sources();
+    "cover_count_saturate": t_cover_count_saturate();
+    "cover_apb_back_to_back": t_cover_apb_back_to_back();
+    default: found = 0;
+  endcase
+endtask
