@@ -1245,9 +1245,10 @@ task automatic t_perf_counters();
   mem_cfg.rd_lat_max = 3000;
   perf_phase_begin();
   start = cycle;
+  // twice as many reads as the tracker has entries, 32 a port at the shipped size
   for (int p = 0; p < NUM_PORTS; p++) begin
-    sock_cfg[p].max_outst = 32;
-    for (int i = 0; i < 32; i++) do_op(p, OP_NC_READ, L(20000 + p * 64 + i));
+    sock_cfg[p].max_outst = TRK_N / 4;
+    for (int i = 0; i < TRK_N / 4; i++) do_op(p, OP_NC_READ, L(20000 + p * 64 + i));
   end
   wait_idle();
   expected = '{default: -2};
@@ -1255,8 +1256,8 @@ task automatic t_perf_counters();
   expected[PC_TRK_FULL] = -1;
   expected[PC_REQ_STALL] = -1;
   perf_phase_end("full pool", 0, expected, delta);
-  requests = 8 * 32;
-  // the pool holds 104 entries, so 152 reads wait for a whole memory latency
+  requests = NUM_PORTS * (TRK_N / 4);
+  // more reads than the general pool holds wait for a whole memory latency
   if (delta[PC_TRK_FULL] < 2500 || delta[PC_TRK_FULL] > cycle - start)
     tb_error($sformatf("TRK_FULL counted %0d cycles while %0d reads waited %0d cycles on memory", delta[PC_TRK_FULL],
                        requests, cycle - start));
