@@ -18,7 +18,7 @@ VL_TB_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-f
 # their first error and are never merged
 COV_KNOWN := $(shell awk '{ print $$1 }' $(KNOWN_ISSUES))
 COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
-  $(foreach t,$(TESTS),$(if $($(t)_TOP),,$(t))))
+  $(foreach t,$(TEST_ORDER),$(if $($(t)_TOP),,$(t))))
 
 # a test that asks for a smaller filter is told its set count, so that a test whose length grows
 # with the filter (order_evict_deadlock, perf_counters) keeps to that many sets of the 512

@@ -122,6 +122,12 @@ PERF_TESTS := perf_latency perf_throughput perf_probe
 # further groups of top-level tests; a group may add to PERF_TESTS
 -include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk dv/tests/tests_ras.mk dv/tests/tests_stress.mk dv/tests/tests_cover.mk
 
+# the long runs start first, so that none of them is left running alone at the end: the shipped
+# and full-load reconfiguration runs, then the other runs at the shipped tracker size
+LONG_TESTS := perf_reconfig way_disable_full_load way_disable_shipped random_full_1 writeback_stream way_disable_full \
+  sweep_mid_reset perf_throughput perf_counters random_directed_3 stress_3 way_disable remove_directed
+TEST_ORDER := $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+
 .PHONY: test perf $(addprefix run-,$(TESTS))
 
 $(addprefix run-,$(TESTS)): run-%:
@@ -133,7 +139,7 @@ $(addprefix run-,$(TESTS)): run-%:
 	  echo $$? >$(TEST_DIR)/$*.rc
 
 test:
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(TESTS))
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(TEST_ORDER))
 	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
 
 perf:
