@@ -85,14 +85,17 @@ The test command that CI runs is
 make lint test elab formal mutants coverage
 ```
 
-through `bash .ci/run`, which runs each target in turn and ends with a line
+through `bash .ci/run`, which runs the targets in three chains side by side
+(coverage; tests; the tool check, lint, elaboration, formal proofs and
+mutants in turn), reports each target with its time, and ends with a line
 `N passed, N failed` over them. `make test` runs the top-level and unit tests
-on fixed seeds and prints one line per test and its own `N passed, N failed`
-line. `make coverage` builds the top-level testbench at the reduced size in
-Verilator, runs on it every top-level test that is not a performance
-measurement, a run from random register values or a known issue (two long
-tests are also left out, see the known issues), and merges the runs that
-pass. It fails when the line or branch figure is below 90% or
+on fixed seeds, the longest first, and prints one line per test and its own
+`N passed, N failed` line. `make coverage` builds the top-level testbench at
+the reduced size in Verilator, runs on it every top-level test that is not a
+performance measurement, a run from random register values or a known issue,
+and merges the runs that pass. A test that asks for a smaller filter is told
+its set count (`+FILTER_SETS`), which a test whose length grows with the
+filter uses to keep its lines in that many sets. It fails when the line or branch figure is below 90% or
 cannot be read, and lists every cover property of the bound checkers as hit
 or missed (`build/coverage/covers.txt`). The exclusions, each with its
 reason, are in `dv/tests/coverage.vlt`. Other targets: `make perf` (latency,
@@ -209,22 +212,30 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   the write had been performed. The tracker reads the hold only during the
   order wait, which the write has left by then, so the order properties are
   stated up to the first fall of the hold, and the cause was not traced.
-- Of the cover points of the bound checkers, these are not hit by any
-  passing top-level run (`make coverage`): a request decoded to another home
-  and a reverse decode that no range maps back (address-map checker), a corrected probe-filter error captured by the log, a
-  non-fatal logged error replaced by an uncorrectable one, four error sources
-  in one cycle and a saturated error count (RAS checker), a way-disable sweep
-  ended by an uncorrectable error (reconfiguration checker) and back-to-back
-  APB accesses (register checker).
+- Two cover points of the bound checkers are not hit by a passing top-level
+  run (`make coverage`). The register checker's back-to-back cover
+  (`c_back_to_back`) cannot be hit as written, because it asks for a completed
+  access in the cycle before a setup phase, and no cycle is both.
+  `cover_apb_back_to_back` makes the transfers it means, a setup phase
+  directly after an access phase with `psel` held. A way-disable sweep ended
+  by an uncorrectable error (`c_sweep_ended_uerr`) is reached by
+  `cover_sweep_uerr`, which fails on two bound assertions, so its run is not
+  merged.
+- `cover_sweep_uerr` fails. The sweep that reads a double-bit filter error
+  ends in broadcast mode with the ways left disabled, as specified, but the
+  filter checker expects an uncorrectable error only together with a lookup
+  result (`a_ecc_flags`), and the reconfiguration checker sees one more sweep
+  read after the mode has become broadcast (`a_sweep_read_order`). Whether
+  the checkers or the RTL are to change has not been decided.
 - `bash .ci/run` took 41 minutes on a clean clone on 8 cores (tests 14,
   formal proofs 3, mutants 6 and coverage 16 minutes), against the aim of
   half an hour. The coverage target runs the top-level tests a second time
   under Verilator.
 - The coverage runs use one Verilator build at the reduced size, so a test
   that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
-  and `perf_counters` grow with the filter sets and are left out of the
-  coverage runs, so their share of the figures is not measured.
-  The SECDED encoder and decoder are continuous assignments, which carry no
+  and `perf_counters` keep their lines in the sets they ask for, so they do
+  the same work as in their own runs, with the other sets of the filter
+  empty. The SECDED encoder and decoder are continuous assignments, which carry no
   line points, so line and branch coverage says nothing about them.
 - The routed netlist is proved in two steps (`tools/README.rst`): the
   synthesized netlist against the RTL unit by unit, and the routed netlist
