@@ -34,8 +34,10 @@ task automatic expect_err_count(int errors, int corrected, string where);
   logic [31:0] v;
   apb.read_ok(REG_ERR_COUNT, v);
   if (v[15:0] != 16'(errors) || v[31:16] != 16'(corrected))
-    tb_error($sformatf("%s: ERR_COUNT %0d errors and %0d corrected, expected %0d and %0d", where, v[15:0],
-                       v[31:16], errors, corrected));
+    tb_error(
+        $sformatf(
+        "%s: ERR_COUNT %0d errors and %0d corrected, expected %0d and %0d", where, v[15:0], v[31:16], errors, corrected
+        ));
 endtask
 
 task automatic expect_err_addr(longint addr, string where);
@@ -108,9 +110,10 @@ task automatic t_cover_other_home();
   expect_class(ERR_DECODE, 4, "requests of another home");
   expect_overflow(1, "requests of another home");
   if (stat_ar != ar_before || stat_aw != aw_before)
-    tb_error($sformatf("%0d memory reads and %0d writes for requests of another home", stat_ar - ar_before,
-                       stat_aw - aw_before));
-  if (stat_prb_out != prb_before) tb_error($sformatf("%0d probes for requests of another home", stat_prb_out - prb_before));
+    tb_error($sformatf(
+             "%0d memory reads and %0d writes for requests of another home", stat_ar - ar_before, stat_aw - aw_before));
+  if (stat_prb_out != prb_before)
+    tb_error($sformatf("%0d probes for requests of another home", stat_prb_out - prb_before));
   if (cache_state(1, far[0]) != CST_I || cache_state(4, far[3]) != CST_I)
     tb_error("a line of another home was granted");
 
@@ -231,7 +234,8 @@ task automatic t_cover_sweep_uerr();
   apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
   if (!ok) tb_error("way-disable sweep still busy after an uncorrectable filter error");
   read_mode(mode);
-  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after the sweep met a double-bit error, expected broadcast", mode));
+  if (mode != MODE_BROADCAST)
+    tb_error($sformatf("mode %0d after the sweep met a double-bit error, expected broadcast", mode));
   ref_mode = MODE_BROADCAST;
   mode_uncertain = 0;
   apb.read_ok(REG_WAY_EN, v);
@@ -284,7 +288,7 @@ task automatic t_cover_error_sources();
     damaged[k] = L(k);
     do_op(1, OP_LOAD, damaged[k]);
   end
-  for (int j = 0; j < 32; j++) mem_rresp[sys_to_local(L(200 + j))] = j % 2 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  for (int j = 0; j < 32; j++) mem_rresp[sys_to_local(L(200+j))] = j % 2 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
   wait_ports(8'h02);
   wait_cycles(20);
   for (int k = 0; k < DAMAGED; k++) pf_damage(damaged[k], 2'b01);
@@ -315,10 +319,11 @@ task automatic t_cover_error_sources();
   mem_rresp.delete();
 
   unexpected = int'(stat_rsp_injected - injected);
-  if (unexpected != 2 * FLOOD) tb_error($sformatf("%0d of %0d injected responses left the links", unexpected, 2 * FLOOD));
+  if (unexpected != 2 * FLOOD)
+    tb_error($sformatf("%0d of %0d injected responses left the links", unexpected, 2 * FLOOD));
   if (cover_axi_errors == 0) tb_error("no memory read answered with an error");
-  $display("%0d unexpected responses, %0d memory errors and %0d corrected filter errors", unexpected,
-           cover_axi_errors, DAMAGED);
+  $display("%0d unexpected responses, %0d memory errors and %0d corrected filter errors", unexpected, cover_axi_errors,
+           DAMAGED);
   expect_err_count(unexpected + cover_axi_errors + DAMAGED, DAMAGED, "errors of four sources");
   expect_class(ERR_UNEXPECTED, unexpected, "errors of four sources");
   expect_class(ERR_AXI, cover_axi_errors, "errors of four sources");
@@ -340,11 +345,13 @@ task automatic t_cover_count_saturate();
   injected = stat_rsp_injected;
   start = cycle + 10;
   for (int c = 0; c < ROUNDS; c++)
-    for (int p = 0; p < NUM_PORTS; p++) inject_unexpected(p, p % 2 ? RSP_PRB_ACK : RSP_COMP_ACK, TRK_N - 1, 0, start + c);
+    for (int p = 0; p < NUM_PORTS; p++)
+      inject_unexpected(p, p % 2 ? RSP_PRB_ACK : RSP_COMP_ACK, TRK_N - 1, 0, start + c);
   while (stat_rsp_injected - injected < NUM_PORTS * ROUNDS && cycle - start < 4 * ROUNDS) wait_cycles(100);
   wait_cycles(50);
   if (stat_rsp_injected - injected != NUM_PORTS * ROUNDS)
-    tb_error($sformatf("%0d of %0d injected responses left the links", stat_rsp_injected - injected, NUM_PORTS * ROUNDS));
+    tb_error($sformatf("%0d of %0d injected responses left the links", stat_rsp_injected - injected, NUM_PORTS * ROUNDS
+             ));
   expect_err_count(16'hffff, 0, "more errors than the count holds");
   expect_class(ERR_UNEXPECTED, 16'hffff, "more errors than the count holds");
   expect_error_log(ERR_UNEXPECTED, 0, "more errors than the count holds");
@@ -371,11 +378,25 @@ task automatic expect_pair(bit write0, logic [11:0] addr0, logic [31:0] wdata0, 
   bit e1;
   apb.pair(write0, addr0, wdata0, seen0, e0, write1, addr1, wdata1, seen1, e1);
   if (e0 != err0 || (!write0 && seen0 !== rdata0))
-    tb_error($sformatf("first of a pair, %s %h: data %h error %0d, expected %h error %0d", write0 ? "write" : "read",
-                       addr0, seen0, e0, rdata0, err0));
+    tb_error($sformatf(
+             "first of a pair, %s %h: data %h error %0d, expected %h error %0d",
+             write0 ? "write" : "read",
+             addr0,
+             seen0,
+             e0,
+             rdata0,
+             err0
+             ));
   if (e1 != err1 || (!write1 && seen1 !== rdata1))
-    tb_error($sformatf("second of a pair, %s %h: data %h error %0d, expected %h error %0d", write1 ? "write" : "read",
-                       addr1, seen1, e1, rdata1, err1));
+    tb_error($sformatf(
+             "second of a pair, %s %h: data %h error %0d, expected %h error %0d",
+             write1 ? "write" : "read",
+             addr1,
+             seen1,
+             e1,
+             rdata1,
+             err1
+             ));
 endtask
 
 task automatic t_cover_apb_back_to_back();
@@ -385,7 +406,7 @@ task automatic t_cover_apb_back_to_back();
   configure_map();
   apb.read_ok(REG_STATUS, st);
   spare = st[STATUS_EPOCH_BIT] ? REG_AMAP0_BASE : REG_AMAP1_BASE;
-  live = st[STATUS_EPOCH_BIT] ? REG_AMAP1_BASE : REG_AMAP0_BASE;
+  live  = st[STATUS_EPOCH_BIT] ? REG_AMAP1_BASE : REG_AMAP0_BASE;
 
   expect_pair(0, REG_ID, 0, VHN_ID_VALUE, 0, 0, REG_STATUS, 0, st, 0);
   expect_pair(1, REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT, 0, 0, 0, REG_CTRL, 0, 32'h1 << CTRL_IRQ_EN_BIT, 0);
