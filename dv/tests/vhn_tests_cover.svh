@@ -76,9 +76,9 @@ task automatic t_cover_other_home();
   longint prb_before;
   configure_map();
 
-  // range 0 as the model knows it, range 1 two ways of 64 bytes at index 0, range 2 four ways of
-  // 256 bytes at index 3; the model sees blocks 5 and 6 as outside every range, so it expects
-  // exactly the error answers that another home's lines get
+  // Range 0 stays as the model knows it. Range 1 has two ways of 64 bytes at index 0 and range 2
+  // four ways of 256 bytes at index 3. The model sees blocks 5 and 6 as outside every range, so it
+  // expects the same error answers that lines of another home get.
   apb.read_ok(REG_STATUS, st);
   copy = st[STATUS_EPOCH_BIT] ? REG_AMAP0_BASE : REG_AMAP1_BASE;
   write_range(copy, 0, map_base_block, map_limit_block, map_local_block, 32'h1);
@@ -227,7 +227,7 @@ task automatic t_cover_sweep_uerr();
   pf_damage(bad, 2'b11);
   bad_set = sys_to_local(bad) % PF_SETS;
 
-  // way 0 is disabled, so the sweep evicts every entry above until it reads the damaged one
+  // way 0 is disabled, so the sweep reads every set until it meets the damaged entry
   mode_uncertain = 1;
   mode_epoch++;
   apb.write_ok(REG_CMD, {16'h0002, 12'd0, CMD_SET_WAYS});
@@ -281,8 +281,8 @@ task automatic t_cover_error_sources();
   expect_command(CMD_SET_WAYS, 16'h0001);
   enter_directed();
 
-  // damaged entries in sets of their own, failing memory lines in other sets; port 1 gets a cache
-  // large enough to keep every damaged line, so that no clean eviction rewrites an entry
+  // Damaged entries sit in sets of their own and the failing memory lines in other sets. Port 1
+  // gets a cache that keeps every damaged line, to avoid a clean eviction rewriting an entry.
   sock_cfg[1].cache_sets = DAMAGED;
   for (int k = 0; k < DAMAGED; k++) begin
     damaged[k] = L(k);

@@ -227,10 +227,17 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   result (`a_ecc_flags`), and the reconfiguration checker sees one more sweep
   read after the mode has become broadcast (`a_sweep_read_order`). Whether
   the checkers or the RTL are to change has not been decided.
-- `bash .ci/run` took 41 minutes on a clean clone on 8 cores (tests 14,
-  formal proofs 3, mutants 6 and coverage 16 minutes), against the aim of
-  half an hour. The coverage target runs the top-level tests a second time
-  under Verilator.
+- `bash .ci/run` took 41 minutes on a clean clone on 8 cores while it ran
+  the targets one after another (tests 14, formal proofs 3, mutants 6 and
+  coverage 16 minutes), against the aim of half an hour. It now runs them in
+  three chains side by side, with the long tests started first, and prints
+  the minutes of each target and of the whole run. That total has not been
+  measured on an otherwise idle machine, so it is not known whether it meets
+  the aim. The coverage chain cannot take less than its build: the Verilator
+  front end took 151 s of processor time, and the testbench then compiles to
+  110 C++ files (174 MB), one of which (54 MB, the test bodies) is compiled
+  on its own. The coverage target also runs the top-level tests a second
+  time under Verilator.
 - The coverage runs use one Verilator build at the reduced size, so a test
   that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
   and `perf_counters` keep their lines in the sets they ask for, so they do
