@@ -212,8 +212,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   the write had been performed. The tracker reads the hold only during the
   order wait, which the write has left by then, so the order properties are
   stated up to the first fall of the hold, and the cause was not traced.
-- Two cover points of the bound checkers are not hit by a passing top-level
-  run (`make coverage`). The register checker's back-to-back cover
+- Of the eight cover points of the bound checkers that no passing top-level
+  run hit, the `cover_*` tests now hit six. This was checked on the coverage
+  build with the runs of these tests alone merged (`covers.sh`), and a whole
+  `make coverage` has not been run since, so the figures in the results are
+  from before. Two points stay unhit. The register checker's back-to-back cover
   (`c_back_to_back`) cannot be hit as written, because it asks for a completed
   access in the cycle before a setup phase, and no cycle is both.
   `cover_apb_back_to_back` makes the transfers it means, a setup phase
@@ -233,16 +236,19 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   three chains side by side, with the long tests started first, and prints
   the minutes of each target and of the whole run. That total has not been
   measured on an otherwise idle machine, so it is not known whether it meets
-  the aim. The coverage chain cannot take less than its build: the Verilator
-  front end took 151 s of processor time, and the testbench then compiles to
-  110 C++ files (174 MB), one of which (54 MB, the test bodies) is compiled
-  on its own. The coverage target also runs the top-level tests a second
+  the aim. The coverage chain cannot take less than its build, which took
+  924 s of processor time: 151 s in the Verilator front end, which runs
+  first, and the rest in compiling 110 C++ files (174 MB), one of which
+  (54 MB, the test bodies in one function) is compiled on its own. The coverage target also runs the top-level tests a second
   time under Verilator.
 - The coverage runs use one Verilator build at the reduced size, so a test
   that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
   and `perf_counters` keep their lines in the sets they ask for, so they do
   the same work as in their own runs, with the other sets of the filter
-  empty. The SECDED encoder and decoder are continuous assignments, which carry no
+  empty. `order_evict_deadlock` has passed on the coverage build. The
+  full-pool phase of `perf_counters` now sends two reads per tracker entry,
+  and with it the test has passed at the coverage build's sizes in the
+  simulator, but not yet on the coverage build. The SECDED encoder and decoder are continuous assignments, which carry no
   line points, so line and branch coverage says nothing about them.
 - The routed netlist is proved in two steps (`tools/README.rst`): the
   synthesized netlist against the RTL unit by unit, and the routed netlist
