@@ -239,8 +239,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   the aim. The coverage chain cannot take less than its build, which took
   924 s of processor time: 151 s in the Verilator front end, which runs
   first, and the rest in compiling 110 C++ files (174 MB), one of which
-  (54 MB, the test bodies in one function) is compiled on its own. The coverage target also runs the top-level tests a second
-  time under Verilator.
+  (54 MB, the test bodies in one function) is compiled on its own. That
+  compile grew past 1.8 GB, and on a machine whose memory was taken by other
+  work it was once killed for lack of memory. Running the chains side by
+  side raises the peak memory of a CI run. The coverage target also runs the
+  top-level tests a second time under Verilator.
 - The coverage runs use one Verilator build at the reduced size, so a test
   that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
   and `perf_counters` keep their lines in the sets they ask for, so they do
