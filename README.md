@@ -86,7 +86,7 @@ make lint test elab formal mutants coverage
 ```
 
 through `bash .ci/run`, which runs the targets in three chains side by side
-(coverage; tests; the tool check, lint, elaboration, formal proofs and
+(coverage; tests; the tool check, formal proofs, lint, elaboration and
 mutants in turn), reports each target with its time, and ends with a line
 `N passed, N failed` over them. `make test` runs the top-level and unit tests
 on fixed seeds, the longest first, and prints one line per test and its own
@@ -234,7 +234,9 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   the targets one after another (tests 14, formal proofs 3, mutants 6 and
   coverage 16 minutes), against the aim of half an hour. It now runs them in
   three chains side by side, with the long tests started first, and prints
-  the minutes of each target and of the whole run. That total has not been
+  the minutes of each target and of the whole run. The tests and the
+  coverage chain run at a lower priority, because the proofs have
+  wall-clock time limits that a loaded machine can otherwise exceed. That total has not been
   measured on an otherwise idle machine, so it is not known whether it meets
   the aim. The coverage chain cannot take less than its build, which took
   924 s of processor time: 151 s in the Verilator front end, which runs
