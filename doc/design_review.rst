@@ -475,16 +475,22 @@ refusal of a departing socket's cache requests.
        request counted as refused three times, room went to nobody else,
        the general pool filled with replaying requests, and acceptance
        stopped for most of the sweep. A lookup held for the bank that the
-       sweep kept full also stopped both filter ports for every bank.
+       sweep kept full also stopped both filter ports for every bank. With
+       these fixed, acceptance still stopped for 84 cycles at the shipped
+       size. Requests and eviction-pool entries shared one round-robin
+       pointer for lookups, so the eviction pool, at the top of the index
+       range, was served once per turn over the waiting requests. An
+       eviction waited over 100 cycles for its lookup, and the requests
+       behind such evictions completed in bursts.
      - high
      - Room is given out in the order in which transactions were refused.
        A refused request does not look up again until a unit of room is
        granted to it, so waiting requests take no lookup slots. Sweep and
        other entries keep separate round-robin pointers. Each filter port
        needs room only in its own op's bank, and the tracker offers only
-       ops whose bank has room.
-     - ``pf_room``, ``way_disable_full_load``; ``perf_reconfig`` still
-       exceeds the acceptance gap at the shipped size (known issue)
+       ops whose bank has room. Eviction-pool lookups go ahead of request
+       lookups, with a round-robin pointer of their own.
+     - ``pf_room``, ``way_disable_full_load``, ``perf_reconfig``
    * - R46
      - A sweep eviction's borrowed entry went back to the general pool when
        it retired. Under full load the ingress won nearly every freed entry,

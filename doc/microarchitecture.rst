@@ -306,11 +306,23 @@ update, and the two probe-filter schedulers let one of each leave per cycle.
 
 In every other cycle the lookup and update schedulers pick only among
 borrowed sweep entries, if one of them is waiting, so sweep evictions are
-guaranteed half of both filter ports and requests the other half. The sweep
-entries and the other entries keep separate round-robin pointers
-(``vhn_trk_pick_sweep``). A shared pointer would be moved into the borrowed
-range by every sweep pick, the other entries' turns would wrap to the lowest
-index, and entries just below the borrowed range would never be picked.
+guaranteed half of both filter ports and requests the other half. In the
+other slots the lookup scheduler takes an eviction-pool entry ahead of any
+request. Sweep entries, eviction-pool entries and the other entries each keep
+their own round-robin pointer (``vhn_trk_pick_sweep``). A shared pointer would
+be moved past the other entries by every pick of a higher class, their turns
+would wrap to the lowest index, and entries just below that class would never
+be picked.
+
+Eviction lookups go first because on a full filter a request completes only
+after its eviction has been looked up, probed and written invalid. With one
+pointer over requests and evictions, the eviction pool at the top of the
+index range was served once per turn of the pointer over the waiting
+requests. During a sweep an eviction then waited over 100 cycles for its
+lookup, the requests behind those evictions completed together, and
+acceptance stopped between the bursts. Evictions cannot starve requests,
+because each eviction-pool entry is created by a request lookup that took a
+victim and needs one lookup of its own.
 
 An op that is offered must be held until the filter takes it. The two
 filter schedulers therefore offer an op only while its filter bank has room
@@ -686,7 +698,8 @@ queued victim or a running eviction, from which the filter grants room to
 waiting transactions.
 
 The eviction entry is chained on the victim line like any request. At its turn
-it looks the victim up (the tag match covers the reserved way), invalidates
+it looks the victim up, ahead of waiting requests (see `Schedulers`_), with a
+tag match that covers the reserved way. It then invalidates
 the holders, writes dirty data to memory, writes the way invalid and
 retires. ``trk_ev_retire`` is pulsed in the cycle after the entry is freed,
 and on it the engine pulses ``bie_release`` for the
@@ -1174,7 +1187,8 @@ entries are never held back by ``pf_room_wait``.
 The filter schedulers offer only ops whose bank has room. A bank queue
 drains at least one op in three cycles (the same-set wait), so every bank
 has room again within a few cycles, and the sweep class has priority only in
-every other cycle. This is not a proved bound: an op for a bank that other
+every other cycle. Eviction-pool lookups go ahead of request lookups, but
+there are never more of them than request lookups that took a victim. This is not a proved bound: an op for a bank that other
 ops refill whenever it has room can be passed over for a long time, which
 the tracker checker's dwell bound would report.
 
@@ -1251,6 +1265,7 @@ Budgets
        taking ops while the sweep keeps one bank full, so completions are
        spread out and not bunched. While the sweep builds up its 32 entries
        it takes freed general room only in every other cycle, so the ingress
-       keeps picking. At the shipped size completions still bunch now and
-       then, and the longest measured gap is above the limit (see the
-       results in the README).
+       keeps picking. Eviction lookups go ahead of request lookups in the
+       requests' half, so completions follow the requests' own lookups
+       rather than the turns of a round-robin pointer. The measured gaps
+       are given with the results in the README.

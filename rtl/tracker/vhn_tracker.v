@@ -527,10 +527,13 @@ module vhn_tracker #(
   );
 
   // entries acting as evictions: the eviction pool and the general entries a sweep has borrowed
-  wire [TRK_N-1:0] ent_ev = {{TRK_EV_N{1'b1}}, {EV_LO{1'b0}}} | sw_vec;
+  wire [TRK_N-1:0] ev_pool = {{TRK_EV_N{1'b1}}, {EV_LO{1'b0}}};
+  wire [TRK_N-1:0] ent_ev = ev_pool | sw_vec;
 
   // Sweep evictions get every other lookup and update slot while one of them waits, so that a full
-  // filter under load cannot hold the sweep back.
+  // filter under load cannot hold the sweep back. In the other lookup slots the eviction pool goes
+  // ahead of requests. A request on a full filter completes only after its eviction, and a pointer
+  // shared with the requests served the pool once per turn, so completions came in bursts.
   reg sweep_turn_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -603,7 +606,8 @@ module vhn_tracker #(
       .take(pf_trk_ready),
       .valid(pf_valid),
       .grant(pf_grant),
-      .id(pf_id)
+      .id(pf_id),
+      .first(ev_pool)
   );
 
   vhn_trk_pick_sweep #(
@@ -618,7 +622,8 @@ module vhn_tracker #(
       .take(pf_trk_upd_ready),
       .valid(upd_valid),
       .grant(upd_grant),
-      .id(upd_id)
+      .id(upd_id),
+      .first({TRK_N{1'b0}})
   );
 
   vhn_trk_pick #(
