@@ -63,7 +63,9 @@ module vhn_rcfg_sweep #(
   wire issue = rcfg_sw_valid && pf_sw_ready;
   wire last_set = set_q == {SET_W{1'b1}};
 
-  assign rcfg_sw_valid = reading_q && !pending_q && buffer_empty;
+  // A set read that finds an uncorrectable error stops the sweep in the next cycle, the first one
+  // in which the next read could leave, so the stop also holds that read back.
+  assign rcfg_sw_valid = reading_q && !sweep_stop && !pending_q && buffer_empty;
   assign rcfg_sw_set   = set_q;
 
   // lowest way still to evict
