@@ -261,10 +261,15 @@ module vhn_pf_chk #(
         ((pf_rsp_result_p3 == PFR_MISS) || (pf_rsp_result_p3 == PFR_EVICT)))
   else $error("reserved a disabled or reserved way");
 
+  // a sweep read reports its errors too, and gives no result
+  logic sweep_p3;
+  assign sweep_p3 = p3_valid_q && (p3_op_q == PFOP_SWEEP);
+
   a_ecc_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pf_ecc_uerr == (pf_rsp_valid_p3 && pf_rsp_uerr_p3)) &&
-        (!pf_ecc_cerr || pf_rsp_valid_p3))
+    ((pf_rsp_valid_p3 && pf_rsp_uerr_p3) -> pf_ecc_uerr) &&
+        (!pf_ecc_uerr || pf_rsp_valid_p3 || sweep_p3) &&
+        (!pf_ecc_cerr || pf_rsp_valid_p3 || sweep_p3))
   else $error("ECC events out of step with the result");
 
   // shadow of the pending-allocation table: a way is never reserved twice
