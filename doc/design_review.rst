@@ -490,7 +490,8 @@ refusal of a departing socket's cache requests.
        needs room only in its own op's bank, and the tracker offers only
        ops whose bank has room. Eviction-pool lookups go ahead of request
        lookups, with a round-robin pointer of their own.
-     - ``pf_room``, ``way_disable_full_load``, ``perf_reconfig``
+     - ``pf_room``, ``way_disable_full_load``; ``perf_reconfig`` has not
+       been run to the end on the last fix (known issue)
    * - R46
      - A sweep eviction's borrowed entry went back to the general pool when
        it retired. Under full load the ingress won nearly every freed entry,

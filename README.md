@@ -125,7 +125,7 @@ and simulated from its RTL model. The target runs outside CI.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (279 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | partly met: at the shipped size on a filled filter under full read load the sweep finishes in 149,505 cycles (met), but the longest run in which a waiting request was not accepted is 84 cycles (missed); at 512 sets 10,043 and 53 cycles (both met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | not measured at the shipped size since eviction lookups go ahead of requests (the run did not finish); before that change 149,505 cycles (met) and a gap of 84 cycles (missed); with it, at 512 sets the sweep finishes in 10,240 cycles with a longest gap of 30 cycles (both met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on this revision; 41 of 49 cover points hit | `make coverage` |
 | timing at 400 MHz, full size | 647,980 cells and 125,178 registers, on the same RTL as the reduced layout below; the synthesis layout estimate meets 2,500 ps at the slow corner with 5 ps to spare, latest path from an ingress response buffer's header read pointer into a tracker entry's handoff flag; not laid out at full size | `make synth` |
@@ -139,11 +139,11 @@ Each line is a failing test, a missed target or a feature not yet built, with
 its reason. `dv/tests/known_issues.txt` holds the failing tests that
 `make test` reports as known.
 
-- The reconfiguration target is missed on the acceptance gap at the shipped
-  size (see the results). Eviction room now goes out in the order of
-  refusal and waiting requests take no filter lookups, but under full load
-  beside the sweep, request completions still bunch now and then
-  (design review R45). `perf_reconfig` fails.
+- The reconfiguration target is not yet shown at the shipped size (see the
+  results). Eviction lookups now go ahead of request lookups, which removed
+  the bursts of request completions behind a way-disable sweep at 512 sets
+  (design review R45), but `perf_reconfig` has not been run to the end on
+  this change and stays listed as failing.
 - A socket removed with a flush in directed mode can keep a line granted to
   it after its flush-cache probe arrived when an uncorrectable probe-filter
   error ends the removal sweep (design review R49). No test covers it.
