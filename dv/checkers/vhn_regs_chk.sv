@@ -305,7 +305,7 @@ module vhn_regs_chk (
   c_amap_write :
   cover property (@(posedge clk) disable iff (!rst_n) done_ok && pwrite && amap_access);
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) done && psel && setup_d && $past(done));
+  cover property (@(posedge clk) disable iff (!rst_n) done && setup_d && $past(done, 2));
 
   // verilator lint_on SYNCASYNCNET
 
