@@ -98,6 +98,7 @@ module vhn_global_chk #(
         pf_cleared_at = warmup_written_at;
         pf_clears++;
         warmup_written_at = -1;
+        warmup_running = 1;
       end else if (warmup_written_at >= 0 && cycle - warmup_written_at > 4) warmup_written_at = -1;
       if (tb.psel && tb.penable && tb.pwrite && tb.paddr == REG_CMD && tb.pwdata[CMD_OP_W-1:0] == CMD_DIRECTED &&
           tb.reconfig_busy === 1'b0)
@@ -168,7 +169,11 @@ module vhn_global_chk #(
   always @(posedge clk)
     if (tb.dut.u_pf.pf_upd_done_valid === 1'b1) inclusion_update_done(int'(tb.dut.u_pf.pf_upd_done_tid));
 
-  always @(posedge clk) if (tb.dut.u_pf.pf_ecc_uerr === 1'b1) uerr_mode_epoch = mode_epoch;
+  always @(posedge clk)
+    if (tb.dut.u_pf.pf_ecc_uerr === 1'b1) begin
+      uerr_mode_epoch = mode_epoch;
+      uerr_epoch = mode_epoch;
+    end
 `endif
 
   // in directed mode every valid copy and every write-back still holding data is listed in the filter
@@ -215,7 +220,11 @@ module vhn_global_chk #(
 
   always @(posedge clk) begin
     if (tb.home_ready === 1'b1)
-      for (int p = 0; p < NUM_PORTS; p++) if (tb.req_in_credit[p] === 1'b1) req_credits_seen[p]++;
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (tb.req_in_credit[p] === 1'b1) begin
+          req_credits_seen[p]++;
+          if (req_credits_seen[p] > REQ_BUF_DEPTH) pick_cycle[p][req_credits_seen[p]-REQ_BUF_DEPTH-1] = cycle;
+        end
     if (tb.m_axi_awvalid === 1'b1 && tb.m_axi_awready === 1'b1) begin
       aw_line[int'(tb.m_axi_awid)] = longint'(tb.m_axi_awaddr >> LINE_OFF_W);
       aw_at[int'(tb.m_axi_awid)] = cycle;
@@ -223,6 +232,39 @@ module vhn_global_chk #(
     if (tb.m_axi_bvalid === 1'b1 && tb.m_axi_bready === 1'b1 && aw_line.exists(int'(tb.m_axi_bid)))
       order_write_responded(aw_line[int'(tb.m_axi_bid)], aw_at[int'(tb.m_axi_bid)]);
   end
+
+  // probes, answers, memory reads, link_up, BUSY and irq_error, for the status of reads after a loss
+  logic [NUM_PORTS-1:0] link_up_before = '1;
+  logic busy_before = 1'b0;
+  logic irq_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (tb.home_ready === 1'b1) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (tb.prb_out_valid[p] === 1'b1) port_probe(p, unpack_prb(tb.prb_out_flit[p*PRB_W+:PRB_W]));
+        if (tb.rsp_in_valid[p] === 1'b1) port_answer(p, unpack_rsp(tb.rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]));
+      end
+      if (tb.m_axi_arvalid === 1'b1 && tb.m_axi_arready === 1'b1)
+        port_mem_read(int'(tb.m_axi_arid[HTAG_W-1:0]), longint'(tb.m_axi_araddr >> LINE_OFF_W));
+      if (tb.m_axi_rvalid === 1'b1 && tb.m_axi_rready === 1'b1)
+        port_mem_data(int'(tb.m_axi_rid[HTAG_W-1:0]), tb.m_axi_ruser === 1'b1 || tb.m_axi_rresp[1] === 1'b1);
+      if (tb.reconfig_busy === 1'b0 && busy_before) port_busy_fell();
+      if (tb.irq_error === 1'b1 && !irq_before) irq_rose_at = cycle;
+      if (tb.irq_error !== 1'b1) irq_rose_at = -1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tb.link_up[p] === 1'b0 && link_up_before[p]) port_link_fell(p);
+      if (tb.link_up[p] === 1'b1 && !link_up_before[p]) port_link_rose(p);
+    end
+    link_up_before = tb.link_up;
+    busy_before = tb.reconfig_busy === 1'b1;
+    irq_before = tb.irq_error === 1'b1;
+  end
+
+  final
+    if (stat_status_poison + stat_status_free > 0)
+      $display("%0d reads expected poisoned, %0d with either status left free after a loss", stat_status_poison,
+               stat_status_free);
 
   // the refusal of a departing socket's cache reads ends once it has left SOCKET_EN, whether or not
   // the test told the model through socket_removed

@@ -25,13 +25,16 @@ package vhn_ref_pkg;
   bit mem_poison[longint];
   logic [1:0] mem_rresp[longint];
 
-  // lines that a transaction looked up outside directed mode may have poisoned, because a lost
-  // socket owed it a probe answer; reads of them may return either status
-  bit poison_maybe[longint];
+  // A port is lost from the first cycle in which its link_up is sampled low. A timeout has no port of
+  // its own and is taken from the cycle before irq_error rises, or else from the test's report. The
+  // removal that follows has taken the socket out of SOCKET_EN at the first fall of reconfig_busy.
+  longint lost_at[NUM_PORTS];
+  longint gone_at[NUM_PORTS];
+  bit link_fall_seen[NUM_PORTS];
 
-  // requests sent just after a loss may still probe the lost socket before the home has seen it
-  longint poison_window_end = -1;
-  localparam int POISON_WINDOW = 500;
+  // arrival index of each request, and the cycle in which each arrival's REQ credit came back
+  int arrival_of[NUM_PORTS][int];
+  longint pick_cycle[NUM_PORTS][int];
 
   // probe mode as the testbench knows it
   logic [1:0] ref_mode = MODE_BROADCAST;
@@ -46,6 +49,8 @@ package vhn_ref_pkg;
   longint stat_prb_port[NUM_PORTS];
   longint stat_rsp_out;
   longint stat_reads_checked;
+  longint stat_status_poison;
+  longint stat_status_free;
   longint stat_ar;
   longint stat_aw;
   longint last_req_in_cycle;
@@ -385,6 +390,9 @@ package vhn_ref_pkg;
   function automatic void socket_added(int p);
     socket_enabled[p] = 1;
     grants_refused_after[p] = -1;
+    lost_at[p] = -1;
+    gone_at[p] = -1;
+    link_fall_seen[p] = 0;
   endfunction
 
   // last line each port read, for tests that observe the order of other ports' writes
@@ -615,6 +623,7 @@ package vhn_ref_pkg;
       if (grants_refused_after[p] >= 0 && cycle > grants_refused_after[p] && cache_read(m.opc))
         outst[p][int'(m.rtag)].expect_error = 1;
     end
+    arrival_of[p][int'(m.rtag)] = arrivals[p];
     stat_req_in++;
     stat_req_in_port[p]++;
     last_req_in_cycle = cycle;
@@ -635,6 +644,247 @@ package vhn_ref_pkg;
       tb_error($sformatf("probe %0d to port %0d whose socket is not enabled", m.opc, p));
   endfunction
 
+  // Each tracker index is followed at the ports: the probes sent with it, the answers taken for them
+  // and its memory read. After a socket is lost, the status of a read is predicted from these.
+  typedef enum int {
+    LOOKUP_OUTSIDE,
+    LOOKUP_DIRECTED,
+    LOOKUP_UNKNOWN
+  } lookup_e;
+
+  typedef struct {
+    lineaddr_t line;
+    longint looked_up_at;
+    lookup_e lookup;
+    bit read_seen;
+    bit read_poisoned;
+    logic [NUM_PORTS-1:0] probed;
+    logic [NUM_PORTS-1:0] owner_probed;
+    logic [NUM_PORTS-1:0] answered;
+    bit dirty;
+    bit requester_lost;
+    int requester;
+    bit upgrade;
+    bit comp_ack_seen;
+  } htx_t;
+
+  htx_t htx[int];
+
+  // poison of the home's copy of a line, once the model has predicted a write of it
+  bit home_poison[longint];
+
+  // every lookup between a warm-up command and the fall of BUSY is made outside directed mode
+  bit warmup_running = 0;
+  int uerr_epoch = -1;
+  longint irq_rose_at = -1;
+  localparam int TRK_N_MAX = 1 << HTAG_W;
+
+  // outcomes of one read that the model accepts
+  typedef struct {
+    bit may_ok;
+    bit may_poison;
+    string why;
+  } status_pred_t;
+
+  function automatic lookup_e lookup_now();
+    if (warmup_running || uerr_epoch == mode_epoch) return LOOKUP_OUTSIDE;
+    if (mode_uncertain) return LOOKUP_UNKNOWN;
+    return ref_mode == MODE_DIRECTED ? LOOKUP_DIRECTED : LOOKUP_OUTSIDE;
+  endfunction
+
+  function automatic void htx_begin(int h, lineaddr_t line);
+    htx_t r;
+    r.line = line;
+    r.looked_up_at = cycle;
+    r.lookup = lookup_now();
+    r.read_seen = 0;
+    r.read_poisoned = 0;
+    r.probed = '0;
+    r.owner_probed = '0;
+    r.answered = '0;
+    r.dirty = 0;
+    r.requester_lost = 0;
+    r.requester = -1;
+    r.upgrade = 0;
+    r.comp_ack_seen = 0;
+    htx[h] = r;
+  endfunction
+
+  // a socket that holds the line E, M or O, or owes its dirty data to a write-back, is the entry's owner
+  function automatic bit owner_of(int p, lineaddr_t line);
+    return cache_state(p, line) inside {CST_E, CST_M, CST_O} || (wbbuf[p].exists(line) && !wbbuf[p][line].given);
+  endfunction
+
+  function automatic void port_probe(int p, prb_msg_t m);
+    int h;
+    if (m.opc == PRB_FLUSH_CACHE) return;
+    h = int'(m.htag);
+    if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p]) htx_begin(h, m.line);
+    htx[h].probed[p] = 1'b1;
+    if (owner_of(p, m.line)) htx[h].owner_probed[p] = 1'b1;
+  endfunction
+
+  // a response that arrives after its port was lost is dropped by the home
+  function automatic void port_answer(int p, rsp_msg_t m);
+    int h;
+    h = int'(m.htag);
+    if (lost_at[p] >= 0 && cycle > lost_at[p]) return;
+    if (m.opc == RSP_COMP_ACK && htx.exists(h) && htx[h].requester == p) htx[h].comp_ack_seen = 1;
+    if (!(m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA})) return;
+    if (!htx.exists(h) || !htx[h].probed[p] || htx[h].answered[p]) return;
+    htx[h].answered[p] = 1'b1;
+    // dirty data replaces whatever copy the home holds, poisoned or not
+    if (m.opc == RSP_PRB_ACK_DATA && m.status != STS_POISON) begin
+      htx[h].dirty = 1;
+      home_poison[longint'(htx[h].line)] = 0;
+    end
+  endfunction
+
+  function automatic void port_mem_read(int h, longint local_line);
+    lineaddr_t line;
+    line = local_to_sys(local_line);
+    if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen) htx_begin(h, line);
+    htx[h].read_seen = 1;
+  endfunction
+
+  function automatic void port_mem_data(int h, bit poisoned);
+    if (!htx.exists(h) || !htx[h].read_seen) return;
+    htx[h].read_poisoned = poisoned;
+  endfunction
+
+  function automatic void port_link_fell(int p);
+    if (lost_at[p] >= 0 && link_fall_seen[p]) return;
+    if (lost_at[p] < 0 && !socket_enabled[p] && !socket_leaving[p]) return;
+    lost_at[p] = cycle;
+    link_fall_seen[p] = 1;
+  endfunction
+
+  function automatic void port_link_rose(int p);
+    if (gone_at[p] < 0) return;
+    lost_at[p] = -1;
+    gone_at[p] = -1;
+    link_fall_seen[p] = 0;
+  endfunction
+
+  function automatic void port_busy_fell();
+    for (int p = 0; p < NUM_PORTS; p++) if (lost_at[p] >= 0 && gone_at[p] < 0) gone_at[p] = cycle;
+    warmup_running = 0;
+  endfunction
+
+  function automatic bit home_copy_poisoned(lineaddr_t line, int h);
+    longint local_line;
+    local_line = sys_to_local(line);
+    if (htx.exists(h) && htx[h].line == line && htx[h].read_seen && htx[h].read_poisoned &&
+        mem_rresp.exists(local_line))
+      return 1;
+    if (home_poison.exists(longint'(line))) return home_poison[longint'(line)];
+    if (htx.exists(h) && htx[h].line == line && htx[h].read_seen) return htx[h].read_poisoned;
+    return mem_poison.exists(local_line) || mem_rresp.exists(local_line);
+  endfunction
+
+  function automatic void htx_answered(int p, outst_t o, int h);
+    if (!htx.exists(h) || htx[h].line != o.line) return;
+    htx[h].requester = p;
+    htx[h].upgrade = o.req.opc == REQ_UPGRADE;
+  endfunction
+
+  // a poisoned read is written back poisoned unless a socket still owns the line after it
+  function automatic bit owner_left(int p, outst_t o);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p && cache_read(o.req.opc)) continue;
+      if (cache_state(q, o.line) inside {CST_E, CST_M, CST_O}) return 1;
+    end
+    return 0;
+  endfunction
+
+  // the cycle in which the request's REQ credit came back, or the cycle it arrived if none has
+  function automatic longint picked_at(int p, int rtag, longint arrived);
+    int index;
+    if (!arrival_of[p].exists(rtag)) return arrived;
+    index = arrival_of[p][rtag];
+    if (pick_cycle[p].exists(index)) return pick_cycle[p][index];
+    return arrived;
+  endfunction
+
+  // A socket lost while the transaction still counted it as a probe target, and that had not answered
+  // before the loss. A probe seen on its port makes the poison certain. With none seen, the probe may
+  // have been chosen after the loss or not at all, so either status is correct. That window opens at
+  // the loss and closes at the fall of reconfig_busy that ends the socket's removal: a request picked
+  // from its REQ buffer after that fall no longer counts the socket. A timeout opens it when irq_error
+  // rises, since no port names the socket.
+  function automatic void lost_targets(int p, outst_t o, htx_t r, longint picked, output bit certain,
+                                       output bit possible);
+    certain = 0;
+    possible = 0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      bit lost;
+      if (!port_active[q] || r.answered[q]) continue;
+      if (q == p && cache_read(o.req.opc)) continue;
+      if (r.probed[q]) begin
+        certain = 1;
+        continue;
+      end
+      lost = lost_at[q] >= 0 && (gone_at[q] < 0 || picked < gone_at[q]);
+      // an enabled socket is left unprobed only when it was lost, here by a timeout not yet reported
+      if (lost || (socket_enabled[q] && !socket_leaving[q] && irq_rose_at >= 0)) possible = 1;
+    end
+  endfunction
+
+  // Outside directed mode (broadcast, warm-up, or a lookup that found an uncorrectable error) a read is
+  // poisoned when a lost socket among its targets had not answered it before the loss. In directed mode
+  // it is poisoned when its probe to the line's owner went unanswered, and the home's copy of a line that
+  // a lost socket owned is poisoned from the loss. A dirty answer from another socket clears the poison
+  // in both modes.
+  function automatic status_pred_t predict_status(int p, outst_t o, int h);
+    status_pred_t s;
+    htx_t r;
+    bit have;
+    bit certain;
+    bit possible;
+    bit owner_lost;
+    bit copy_poisoned;
+    certain = 0;
+    possible = 0;
+    owner_lost = 0;
+    have = htx.exists(h) && htx[h].line == o.line;
+    if (have) begin
+      r = htx[h];
+      lost_targets(p, o, r, picked_at(p, int'(o.req.rtag), o.sent_at), certain, possible);
+      for (int q = 0; q < NUM_PORTS; q++) if (r.probed[q] && !r.answered[q] && r.owner_probed[q]) owner_lost = 1;
+    end
+    copy_poisoned = home_copy_poisoned(o.line, h);
+
+    s.may_poison = 0;
+    s.may_ok = 1;
+    s.why = "clean line";
+    if (copy_poisoned) s.why = "the home's copy is poisoned";
+    else if (have && r.lookup == LOOKUP_OUTSIDE && certain) s.why = "a lost probe target owed an answer";
+    else if (have && r.lookup == LOOKUP_DIRECTED && owner_lost) s.why = "the lost owner owed an answer";
+    if (s.why != "clean line") begin
+      s.may_poison = 1;
+      s.may_ok = 0;
+    end
+
+    // either status where the specification leaves it free, or where the testbench does not know the mode
+    if (have && !s.may_poison) begin
+      if (r.lookup == LOOKUP_OUTSIDE && possible) s.why = "a lost socket may still have been a target";
+      if (r.lookup == LOOKUP_UNKNOWN && (certain || possible || owner_lost)) s.why = "the lookup mode is not known";
+      if (s.why != "clean line") s.may_poison = 1;
+    end
+
+    if (have && r.dirty) begin
+      s.may_poison = 0;
+      s.may_ok = 1;
+      s.why = "dirty probe data";
+    end
+    if (o.expect_poison) begin
+      s.may_poison = 1;
+      s.may_ok = 0;
+      s.why = "expected by the test";
+    end
+    return s;
+  endfunction
+
   // a response that the home sent: every field is predicted here
   function automatic void home_rsp_out(int p, logic [RSP_HDR_W-1:0] hdr, line_t data);
     rsp_msg_t m;
@@ -643,6 +893,7 @@ package vhn_ref_pkg;
     line_t expect_data;
     logic [2:0] own;
     bit strict_mode;
+    status_pred_t pred;
     m = unpack_rsp(hdr);
     stat_rsp_out++;
     if (!outst[p].exists(int'(m.rtag))) begin
@@ -656,7 +907,7 @@ package vhn_ref_pkg;
     where = where_of(p, m, o);
     // a request that overlapped a mode change may be served under either mode
     strict_mode = !mode_uncertain && o.mode_epoch == mode_epoch;
-    trace(o.line, $sformatf("home sends %s", where));
+    trace(o.line, $sformatf("home sends %s status %0d", where, m.status));
     own = cache_state(p, o.line);
 
     // decode errors
@@ -683,14 +934,14 @@ package vhn_ref_pkg;
         if (!m.has_data) tb_error($sformatf("%s: DATA without payload", where));
 
         // status
-        // a line that memory holds poisoned can turn dirty in a socket before the read is served
-        if (poison_maybe.exists(o.line)) begin
-          if (!(m.status inside {STS_OK, STS_POISON}))
-            tb_error($sformatf("%s: status %0d, expected OK or POISON", where, m.status));
-        end else if (o.expect_poison) begin
-          if (m.status != STS_POISON) tb_error($sformatf("%s: status %0d, expected POISON", where, m.status));
-        end else if (m.status != STS_OK)
-          tb_error($sformatf("%s: status %0d, expected OK", where, m.status));
+        htx_answered(p, o, int'(m.htag));
+        pred = predict_status(p, o, int'(m.htag));
+        if (pred.may_ok && pred.may_poison) stat_status_free++;
+        else if (pred.may_poison) stat_status_poison++;
+        if (!((m.status == STS_OK && pred.may_ok) || (m.status == STS_POISON && pred.may_poison)))
+          tb_error($sformatf("%s: status %0d, expected %s (%s)", where, m.status,
+                             pred.may_poison ? "POISON" : "OK", pred.why == "" ? "clean line" : pred.why));
+        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o)) home_poison[longint'(o.line)] = 1;
 
         // granted state
         case (o.req.opc)
@@ -739,6 +990,7 @@ package vhn_ref_pkg;
       end
 
       RSP_UPG_GRANT: begin
+        htx_answered(p, o, int'(m.htag));
         if (o.req.opc != REQ_UPGRADE) tb_error($sformatf("%s: UPG_GRANT not expected", where));
         else if (own == CST_I)
           tb_error($sformatf("%s: UPG_GRANT to a socket whose copy was invalidated", where));
@@ -748,6 +1000,7 @@ package vhn_ref_pkg;
       end
 
       RSP_PULL: begin
+        htx_answered(p, o, int'(m.htag));
         if (!(o.req.opc inside {REQ_WRITEBACK, REQ_NC_WRITE, REQ_ATOMIC}))
           tb_error($sformatf("%s: PULL not expected", where));
         else if (o.pulled) tb_error($sformatf("%s: second PULL", where));
@@ -780,7 +1033,7 @@ package vhn_ref_pkg;
     m = unpack_rsp(hdr);
     if (m.opc != RSP_WR_DATA) return;
     if (pull_map[p].exists(int'(m.htag)) && outst[p].exists(pull_map[p][int'(m.htag)]))
-      trace(outst[p][pull_map[p][int'(m.htag)]].line, $sformatf("home receives WR_DATA cancel %0d from port %0d", m.cancel, p));
+      trace(outst[p][pull_map[p][int'(m.htag)]].line, $sformatf("home receives WR_DATA cancel %0d full %0d from port %0d", m.cancel, outst[p][pull_map[p][int'(m.htag)]].req.full, p));
     if (!pull_map[p].exists(int'(m.htag))) begin
       tb_error($sformatf("port %0d: WR_DATA htag %0d without a PULL", p, m.htag));
       return;
@@ -792,11 +1045,15 @@ package vhn_ref_pkg;
     outst[p][r].wrote = 1;
     if (o.req.opc == REQ_NC_WRITE && o.req.posted) order_wrote(p, r);
     case (o.req.opc)
-      REQ_WRITEBACK:
+      REQ_WRITEBACK: begin
         if (!m.cancel && !same_known(o.line, data, golden_get(o.line)))
           tb_error($sformatf("port %0d: write-back of line %h is not the line's last value", p, o.line));
-      REQ_NC_WRITE:
+        if (!m.cancel) home_poison[longint'(o.line)] = m.status == STS_POISON;
+      end
+      REQ_NC_WRITE: begin
+        home_poison[longint'(o.line)] = m.status == STS_POISON || (!o.req.full && home_copy_poisoned(o.line, -1));
         golden_set(o.line, merge_line(golden_get(o.line), data, o.req.full ? '1 : mask), o.req.full ? '1 : mask);
+      end
       REQ_ATOMIC: begin
         outst[p][r].old_line = golden_get(o.line);
         outst[p][r].old_valid = !is_unknown(o.line);
@@ -833,6 +1090,7 @@ package vhn_ref_pkg;
       end
     grants_forget();
     order_reset();
+    poison_forget();
     for (int p = 0; p < NUM_PORTS; p++) begin
       outst[p].delete();
       pull_map[p].delete();
@@ -872,8 +1130,7 @@ package vhn_ref_pkg;
     mem_store.delete();
     mem_poison.delete();
     mem_rresp.delete();
-    poison_maybe.delete();
-    poison_window_end = -1;
+    poison_forget();
     for (int p = 0; p < NUM_PORTS; p++) begin
       caches[p].delete();
       wbbuf[p].delete();
@@ -894,6 +1151,8 @@ package vhn_ref_pkg;
     stat_prb_out = 0;
     stat_rsp_out = 0;
     stat_reads_checked = 0;
+    stat_status_poison = 0;
+    stat_status_free = 0;
     stat_ar = 0;
     stat_aw = 0;
     lat_samples = 0;
@@ -902,32 +1161,81 @@ package vhn_ref_pkg;
     lat_armed = 0;
   endfunction
 
-  // Transactions looked up in broadcast or warm-up mode are poisoned when the lost socket owed them
-  // an answer, and an upgrade is when its requester is lost. Which of them waited on the socket is
-  // not known here, so every line in flight that may have been looked up so is allowed poison.
-  function automatic void poison_outside_directed(bit directed);
-    int keys[$];
-    if (!directed) poison_window_end = cycle + POISON_WINDOW;
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      outst_keys(q, keys);
-      foreach (keys[k])
-        if (!directed || outst[q][keys[k]].mode_epoch != mode_epoch)
-          poison_maybe[longint'(outst[q][keys[k]].line)] = 1;
+  // The newest transaction seen on a line, or -1.
+  function automatic int htx_of_line(lineaddr_t line);
+    int h;
+    int found;
+    longint at;
+    found = -1;
+    at = -1;
+    if (htx.first(h))
+      do
+        if (htx[h].line == line && htx[h].looked_up_at > at) begin
+          found = h;
+          at = htx[h].looked_up_at;
+        end
+      while (htx.next(h));
+    return found;
+  endfunction
+
+  // An upgrade looked up outside directed mode whose requester is lost before its RSP_COMP_ACK has arrived
+  // writes its line poisoned, or unpoisoned with another socket's dirty answer, which may still come.
+  function automatic void upgrade_requester_lost(int h);
+    if (htx[h].lookup != LOOKUP_OUTSIDE || htx[h].requester_lost) return;
+    htx[h].requester_lost = 1;
+    home_poison[longint'(htx[h].line)] = !htx[h].dirty;
+  endfunction
+
+  // a directed-mode lookup that found an uncorrectable error was probed by broadcast; the test names
+  // its line from the error log
+  function automatic void uerr_lookup(lineaddr_t line);
+    int h;
+    h = htx_of_line(line);
+    if (h >= 0) htx[h].lookup = LOOKUP_OUTSIDE;
+  endfunction
+
+  // A transaction outside directed mode that a lost socket owed an answer poisons its line even when its
+  // own requester is lost too, because the owing socket may have held the line dirty. With the requester
+  // gone no answer will show it, so the home's copy is marked here.
+  function automatic void owed_without_requester(int h, int p);
+    htx_t r;
+    bit owed;
+    r = htx[h];
+    if (r.lookup != LOOKUP_OUTSIDE || r.dirty || r.requester < 0) return;
+    if (!(r.requester == p || lost_at[r.requester] >= 0)) return;
+    owed = 0;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
+    if (owed) home_poison[longint'(r.line)] = 1;
+  endfunction
+
+  function automatic void poison_forget();
+    htx.delete();
+    home_poison.delete();
+    warmup_running = 0;
+    uerr_epoch = -1;
+    irq_rose_at = -1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lost_at[p] = -1;
+      gone_at[p] = -1;
+        link_fall_seen[p] = 0;
+      arrival_of[p].delete();
+      pick_cycle[p].delete();
     end
   endfunction
 
-  function automatic void allow_poison(lineaddr_t line);
-    poison_maybe[longint'(line)] = 1;
-  endfunction
-
-  // a socket lost with its link or by a timeout: it is dropped with its cache, and its later requests
-  // get error responses. A line whose value it alone held becomes unknown. With owned_poisoned set
-  // (directed mode) the home poisons every line that the filter lists it as owner of, so requests of
-  // other sockets already waiting on such a line expect poisoned data.
+  // A socket lost with its link or by a timeout is dropped with its cache, and its later requests get
+  // error responses. A line whose value it alone held becomes unknown. With owned_poisoned set
+  // (directed mode) the home's copy of every line that the filter lists it as owner of is poisoned.
+  // A write-back that the home has picked from its REQ buffer is written poisoned in every mode.
   function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
     longint lines[$];
     int keys[$];
     owned.delete();
+    // a timeout takes effect in the cycle before irq_error rises
+    if (lost_at[p] < 0) begin
+      lost_at[p] = !link_down[p] && irq_rose_at > 0 ? irq_rose_at - 1 : cycle;
+    end
     cache_keys(p, lines);
     foreach (lines[k]) begin
       logic [2:0] s;
@@ -936,24 +1244,38 @@ package vhn_ref_pkg;
       if (owned_poisoned && s inside {CST_E, CST_M, CST_O}) begin
         owned.push_back(lineaddr_t'(lines[k]));
         unknown_bytes[lines[k]] = '1;
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          if (q == p) continue;
-          outst_keys(q, keys);
-          foreach (keys[i]) if (outst[q][keys[i]].line == lines[k]) outst[q][keys[i]].expect_poison = 1;
-        end
+        home_poison[lines[k]] = 1;
       end
     end
     wbbuf_keys(p, lines);
-    foreach (lines[k]) if (!wbbuf[p][lines[k]].given) unknown_bytes[lines[k]] = '1;
+    foreach (lines[k])
+      if (!wbbuf[p][lines[k]].given) begin
+        unknown_bytes[lines[k]] = '1;
+        if (owned_poisoned) home_poison[lines[k]] = 1;
+      end
     outst_keys(p, keys);
     foreach (keys[k]) begin
-      if (outst[p][keys[k]].req.opc == REQ_WRITEBACK && !outst[p][keys[k]].wrote)
-        unknown_bytes[outst[p][keys[k]].line] = '1;
+      outst_t o;
+      int h;
+      o = outst[p][keys[k]];
+      if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
+        unknown_bytes[o.line] = '1;
+        if (arrival_of[p].exists(keys[k]) && arrival_of[p][keys[k]] < req_removed(p)) home_poison[longint'(o.line)] = 1;
+      end
       // a read it was granted may leave an entry that names it as owner
-      if (owned_poisoned && outst[p][keys[k]].req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE})
-        unknown_bytes[outst[p][keys[k]].line] = '1;
+      if (owned_poisoned && o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE}) unknown_bytes[o.line] = '1;
+
+      if (o.req.opc == REQ_UPGRADE) begin
+        h = htx_of_line(o.line);
+        if (h >= 0 && htx[h].requester < 0 && o.sent && htx[h].looked_up_at >= o.sent_at && !htx[h].probed[p])
+          upgrade_requester_lost(h);
+      end
     end
-    poison_outside_directed(owned_poisoned);
+    for (int h = 0; h < TRK_N_MAX; h++) begin
+      if (!htx.exists(h)) continue;
+      if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
+      owed_without_requester(h, p);
+    end
     caches[p].delete();
     wbbuf[p].delete();
     outst[p].delete();

@@ -103,16 +103,8 @@ module vhn_socket_bfm (
     o.mask = c.full ? '1 : c.mask;
     o.prior_state = cache_state(port, line_of(addr));
     o.expect_error = (!addr_mapped(addr) && !(opc inside {REQ_FLUSH, REQ_FENCE})) || !socket_enabled[port];
-    o.expect_poison = mem_rresp.exists(sys_to_local(line_of(addr))) ||
-        mem_poison.exists(sys_to_local(line_of(addr)));
-    // dirty data from a socket wins over a poisoned memory line, if it is still held when probed
-    if (o.expect_poison && dirty_in_socket(longint'(line_of(addr)))) begin
-      o.expect_poison = 0;
-      allow_poison(line_of(addr));
-    end
     o.issued = cycle;
     o.mode_epoch = mode_uncertain ? -1 : mode_epoch;
-    if (cycle < poison_window_end) allow_poison(o.line);
     outst[port][t] = o;
     trace(o.line, $sformatf("port %0d sends %s rtag %0d", port, req_name(opc), t));
     if (busy) line_busy[o.line] = 1;

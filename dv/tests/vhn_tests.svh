@@ -958,7 +958,6 @@ task automatic t_link_down();
   sock_cfg[7].random_en = 0;
   wait_cycles(1500);
   link_down[7] = 1;
-  poison_outside_directed(0);
   wait_cycles(1500);
   apb.read_ok(REG_ERR_STATUS, v);
   if (v[1:0] != 2'b11) tb_error($sformatf("ERR_STATUS %h after a link went down, expected a fatal error", v));

@@ -20,7 +20,6 @@ task automatic expect_poison_for(int p, lineaddr_t line);
   int keys[$];
   outst_keys(p, keys);
   foreach (keys[k]) if (outst[p][keys[k]].line == line) outst[p][keys[k]].expect_poison = 1;
-  poison_maybe.delete(longint'(line));
 endtask
 
 // a socket whose link went down: its cache and its messages are lost; a value is lost with them

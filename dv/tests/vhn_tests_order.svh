@@ -742,7 +742,6 @@ task automatic t_remove_warmup();
   // socket 7 has answered every flush write-back but holds its flush done; its link drops
   socket_remove_begin(7);
   link_down[7] = 1;
-  poison_outside_directed(0);
   apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
   if (!ok) tb_error("warm-up still busy after a socket was lost");
   read_mode(mode);

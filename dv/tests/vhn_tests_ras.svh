@@ -14,12 +14,6 @@ task automatic inject_rsp(int p, logic [3:0] opc, int htag, bit with_data, line_
   rsp_txq[p].push_back(f);
 endtask
 
-// a socket treated as gone leaves its transactions behind in the testbench
-function automatic void forget_port(int p);
-  outst[p].delete();
-  pull_map[p].delete();
-endfunction
-
 function automatic int class_of(logic [31:0] words[ERR_CLASS_REGS], logic [3:0] code);
   return int'(words[(code - 1) / 2][((code - 1) % 2)*16+:16]);
 endfunction
@@ -231,10 +225,10 @@ task automatic t_ras_timeout_pull();
   if (class_of(classes, ERR_PROBE_TIMEOUT) != 2)
     tb_error($sformatf("%0d timeouts counted, expected 2", class_of(classes, ERR_PROBE_TIMEOUT)));
 
-  // the sockets are treated as gone, so the testbench forgets their transactions
+  // the sockets are treated as gone; each owed the other's transaction a probe answer, so both lines
+  // are poisoned
   for (int p = 3; p < 5; p++) begin
-    port_restart(p);
-    forget_port(p);
+    give_up_socket(p, 0);
     link_cfg[p].rsp_hold = 0;
   end
   step(1, OP_NC_READ, L(720));
@@ -247,10 +241,10 @@ task automatic t_ras_timeout_credit();
   configure_map();
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+  apb.write_ok(REG_CTRL, 32'h1);
   link_cfg[6].credit_pct = 0;
 
-  // a read whose probe to socket 6 was still owed at the timeout is poisoned
-  for (int i = 0; i < 12; i++) allow_poison(L(740 + i));
+  // reads whose probe to socket 6 never got a credit may be poisoned or not; irq_error shows the loss
   for (int i = 0; i < 12; i++) do_op(1 + i % 3, OP_LOAD, L(740 + i));
   idle_mask = 8'hbf;
   wait_idle();

@@ -147,10 +147,15 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - A socket removed with a flush in directed mode can keep a line granted to
   it after its flush-cache probe arrived when an uncorrectable probe-filter
   error ends the removal sweep (design review R49). No test covers it.
-- After a socket is lost outside directed mode, the reference model accepts
-  either status (OK or poisoned) for lines that were in flight at the loss
-  and for requests sent within 500 cycles after it, so these reads are
-  checked for their data but not for their exact status.
+- After a socket is lost, the reference model predicts the status of every
+  read from the probes, answers and memory reads seen at the ports. It
+  accepts either status where the interface specification leaves it free (no
+  probe to the lost socket seen before the loss, and the request picked
+  before `reconfig_busy` falls at the end of that socket's removal), and for
+  a read looked up while the testbench does not know the probe mode (between
+  a mode command or filter error and the test's read of the new mode). A
+  timeout is seen at the ports only through `irq_error`, so a test with
+  `CTRL.IRQ_EN` clear must report the lost socket to the model itself.
 - Poison for a lost socket is not written in three cases: a transaction
   outside directed mode whose probe was issued after its target was already
   lost, a broadcast-mode `UPGRADE` whose requester is lost after its data
