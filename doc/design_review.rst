@@ -531,4 +531,4 @@ refusal of a departing socket's cache requests.
      - medium
      - None yet. The refusal of cache requests that protects a removal in
        broadcast mode starts only with a removal begun in broadcast mode.
-     - not covered
+     - ``ras2_removal_grant_uerr``

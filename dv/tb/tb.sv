@@ -565,6 +565,7 @@ module tb #(
   `include "vhn_tests_sweep.svh"
   `include "vhn_tests_model.svh"
   `include "vhn_tests_ras.svh"
+  `include "vhn_tests_ras2.svh"
   `include "vhn_tests_stress.svh"
   `include "vhn_tests.svh"
 

@@ -1130,6 +1130,7 @@ task automatic run_test(string name);
       if (!found) run_sweep_test(name, found);
       if (!found) run_model_test(name, found);
       if (!found) run_ras_test(name, found);
+      if (!found) run_ras2_test(name, found);
       if (!found) run_stress_test(name, found);
       if (!found) tb_error($sformatf("no test named %s", name));
     end

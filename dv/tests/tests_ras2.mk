@@ -1,0 +1,5 @@
+# RAS: poison of lines whose socket was lost, and a removal that meets a filter error
+$(eval $(call add_test,ras2_probe_after_loss,ras2_probe_after_loss,1,,$(SMALL)))
+$(eval $(call add_test,ras2_upgrade_lost_after_data,ras2_upgrade_lost_after_data,1,,$(SMALL)))
+$(eval $(call add_test,ras2_uerr_broadcast_lost,ras2_uerr_broadcast_lost,1,,$(SMALL)))
+$(eval $(call add_test,ras2_removal_grant_uerr,ras2_removal_grant_uerr,1,,$(SMALL)))

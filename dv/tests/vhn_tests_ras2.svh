@@ -1,0 +1,269 @@
+// wait until a flush-cache probe has left on port p and the socket has had time to take it
+task automatic wait_flush_probe(int p, int limit = 20000);
+  longint start;
+  prb_msg_t m;
+  start = cycle;
+  forever begin
+    @(posedge clk);
+    m = unpack_prb(prb_out_flit[p*PRB_W+:PRB_W]);
+    if (prb_out_valid[p] && m.opc == PRB_FLUSH_CACHE) break;
+    if (cycle - start > limit) begin
+      tb_error($sformatf("no flush-cache probe on port %0d within %0d cycles", p, limit));
+      return;
+    end
+  end
+  wait_cycles(link_cfg[p].lat_max + 20);
+endtask
+
+task automatic expect_memory_poison(lineaddr_t line, bit poisoned, string where);
+  if (mem_poison.exists(sys_to_local(line)) != poisoned)
+    tb_error($sformatf("%s: line %h is%s poisoned in memory", where, line, poisoned ? " not" : ""));
+endtask
+
+task automatic wait_busy_clear(string where);
+  bit ok;
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 40000, ok);
+  if (!ok) tb_error($sformatf("%s: BUSY still set", where));
+endtask
+
+// The lost socket stays a broadcast target until its own removal holds its ports, and that removal
+// waits for the removal of socket 6, whose flush answer is held. Reads made in between are probed
+// after socket 7 was lost and must come back poisoned, whoever held the line.
+task automatic t_ras2_probe_after_loss();
+  lineaddr_t owned[$];
+  lineaddr_t dirty_line;
+  lineaddr_t clean_line;
+  lineaddr_t untouched;
+  lineaddr_t later;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  dirty_line = L(1200);
+  clean_line = L(1201);
+  untouched = L(1202);
+  later = L(1203);
+  step_store(7, dirty_line, 1);
+  step(5, OP_LOAD, dirty_line);
+  step(7, OP_LOAD, clean_line);
+  if (cache_state(7, dirty_line) != CST_O) tb_error("socket 7 does not own its dirty line in O");
+  if (cache_state(7, clean_line) != CST_E) tb_error("socket 7 does not hold its clean line in E");
+
+  // removal of socket 6 with its flush answer held
+  sock_cfg[6].flush_hold = 1;
+  socket_remove_begin(6);
+  apb.write_ok(REG_CMD, {16'd6, 12'd0, CMD_REMOVE_SOCKET});
+  wait_flush_probe(6);
+
+  lose_link(7, 0, owned);
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, 1, "link down behind a removal");
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+
+  // probes chosen after the loss
+  do_op(2, OP_RD_SHARED, dirty_line);
+  wait_req_flit(2);
+  expect_poison_for(2, dirty_line);
+  do_op(3, OP_NC_READ, clean_line);
+  wait_req_flit(3);
+  expect_poison_for(3, clean_line);
+  do_op(4, OP_RD_EXCL, untouched);
+  wait_req_flit(4);
+  expect_poison_for(4, untouched);
+  wait_ports(8'h1c);
+
+  // a read that leaves no owner writes the line back poisoned, and one granted M passes it on
+  drain_memory();
+  expect_memory_poison(dirty_line, 1, "read shared after the loss");
+  expect_memory_poison(clean_line, 1, "non-coherent read after the loss");
+  expect_memory_poison(untouched, 0, "read exclusive after the loss");
+
+  // both removals finish, and socket 7 is no longer a target
+  sock_cfg[6].flush_hold = 0;
+  wait_busy_clear("removals of sockets 6 and 7");
+  expect_socket_en(8'h3f, "removals of sockets 6 and 7");
+  socket_removed(6);
+  step(1, OP_LOAD, later);
+  do_op(5, OP_NC_READ, dirty_line);
+  wait_req_flit(5);
+  expect_poison_for(5, dirty_line);
+  wait_ports(8'h20);
+  link_down[7] = 0;
+  idle_mask = 8'h3f;
+endtask
+
+// A broadcast upgrade whose requester is lost after its data step but before the home has its
+// RSP_COMP_ACK writes the line back: with another socket's dirty answer unpoisoned, otherwise poisoned.
+task automatic t_ras2_upgrade_lost_after_data();
+  lineaddr_t owned[$];
+  lineaddr_t with_owner;
+  lineaddr_t shared_only;
+  line_t owner_value;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  with_owner = L(1220);
+  shared_only = L(1221);
+
+  // socket 1 owns the line in O and answers the upgrade with dirty data
+  step_store(1, with_owner, 5);
+  step(2, OP_LOAD, with_owner);
+  if (cache_state(1, with_owner) != CST_O || cache_state(2, with_owner) != CST_S)
+    tb_error("line is not owned by socket 1 and shared by socket 2");
+  owner_value = golden_get(with_owner);
+  link_cfg[2].rsp_hold = 1;
+  do_op(2, OP_STORE, with_owner);
+  while (cache_state(2, with_owner) != CST_M) @(posedge clk);
+  wait_cycles(30);
+  lose_link(2, 0, owned);
+  link_cfg[2].rsp_hold = 0;
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, 1, "requester lost after its upgrade data");
+  wait_busy_clear("removal of socket 2");
+  drain_memory();
+  expect_memory_poison(with_owner, 0, "upgrade with a dirty answer");
+  if (mem_read(sys_to_local(with_owner)) !== owner_value)
+    tb_error("memory does not hold the dirty answer of the upgrade whose requester was lost");
+  step(5, OP_NC_READ, with_owner);
+
+  // no dirty answer: the line is written poisoned
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  step(3, OP_LOAD, shared_only);
+  step(4, OP_LOAD, shared_only);
+  link_cfg[3].rsp_hold = 1;
+  do_op(3, OP_STORE, shared_only);
+  while (cache_state(3, shared_only) != CST_M) @(posedge clk);
+  wait_cycles(30);
+  lose_link(3, 0, owned);
+  link_cfg[3].rsp_hold = 0;
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, 1, "second requester lost after its upgrade data");
+  wait_busy_clear("removal of socket 3");
+  drain_memory();
+  expect_memory_poison(shared_only, 1, "upgrade without a dirty answer");
+  do_op(5, OP_NC_READ, shared_only);
+  wait_req_flit(5);
+  expect_poison_for(5, shared_only);
+  do_op(6, OP_RD_SHARED, shared_only);
+  wait_req_flit(6);
+  expect_poison_for(6, shared_only);
+  wait_ports(8'h60);
+  expect_socket_en(8'hf3, "two requesters lost");
+  link_down[2] = 0;
+  link_down[3] = 0;
+  idle_mask = 8'hf3;
+endtask
+
+// A directed-mode read whose lookup finds a double-bit error is probed by broadcast, and a socket that
+// only shares the line is lost before it answers. The read follows the broadcast rule and is poisoned,
+// where the directed rule would poison only for a lost owner.
+task automatic t_ras2_uerr_broadcast_lost();
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  logic [31:0] v;
+  logic [1:0] mode;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  line = L(1240);
+  step(5, OP_LOAD, line);
+  step(7, OP_LOAD, line);
+  if (cache_state(7, line) != CST_S) tb_error("socket 7 does not share the line");
+  pf_flip_tag(line);
+
+  mode_uncertain = 1;
+  mode_epoch++;
+  link_cfg[7].rsp_hold = 1;
+  do_op(2, OP_NC_READ, line);
+  wait_req_flit(2);
+  expect_poison_for(2, line);
+  wait_cycles(100);
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] != ERR_PF_UNCORRECTED) tb_error($sformatf("error code %0d, expected ERR_PF_UNCORRECTED", v[3:0]));
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (v != 32'(sys_to_local(line))) tb_error($sformatf("error address %h, expected local line %h", v, sys_to_local(line)));
+  uerr_lookup(line);
+  if (outst[2].size() == 0) tb_error("the read finished before socket 7 answered or was lost");
+
+  lose_link(7, 0, owned);
+  link_cfg[7].rsp_hold = 0;
+  wait_ports(8'h04);
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after an uncorrectable filter error, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  wait_busy_clear("removal of socket 7");
+  expect_socket_en(8'h7f, "socket 7 lost after the filter error");
+  drain_memory();
+  expect_memory_poison(line, 1, "read of a line whose lookup found a filter error");
+  do_op(4, OP_LOAD, line);
+  wait_req_flit(4);
+  expect_poison_for(4, line);
+  wait_ports(8'h10);
+  link_down[7] = 0;
+  idle_mask = 8'h7f;
+endtask
+
+// A socket removed with a flush in directed mode asks for a line after its flush-cache probe has arrived,
+// and a double-bit filter error sends the home to broadcast mode before any sweep. The read is refused
+// with the disabled-socket error, so the socket leaves holding no line of this home.
+task automatic t_ras2_removal_grant_uerr();
+  lineaddr_t line;
+  lineaddr_t victim;
+  logic [31:0] v;
+  logic [1:0] mode;
+  longint accepted;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  line = L(1260);
+  victim = L(1261);
+  step_store(3, line, 7);
+  step(1, OP_LOAD, victim);
+  step(6, OP_LOAD, L(1262));
+
+  sock_cfg[6].flush_hold = 1;
+  sock_cfg[6].flush_keep_late = 1;
+  sock_cfg[6].flush_issue = 1;
+  socket_remove_begin(6);
+  apb.write_ok(REG_CMD, {16'd6, 12'd0, CMD_REMOVE_SOCKET});
+  accepted = cycle;
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (v[CMDST_REFUSED_BIT]) tb_error("removal of socket 6 refused");
+  grants_refused_begin(6, accepted);
+  wait_flush_probe(6);
+
+  // the read after the flush-cache probe
+  do_op(6, OP_RD_SHARED, line);
+  wait_answered(6);
+  if (holds(6, line)) tb_error("socket 6 was granted a line during its removal");
+
+  // the filter error ends directed mode before the sweep
+  pf_flip_tag(victim);
+  mode_uncertain = 1;
+  mode_epoch++;
+  step(2, OP_LOAD, victim);
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after an uncorrectable filter error, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  expect_error_log(ERR_PF_UNCORRECTED, 1, "filter error during a removal");
+
+  sock_cfg[6].flush_hold = 0;
+  wait_busy_clear("removal of socket 6");
+  expect_socket_en(8'hbf, "removal of socket 6");
+  socket_removed(6);
+  step(4, OP_LOAD, line);
+  step(5, OP_RD_EXCL, line);
+  idle_mask = 8'hbf;
+endtask
+
+task automatic run_ras2_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "ras2_probe_after_loss": t_ras2_probe_after_loss();
+    "ras2_upgrade_lost_after_data": t_ras2_upgrade_lost_after_data();
+    "ras2_uerr_broadcast_lost": t_ras2_uerr_broadcast_lost();
+    "ras2_removal_grant_uerr": t_ras2_removal_grant_uerr();
+    default: found = 0;
+  endcase
+endtask

@@ -146,7 +146,8 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   (design review R45). `perf_reconfig` fails.
 - A socket removed with a flush in directed mode can keep a line granted to
   it after its flush-cache probe arrived when an uncorrectable probe-filter
-  error ends the removal sweep (design review R49). No test covers it.
+  error ends the removal sweep (design review R49). `ras2_removal_grant_uerr`
+  fails on it.
 - After a socket is lost, the reference model predicts the status of every
   read from the probes, answers and memory reads seen at the ports. It
   accepts either status where the interface specification leaves it free (no
@@ -160,7 +161,8 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   outside directed mode whose probe was issued after its target was already
   lost, a broadcast-mode `UPGRADE` whose requester is lost after its data
   step, and a lookup that fell back to broadcast after an uncorrectable
-  probe-filter error.
+  probe-filter error. `ras2_probe_after_loss`, `ras2_upgrade_lost_after_data`
+  and `ras2_uerr_broadcast_lost` fail on them.
 - The random reconfiguration tests (`stress_*`) mix mode changes, way
   disable and enable, socket removal and addition and epoch switches under
   traffic, but no link loss or timeout, and the departing socket stops its
