@@ -661,17 +661,29 @@ package vhn_ref_pkg;
     logic [NUM_PORTS-1:0] probed;
     logic [NUM_PORTS-1:0] owner_probed;
     logic [NUM_PORTS-1:0] answered;
+    logic [NUM_PORTS-1:0] kept;
+    logic [2:0] probe_opc;
     bit dirty;
     bit requester_lost;
     int requester;
+    logic [2:0] granted;
     bit upgrade;
     bit comp_ack_seen;
+    bit partial_write;
+    bit dirty_released;
   } htx_t;
 
   htx_t htx[int];
 
-  // poison of the home's copy of a line, once the model has predicted a write of it
+  // poison of the home's copy of a line, once the model has predicted a write of it, and the lines whose
+  // copy the specification lets be either until a read shows it
   bit home_poison[longint];
+  bit home_poison_free[longint];
+
+  function automatic void set_home_poison(longint line, bit poisoned);
+    home_poison[line] = poisoned;
+    home_poison_free.delete(line);
+  endfunction
 
   // every lookup between a warm-up command and the fall of BUSY is made outside directed mode
   bit warmup_running = 0;
@@ -702,11 +714,16 @@ package vhn_ref_pkg;
     r.probed = '0;
     r.owner_probed = '0;
     r.answered = '0;
+    r.kept = '0;
+    r.probe_opc = '0;
     r.dirty = 0;
     r.requester_lost = 0;
     r.requester = -1;
+    r.granted = CST_I;
     r.upgrade = 0;
     r.comp_ack_seen = 0;
+    r.partial_write = 0;
+    r.dirty_released = 0;
     htx[h] = r;
   endfunction
 
@@ -721,6 +738,7 @@ package vhn_ref_pkg;
     h = int'(m.htag);
     if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p]) htx_begin(h, m.line);
     htx[h].probed[p] = 1'b1;
+    htx[h].probe_opc = m.opc;
     if (owner_of(p, m.line)) htx[h].owner_probed[p] = 1'b1;
   endfunction
 
@@ -733,10 +751,13 @@ package vhn_ref_pkg;
     if (!(m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA})) return;
     if (!htx.exists(h) || !htx[h].probed[p] || htx[h].answered[p]) return;
     htx[h].answered[p] = 1'b1;
-    // dirty data replaces whatever copy the home holds, poisoned or not
+    if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
+    // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
+    // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
     if (m.opc == RSP_PRB_ACK_DATA && m.status != STS_POISON) begin
       htx[h].dirty = 1;
-      home_poison[longint'(htx[h].line)] = 0;
+      if (!htx[h].kept[p]) htx[h].dirty_released = 1;
+      if (!htx[h].kept[p] && htx[h].partial_write) set_home_poison(longint'(htx[h].line), 0);
     end
   endfunction
 
@@ -771,6 +792,22 @@ package vhn_ref_pkg;
     warmup_running = 0;
   endfunction
 
+  // a partial write on a line that a lost target may have held dirty: certain once the target is lost
+  // with the write's probe unanswered, free when no probe to it was seen
+  function automatic void write_loss(int p, outst_t o, int h, output bit certain, output bit possible);
+    bit all_certain;
+    certain = 0;
+    possible = 0;
+    if (!htx.exists(h) || htx[h].line != o.line || htx[h].lookup == LOOKUP_DIRECTED || htx[h].dirty) return;
+    lost_targets(p, o, htx[h], picked_at(p, int'(o.req.rtag), o.sent_at), all_certain, possible);
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (htx[h].probed[q] && !htx[h].answered[q] && lost_at[q] >= 0 && cycle >= lost_at[q]) certain = 1;
+    if (htx[h].lookup == LOOKUP_UNKNOWN && (certain || possible)) begin
+      certain = 0;
+      possible = 1;
+    end
+  endfunction
+
   function automatic bit home_copy_poisoned(lineaddr_t line, int h);
     longint local_line;
     local_line = sys_to_local(line);
@@ -782,10 +819,18 @@ package vhn_ref_pkg;
     return mem_poison.exists(local_line) || mem_rresp.exists(local_line);
   endfunction
 
-  function automatic void htx_answered(int p, outst_t o, int h);
+  function automatic void htx_answered(int p, outst_t o, int h, logic [2:0] granted);
     if (!htx.exists(h) || htx[h].line != o.line) return;
     htx[h].requester = p;
+    htx[h].granted = granted;
     htx[h].upgrade = o.req.opc == REQ_UPGRADE;
+  endfunction
+
+  // a lost socket whose answer kept the line counts as a holder for the grant, though its copy is gone
+  function automatic bit lost_kept(int p, lineaddr_t line, int h);
+    if (!htx.exists(h) || htx[h].line != line) return 0;
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p && htx[h].kept[q] && lost_at[q] >= 0) return 1;
+    return 0;
   endfunction
 
   // a poisoned read is written back poisoned unless a socket still owns the line after it
@@ -866,6 +911,10 @@ package vhn_ref_pkg;
     end
 
     // either status where the specification leaves it free, or where the testbench does not know the mode
+    if (!s.may_poison && home_poison_free.exists(longint'(o.line))) begin
+      s.may_poison = 1;
+      s.why = "the home's copy may be poisoned";
+    end
     if (have && !s.may_poison) begin
       if (r.lookup == LOOKUP_OUTSIDE && possible) s.why = "a lost socket may still have been a target";
       if (r.lookup == LOOKUP_UNKNOWN && (certain || possible || owner_lost)) s.why = "the lookup mode is not known";
@@ -934,19 +983,23 @@ package vhn_ref_pkg;
         if (!m.has_data) tb_error($sformatf("%s: DATA without payload", where));
 
         // status
-        htx_answered(p, o, int'(m.htag));
+        htx_answered(p, o, int'(m.htag), m.state);
         pred = predict_status(p, o, int'(m.htag));
         if (pred.may_ok && pred.may_poison) stat_status_free++;
         else if (pred.may_poison) stat_status_poison++;
         if (!((m.status == STS_OK && pred.may_ok) || (m.status == STS_POISON && pred.may_poison)))
           tb_error($sformatf("%s: status %0d, expected %s (%s)", where, m.status,
                              pred.may_poison ? "POISON" : "OK", pred.why == "" ? "clean line" : pred.why));
-        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o)) home_poison[longint'(o.line)] = 1;
+        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o)) set_home_poison(longint'(o.line), 1);
+        else if (m.status == STS_OK && home_poison_free.exists(longint'(o.line))) set_home_poison(longint'(o.line), 0);
+        if (m.status == STS_OK && m.state != CST_M && htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line &&
+            htx[int'(m.htag)].dirty_released)
+          set_home_poison(longint'(o.line), 0);
 
         // granted state
         case (o.req.opc)
           REQ_RD_SHARED: begin
-            if (other_holder(p, o.line)) begin
+            if (other_holder(p, o.line) || lost_kept(p, o.line, int'(m.htag))) begin
               if (m.state != CST_S)
                 tb_error($sformatf("%s: granted %s while another socket holds the line", where,
                                    cst_name(m.state)));
@@ -990,7 +1043,7 @@ package vhn_ref_pkg;
       end
 
       RSP_UPG_GRANT: begin
-        htx_answered(p, o, int'(m.htag));
+        htx_answered(p, o, int'(m.htag), CST_M);
         if (o.req.opc != REQ_UPGRADE) tb_error($sformatf("%s: UPG_GRANT not expected", where));
         else if (own == CST_I)
           tb_error($sformatf("%s: UPG_GRANT to a socket whose copy was invalidated", where));
@@ -1000,7 +1053,7 @@ package vhn_ref_pkg;
       end
 
       RSP_PULL: begin
-        htx_answered(p, o, int'(m.htag));
+        htx_answered(p, o, int'(m.htag), CST_I);
         if (!(o.req.opc inside {REQ_WRITEBACK, REQ_NC_WRITE, REQ_ATOMIC}))
           tb_error($sformatf("%s: PULL not expected", where));
         else if (o.pulled) tb_error($sformatf("%s: second PULL", where));
@@ -1048,10 +1101,23 @@ package vhn_ref_pkg;
       REQ_WRITEBACK: begin
         if (!m.cancel && !same_known(o.line, data, golden_get(o.line)))
           tb_error($sformatf("port %0d: write-back of line %h is not the line's last value", p, o.line));
-        if (!m.cancel) home_poison[longint'(o.line)] = m.status == STS_POISON;
+        if (!m.cancel) set_home_poison(longint'(o.line), m.status == STS_POISON);
       end
       REQ_NC_WRITE: begin
-        home_poison[longint'(o.line)] = m.status == STS_POISON || (!o.req.full && home_copy_poisoned(o.line, -1));
+        // a write merged onto dirty probe data, or over the whole line, leaves no older poison
+        if (o.req.full || (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line && htx[int'(m.htag)].dirty))
+          set_home_poison(longint'(o.line), m.status == STS_POISON);
+        else begin
+          bit certain;
+          bit possible;
+          bit was_free;
+          was_free = home_poison_free.exists(longint'(o.line));
+          write_loss(p, o, int'(m.htag), certain, possible);
+          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain) set_home_poison(longint'(o.line), 1);
+          else if (was_free || possible) home_poison_free[longint'(o.line)] = 1;
+          else set_home_poison(longint'(o.line), 0);
+          if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) htx[int'(m.htag)].partial_write = 1;
+        end
         golden_set(o.line, merge_line(golden_get(o.line), data, o.req.full ? '1 : mask), o.req.full ? '1 : mask);
       end
       REQ_ATOMIC: begin
@@ -1183,7 +1249,7 @@ package vhn_ref_pkg;
   function automatic void upgrade_requester_lost(int h);
     if (htx[h].lookup != LOOKUP_OUTSIDE || htx[h].requester_lost) return;
     htx[h].requester_lost = 1;
-    home_poison[longint'(htx[h].line)] = !htx[h].dirty;
+    set_home_poison(longint'(htx[h].line), !htx[h].dirty);
   endfunction
 
   // a directed-mode lookup that found an uncorrectable error was probed by broadcast; the test names
@@ -1206,12 +1272,13 @@ package vhn_ref_pkg;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
-    if (owed) home_poison[longint'(r.line)] = 1;
+    if (owed) set_home_poison(longint'(r.line), 1);
   endfunction
 
   function automatic void poison_forget();
     htx.delete();
     home_poison.delete();
+    home_poison_free.delete();
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
@@ -1244,14 +1311,14 @@ package vhn_ref_pkg;
       if (owned_poisoned && s inside {CST_E, CST_M, CST_O}) begin
         owned.push_back(lineaddr_t'(lines[k]));
         unknown_bytes[lines[k]] = '1;
-        home_poison[lines[k]] = 1;
+        set_home_poison(lines[k], 1);
       end
     end
     wbbuf_keys(p, lines);
     foreach (lines[k])
       if (!wbbuf[p][lines[k]].given) begin
         unknown_bytes[lines[k]] = '1;
-        if (owned_poisoned) home_poison[lines[k]] = 1;
+        if (owned_poisoned) set_home_poison(lines[k], 1);
       end
     outst_keys(p, keys);
     foreach (keys[k]) begin
@@ -1260,7 +1327,10 @@ package vhn_ref_pkg;
       o = outst[p][keys[k]];
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
-        if (arrival_of[p].exists(keys[k]) && arrival_of[p][keys[k]] < req_removed(p)) home_poison[longint'(o.line)] = 1;
+        // a write-back whose data a probe took is cancelled and writes nothing
+        if (arrival_of[p].exists(keys[k]) && arrival_of[p][keys[k]] < req_removed(p) &&
+            !(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
+          set_home_poison(longint'(o.line), 1);
       end
       // a read it was granted may leave an entry that names it as owner
       if (owned_poisoned && o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE}) unknown_bytes[o.line] = '1;
@@ -1273,8 +1343,14 @@ package vhn_ref_pkg;
     end
     for (int h = 0; h < TRK_N_MAX; h++) begin
       if (!htx.exists(h)) continue;
+      // E or M sent to it but not yet installed: the entry names it as owner once its acknowledgment counts
+      if (owned_poisoned && htx[h].requester == p && htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen)
+        set_home_poison(longint'(htx[h].line), 1);
       if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
       owed_without_requester(h, p);
+      if (htx[h].partial_write && htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] && !htx[h].answered[p] &&
+          !htx[h].dirty)
+        set_home_poison(longint'(htx[h].line), 1);
     end
     caches[p].delete();
     wbbuf[p].delete();
