@@ -12,8 +12,10 @@ posted-write order and the epoch fence were designed, R26 by the tests of
 the protocol model's cases, rows R27 to R31 by the protocol and pipeline
 models (see the protocol model check), rows R32 to R41 while the RAS unit
 was built, rows R42 to R47 on the design of the way-disable sweep and
-of socket removal, and rows R48 and R49 on the flush-cache answer and on the
-refusal of a departing socket's cache requests.
+of socket removal, rows R48 and R49 on the flush-cache answer and on the
+refusal of a departing socket's cache requests, and rows R50 and R51 on
+poison for a socket lost outside directed mode or beside an uncorrectable
+error.
 
 .. list-table::
    :header-rows: 1
@@ -532,3 +534,28 @@ refusal of a departing socket's cache requests.
      - None yet. The refusal of cache requests that protects a removal in
        broadcast mode starts only with a removal begun in broadcast mode.
      - not covered
+   * - R50
+     - In broadcast mode a socket's link falls. A read of another socket is
+       allocated before the removal holds the lost socket's ports, so its
+       broadcast probe names the lost socket, which had the line in M. The
+       probe engine counts the target as answered at once, but records no
+       lost answer because the socket was already gone when the probe was
+       accepted, and the read returns stale memory with status OK.
+     - high
+     - A target that is already lost when the probe is accepted counts as
+       lost as well. The lost socket stays a broadcast target until the
+       hold, so every transaction that chose its targets before then is
+       poisoned. The interface specification states which of them the ports
+       see poisoned and where the outcome is free.
+     - not covered by a test of its own
+   * - R51
+     - In directed mode a lookup reports an uncorrectable error, so the
+       transaction probes by broadcast with no listed owner. The socket that
+       owned the line is lost before it answers, and the read returns stale
+       memory with status OK, because only transactions looked up outside
+       directed mode were poisoned for a lost answer.
+     - high
+     - The result stage keeps per entry whether its lookup reported the
+       error, and such an entry is poisoned like one looked up outside
+       directed mode.
+     - not covered by a test of its own

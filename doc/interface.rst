@@ -1516,13 +1516,16 @@ transactions waiting on the lost socket complete at once:
   requester granted M. An eviction, of a victim or by the removal sweep,
   writes the line to memory poisoned. The filter does not tell E from M, so
   a line that the lost socket held clean in E is poisoned too,
-* a transaction that was looked up in broadcast or warm-up mode has no
-  owner to go by, because broadcast mode keeps no entries and warm-up
-  cleared them. Its line is poisoned as above when the lost socket owed it a
-  probe answer, that is, the probe was accepted while the socket was not
-  lost and its answer had not arrived before the loss. A dirty-data answer
-  from another socket replaces the poison. An ``UPGRADE`` whose requester is
-  lost before its data has arrived from memory or a probe writes its line to
+* a transaction that was looked up in broadcast or warm-up mode, or whose
+  lookup reported an uncorrectable error, has no owner to go by, because
+  broadcast mode keeps no entries, warm-up cleared them and the error left
+  the entry unreadable. Its line is poisoned as above when a lost socket was
+  one of its probe targets (see `Probe targets and grants`_) and no answer
+  from that socket was received before the loss. This holds whether the
+  probe had been sent, was waiting for a credit or was chosen after the
+  loss. A dirty-data answer from another socket replaces the poison. An
+  ``UPGRADE`` looked up in broadcast or warm-up mode whose requester is lost
+  before its data has arrived from memory or a probe writes its line to
   memory poisoned, unless another socket answered with dirty data, which is
   then written unpoisoned,
 * a data pull it owes cancels its transaction. A write-back from it writes
@@ -1539,6 +1542,24 @@ transactions waiting on the lost socket complete at once:
 Its requests are dropped without a response while it is lost. In broadcast and warm-up
 modes the lines it owned cannot be found, which is why ``ERR_LINK_DOWN`` is
 fatal outside directed mode. A timeout is fatal in every mode.
+
+A link loss takes effect on the clock edge after the first edge at which
+``link_up`` is sampled low, so a response transferred on that first edge is
+still taken. A loss by a timeout takes effect one cycle before its
+``ERR_PROBE_TIMEOUT`` enters an empty log, so responses from the socket are
+dropped from the edge before the first edge at which ``irq_error`` is
+sampled high (with ``CTRL.IRQ_EN`` set).
+
+Outside directed mode a lost socket stays a broadcast target until its
+removal holds its ports. That point lies between the loss and the fall of
+``BUSY`` at the end of the removal and is not seen at the ports. A
+transaction whose probe was transferred to the lost socket before the loss
+and not answered is poisoned as described above. One whose request is
+picked after ``BUSY`` has fallen does not probe the socket. For any other
+transaction that could have probed the socket, whether its line is poisoned
+is free. This includes a request picked before the loss that waits behind
+another transaction on its line, because it chooses its targets only at its
+turn.
 
 When an enabled socket becomes lost, the reconfiguration controller is told
 once, and removes the socket as in `Socket removal`_ without flush as soon as

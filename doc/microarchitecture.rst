@@ -641,10 +641,10 @@ others. A target whose port is gone (``ras_port_gone``) is counted as
 answered at once, and a pending bit of a socket whose port goes is cleared
 in the same way. Such bits are also recorded per entry and reported
 with the completion (``prb_done_lost``), so that the tracker can poison a
-line whose listed owner was lost. A second per-entry bit records whether any
-answer was still owed when its socket went, as opposed to a target that was
-already gone when the probe was accepted, and is reported as
-``prb_done_dropped`` for transactions looked up outside directed mode.
+line whose listed owner was lost. ``prb_done_dropped`` is the OR of these
+bits. It is set whether the socket had gone before the probe was accepted or
+went while its answer was owed, because in both cases a target that may hold
+the line dirty did not answer.
 
 Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
 tick that brings it to the probe limit the entry's pending sockets are
@@ -1042,8 +1042,11 @@ socket, marks the entry's data poisoned. The completion is treated as dirty
 for the memory-write decision, so a read that leaves nobody as owner writes
 the memory line back poisoned. An entry looked up in broadcast or warm-up
 mode has no listed owner, and is poisoned in the same way when
-``prb_done_dropped`` is set, that is, when an answer was lost with its
-socket.
+``prb_done_dropped`` is set, that is, when a target was answered by its
+loss. So is an entry whose lookup reported an uncorrectable error. The
+result stage keeps one bit per entry for this (``look_uerr_q``), written by
+every lookup result, because ``bcast`` of the entry must keep its meaning
+for the probe counters.
 
 An ``UPGRADE`` looked up outside directed mode reads memory, because the
 requester's copy cannot be confirmed. If its requester is lost by the time

@@ -95,7 +95,7 @@ module vhn_probe #(
   output wire [3:0] prb_err_code;
   output wire [LINE_ADDR_W-1:0] prb_err_addr;
 
-  // an answer that was owed when its socket was lost
+  // some target never answered because its socket was lost, before or after the probe
   output wire prb_done_dropped;
 
   localparam integer TID_W = (TRK_N > 1) ? $clog2(TRK_N) : 1;
@@ -373,7 +373,6 @@ module vhn_probe #(
 
   // targets answered by a loss, and the age of each wait for the timeout
   reg [NUM_SOCKETS-1:0] lost_q[0:TRK_N-1];
-  reg [TRK_N-1:0] dropped_q;
   reg [TIMEOUT_LIMIT_W-1:0] age_q[0:TRK_N-1];
   reg [NUM_SOCKETS-1:0] expired_sockets;
   reg [NUM_SOCKETS-1:0] timeout_q;
@@ -392,7 +391,6 @@ module vhn_probe #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_q <= {NUM_SOCKETS{1'b0}};
-      dropped_q <= {TRK_N{1'b0}};
       for (t = 0; t < TRK_N; t = t + 1) begin
         lost_q[t] <= {NUM_SOCKETS{1'b0}};
         age_q[t]  <= {TIMEOUT_LIMIT_W{1'b0}};
@@ -402,12 +400,10 @@ module vhn_probe #(
       for (t = 0; t < TRK_N; t = t + 1) begin
         if (take_trk && (job_row == t[TID_W-1:0])) begin
           lost_q[t] <= trk_prb_targets & ~live_sockets;
-          dropped_q[t] <= 1'b0;
           age_q[t] <= {TIMEOUT_LIMIT_W{1'b0}};
         end else begin
           if (active_q[t]) begin
             lost_q[t] <= lost_q[t] | (pending_q[t] & ~ack_clear[t] & ~live_sockets);
-            dropped_q[t] <= dropped_q[t] || (|(pending_q[t] & ~ack_clear[t] & ~live_sockets));
           end
           if (!active_q[t]) begin
             age_q[t] <= {TIMEOUT_LIMIT_W{1'b0}};
@@ -474,7 +470,6 @@ module vhn_probe #(
   reg done_owner_valid_q;
   reg [SOCKET_W-1:0] done_owner_q;
   reg [NUM_SOCKETS-1:0] done_lost_q;
-  reg done_dropped_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,7 +492,6 @@ module vhn_probe #(
       done_owner_valid_q <= owner_valid_q[pick_row_q];
       done_owner_q <= owner_q[pick_row_q];
       done_lost_q <= lost_q[pick_row_q];
-      done_dropped_q <= dropped_q[pick_row_q];
     end
   end
 
@@ -508,7 +502,7 @@ module vhn_probe #(
   assign prb_done_owner_valid = done_owner_valid_q;
   assign prb_done_owner = done_owner_q;
   assign prb_done_lost = done_lost_q;
-  assign prb_done_dropped = done_dropped_q;
+  assign prb_done_dropped = |done_lost_q;
 
   // the header alone decides, so the data-slot guard does not depend on the lane valid
   reg [NUM_PORTS-1:0] ack_open;

@@ -221,6 +221,24 @@ module vhn_trk_result #(
   assign r_vec = r_sel;
   assign q_vec = q_sel;
 
+  // lookups that fell back to broadcast, kept per entry for the probe completion
+  reg [TRK_N-1:0] look_uerr_q;
+  integer u;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_uerr_q <= {TRK_N{1'b0}};
+    end else begin
+      for (u = 0; u < TRK_N; u = u + 1) begin
+        if (r_sel[u]) begin
+          look_uerr_q[u] <= r_uerr_q;
+        end
+      end
+    end
+  end
+
+  wire q_look_uerr = |(q_sel & look_uerr_q);
+
   // evictions, in the eviction pool or in general entries borrowed by a sweep
   wire r_is_ev = (r_sel & ent_ev) != {TRK_N{1'b0}};
   wire q_is_ev = (q_sel & ent_ev) != {TRK_N{1'b0}};
@@ -306,9 +324,10 @@ module vhn_trk_result #(
   wire [NUM_SOCKETS-1:0] q_owner_oh = q_has_owner ?
       ({{(NUM_SOCKETS - 1) {1'b0}}, 1'b1} << q_lst_owner) : {NUM_SOCKETS{1'b0}};
 
-  // A transaction looked up outside directed mode has no owner to go by, because warm-up cleared
-  // the filter, so any answer lost with its socket may have been the dirty data.
-  assign q_poison = !q_dirty_q && ((|(q_lost_q & q_owner_oh)) || (q_bcast && q_dropped_q));
+  // A transaction looked up outside directed mode, or whose lookup read an uncorrectable error,
+  // has no owner to go by, so any target lost before its answer may have held the dirty data.
+  assign q_poison = !q_dirty_q && ((|(q_lost_q & q_owner_oh)) ||
+      ((q_bcast || q_look_uerr) && q_dropped_q));
   assign q_dirty  = q_dirty_q;
 
   vhn_trk_outcome u_q_outcome (

@@ -151,11 +151,8 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   either status (OK or poisoned) for lines that were in flight at the loss
   and for requests sent within 500 cycles after it, so these reads are
   checked for their data but not for their exact status.
-- Poison for a lost socket is not written in three cases: a transaction
-  outside directed mode whose probe was issued after its target was already
-  lost, a broadcast-mode `UPGRADE` whose requester is lost after its data
-  step, and a lookup that fell back to broadcast after an uncorrectable
-  probe-filter error.
+- Poison for a lost socket is not written for a broadcast-mode `UPGRADE`
+  whose requester is lost after its data step.
 - The random reconfiguration tests (`stress_*`) mix mode changes, way
   disable and enable, socket removal and addition and epoch switches under
   traffic, but no link loss or timeout, and the departing socket stops its
