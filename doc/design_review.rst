@@ -13,9 +13,9 @@ the protocol model's cases, rows R27 to R31 by the protocol and pipeline
 models (see the protocol model check), rows R32 to R41 while the RAS unit
 was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
-refusal of a departing socket's cache requests, and rows R50 and R51 on
-poison for a socket lost outside directed mode or beside an uncorrectable
-error.
+refusal of a departing socket's cache requests, rows R50 and R51 on poison
+for a socket lost outside directed mode or beside an uncorrectable error,
+and row R53 on a removal sweep that such an error ends.
 
 .. list-table::
    :header-rows: 1
@@ -531,9 +531,16 @@ error.
        switches to broadcast mode and ends the sweep, so the socket leaves
        with the line.
      - medium
-     - None yet. The refusal of cache requests that protects a removal in
-       broadcast mode starts only with a removal begun in broadcast mode.
-     - not covered
+     - A removal with a flush refuses the socket's cache requests and drains
+       the grants made before the refusal in every mode, as in broadcast
+       mode (R43), so the flush covers every line granted to the socket. A
+       fall to broadcast mode that requested sync flood instead was not
+       chosen, because it would stop the machine for a case that the
+       refusal avoids at the cost of a few refused requests.
+     - ``removal_grant_during_flush_broadcast``,
+       ``removal_grant_during_flush_warmup``, reconfiguration checker
+       ``a_refused_flush_drained``; the error during the sweep is not
+       covered by a test
    * - R50
      - In broadcast mode a socket's link falls. A read of another socket is
        allocated before the removal holds the lost socket's ports, so its
@@ -559,3 +566,15 @@ error.
        error, and such an entry is poisoned like one looked up outside
        directed mode.
      - not covered by a test of its own
+   * - R53
+     - A socket is lost in directed mode while it owns lines, and its
+       removal sweep is ended by an uncorrectable probe-filter error before
+       it reached every set. The owned lines in the unswept sets are never
+       poisoned, and later broadcast reads return stale memory.
+     - medium
+     - None. The error is fatal and requests sync flood when
+       ``CTRL.SYNC_FLOOD_EN`` is set. Finishing the sweep in broadcast mode
+       was rejected, because the filter is no longer updated in that mode,
+       and a sweep eviction of a line that another socket has written back
+       since would write poison over good data.
+     - not covered, known issue

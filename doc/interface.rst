@@ -822,10 +822,10 @@ resource. "Free" means that either order may be seen and both are correct.
    * - a request and a socket removal
      - Requests from the departing socket are served normally until
        ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty, except
-       that in broadcast mode its ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE``
-       requests get the error response from the cycle after the command is
-       accepted. Such a request that reached the home before the command was
-       accepted is served either normally or with the error response (free).
+       that its ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` requests get the
+       error response from the cycle after the command is accepted. Such a
+       request that reached the home before the command was accepted is
+       served either normally or with the error response (free).
        The socket must send no request after ``RSP_FLUSH_DONE``. One sent
        anyway is served either normally or with an error response (free). A
        request that waits in a held port's REQ buffer gets an error response
@@ -1365,13 +1365,13 @@ the sweep and enables all ways again.
 Socket removal
 ~~~~~~~~~~~~~~
 
-1. In broadcast mode, from the cycle after the command is accepted, the
-   socket's ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` requests get the error
-   response of a disabled socket (see `Error responses`_), and the socket
-   keeps the copy it had. Its other requests are served normally. The
-   controller then waits until every transaction allocated before the
-   command has completed, and until the socket has answered any flush-cache
-   probe of an earlier flow.
+1. From the cycle after the command is accepted, the socket's
+   ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` requests get the error response
+   of a disabled socket (see `Error responses`_), and the socket keeps the
+   copy it had. Its other requests are served normally. The controller then
+   waits until every transaction allocated before the command has
+   completed, and until the socket has answered any flush-cache probe of an
+   earlier flow.
 2. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
    write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
    arrived and the REQ buffers of its ports are empty.
@@ -1387,11 +1387,11 @@ Socket removal
    ``BUSY`` clears. The requests that waited, and all later requests from
    the ports, get error responses.
 
-Step 1 makes every line granted to the socket in broadcast mode reach its
-cache before the flush-cache probe, so the flush covers it. In directed mode
-step 1 is skipped, because a line granted after the probe has arrived has an
-entry and the sweep evicts it. An answer that the socket still owes to an
-earlier flush then serves as the removal's answer.
+Step 1 makes every line granted to the socket reach its cache before the
+flush-cache probe, so the flush covers it. This is done in directed mode as
+well, although the sweep of step 4 would find such a line, because an
+uncorrectable probe-filter error ends the sweep and switches to broadcast
+mode, after which nothing records the line.
 
 If the socket's link is down when the command is accepted, steps 1 and 2 are
 skipped and the removal proceeds without flush. A link that goes down

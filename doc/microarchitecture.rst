@@ -927,11 +927,11 @@ to the error log, in that order of priority. The sweep engine
        engine, the sweep queue of the back-invalidation engine and the
        borrowed entries are empty.
    * - socket removal
-     - In broadcast mode, refuse the socket's cache requests
-       (``rcfg_grant_refuse``), wait two cycles, take a snapshot and wait
-       for it and for any flush answer the socket still owes. Send a
-       flush-cache probe to the socket alone, unless its link is down
-       or it was lost. Keep its ports' requests enabled until
+     - Unless the socket's link is down or it was lost, refuse its cache
+       requests (``rcfg_grant_refuse``), wait two cycles, take a snapshot
+       and wait for it and for any flush answer the socket still owes, and
+       send a flush-cache probe to the socket alone. Keep its ports'
+       requests enabled until
        ``RSP_FLUSH_DONE`` has arrived (or the socket is lost) and the ports' REQ
        buffers are empty (``ing_req_empty``). Hold the ports
        (``rcfg_port_req_en``) and drop the socket from the broadcast targets
@@ -970,11 +970,12 @@ allocated before it and is waited for by the snapshot, and no probe reaches
 the socket once ``BUSY`` clears.
 
 A line granted to a socket after its flush-cache probe arrived need not be
-flushed. In directed mode the filter records the grant and the removal sweep
-evicts it. In broadcast mode nothing records it. The controller therefore
-refuses the socket's ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` from the
-start of the removal, and sends the probe only when the snapshot taken after
-the refusal has drained. Every grant made before the refusal has then had
+flushed. In broadcast mode nothing records it, and in directed mode only the
+filter does, which an uncorrectable error can take out of use before the
+sweep reaches the line. The controller therefore refuses the socket's
+``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` from the start of every removal
+with a flush, and sends the probe only when the snapshot taken after the
+refusal has drained. Every grant made before the refusal has then had
 its ``RSP_COMP_ACK``, and the line is in the socket's cache before the probe
 leaves. The tracker answers a refused request as one from a disabled socket,
 by masking ``rcfg_socket_en`` for the allocation stage when the request in
@@ -982,12 +983,14 @@ cycle 3 is a cache request. Write-backs and clean evictions pass, because the
 flush needs them. A second flush after the first answer was not chosen,
 because a request that crosses the first answer on the link could again be
 granted after the second probe. A flush answer owed from an aborted warm-up
-covers only the lines held when that probe arrived. In broadcast mode the
-removal waits for it and then sends its own probe.
+covers only the lines held when that probe arrived. The removal waits for
+it and then sends its own probe.
 
 An uncorrectable error during a removal in directed mode switches to
-broadcast mode and ends the sweep. A line granted to the socket after its
-flush-cache probe arrived can then stay in its cache when it leaves.
+broadcast mode and ends the sweep. After a flush the socket holds no line of
+this home, so nothing is lost. For a socket removed without flush because
+it was lost, the lines it owned in the sets that the sweep had not reached
+are not poisoned.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is

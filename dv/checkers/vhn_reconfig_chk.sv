@@ -357,11 +357,11 @@ module vhn_reconfig_chk #(
   a_bcast_drop_held :
   assert property (@(posedge clk) disable iff (!rst_n) bcast_drop_held);
 
-  // grants are refused to one enabled socket, in broadcast mode, and its removal flush goes
-  // out only after the transactions allocated before the refusal have completed
+  // grants are refused to one enabled socket, and its removal flush goes out only after the
+  // transactions allocated before the refusal have completed
   a_refuse_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_grant_refuse != '0 |-> rcfg_busy && rcfg_mode == MODE_BROADCAST &&
+    rcfg_grant_refuse != '0 |-> rcfg_busy &&
       $onehot(rcfg_grant_refuse) && (rcfg_grant_refuse & ~rcfg_socket_en) == '0);
 
   // the snapshot counts only if the allocation stage already saw the refusal when it was taken
@@ -380,7 +380,7 @@ module vhn_reconfig_chk #(
 
   a_refused_flush_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started && rcfg_flush_valid && !flush_valid_d && mode_d == MODE_BROADCAST |->
+    started && rcfg_flush_valid && !flush_valid_d && mode_d != MODE_WARMUP |->
       rcfg_grant_refuse == rcfg_flush_targets && refused_snap && snap_drained);
 
   a_ports_held_in_flow :

@@ -339,17 +339,10 @@ module vhn_reconfig #(
         ST_IDLE: begin
           if (rm_start) begin
             rm_socket_q <= rm_pick;
-            if (rm_flush && mode_q == MODE_BROADCAST) begin
+            if (rm_flush) begin
               grant_refuse_q <= rm_pick_oh;
               settle_q <= SETTLE_CYCLES;
               state_q <= ST_RM_GATE;
-            end else if (rm_flush && !flush_outstanding[rm_pick]) begin
-              flush_valid_q <= 1'b1;
-              flush_targets_q <= rm_pick_oh;
-              state_q <= ST_RM_FLUSH;
-            end else if (rm_flush) begin
-              flush_waiting_q <= rm_pick_oh & ~socket_flush_done;
-              state_q <= ST_RM_DONE;
             end else begin
               port_hold_q <= arg_ports;
               bcast_en_q <= socket_en_q & ~rm_pick_oh;
@@ -476,9 +469,10 @@ module vhn_reconfig #(
           end
         end
 
-        // A line granted to the socket after its flush-cache probe arrived would not be flushed,
-        // and in broadcast mode no entry records it. Its cache requests are refused from here on,
-        // and the probe waits until every grant made before the refusal has been acknowledged.
+        // A line granted to the socket after its flush-cache probe arrived would not be flushed.
+        // Only a directed-mode entry records it, and an uncorrectable error can end the sweep
+        // before it is found. Its cache requests are refused from here on in every mode, and the
+        // probe waits until every grant made before the refusal has been acknowledged.
         ST_RM_GATE: begin
           if (settled) begin
             snap_q   <= 1'b1;

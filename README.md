@@ -54,10 +54,10 @@ The tools behind each make target are listed in `tools/README.rst`.
   throughout.
 - Socket removal and addition: flush of the departing socket, hold of its
   ports, a removal sweep in directed mode, error responses afterwards, and a
-  removal without flush of a socket whose link goes down or times out. In
-  broadcast mode the departing socket's cache requests are refused from the
-  command on, so the flush covers every line granted to it, and broadcast
-  probes leave it out from the hold of its ports.
+  removal without flush of a socket whose link goes down or times out. The
+  departing socket's cache requests are refused from the command on, so the
+  flush covers every line granted to it, and broadcast probes leave it out
+  from the hold of its ports.
 - Two response lanes from the tracker to the egress (data pulls beside all
   other responses), so a stream of write-backs moves one line per cycle.
 - Per-line chaining in allocation order, reserved write-back and eviction pools,
@@ -144,9 +144,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   refusal and waiting requests take no filter lookups, but under full load
   beside the sweep, request completions still bunch now and then
   (design review R45). `perf_reconfig` fails.
-- A socket removed with a flush in directed mode can keep a line granted to
-  it after its flush-cache probe arrived when an uncorrectable probe-filter
-  error ends the removal sweep (design review R49). No test covers it.
+- A socket lost in directed mode whose removal sweep is ended by an
+  uncorrectable probe-filter error leaves the lines it owned in the sets not
+  yet swept unpoisoned (design review R53). The error is fatal and requests
+  sync flood when it is enabled. No test covers it.
 - After a socket is lost outside directed mode, the reference model accepts
   either status (OK or poisoned) for lines that were in flight at the loss
   and for requests sent within 500 cycles after it, so these reads are
