@@ -13,9 +13,9 @@ the protocol model's cases, rows R27 to R31 by the protocol and pipeline
 models (see the protocol model check), rows R32 to R41 while the RAS unit
 was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
-refusal of a departing socket's cache requests, rows R50 and R51 on poison
-for a socket lost outside directed mode or beside an uncorrectable error,
-and row R53 on a removal sweep that such an error ends.
+refusal of a departing socket's cache requests, and rows R50 to R53 on
+poison for a socket lost outside directed mode or beside an uncorrectable
+error.
 
 .. list-table::
    :header-rows: 1
@@ -564,7 +564,18 @@ and row R53 on a removal sweep that such an error ends.
      - high
      - The result stage keeps per entry whether its lookup reported the
        error, and such an entry is poisoned like one looked up outside
-       directed mode.
+       directed mode. An ``UPGRADE`` of such an entry also writes its line
+       poisoned when its requester is lost.
+     - not covered by a test of its own
+   * - R52
+     - In broadcast mode an ``UPGRADE`` from a socket holding the line in O
+       reads memory, and the requester is lost after its data response and
+       before ``RSP_COMP_ACK``. Memory still holds the value from before the
+       O copy, and the next read of the line gets it with status OK.
+     - high
+     - The acknowledgment wait catches the loss. The entry goes back to the
+       memory-write step, writes the line poisoned (or the dirty data of
+       another socket unpoisoned), and then goes on to its update.
      - not covered by a test of its own
    * - R53
      - A socket is lost in directed mode while it owns lines, and its

@@ -1523,11 +1523,14 @@ transactions waiting on the lost socket complete at once:
   one of its probe targets (see `Probe targets and grants`_) and no answer
   from that socket was received before the loss. This holds whether the
   probe had been sent, was waiting for a credit or was chosen after the
-  loss. A dirty-data answer from another socket replaces the poison. An
-  ``UPGRADE`` looked up in broadcast or warm-up mode whose requester is lost
-  before its data has arrived from memory or a probe writes its line to
-  memory poisoned, unless another socket answered with dirty data, which is
-  then written unpoisoned,
+  loss. A dirty-data answer from another socket replaces the poison,
+* an ``UPGRADE`` of such a transaction whose requester is lost before its
+  ``RSP_COMP_ACK`` has been received, before or after its data response,
+  writes its line to memory poisoned, because the requester may have held
+  the line in O. If another socket answered with dirty data, that data is
+  written unpoisoned instead. The write is performed before the transaction
+  completes, so every later read of the line returns ``STS_POISON`` until
+  the line is written again,
 * a data pull it owes cancels its transaction. A write-back from it writes
   its line poisoned, because the dirty data went with the socket. A full-line
   or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed, and the
@@ -1551,15 +1554,17 @@ dropped from the edge before the first edge at which ``irq_error`` is
 sampled high (with ``CTRL.IRQ_EN`` set).
 
 Outside directed mode a lost socket stays a broadcast target until its
-removal holds its ports. That point lies between the loss and the fall of
-``BUSY`` at the end of the removal and is not seen at the ports. A
-transaction whose probe was transferred to the lost socket before the loss
-and not answered is poisoned as described above. One whose request is
-picked after ``BUSY`` has fallen does not probe the socket. For any other
-transaction that could have probed the socket, whether its line is poisoned
-is free. This includes a request picked before the loss that waits behind
-another transaction on its line, because it chooses its targets only at its
-turn.
+removal holds its ports. Every transaction that chooses its targets before
+then is poisoned as described above, unless the socket answered it before
+the loss. The hold is not seen at the ports. It lies between the loss and
+the fall of ``BUSY`` at the end of the removal, and never comes before the
+end of a flow that was running at the loss, because the removal of a lost
+socket starts only when no other flow runs. A transaction chooses its
+targets when it reaches the head of its line, so a request picked before the
+loss that waits behind another transaction on its line may choose them after
+the hold. A request picked after ``BUSY`` has fallen does not probe the
+socket. Where these bounds do not decide it, whether a line is poisoned is
+free.
 
 When an enabled socket becomes lost, the reconfiguration controller is told
 once, and removes the socket as in `Socket removal`_ without flush as soon as

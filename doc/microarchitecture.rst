@@ -1061,10 +1061,14 @@ result stage keeps one bit per entry for this (``look_uerr_q``), written by
 every lookup result, because ``bcast`` of the entry must keep its meaning
 for the probe counters.
 
-An ``UPGRADE`` looked up outside directed mode reads memory, because the
-requester's copy cannot be confirmed. If its requester is lost by the time
-the data step ends and no dirty data arrived, the entry writes the line back
-poisoned, because the requester may have held it in O.
+An ``UPGRADE`` looked up outside directed mode, or after an uncorrectable
+error, reads memory, because the requester's copy cannot be confirmed. If
+its requester is lost by the time the data step ends, the entry writes the
+line back, poisoned unless dirty data arrived, because the requester may
+have held it in O. A loss after the data step and before ``RSP_COMP_ACK``
+is caught in the acknowledgment wait. The entry then goes back to the
+memory-write step (``late_mwr_q`` set) and, once the write is done, goes on
+past the response and acknowledgment steps it has already passed.
 
 Under sync flood the write buffer stops sending lines to the AW and W
 queues. A count of accepted addresses less accepted data beats decides what

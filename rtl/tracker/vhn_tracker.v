@@ -377,6 +377,7 @@ module vhn_tracker #(
   wire [TRK_N*REQ_AOP_W-1:0] ent_aop;
   wire [TRK_N-1:0] ent_asize;
   wire [TRK_N-1:0] ent_bcast;
+  wire [TRK_N-1:0] ent_look_uerr;
   wire [TRK_N*NUM_SOCKETS-1:0] ent_listed;
   wire [TRK_N*2-1:0] ent_lst_state;
   wire [TRK_N*PFE_OWNER_W-1:0] ent_lst_owner;
@@ -749,6 +750,7 @@ module vhn_tracker #(
       .prb_done_owner(prb_done_owner),
       .prb_done_lost(prb_done_lost),
       .prb_done_dropped(prb_done_dropped),
+      .look_uerr(ent_look_uerr),
       .ent_opc(ent_opc),
       .ent_socket(ent_socket),
       .ent_bcast(ent_bcast),
@@ -1175,7 +1177,8 @@ module vhn_tracker #(
           .cancel_take(cancel_take[g]),
           .data_poison(ent_data_poison[g]),
           .cancel_req(ent_cancel_req[g]),
-          .alloc_ev(ev_vec[g])
+          .alloc_ev(ev_vec[g]),
+          .look_uerr(ent_look_uerr[g])
       );
     end
   endgenerate

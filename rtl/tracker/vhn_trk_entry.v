@@ -124,7 +124,8 @@ module vhn_trk_entry #(
     cancel_take,
     data_poison,
     cancel_req,
-    alloc_ev
+    alloc_ev,
+    look_uerr
 );
 
   // each module uses only part of the shared definitions
@@ -277,6 +278,8 @@ module vhn_trk_entry #(
   output wire cancel_req;
   // a general entry that a sweep borrows is allocated as an eviction
   input wire alloc_ev;
+  // the lookup read an uncorrectable error and probed by broadcast
+  input wire look_uerr;
 
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_CHAIN = 5'd1;
@@ -343,6 +346,8 @@ module vhn_trk_entry #(
   reg handoff_q;
   reg noprobe_q;
   reg merge_poison_q;
+  reg late_mwr_q;
+  reg late_mwr_d;
 
   // next values of the flags
   reg linked_d;
@@ -467,6 +472,13 @@ module vhn_trk_entry #(
       (rcfg_bcast_en & ~(op_coherent ? req_oh : {NUM_SOCKETS{1'b0}}));
   wire lookup_ok = ev || (rcfg_mode != MODE_BROADCAST) || pf_held;
 
+  // probed by broadcast, by the mode or after an uncorrectable lookup
+  wire look_bcast = bcast || (pfon_q && look_uerr);
+
+  // an upgrade that read memory, whose requester is lost while its acknowledgment is owed
+  wire upg_late_loss = lost && !ack_in && look_bcast && op_upgrade && upg_data && !mwr_due_q &&
+      !late_mwr_q;
+
   // an eviction whose system address is unknown writes its way invalid without probes
   wire [NUM_SOCKETS-1:0] look_targets = (ev && noprobe_q) ? {NUM_SOCKETS{1'b0}} : r_targets;
 
@@ -491,6 +503,7 @@ module vhn_trk_entry #(
     upg_data_d = upg_data;
     grant_d = grant_q;
     gone_d = gone_q || (ev && ev_gone && (st_q == S_CHAIN));
+    late_mwr_d = late_mwr_q;
     take_r = 1'b0;
 
     case (st_q)
@@ -511,6 +524,7 @@ module vhn_trk_entry #(
           wr_seen_d = 1'b0;
           grant_d = CST_I;
           upg_data_d = 1'b0;
+          late_mwr_d = 1'b0;
           mrd_req_d = 1'b0;
           gone_d = alloc_as_ev && ev_gone;
           if (alloc_as_ev) begin
@@ -636,7 +650,7 @@ module vhn_trk_entry #(
             mwr_due_d = mwr_due_q || (lost && dirty_q);
 
             // a lost upgrader may have held the line dirty, which no broadcast lookup can tell
-            if (lost && bcast && op_upgrade && !dirty_q) begin
+            if (lost && look_bcast && op_upgrade && !dirty_q) begin
               mwr_due_d = 1'b1;
               sock_poison_d = 1'b1;
             end
@@ -721,7 +735,7 @@ module vhn_trk_entry #(
       S_MWRW: begin
         if (wr_done) begin
           st_d = step_state(
-            STEP_RSP,
+            late_mwr_q ? STEP_EVW : STEP_RSP,
             1'b0,
             rsp_due,
             ack_due,
@@ -746,8 +760,16 @@ module vhn_trk_entry #(
         end
       end
 
+      // An upgrader lost after its data step may still have held the line in O. The line goes to
+      // memory, poisoned unless another socket gave dirty data, and the steps already passed are
+      // not repeated.
       S_ACK: begin
-        if (ack_in || lost) begin
+        if (upg_late_loss) begin
+          mwr_due_d = 1'b1;
+          sock_poison_d = sock_poison_q || !dirty_q;
+          late_mwr_d = 1'b1;
+          st_d = S_MWR;
+        end else if (ack_in || lost) begin
           st_d = step_state(
             STEP_EVW,
             1'b0,
@@ -857,6 +879,7 @@ module vhn_trk_entry #(
       upg_data <= 1'b0;
       grant_q <= CST_I;
       gone_q <= 1'b0;
+      late_mwr_q <= 1'b0;
       handoff_q <= 1'b0;
       noprobe_q <= 1'b0;
       merge_poison_q <= 1'b0;
@@ -881,6 +904,7 @@ module vhn_trk_entry #(
       upg_data <= upg_data_d;
       grant_q <= grant_d;
       gone_q <= gone_d && (st_d != S_IDLE);
+      late_mwr_q <= late_mwr_d;
       // an entry that only waits for its speculative read hands its line on before retiring
       handoff_q <= (handoff_q && !handoff_take) ||
           (linked && (st_d == S_FIN) && (st_q != S_FIN) && (st_q != S_IDLE));

@@ -53,7 +53,8 @@ module vhn_trk_result #(
     q_upd_owner,
     q_upd_sharers,
     ent_ev,
-    prb_done_dropped
+    prb_done_dropped,
+    look_uerr
 );
 
   // each module uses only part of the shared definitions
@@ -123,6 +124,7 @@ module vhn_trk_result #(
   output wire [PFE_SHARERS_W-1:0] q_upd_sharers;
   input wire [TRK_N-1:0] ent_ev;
   input wire prb_done_dropped;
+  output wire [TRK_N-1:0] look_uerr;
 
   reg r_valid_q;
   reg [HTAG_W-1:0] r_tid_q;
@@ -238,6 +240,7 @@ module vhn_trk_result #(
   end
 
   wire q_look_uerr = |(q_sel & look_uerr_q);
+  assign look_uerr = look_uerr_q;
 
   // evictions, in the eviction pool or in general entries borrowed by a sweep
   wire r_is_ev = (r_sel & ent_ev) != {TRK_N{1'b0}};

@@ -152,8 +152,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   either status (OK or poisoned) for lines that were in flight at the loss
   and for requests sent within 500 cycles after it, so these reads are
   checked for their data but not for their exact status.
-- Poison for a lost socket is not written for a broadcast-mode `UPGRADE`
-  whose requester is lost after its data step.
+- The poison rules for a target lost before its probe, for an `UPGRADE`
+  whose requester is lost after its data step and for a lookup with an
+  uncorrectable error (design review R50 to R52), and the refusal of a
+  departing socket's cache requests in directed mode (R49), have no
+  directed test of their own yet.
 - The random reconfiguration tests (`stress_*`) mix mode changes, way
   disable and enable, socket removal and addition and epoch switches under
   traffic, but no link loss or timeout, and the departing socket stops its
