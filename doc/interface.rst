@@ -1533,8 +1533,9 @@ transactions waiting on the lost socket complete at once:
   the line is written again,
 * a data pull it owes cancels its transaction. A write-back from it writes
   its line poisoned, because the dirty data went with the socket. A full-line
-  or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed, and the
-  line in memory keeps its value,
+  or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed. The line
+  in memory keeps its value, unless the transaction's probes collected dirty
+  data, which is then written to memory,
 * a transaction of its own that collected dirty data and has not yet
   answered it writes that data to memory,
 * an ``RSP_COMP_ACK`` it owes counts as received,

@@ -1043,8 +1043,9 @@ Termination
 The tracker gives each entry the loss state of its requester's port. An
 entry in the acknowledgment wait takes the loss as its ``RSP_COMP_ACK``. An
 entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
-writes its line poisoned, a full-line write skips its memory write, and a
-merge asks for a cancelled merge. An entry whose requester is lost with
+writes its line poisoned, a full-line write writes back the dirty data its
+probes collected or else skips its memory write, and a merge asks for a
+cancelled merge. An entry whose requester is lost with
 dirty data collected and its memory-write step not yet passed writes the
 data back. Responses to the lost port are dropped by egress, so an entry
 never waits for a credit of a lost port.
