@@ -13,9 +13,9 @@ the protocol model's cases, rows R27 to R31 by the protocol and pipeline
 models (see the protocol model check), rows R32 to R41 while the RAS unit
 was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
-refusal of a departing socket's cache requests, and rows R50 to R53 on
-poison for a socket lost outside directed mode or beside an uncorrectable
-error.
+refusal of a departing socket's cache requests, rows R50 to R53 on poison
+for a socket lost outside directed mode or beside an uncorrectable error,
+and row R54 by a test of a lost writer.
 
 .. list-table::
    :header-rows: 1
@@ -589,3 +589,15 @@ error.
        and a sweep eviction of a line that another socket has written back
        since would write poison over good data.
      - not covered, known issue
+   * - R54
+     - The invalidating probe of a full-line ``NC_WRITE`` takes the only,
+       dirty copy of the line from its owner, and the writer is lost before
+       it sends its pulled data. The entry skips its memory write, so the
+       dirty data is dropped and memory keeps the stale line.
+     - high
+     - A full-line write whose requester is lost in the pull wait writes
+       back the dirty data its probes collected, with its poison, as a
+       cancelled merge already does for a partial write.
+     - ``lost_writer_full_owner_link_directed``,
+       ``lost_writer_full_pull_link_broadcast``,
+       ``lost_writer_full_pull_timeout_directed``
