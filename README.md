@@ -152,6 +152,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   either status (OK or poisoned) for lines that were in flight at the loss
   and for requests sent within 500 cycles after it, so these reads are
   checked for their data but not for their exact status.
+- `removal_directed` fails. It still expects the directed-mode removal
+  before design review R49, in which cache reads of the departing socket in
+  flight at the command are granted after its flush-cache probe and then
+  written poisoned by the sweep. They are now refused as in broadcast mode.
 - The poison rules for a target lost before its probe, for an `UPGRADE`
   whose requester is lost after its data step and for a lookup with an
   uncorrectable error (design review R50 to R52), and the refusal of a
