@@ -12,8 +12,10 @@ posted-write order and the epoch fence were designed, R26 by the tests of
 the protocol model's cases, rows R27 to R31 by the protocol and pipeline
 models (see the protocol model check), rows R32 to R41 while the RAS unit
 was built, rows R42 to R47 on the design of the way-disable sweep and
-of socket removal, and rows R48 and R49 on the flush-cache answer and on the
-refusal of a departing socket's cache requests.
+of socket removal, rows R48 and R49 on the flush-cache answer and on the
+refusal of a departing socket's cache requests, rows R50 to R53 on poison
+for a socket lost outside directed mode or beside an uncorrectable error,
+and row R54 by a test of a lost writer.
 
 .. list-table::
    :header-rows: 1
@@ -536,6 +538,72 @@ refusal of a departing socket's cache requests.
        switches to broadcast mode and ends the sweep, so the socket leaves
        with the line.
      - medium
-     - None yet. The refusal of cache requests that protects a removal in
-       broadcast mode starts only with a removal begun in broadcast mode.
-     - ``ras2_removal_grant_uerr``
+     - A removal with a flush refuses the socket's cache requests and drains
+       the grants made before the refusal in every mode, as in broadcast
+       mode (R43), so the flush covers every line granted to the socket. A
+       fall to broadcast mode that requested sync flood instead was not
+       chosen, because it would stop the machine for a case that the
+       refusal avoids at the cost of a few refused requests.
+     - ``removal_grant_during_flush_broadcast``,
+       ``removal_grant_during_flush_warmup``, reconfiguration checker
+       ``a_refused_flush_drained``, ``ras2_removal_grant_uerr``
+   * - R50
+     - In broadcast mode a socket's link falls. A read of another socket is
+       allocated before the removal holds the lost socket's ports, so its
+       broadcast probe names the lost socket, which had the line in M. The
+       probe engine counts the target as answered at once, but records no
+       lost answer because the socket was already gone when the probe was
+       accepted, and the read returns stale memory with status OK.
+     - high
+     - A target that is already lost when the probe is accepted counts as
+       lost as well. The lost socket stays a broadcast target until the
+       hold, so every transaction that chose its targets before then is
+       poisoned. The interface specification states which of them the ports
+       see poisoned and where the outcome is free.
+     - ``ras2_probe_after_loss``
+   * - R51
+     - In directed mode a lookup reports an uncorrectable error, so the
+       transaction probes by broadcast with no listed owner. The socket that
+       owned the line is lost before it answers, and the read returns stale
+       memory with status OK, because only transactions looked up outside
+       directed mode were poisoned for a lost answer.
+     - high
+     - The result stage keeps per entry whether its lookup reported the
+       error, and such an entry is poisoned like one looked up outside
+       directed mode. An ``UPGRADE`` of such an entry also writes its line
+       poisoned when its requester is lost.
+     - ``ras2_uerr_broadcast_lost``
+   * - R52
+     - In broadcast mode an ``UPGRADE`` from a socket holding the line in O
+       reads memory, and the requester is lost after its data response and
+       before ``RSP_COMP_ACK``. Memory still holds the value from before the
+       O copy, and the next read of the line gets it with status OK.
+     - high
+     - The acknowledgment wait catches the loss. The entry goes back to the
+       memory-write step, writes the line poisoned (or the dirty data of
+       another socket unpoisoned), and then goes on to its update.
+     - ``ras2_upgrade_lost_after_data``
+   * - R53
+     - A socket is lost in directed mode while it owns lines, and its
+       removal sweep is ended by an uncorrectable probe-filter error before
+       it reached every set. The owned lines in the unswept sets are never
+       poisoned, and later broadcast reads return stale memory.
+     - medium
+     - None. The error is fatal and requests sync flood when
+       ``CTRL.SYNC_FLOOD_EN`` is set. Finishing the sweep in broadcast mode
+       was rejected, because the filter is no longer updated in that mode,
+       and a sweep eviction of a line that another socket has written back
+       since would write poison over good data.
+     - not covered, known issue
+   * - R54
+     - The invalidating probe of a full-line ``NC_WRITE`` takes the only,
+       dirty copy of the line from its owner, and the writer is lost before
+       it sends its pulled data. The entry skips its memory write, so the
+       dirty data is dropped and memory keeps the stale line.
+     - high
+     - A full-line write whose requester is lost in the pull wait writes
+       back the dirty data its probes collected, with its poison, as a
+       cancelled merge already does for a partial write.
+     - ``lost_writer_full_owner_link_directed``,
+       ``lost_writer_full_pull_link_broadcast``,
+       ``lost_writer_full_pull_timeout_directed``

@@ -822,10 +822,10 @@ resource. "Free" means that either order may be seen and both are correct.
    * - a request and a socket removal
      - Requests from the departing socket are served normally until
        ``RSP_FLUSH_DONE`` has arrived and its REQ buffer is empty, except
-       that in broadcast mode its ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE``
-       requests get the error response from the cycle after the command is
-       accepted. Such a request that reached the home before the command was
-       accepted is served either normally or with the error response (free).
+       that its ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` requests get the
+       error response from the cycle after the command is accepted. Such a
+       request that reached the home before the command was accepted is
+       served either normally or with the error response (free).
        The socket must send no request after ``RSP_FLUSH_DONE``. One sent
        anyway is served either normally or with an error response (free). A
        request that waits in a held port's REQ buffer gets an error response
@@ -1365,13 +1365,13 @@ the sweep and enables all ways again.
 Socket removal
 ~~~~~~~~~~~~~~
 
-1. In broadcast mode, from the cycle after the command is accepted, the
-   socket's ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` requests get the error
-   response of a disabled socket (see `Error responses`_), and the socket
-   keeps the copy it had. Its other requests are served normally. The
-   controller then waits until every transaction allocated before the
-   command has completed, and until the socket has answered any flush-cache
-   probe of an earlier flow.
+1. From the cycle after the command is accepted, the socket's
+   ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` requests get the error response
+   of a disabled socket (see `Error responses`_), and the socket keeps the
+   copy it had. Its other requests are served normally. The controller then
+   waits until every transaction allocated before the command has
+   completed, and until the socket has answered any flush-cache probe of an
+   earlier flow.
 2. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
    write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
    arrived and the REQ buffers of its ports are empty.
@@ -1387,11 +1387,11 @@ Socket removal
    ``BUSY`` clears. The requests that waited, and all later requests from
    the ports, get error responses.
 
-Step 1 makes every line granted to the socket in broadcast mode reach its
-cache before the flush-cache probe, so the flush covers it. In directed mode
-step 1 is skipped, because a line granted after the probe has arrived has an
-entry and the sweep evicts it. An answer that the socket still owes to an
-earlier flush then serves as the removal's answer.
+Step 1 makes every line granted to the socket reach its cache before the
+flush-cache probe, so the flush covers it. This is done in directed mode as
+well, although the sweep of step 4 would find such a line, because an
+uncorrectable probe-filter error ends the sweep and switches to broadcast
+mode, after which nothing records the line.
 
 If the socket's link is down when the command is accepted, steps 1 and 2 are
 skipped and the removal proceeds without flush. A link that goes down
@@ -1516,19 +1516,26 @@ transactions waiting on the lost socket complete at once:
   requester granted M. An eviction, of a victim or by the removal sweep,
   writes the line to memory poisoned. The filter does not tell E from M, so
   a line that the lost socket held clean in E is poisoned too,
-* a transaction that was looked up in broadcast or warm-up mode has no
-  owner to go by, because broadcast mode keeps no entries and warm-up
-  cleared them. Its line is poisoned as above when the lost socket owed it a
-  probe answer, that is, the probe was accepted while the socket was not
-  lost and its answer had not arrived before the loss. A dirty-data answer
-  from another socket replaces the poison. An ``UPGRADE`` whose requester is
-  lost before its data has arrived from memory or a probe writes its line to
-  memory poisoned, unless another socket answered with dirty data, which is
-  then written unpoisoned,
+* a transaction that was looked up in broadcast or warm-up mode, or whose
+  lookup reported an uncorrectable error, has no owner to go by, because
+  broadcast mode keeps no entries, warm-up cleared them and the error left
+  the entry unreadable. Its line is poisoned as above when a lost socket was
+  one of its probe targets (see `Probe targets and grants`_) and no answer
+  from that socket was received before the loss. This holds whether the
+  probe had been sent, was waiting for a credit or was chosen after the
+  loss. A dirty-data answer from another socket replaces the poison,
+* an ``UPGRADE`` of such a transaction whose requester is lost before its
+  ``RSP_COMP_ACK`` has been received, before or after its data response,
+  writes its line to memory poisoned, because the requester may have held
+  the line in O. If another socket answered with dirty data, that data is
+  written unpoisoned instead. The write is performed before the transaction
+  completes, so every later read of the line returns ``STS_POISON`` until
+  the line is written again,
 * a data pull it owes cancels its transaction. A write-back from it writes
   its line poisoned, because the dirty data went with the socket. A full-line
-  or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed, and the
-  line in memory keeps its value,
+  or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed. The line
+  in memory keeps its value, unless the transaction's probes collected dirty
+  data, which is then written to memory,
 * a transaction of its own that collected dirty data and has not yet
   answered it writes that data to memory,
 * an ``RSP_COMP_ACK`` it owes counts as received,
@@ -1539,6 +1546,26 @@ transactions waiting on the lost socket complete at once:
 Its requests are dropped without a response while it is lost. In broadcast and warm-up
 modes the lines it owned cannot be found, which is why ``ERR_LINK_DOWN`` is
 fatal outside directed mode. A timeout is fatal in every mode.
+
+A link loss takes effect on the clock edge after the first edge at which
+``link_up`` is sampled low, so a response transferred on that first edge is
+still taken. A loss by a timeout takes effect one cycle before its
+``ERR_PROBE_TIMEOUT`` enters an empty log, so responses from the socket are
+dropped from the edge before the first edge at which ``irq_error`` is
+sampled high (with ``CTRL.IRQ_EN`` set).
+
+Outside directed mode a lost socket stays a broadcast target until its
+removal holds its ports. Every transaction that chooses its targets before
+then is poisoned as described above, unless the socket answered it before
+the loss. The hold is not seen at the ports. It lies between the loss and
+the fall of ``BUSY`` at the end of the removal, and never comes before the
+end of a flow that was running at the loss, because the removal of a lost
+socket starts only when no other flow runs. A transaction chooses its
+targets when it reaches the head of its line, so a request picked before the
+loss that waits behind another transaction on its line may choose them after
+the hold. A request picked after ``BUSY`` has fallen does not probe the
+socket. Where these bounds do not decide it, whether a line is poisoned is
+free.
 
 When an enabled socket becomes lost, the reconfiguration controller is told
 once, and removes the socket as in `Socket removal`_ without flush as soon as

@@ -658,10 +658,10 @@ others. A target whose port is gone (``ras_port_gone``) is counted as
 answered at once, and a pending bit of a socket whose port goes is cleared
 in the same way. Such bits are also recorded per entry and reported
 with the completion (``prb_done_lost``), so that the tracker can poison a
-line whose listed owner was lost. A second per-entry bit records whether any
-answer was still owed when its socket went, as opposed to a target that was
-already gone when the probe was accepted, and is reported as
-``prb_done_dropped`` for transactions looked up outside directed mode.
+line whose listed owner was lost. ``prb_done_dropped`` is the OR of these
+bits. It is set whether the socket had gone before the probe was accepted or
+went while its answer was owed, because in both cases a target that may hold
+the line dirty did not answer.
 
 Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
 tick that brings it to the probe limit the entry's pending sockets are
@@ -945,11 +945,11 @@ to the error log, in that order of priority. The sweep engine
        engine, the sweep queue of the back-invalidation engine and the
        borrowed entries are empty.
    * - socket removal
-     - In broadcast mode, refuse the socket's cache requests
-       (``rcfg_grant_refuse``), wait two cycles, take a snapshot and wait
-       for it and for any flush answer the socket still owes. Send a
-       flush-cache probe to the socket alone, unless its link is down
-       or it was lost. Keep its ports' requests enabled until
+     - Unless the socket's link is down or it was lost, refuse its cache
+       requests (``rcfg_grant_refuse``), wait two cycles, take a snapshot
+       and wait for it and for any flush answer the socket still owes, and
+       send a flush-cache probe to the socket alone. Keep its ports'
+       requests enabled until
        ``RSP_FLUSH_DONE`` has arrived (or the socket is lost) and the ports' REQ
        buffers are empty (``ing_req_empty``). Hold the ports
        (``rcfg_port_req_en``) and drop the socket from the broadcast targets
@@ -988,11 +988,12 @@ allocated before it and is waited for by the snapshot, and no probe reaches
 the socket once ``BUSY`` clears.
 
 A line granted to a socket after its flush-cache probe arrived need not be
-flushed. In directed mode the filter records the grant and the removal sweep
-evicts it. In broadcast mode nothing records it. The controller therefore
-refuses the socket's ``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` from the
-start of the removal, and sends the probe only when the snapshot taken after
-the refusal has drained. Every grant made before the refusal has then had
+flushed. In broadcast mode nothing records it, and in directed mode only the
+filter does, which an uncorrectable error can take out of use before the
+sweep reaches the line. The controller therefore refuses the socket's
+``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` from the start of every removal
+with a flush, and sends the probe only when the snapshot taken after the
+refusal has drained. Every grant made before the refusal has then had
 its ``RSP_COMP_ACK``, and the line is in the socket's cache before the probe
 leaves. The tracker answers a refused request as one from a disabled socket,
 by masking ``rcfg_socket_en`` for the allocation stage when the request in
@@ -1000,12 +1001,14 @@ cycle 3 is a cache request. Write-backs and clean evictions pass, because the
 flush needs them. A second flush after the first answer was not chosen,
 because a request that crosses the first answer on the link could again be
 granted after the second probe. A flush answer owed from an aborted warm-up
-covers only the lines held when that probe arrived. In broadcast mode the
-removal waits for it and then sends its own probe.
+covers only the lines held when that probe arrived. The removal waits for
+it and then sends its own probe.
 
 An uncorrectable error during a removal in directed mode switches to
-broadcast mode and ends the sweep. A line granted to the socket after its
-flush-cache probe arrived can then stay in its cache when it leaves.
+broadcast mode and ends the sweep. After a flush the socket holds no line of
+this home, so nothing is lost. For a socket removed without flush because
+it was lost, the lines it owned in the sets that the sweep had not reached
+are not poisoned.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
@@ -1058,8 +1061,9 @@ Termination
 The tracker gives each entry the loss state of its requester's port. An
 entry in the acknowledgment wait takes the loss as its ``RSP_COMP_ACK``. An
 entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
-writes its line poisoned, a full-line write skips its memory write, and a
-merge asks for a cancelled merge. An entry whose requester is lost with
+writes its line poisoned, a full-line write writes back the dirty data its
+probes collected or else skips its memory write, and a merge asks for a
+cancelled merge. An entry whose requester is lost with
 dirty data collected and its memory-write step not yet passed writes the
 data back. Responses to the lost port are dropped by egress, so an entry
 never waits for a credit of a lost port.
@@ -1070,13 +1074,20 @@ socket, marks the entry's data poisoned. The completion is treated as dirty
 for the memory-write decision, so a read that leaves nobody as owner writes
 the memory line back poisoned. An entry looked up in broadcast or warm-up
 mode has no listed owner, and is poisoned in the same way when
-``prb_done_dropped`` is set, that is, when an answer was lost with its
-socket.
+``prb_done_dropped`` is set, that is, when a target was answered by its
+loss. So is an entry whose lookup reported an uncorrectable error. The
+result stage keeps one bit per entry for this (``look_uerr_q``), written by
+every lookup result, because ``bcast`` of the entry must keep its meaning
+for the probe counters.
 
-An ``UPGRADE`` looked up outside directed mode reads memory, because the
-requester's copy cannot be confirmed. If its requester is lost by the time
-the data step ends and no dirty data arrived, the entry writes the line back
-poisoned, because the requester may have held it in O.
+An ``UPGRADE`` looked up outside directed mode, or after an uncorrectable
+error, reads memory, because the requester's copy cannot be confirmed. If
+its requester is lost by the time the data step ends, the entry writes the
+line back, poisoned unless dirty data arrived, because the requester may
+have held it in O. A loss after the data step and before ``RSP_COMP_ACK``
+is caught in the acknowledgment wait. The entry then goes back to the
+memory-write step (``late_mwr_q`` set) and, once the write is done, goes on
+past the response and acknowledgment steps it has already passed.
 
 Under sync flood the write buffer stops sending lines to the AW and W
 queues. A count of accepted addresses less accepted data beats decides what

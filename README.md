@@ -54,10 +54,10 @@ The tools behind each make target are listed in `tools/README.rst`.
   throughout.
 - Socket removal and addition: flush of the departing socket, hold of its
   ports, a removal sweep in directed mode, error responses afterwards, and a
-  removal without flush of a socket whose link goes down or times out. In
-  broadcast mode the departing socket's cache requests are refused from the
-  command on, so the flush covers every line granted to it, and broadcast
-  probes leave it out from the hold of its ports.
+  removal without flush of a socket whose link goes down or times out. The
+  departing socket's cache requests are refused from the command on, so the
+  flush covers every line granted to it, and broadcast probes leave it out
+  from the hold of its ports.
 - Two response lanes from the tracker to the egress (data pulls beside all
   other responses), so a stream of write-backs moves one line per cycle.
 - Per-line chaining in allocation order, reserved write-back and eviction pools,
@@ -147,10 +147,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   the bursts of request completions behind a way-disable sweep at 512 sets
   (design review R45), but `perf_reconfig` has not been run to the end on
   this change and stays listed as failing.
-- A socket removed with a flush in directed mode can keep a line granted to
-  it after its flush-cache probe arrived when an uncorrectable probe-filter
-  error ends the removal sweep (design review R49). `ras2_removal_grant_uerr`
-  fails on it.
+- A socket lost in directed mode whose removal sweep is ended by an
+  uncorrectable probe-filter error leaves the lines it owned in the sets not
+  yet swept unpoisoned (design review R53). The error is fatal and requests
+  sync flood when it is enabled. No test covers it.
 - After a socket is lost, the reference model predicts the status of every
   read from the probes, answers and memory reads seen at the ports. It
   accepts either status where the interface specification leaves it free (no
@@ -160,12 +160,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   a mode command or filter error and the test's read of the new mode). A
   timeout is seen at the ports only through `irq_error`, so a test with
   `CTRL.IRQ_EN` clear must report the lost socket to the model itself.
-- Poison for a lost socket is not written in three cases: a transaction
-  outside directed mode whose probe was issued after its target was already
-  lost, a broadcast-mode `UPGRADE` whose requester is lost after its data
-  step, and a lookup that fell back to broadcast after an uncorrectable
-  probe-filter error. `ras2_probe_after_loss`, `ras2_upgrade_lost_after_data`
-  and `ras2_uerr_broadcast_lost` fail on them.
+- `removal_directed` fails. It still expects the directed-mode removal
+  before design review R49, in which cache reads of the departing socket in
+  flight at the command are granted after its flush-cache probe and then
+  written poisoned by the sweep. They are now refused as in broadcast mode.
 - The random reconfiguration tests (`stress_*`) mix mode changes, way
   disable and enable, socket removal and addition and epoch switches under
   traffic, but no link loss or timeout, and the departing socket stops its
