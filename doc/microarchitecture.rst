@@ -127,7 +127,10 @@ the data bit also pushes its line. The line leaves with its header, also when
 the buffer is flushed, so the head of the line FIFO always belongs to a data
 header at the head of the header FIFO. Both FIFOs can be written and read in
 the same cycle, so arriving lines never delay the drain, and a data header at
-the head is offered to the data lane in every cycle.
+the head is offered to the data lane in every cycle. The head of the header
+FIFO is kept in a register of its own, which is loaded with the header that
+the next cycle presents, so headers reach the tracker and the data lane
+straight from a flop rather than through the FIFO's read mux.
 
 The depth follows from the 4,096-bit limit below which an array is built from
 flops. Eight lines need 4,608 bits, which the RAM wrapper builds as three

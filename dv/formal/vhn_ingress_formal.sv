@@ -184,6 +184,8 @@ module vhn_ingress_formal (
     wire [RSP_LEVEL_W-1:0] hdr_level = dut.g_rsp[p].u_buf.u_hdr.level_q;
     wire [RSP_PTR_W-1:0] hdr_rd_ptr = dut.g_rsp[p].u_buf.u_hdr.rd_ptr_q;
     wire [RSP_PTR_W-1:0] hdr_wr_ptr = dut.g_rsp[p].u_buf.u_hdr.wr_ptr_q;
+    wire [RSP_HDR_W-1:0] hdr_head = dut.g_rsp[p].u_buf.u_hdr.g_head.head_q;
+    wire [RSP_HDR_W-1:0] hdr_at_rd_ptr = dut.g_rsp[p].u_buf.u_hdr.slot_q[hdr_rd_ptr];
     wire [RSP_LEVEL_W-1:0] rsp_owed = dut.g_credit[p].rsp_owed_q;
     wire rsp_returning = dut.g_credit[p].rsp_credit_q;
     wire rsp_out_here = dut.out_valid_q && (dut.out_port_q == p);
@@ -223,6 +225,7 @@ module vhn_ingress_formal (
             + int'(rsp_returning) == RSP_BUF_DEPTH);
         assert (!live_q || int'(rsp_held_q) == int'(hdr_level) + int'(rsp_out_here));
         assert (live_q || (rsp_credit_q == '0 && rsp_held_q == '0 && !rsp_returning));
+        assert (hdr_level == '0 || hdr_head == hdr_at_rd_ptr);
         assert (line_level == data_headers);
         assert (!(dut.live && dut.rsp_head_valid[p] && dut.rsp_head_hdr[p*RSP_HDR_W+RSP_DATA_BIT])
             || dut.line_req[p]);

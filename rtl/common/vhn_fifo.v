@@ -1,7 +1,8 @@
 module vhn_fifo #(
-    parameter integer WIDTH   = 8,
-    parameter integer DEPTH   = 4,
-    parameter integer LEVEL_W = 3
+    parameter integer WIDTH = 8,
+    parameter integer DEPTH = 4,
+    parameter integer LEVEL_W = 3,
+    parameter integer REGISTERED_HEAD = 0
 ) (
     clk,
     rst_n,
@@ -63,12 +64,27 @@ module vhn_fifo #(
     end
   end
 
-  // a depth that is not a power of two leaves pointer values that never occur; they read zero so
-  // that simulation and the netlist agree
   generate
-    if ((1 << PTR_W) == DEPTH) begin : g_read
+    if (REGISTERED_HEAD != 0) begin : g_head
+      // the head word is kept in a register of its own, loaded with the word that the next cycle
+      // reads, so that the slot mux sits before the clock instead of behind it
+      wire [PTR_W-1:0] next_ptr = (rd_ptr_q == PTR_LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} :
+          rd_ptr_q + 1'b1;
+      wire [WIDTH-1:0] next_word = (do_push && (wr_ptr_q == next_ptr)) ? push_data :
+          slot_q[next_ptr];
+      reg [WIDTH-1:0] head_q;
+      wire [WIDTH-1:0] same_word = (do_push && (wr_ptr_q == rd_ptr_q)) ? push_data : head_q;
+
+      always @(posedge clk) begin
+        head_q <= do_pop ? next_word : same_word;
+      end
+
+      assign pop_data = head_q;
+    end else if ((1 << PTR_W) == DEPTH) begin : g_read
       assign pop_data = slot_q[rd_ptr_q];
     end else begin : g_read_guarded
+      // a depth that is not a power of two leaves pointer values that never occur; they read zero
+      // so that simulation and the netlist agree
       assign pop_data = (rd_ptr_q <= PTR_LAST[PTR_W-1:0]) ? slot_q[rd_ptr_q] : {WIDTH{1'b0}};
     end
   endgenerate

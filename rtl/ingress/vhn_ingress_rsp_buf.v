@@ -46,9 +46,10 @@ module vhn_ingress_rsp_buf (
   wire hdr_pop = (pop || flush) && !hdr_empty;
 
   vhn_fifo #(
-      .WIDTH  (RSP_HDR_W),
-      .DEPTH  (RSP_BUF_DEPTH),
-      .LEVEL_W(LEVEL_W)
+      .WIDTH          (RSP_HDR_W),
+      .DEPTH          (RSP_BUF_DEPTH),
+      .LEVEL_W        (LEVEL_W),
+      .REGISTERED_HEAD(1)
   ) u_hdr (
       .clk      (clk),
       .rst_n    (rst_n),
