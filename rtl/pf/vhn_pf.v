@@ -477,7 +477,8 @@ module vhn_pf #(
   end
 
   // P2: correct the 16 ways of the set read in P1
-  wire [PF_BANK_W-1:0] p2_bank = p2_lline_q[PF_BANK_W-1:0];
+  wire [PF_BANKS-1:0] issue_bank = {{(PF_BANKS - 1) {1'b0}}, 1'b1} <<
+      lookup_op[OPF_LINE_LSB+:PF_BANK_W];
   wire [PF_WAYS*ENTRY_W-1:0] p2_entry;
   wire [PF_WAYS-1:0] p2_cerr;
   wire [PF_WAYS-1:0] p2_uerr;
@@ -486,15 +487,22 @@ module vhn_pf #(
 
   generate
     for (w = 0; w < PF_WAYS; w = w + 1) begin : g_correct
+      // each way keeps its own decoded copy of the bank of p2_lline_q, so that a select drives
+      // one word rather than all sixteen
+      reg [PF_BANKS-1:0] bank_q;
       reg [CODE_W-1:0] code;
       integer k;
+
+      always @(posedge clk) begin
+        if (lookup_issue) begin
+          bank_q <= issue_bank;
+        end
+      end
 
       always @* begin
         code = {CODE_W{1'b0}};
         for (k = 0; k < PF_BANKS; k = k + 1) begin
-          if (p2_bank == k[PF_BANK_W-1:0]) begin
-            code = ram_rdata[(k*PF_WAYS+w)*CODE_W+:CODE_W];
-          end
+          code = code | ({CODE_W{bank_q[k]}} & ram_rdata[(k*PF_WAYS+w)*CODE_W+:CODE_W]);
         end
       end
 
