@@ -1072,8 +1072,10 @@ reconfiguration controller and the RAS unit.
 
 The performance counters are kept in ``vhn_perf`` beside the register file.
 Every event is taken into a flop in the cycle in which it occurs, and the
-counters add these registered increments one cycle later, so no path of the
-unit that raises the event grows. Most events are existing signals at the
+counters add these registered increments one cycle later. The probe targets
+are counted before their flop, so that the 48-bit add has the second cycle to
+itself. Apart from that count of eight bits, no path of the unit that raises
+the event grows. Most events are existing signals at the
 top (``ing_req_valid_s1`` with the opcode, ``trk_prb_valid``,
 ``pf_rsp_valid_p3``, ``bie_ev_valid``, ``dbuf_mem_wdropped``, the AR and AW
 handshakes, ``trk_gen_ok``). Three units have one output each for events

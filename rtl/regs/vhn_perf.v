@@ -74,14 +74,26 @@ module vhn_perf (
   localparam integer INC_W = $clog2(NUM_SOCKETS + 1);
   localparam integer HI_W = PERF_W - 32;
 
-  // event taps, registered as they arrive so that no source path grows
+  // the probe targets are counted ahead of their tap register, so that the 48-bit add has the
+  // next cycle to itself
+  reg [INC_W-1:0] prb_count;
+  integer s;
+
+  always @(*) begin
+    prb_count = {INC_W{1'b0}};
+    for (s = 0; s < NUM_SOCKETS; s = s + 1) begin
+      prb_count = prb_count + {{(INC_W - 1) {1'b0}}, trk_prb_targets[s]};
+    end
+  end
+
+  // event taps, registered as they arrive
   reg req_valid_q;
   reg [REQ_OPC_W-1:0] req_opc_q;
   reg req_stall_q;
   reg trk_full_q;
   reg prb_valid_q;
   reg prb_bcast_q;
-  reg [NUM_SOCKETS-1:0] prb_targets_q;
+  reg [INC_W-1:0] prb_count_q;
   reg pf_valid_q;
   reg [1:0] pf_result_q;
   reg evict_q;
@@ -98,7 +110,7 @@ module vhn_perf (
       trk_full_q <= 1'b0;
       prb_valid_q <= 1'b0;
       prb_bcast_q <= 1'b0;
-      prb_targets_q <= {NUM_SOCKETS{1'b0}};
+      prb_count_q <= {INC_W{1'b0}};
       pf_valid_q <= 1'b0;
       pf_result_q <= 2'd0;
       evict_q <= 1'b0;
@@ -113,7 +125,7 @@ module vhn_perf (
       trk_full_q <= rcfg_home_ready && !trk_gen_ok;
       prb_valid_q <= trk_prb_valid && prb_trk_ready;
       prb_bcast_q <= trk_prb_bcast;
-      prb_targets_q <= trk_prb_targets;
+      prb_count_q <= prb_count;
       pf_valid_q <= pf_rsp_valid_p3;
       pf_result_q <= pf_rsp_result_p3;
       evict_q <= (bie_ev_valid && trk_ev_ready) || (bie_sw_valid && trk_sw_ready);
@@ -125,17 +137,8 @@ module vhn_perf (
   end
 
   // increments
-  reg [INC_W-1:0] prb_count;
   reg [INC_W*PERF_NUM-1:0] inc;
-  integer s;
   integer n;
-
-  always @(*) begin
-    prb_count = {INC_W{1'b0}};
-    for (s = 0; s < NUM_SOCKETS; s = s + 1) begin
-      prb_count = prb_count + {{(INC_W - 1) {1'b0}}, prb_targets_q[s]};
-    end
-  end
 
   function automatic [INC_W-1:0] one(input event_bit);
     one = {{(INC_W - 1) {1'b0}}, event_bit};
@@ -153,8 +156,9 @@ module vhn_perf (
     inc[PERF_ATOMIC*INC_W+:INC_W] = one(req_valid_q && (req_opc_q == REQ_ATOMIC));
     inc[PERF_FLUSH_FENCE*INC_W+:INC_W] =
         one(req_valid_q && ((req_opc_q == REQ_FLUSH) || (req_opc_q == REQ_FENCE)));
-    inc[PERF_PRB_DIRECTED*INC_W+:INC_W] = (prb_valid_q && !prb_bcast_q) ? prb_count : {INC_W{1'b0}};
-    inc[PERF_PRB_BCAST*INC_W+:INC_W] = (prb_valid_q && prb_bcast_q) ? prb_count : {INC_W{1'b0}};
+    inc[PERF_PRB_DIRECTED*INC_W+:INC_W] =
+        (prb_valid_q && !prb_bcast_q) ? prb_count_q : {INC_W{1'b0}};
+    inc[PERF_PRB_BCAST*INC_W+:INC_W] = (prb_valid_q && prb_bcast_q) ? prb_count_q : {INC_W{1'b0}};
     inc[PERF_PF_HIT*INC_W+:INC_W] = one(pf_valid_q && (pf_result_q == PFR_HIT));
     inc[PERF_PF_MISS*INC_W+:INC_W] =
         one(pf_valid_q && ((pf_result_q == PFR_MISS) || (pf_result_q == PFR_EVICT)));
