@@ -176,10 +176,11 @@ Address map
 The register file presents both copies on ``reg_amap_cfg`` as two 318-bit
 fields (four ranges of ``RANGE_CFG_W`` bits, then two MMIO ranges of
 ``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against
-all ranges of both copies at once, and cycle 3 selects the copy given by
-``rcfg_epoch``, checks the interleave bits, and forms the local line address
-by a shift and a 10-bit add. No divider is needed because the number of ways
-is a power of two. The decode result (``DEC_*``) and the epoch travel with
+all ranges of both copies at once and registers both results. Cycle 3 takes
+the result of the copy that ``rcfg_epoch`` named in cycle 2, so the epoch
+never heads the compares. It then checks the interleave bits and forms the
+local line address by a shift and a 10-bit add. No divider is needed because
+the number of ways is a power of two. The decode result (``DEC_*``) and the epoch travel with
 the request to the tracker, which keeps the epoch in the entry.
 ``amap_busy`` is high while a request is in cycles 2 or 3.
 

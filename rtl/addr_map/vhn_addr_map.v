@@ -60,6 +60,7 @@ module vhn_addr_map (
   localparam integer STRETCH_W = SPAN_W + BLOCK_LINE_W;
   localparam integer MMIO_BASE_OFS = AMAP_RANGES * RANGE_CFG_W;
 
+  genvar c;
   genvar r;
   genvar m;
   integer i;
@@ -67,113 +68,139 @@ module vhn_addr_map (
   // ing_req_*_s1 leave flops in the ingress, so the range match runs in the s1 cycle and the
   // outputs at s3 are flops for the tracker's line match
 
-  // s1: range match, interleave check and block offset under the current epoch
-  wire [AMAP_CFG_W-1:0] cfg_s1 = rcfg_epoch ? reg_amap_cfg[2*AMAP_CFG_W-1:AMAP_CFG_W] :
-      reg_amap_cfg[AMAP_CFG_W-1:0];
+  // s1: range match, interleave check and block offset in both copies
   wire [AMAP_BLOCK_W-1:0] block_s1 = ing_req_flit_s1[REQ_ADDR_LSB+AMAP_BLOCK_LSB+:AMAP_BLOCK_W];
   wire [MAX_GRAN+RCFG_INDEX_W-1:0] window_s1 =
       ing_req_flit_s1[REQ_ADDR_LSB+LINE_OFF_W+:MAX_GRAN+RCFG_INDEX_W];
 
-  wire [AMAP_RANGES-1:0] range_hit_s1;
-  wire [AMAP_RANGES-1:0] range_home_s1;
-  wire [AMAP_RANGES*SPAN_W-1:0] range_offset_s1;
-  wire [AMAP_MMIO-1:0] mmio_hit_s1;
+  wire [2*2-1:0] copy_dec_s1;
+  wire [2*SPAN_W-1:0] copy_offset_s1;
+  wire [2*RCFG_WAYS_W-1:0] copy_ways_s1;
+  wire [2*RCFG_GRAN_W-1:0] copy_gran_s1;
+  wire [2*AMAP_LOCAL_BLOCK_W-1:0] copy_local_s1;
 
   generate
-    for (r = 0; r < AMAP_RANGES; r = r + 1) begin : g_fwd
-      wire [ RANGE_CFG_W-1:0] cfg = cfg_s1[r*RANGE_CFG_W+:RANGE_CFG_W];
-      wire [ RCFG_WAYS_W-1:0] ways = cfg[RCFG_WAYS_LSB+:RCFG_WAYS_W];
-      wire [ RCFG_GRAN_W-1:0] gran = cfg[RCFG_GRAN_LSB+:RCFG_GRAN_W];
-      wire [RCFG_INDEX_W-1:0] index = cfg[RCFG_INDEX_LSB+:RCFG_INDEX_W];
-      wire [AMAP_BLOCK_W-1:0] base = cfg[RCFG_BASE_LSB+:AMAP_BLOCK_W];
-      wire [AMAP_BLOCK_W-1:0] limit = cfg[RCFG_LIMIT_LSB+:AMAP_BLOCK_W];
-      wire [RCFG_INDEX_W-1:0] way_mask = ~({RCFG_INDEX_W{1'b1}} << ways);
-      wire [RCFG_INDEX_W-1:0] select = window_s1[{1'b0, gran}+:RCFG_INDEX_W];
+    for (c = 0; c < 2; c = c + 1) begin : g_copy
+      wire [AMAP_CFG_W-1:0] cfg_s1 = reg_amap_cfg[c*AMAP_CFG_W+:AMAP_CFG_W];
+      wire [AMAP_RANGES-1:0] range_hit_s1;
+      wire [AMAP_RANGES-1:0] range_home_s1;
+      wire [AMAP_RANGES*SPAN_W-1:0] range_offset_s1;
+      wire [AMAP_MMIO-1:0] mmio_hit_s1;
 
-      assign range_hit_s1[r] = cfg[RCFG_EN_BIT] && (block_s1 >= base) && (block_s1 <= limit);
-      assign range_home_s1[r] = ((select ^ index) & way_mask) == {RCFG_INDEX_W{1'b0}};
-      assign range_offset_s1[r*SPAN_W+:SPAN_W] = block_s1[SPAN_W-1:0] - base[SPAN_W-1:0];
-    end
+      for (r = 0; r < AMAP_RANGES; r = r + 1) begin : g_fwd
+        wire [ RANGE_CFG_W-1:0] cfg = cfg_s1[r*RANGE_CFG_W+:RANGE_CFG_W];
+        wire [ RCFG_WAYS_W-1:0] ways = cfg[RCFG_WAYS_LSB+:RCFG_WAYS_W];
+        wire [ RCFG_GRAN_W-1:0] gran = cfg[RCFG_GRAN_LSB+:RCFG_GRAN_W];
+        wire [RCFG_INDEX_W-1:0] index = cfg[RCFG_INDEX_LSB+:RCFG_INDEX_W];
+        wire [AMAP_BLOCK_W-1:0] base = cfg[RCFG_BASE_LSB+:AMAP_BLOCK_W];
+        wire [AMAP_BLOCK_W-1:0] limit = cfg[RCFG_LIMIT_LSB+:AMAP_BLOCK_W];
+        wire [RCFG_INDEX_W-1:0] way_mask = ~({RCFG_INDEX_W{1'b1}} << ways);
+        wire [RCFG_INDEX_W-1:0] select = window_s1[{1'b0, gran}+:RCFG_INDEX_W];
 
-    for (m = 0; m < AMAP_MMIO; m = m + 1) begin : g_mmio
-      wire [  MMIO_CFG_W-1:0] cfg = cfg_s1[MMIO_BASE_OFS+m*MMIO_CFG_W+:MMIO_CFG_W];
-      wire [AMAP_BLOCK_W-1:0] base = cfg[MCFG_BASE_LSB+:AMAP_BLOCK_W];
-      wire [AMAP_BLOCK_W-1:0] limit = cfg[MCFG_LIMIT_LSB+:AMAP_BLOCK_W];
+        assign range_hit_s1[r] = cfg[RCFG_EN_BIT] && (block_s1 >= base) && (block_s1 <= limit);
+        assign range_home_s1[r] = ((select ^ index) & way_mask) == {RCFG_INDEX_W{1'b0}};
+        assign range_offset_s1[r*SPAN_W+:SPAN_W] = block_s1[SPAN_W-1:0] - base[SPAN_W-1:0];
+      end
 
-      assign mmio_hit_s1[m] = cfg[MCFG_EN_BIT] && (block_s1 >= base) && (block_s1 <= limit);
+      for (m = 0; m < AMAP_MMIO; m = m + 1) begin : g_mmio
+        wire [  MMIO_CFG_W-1:0] cfg = cfg_s1[MMIO_BASE_OFS+m*MMIO_CFG_W+:MMIO_CFG_W];
+        wire [AMAP_BLOCK_W-1:0] base = cfg[MCFG_BASE_LSB+:AMAP_BLOCK_W];
+        wire [AMAP_BLOCK_W-1:0] limit = cfg[MCFG_LIMIT_LSB+:AMAP_BLOCK_W];
+
+        assign mmio_hit_s1[m] = cfg[MCFG_EN_BIT] && (block_s1 >= base) && (block_s1 <= limit);
+      end
+
+      // lowest matching range wins; ranges are not meant to overlap
+      reg [1:0] pick_dec;
+      reg [SPAN_W-1:0] pick_offset;
+      reg [RCFG_WAYS_W-1:0] pick_ways;
+      reg [RCFG_GRAN_W-1:0] pick_gran;
+      reg [AMAP_LOCAL_BLOCK_W-1:0] pick_local;
+      integer n;
+
+      always @(*) begin
+        pick_dec = DEC_NO_RANGE;
+        pick_offset = {SPAN_W{1'b0}};
+        pick_ways = {RCFG_WAYS_W{1'b0}};
+        pick_gran = {RCFG_GRAN_W{1'b0}};
+        pick_local = {AMAP_LOCAL_BLOCK_W{1'b0}};
+        for (n = AMAP_RANGES - 1; n >= 0; n = n - 1) begin
+          if (range_hit_s1[n]) begin
+            pick_dec = range_home_s1[n] ? DEC_OK : DEC_OTHER_HOME;
+            pick_offset = range_offset_s1[n*SPAN_W+:SPAN_W];
+            pick_ways = cfg_s1[n*RANGE_CFG_W+RCFG_WAYS_LSB+:RCFG_WAYS_W];
+            pick_gran = cfg_s1[n*RANGE_CFG_W+RCFG_GRAN_LSB+:RCFG_GRAN_W];
+            pick_local = cfg_s1[n*RANGE_CFG_W+RCFG_LOCAL_LSB+:AMAP_LOCAL_BLOCK_W];
+          end
+        end
+        if (|mmio_hit_s1) begin
+          pick_dec = DEC_MMIO;
+        end
+      end
+
+      assign copy_dec_s1[c*2+:2] = pick_dec;
+      assign copy_offset_s1[c*SPAN_W+:SPAN_W] = pick_offset;
+      assign copy_ways_s1[c*RCFG_WAYS_W+:RCFG_WAYS_W] = pick_ways;
+      assign copy_gran_s1[c*RCFG_GRAN_W+:RCFG_GRAN_W] = pick_gran;
+      assign copy_local_s1[c*AMAP_LOCAL_BLOCK_W+:AMAP_LOCAL_BLOCK_W] = pick_local;
     end
   endgenerate
 
-  // lowest matching range wins; ranges are not meant to overlap
-  reg [1:0] dec_s1;
-  reg [SPAN_W-1:0] offset_s1;
-  reg [RCFG_WAYS_W-1:0] ways_s1;
-  reg [RCFG_GRAN_W-1:0] gran_s1;
-  reg [AMAP_LOCAL_BLOCK_W-1:0] local_s1;
-
-  always @(*) begin
-    dec_s1 = DEC_NO_RANGE;
-    offset_s1 = {SPAN_W{1'b0}};
-    ways_s1 = {RCFG_WAYS_W{1'b0}};
-    gran_s1 = {RCFG_GRAN_W{1'b0}};
-    local_s1 = {AMAP_LOCAL_BLOCK_W{1'b0}};
-    for (i = AMAP_RANGES - 1; i >= 0; i = i - 1) begin
-      if (range_hit_s1[i]) begin
-        dec_s1 = range_home_s1[i] ? DEC_OK : DEC_OTHER_HOME;
-        offset_s1 = range_offset_s1[i*SPAN_W+:SPAN_W];
-        ways_s1 = cfg_s1[i*RANGE_CFG_W+RCFG_WAYS_LSB+:RCFG_WAYS_W];
-        gran_s1 = cfg_s1[i*RANGE_CFG_W+RCFG_GRAN_LSB+:RCFG_GRAN_W];
-        local_s1 = cfg_s1[i*RANGE_CFG_W+RCFG_LOCAL_LSB+:AMAP_LOCAL_BLOCK_W];
-      end
-    end
-    if (|mmio_hit_s1) begin
-      dec_s1 = DEC_MMIO;
-    end
-  end
-
-  // stage 2 registers; the epoch is taken with the request so that a flip never splits it
+  // stage 2 registers; the epoch is taken with the request so that a flip never splits it, and
+  // it picks the copy only in s2 so that it stays off the compares
   reg valid_s2_q;
   reg [PORT_W-1:0] port_s2_q;
   reg [REQ_W-1:0] flit_s2_q;
   reg epoch_s2_q;
-  reg [1:0] dec_s2_q;
-  reg [SPAN_W-1:0] offset_s2_q;
-  reg [RCFG_WAYS_W-1:0] ways_s2_q;
-  reg [RCFG_GRAN_W-1:0] gran_s2_q;
-  reg [AMAP_LOCAL_BLOCK_W-1:0] local_s2_q;
+  reg [2*2-1:0] copy_dec_s2_q;
+  reg [2*SPAN_W-1:0] copy_offset_s2_q;
+  reg [2*RCFG_WAYS_W-1:0] copy_ways_s2_q;
+  reg [2*RCFG_GRAN_W-1:0] copy_gran_s2_q;
+  reg [2*AMAP_LOCAL_BLOCK_W-1:0] copy_local_s2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2_q <= 1'b0;
       epoch_s2_q <= 1'b0;
-      dec_s2_q   <= DEC_NO_RANGE;
+      copy_dec_s2_q <= {DEC_NO_RANGE, DEC_NO_RANGE};
     end else begin
       valid_s2_q <= ing_req_valid_s1;
       if (ing_req_valid_s1) begin
         epoch_s2_q <= rcfg_epoch;
-        dec_s2_q   <= dec_s1;
+        copy_dec_s2_q <= copy_dec_s1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (ing_req_valid_s1) begin
-      port_s2_q   <= ing_req_port_s1;
-      flit_s2_q   <= ing_req_flit_s1;
-      offset_s2_q <= offset_s1;
-      ways_s2_q   <= ways_s1;
-      gran_s2_q   <= gran_s1;
-      local_s2_q  <= local_s1;
+      port_s2_q <= ing_req_port_s1;
+      flit_s2_q <= ing_req_flit_s1;
+      copy_offset_s2_q <= copy_offset_s1;
+      copy_ways_s2_q <= copy_ways_s1;
+      copy_gran_s2_q <= copy_gran_s1;
+      copy_local_s2_q <= copy_local_s1;
     end
   end
 
+  wire [1:0] dec_s2 = epoch_s2_q ? copy_dec_s2_q[2+:2] : copy_dec_s2_q[0+:2];
+  wire [SPAN_W-1:0] offset_s2 = epoch_s2_q ? copy_offset_s2_q[SPAN_W+:SPAN_W] :
+      copy_offset_s2_q[0+:SPAN_W];
+  wire [RCFG_WAYS_W-1:0] ways_s2 = epoch_s2_q ? copy_ways_s2_q[RCFG_WAYS_W+:RCFG_WAYS_W] :
+      copy_ways_s2_q[0+:RCFG_WAYS_W];
+  wire [RCFG_GRAN_W-1:0] gran_s2 = epoch_s2_q ? copy_gran_s2_q[RCFG_GRAN_W+:RCFG_GRAN_W] :
+      copy_gran_s2_q[0+:RCFG_GRAN_W];
+  wire [AMAP_LOCAL_BLOCK_W-1:0] local_s2 = epoch_s2_q ?
+      copy_local_s2_q[AMAP_LOCAL_BLOCK_W+:AMAP_LOCAL_BLOCK_W] :
+      copy_local_s2_q[0+:AMAP_LOCAL_BLOCK_W];
+
   // s2: drop the interleave bits and move to the local window
   wire [BLOCK_LINE_W-1:0] inner_s2 = flit_s2_q[REQ_ADDR_LSB+LINE_OFF_W+:BLOCK_LINE_W];
-  wire [STRETCH_W-1:0] relative_s2 = {offset_s2_q, inner_s2};
+  wire [STRETCH_W-1:0] relative_s2 = {offset_s2, inner_s2};
   reg [LOCAL_LINE_W-1:0] squeezed_s2;
 
   always @(*) begin
-    case (ways_s2_q)
+    case (ways_s2)
       2'd0: squeezed_s2 = relative_s2[LOCAL_LINE_W-1:0];
       2'd1: squeezed_s2 = relative_s2[LOCAL_LINE_W:1];
       2'd2: squeezed_s2 = relative_s2[LOCAL_LINE_W+1:2];
@@ -181,11 +208,11 @@ module vhn_addr_map (
     endcase
   end
 
-  wire [BLOCK_LINE_W-1:0] keep_mask_s2 = ~({BLOCK_LINE_W{1'b1}} << gran_s2_q);
+  wire [BLOCK_LINE_W-1:0] keep_mask_s2 = ~({BLOCK_LINE_W{1'b1}} << gran_s2);
   wire [BLOCK_LINE_W-1:0] local_inner_s2 = (inner_s2 & keep_mask_s2) |
       (squeezed_s2[BLOCK_LINE_W-1:0] & ~keep_mask_s2);
   wire [AMAP_LOCAL_BLOCK_W-1:0] local_block_s2 =
-      squeezed_s2[BLOCK_LINE_W+:AMAP_LOCAL_BLOCK_W] + local_s2_q;
+      squeezed_s2[BLOCK_LINE_W+:AMAP_LOCAL_BLOCK_W] + local_s2;
 
   // stage 3 registers
   reg valid_s3_q;
@@ -204,7 +231,7 @@ module vhn_addr_map (
       valid_s3_q <= valid_s2_q;
       if (valid_s2_q) begin
         epoch_s3_q <= epoch_s2_q;
-        dec_s3_q   <= dec_s2_q;
+        dec_s3_q   <= dec_s2;
       end
     end
   end
