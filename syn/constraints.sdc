@@ -1,5 +1,10 @@
 create_clock -name clk -period 2500 [get_ports clk]
 
+# setup margin
+# every setup check holds back 100 ps of the period for clock jitter and for what the layout adds
+# beyond synthesis's estimate, while hold is checked without it
+set_clock_uncertainty -setup 100 [get_clocks clk]
+
 # port delays
 # the neighbouring blocks register their ports on this clock tree, so the delays count from the
 # clock's arrival at one of its registers, and each corner takes the latency of its own tree.
