@@ -234,6 +234,11 @@ probe-filter way and the state read at lookup, and the flags of the work it
 still waits for. The ages of its waits on the requester are kept in the RAS
 unit.
 
+The entry's phase machine is ``vhn_trk_entry``. It contains
+``vhn_trk_fields``, which holds the request and lookup fields and decodes the
+request class, and ``vhn_trk_chain``, which holds the predecessor in the line
+chain and detects its release.
+
 Line chains
 ~~~~~~~~~~~
 
@@ -902,6 +907,16 @@ port holds of a removal, and ``rcfg_home_ready``. After reset it starts the
 probe-filter clear and raises ``rcfg_home_ready`` when the clear has
 finished. It accepts commands from the register file, refuses those listed
 in the interface specification, and runs one flow at a time.
+
+The flow sequencer ``vhn_reconfig`` holds the state listed above and
+contains four blocks. The command decoder ``vhn_rcfg_cmd`` applies the
+refusal rules, picks the lowest lost socket whose removal is due, and keeps
+``rcfg_refused`` and ``rcfg_last_op``. The socket view ``vhn_rcfg_socket``
+maps ports to sockets, tracks falling links and the flush answers still
+owed, and flags unexpected ``RSP_FLUSH_DONE`` answers. The error reporter
+``vhn_rcfg_err`` sends one refusal, link loss or unexpected answer per cycle
+to the error log, in that order of priority. The sweep engine
+``vhn_rcfg_sweep`` is described below.
 
 .. list-table::
    :header-rows: 1

@@ -11,7 +11,9 @@ rtl/egress/vhn_egress.v
 rtl/addr_map/vhn_addr_map.v
 rtl/tracker/vhn_tracker.v
 rtl/tracker/vhn_trk_alloc.v
+rtl/tracker/vhn_trk_chain.v
 rtl/tracker/vhn_trk_entry.v
+rtl/tracker/vhn_trk_fields.v
 rtl/tracker/vhn_trk_lanes.v
 rtl/tracker/vhn_trk_order.v
 rtl/tracker/vhn_trk_outcome.v
@@ -29,6 +31,9 @@ rtl/mem/vhn_mem.v
 rtl/mem/vhn_mem_wbuf.v
 rtl/databuf/vhn_databuf.v
 rtl/atomic_io/vhn_atomic_io.v
+rtl/reconfig/vhn_rcfg_cmd.v
+rtl/reconfig/vhn_rcfg_err.v
+rtl/reconfig/vhn_rcfg_socket.v
 rtl/reconfig/vhn_rcfg_sweep.v
 rtl/reconfig/vhn_reconfig.v
 rtl/ras/vhn_ras.v
