@@ -128,7 +128,7 @@ and simulated from its RTL model. The target runs outside CI.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | partly met: at the shipped size on a filled filter under full read load the sweep finishes in 149,505 cycles (met), but the longest run in which a waiting request was not accepted is 84 cycles (missed); at 512 sets 10,043 and 53 cycles (both met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on this revision; 41 of 49 cover points hit | `make coverage` |
-| timing at 400 MHz, full size | 647,980 cells and 125,178 registers, on the same RTL as the reduced layout below; the synthesis layout estimate meets 2,500 ps at the slow corner with 5 ps to spare, latest path from an ingress response buffer's header read pointer into a tracker entry's handoff flag; not laid out at full size | `make synth` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 654,922 cells and 125,421 registers; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 46 ps to spare beyond it, latest path from the socket map register (`PORT_SOCKET`) into the tracker's count of unexpected responses; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | met, on the RTL with the data-buffer change and the merged socket-removal, poison, eviction-room and response-lane work: every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from the port checks of the final report (`syn/corner_slack.tcl`), which were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too | `make pnr` |
 | routed netlist equal to the RTL | equal, on the same run, in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 58 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in 46 s, with the RAM macros compared at their pins | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the same RTL and constraints as the reduced layout | `make gate` |
@@ -179,11 +179,12 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   the ingress and into the probe engine's error capture (`err_hdr_q`), which
   the router's setup repair then closed by rebuilding logic. The data buffer
   now tells the ingress whether its write would win the bank before the
-  ingress's own request is known, which takes the arbiter off the path. With it, synthesis's layout estimate for the reduced build misses
-  2,500 ps by 92 ps instead of 151 ps, and its latest path is now the add of
-  the probe count into a 48-bit performance counter. The probe engine's
-  share (about 900 ps from the response valid to `err_hdr_q`) is unchanged.
-  The reduced build has been laid out with the change (see the results).
+  ingress's own request is known, and the response buffer presents its head
+  header from a register, which takes the arbiter and the buffer's read mux
+  off the path. The probe engine's share (about 900 ps from the response
+  valid to `err_hdr_q`) is unchanged. The reduced layout in the results was
+  made before the header register and before the constraints held back
+  100 ps of setup uncertainty.
 - The global checker's probe-filter inclusion check follows the filter
   through the words written to its entry RAMs, decoded by the SECDED decoder,
   and not through the RAM arrays, so a stored word that changes without a
