@@ -127,7 +127,10 @@ the data bit also pushes its line. The line leaves with its header, also when
 the buffer is flushed, so the head of the line FIFO always belongs to a data
 header at the head of the header FIFO. Both FIFOs can be written and read in
 the same cycle, so arriving lines never delay the drain, and a data header at
-the head is offered to the data lane in every cycle.
+the head is offered to the data lane in every cycle. The head of the header
+FIFO is kept in a register of its own, which is loaded with the header that
+the next cycle presents, so headers reach the tracker and the data lane
+straight from a flop rather than through the FIFO's read mux.
 
 The depth follows from the 4,096-bit limit below which an array is built from
 flops. Eight lines need 4,608 bits, which the RAM wrapper builds as three
@@ -173,10 +176,11 @@ Address map
 The register file presents both copies on ``reg_amap_cfg`` as two 318-bit
 fields (four ranges of ``RANGE_CFG_W`` bits, then two MMIO ranges of
 ``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against
-all ranges of both copies at once, and cycle 3 selects the copy given by
-``rcfg_epoch``, checks the interleave bits, and forms the local line address
-by a shift and a 10-bit add. No divider is needed because the number of ways
-is a power of two. The decode result (``DEC_*``) and the epoch travel with
+all ranges of both copies at once and registers both results. Cycle 3 takes
+the result of the copy that ``rcfg_epoch`` named in cycle 2, so the epoch
+never heads the compares. It then checks the interleave bits and forms the
+local line address by a shift and a 10-bit add. No divider is needed because
+the number of ways is a power of two. The decode result (``DEC_*``) and the epoch travel with
 the request to the tracker, which keeps the epoch in the entry.
 ``amap_busy`` is high while a request is in cycles 2 or 3.
 
@@ -1108,8 +1112,10 @@ reconfiguration controller and the RAS unit.
 
 The performance counters are kept in ``vhn_perf`` beside the register file.
 Every event is taken into a flop in the cycle in which it occurs, and the
-counters add these registered increments one cycle later, so no path of the
-unit that raises the event grows. Most events are existing signals at the
+counters add these registered increments one cycle later. The probe targets
+are counted before their flop, so that the 48-bit add has the second cycle to
+itself. Apart from that count of eight bits, no path of the unit that raises
+the event grows. Most events are existing signals at the
 top (``ing_req_valid_s1`` with the opcode, ``trk_prb_valid``,
 ``pf_rsp_valid_p3``, ``bie_ev_valid``, ``dbuf_mem_wdropped``, the AR and AW
 handshakes, ``trk_gen_ok``). Three units have one output each for events
