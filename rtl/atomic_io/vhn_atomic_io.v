@@ -251,9 +251,6 @@ module vhn_atomic_io #(
   assign aio_dr_slot   = issue_tid;
   assign aio_query_tid = issue_tid;
 
-  assign aio_dr_slot   = issue_tid;
-  assign aio_query_tid = issue_tid;
-
   // byte merge of a partial write, operand capture of an atomic
   reg [LINE_BITS-1:0] arr_merged;
   always @(*) begin
