@@ -38,6 +38,10 @@ Common blocks sit behind wrappers: the single-port RAM ``vhn_ram_sp`` (one
 cycle read latency, no write mask, macros above 4,096 bits and flops below),
 the synchronous FIFO ``vhn_fifo``, the round-robin arbiter ``vhn_rr_arb``,
 the SECDED encoder and decoder, and the reset synchronizer ``vhn_rst_sync``.
+The one-hot encoder ``vhn_onehot_enc`` turns a grant into an index, and the
+one-hot multiplexer ``vhn_onehot_mux`` selects the fields of the granted
+requester. Both OR the selected inputs together, which gives the intended
+result only for a select vector with at most one bit set.
 
 Signals carry their unit's prefix, registered signals end in ``_q``, and
 pipeline stages end in ``_s1`` to ``_s7`` (request pipeline) or ``_p0`` to

@@ -19,7 +19,7 @@ entry_parts="rtl/tracker/vhn_trk_chain.v rtl/tracker/vhn_trk_fields.v"
 case $id in
   M17) top=vhn_databuf params="TRK_N=16" method=eqy files="$file rtl/common/vhn_rr_arb.v rtl/common/vhn_ram_sp.v" ;;
   M25 | M35) top=vhn_atomic_io params="TRK_N=32" method=eqy ;;
-  M28) top=vhn_rcfg_err params="" method=eqy ;;
+  M28) top=vhn_rcfg_err params="" method=eqy files="$file rtl/common/vhn_onehot_enc.v rtl/common/vhn_onehot_mux.v" ;;
   M03) top=vhn_trk_entry params="" method=pdr state=evict_q files="$file $entry_parts" ;;
   M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q files="$file $entry_parts" ;;
   M36) top=vhn_trk_entry params="" method=pdr state=dirty_q files="$file $entry_parts" ;;

@@ -63,17 +63,15 @@ module vhn_rcfg_cmd (
   assign lost_live  = lost_pending & rcfg_socket_en;
   assign lost_start = idle && |lost_live;
   wire [NUM_SOCKETS-1:0] lost_first = lost_live & (~lost_live + 1'b1);
-  reg [SOCKET_W-1:0] lost_id;
-  integer f;
+  wire [SOCKET_W-1:0] lost_id;
 
-  always @(*) begin
-    lost_id = {SOCKET_W{1'b0}};
-    for (f = 0; f < NUM_SOCKETS; f = f + 1) begin
-      if (lost_first[f]) begin
-        lost_id = lost_id | f[SOCKET_W-1:0];
-      end
-    end
-  end
+  vhn_onehot_enc #(
+      .N(NUM_SOCKETS),
+      .W(SOCKET_W)
+  ) u_lost_id (
+      .onehot(lost_first),
+      .index (lost_id)
+  );
 
   assign arg_ways = reg_cmd_arg[PF_WAYS-1:0];
   assign arg_socket = reg_cmd_arg[SOCKET_W-1:0];

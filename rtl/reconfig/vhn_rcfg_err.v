@@ -50,27 +50,34 @@ module vhn_rcfg_err (
   wire [NUM_SOCKETS-1:0] link_pick = link_pending_q & (~link_pending_q + 1'b1);
   wire [NUM_PORTS-1:0] unexpected_pick = unexpected_pending_q & (~unexpected_pending_q + 1'b1);
 
-  reg [SOCKET_W-1:0] link_pick_id;
-  reg [PORT_W-1:0] unexpected_pick_port;
-  reg [RSP_HDR_W-1:0] unexpected_pick_hdr;
-  integer i;
+  wire [SOCKET_W-1:0] link_pick_id;
+  wire [PORT_W-1:0] unexpected_pick_port;
+  wire [RSP_HDR_W-1:0] unexpected_pick_hdr;
 
-  always @(*) begin
-    link_pick_id = {SOCKET_W{1'b0}};
-    unexpected_pick_port = {PORT_W{1'b0}};
-    unexpected_pick_hdr = {RSP_HDR_W{1'b0}};
-    for (i = 0; i < NUM_SOCKETS; i = i + 1) begin
-      if (link_pick[i]) begin
-        link_pick_id = i[SOCKET_W-1:0];
-      end
-    end
-    for (i = 0; i < NUM_PORTS; i = i + 1) begin
-      if (unexpected_pick[i]) begin
-        unexpected_pick_port = i[PORT_W-1:0];
-        unexpected_pick_hdr  = unexpected_hdr_q[i*RSP_HDR_W+:RSP_HDR_W];
-      end
-    end
-  end
+  vhn_onehot_enc #(
+      .N(NUM_SOCKETS),
+      .W(SOCKET_W)
+  ) u_link_id (
+      .onehot(link_pick),
+      .index (link_pick_id)
+  );
+
+  vhn_onehot_enc #(
+      .N(NUM_PORTS),
+      .W(PORT_W)
+  ) u_unexpected_port (
+      .onehot(unexpected_pick),
+      .index (unexpected_pick_port)
+  );
+
+  vhn_onehot_mux #(
+      .N(NUM_PORTS),
+      .W(RSP_HDR_W)
+  ) u_unexpected_hdr (
+      .select(unexpected_pick),
+      .data(unexpected_hdr_q),
+      .out(unexpected_pick_hdr)
+  );
 
   wire report_refuse = refuse_pending_q;
   wire report_link = !report_refuse && |link_pending_q;

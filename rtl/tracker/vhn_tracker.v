@@ -370,7 +370,7 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_linked;
   wire [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
   wire [TRK_N*SYS_ADDR_W-1:0] ent_addr;
-  wire [TRK_N*4-1:0] ent_opc;
+  wire [TRK_N*REQ_OPC_W-1:0] ent_opc;
   wire [TRK_N*PORT_W-1:0] ent_port;
   wire [TRK_N*SOCKET_W-1:0] ent_socket;
   wire [TRK_N*RTAG_W-1:0] ent_rtag;
@@ -378,12 +378,12 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_asize;
   wire [TRK_N-1:0] ent_bcast;
   wire [TRK_N*NUM_SOCKETS-1:0] ent_listed;
-  wire [TRK_N*2-1:0] ent_lst_state;
+  wire [TRK_N*PFE_STATE_W-1:0] ent_lst_state;
   wire [TRK_N*PFE_OWNER_W-1:0] ent_lst_owner;
   wire [TRK_N*NUM_SOCKETS-1:0] ent_targets;
   wire [TRK_N-1:0] ent_upg_data;
   wire [TRK_N*PF_WAY_W-1:0] ent_way;
-  wire [TRK_N*2-1:0] ent_upd_state;
+  wire [TRK_N*PFE_STATE_W-1:0] ent_upd_state;
   wire [TRK_N*PFE_OWNER_W-1:0] ent_upd_owner;
   wire [TRK_N*PFE_SHARERS_W-1:0] ent_upd_sharers;
   wire [TRK_N-1:0] ent_mrd_ready;
@@ -391,9 +391,9 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_pf_update;
   wire [TRK_N-1:0] ent_prb_ready;
   wire [TRK_N-1:0] ent_rsp_ready;
-  wire [TRK_N*4-1:0] ent_rsp_opc;
-  wire [TRK_N*3-1:0] ent_rsp_state;
-  wire [TRK_N*2-1:0] ent_rsp_status;
+  wire [TRK_N*RSP_OPC_W-1:0] ent_rsp_opc;
+  wire [TRK_N*RSP_STATE_W-1:0] ent_rsp_state;
+  wire [TRK_N*RSP_STATUS_W-1:0] ent_rsp_status;
   wire [TRK_N-1:0] ent_rsp_data;
   wire [TRK_N-1:0] ent_rsv_ready;
   wire [TRK_N-1:0] ent_mwr_ready;
@@ -975,7 +975,7 @@ module vhn_tracker #(
 
   // entries that have left their line absent from the filter: a lookup that missed, or an update
   // that wrote it invalid, until their own update writes it back
-  reg [TRK_N-1:0] clear_q;
+  reg  [TRK_N-1:0] clear_q;
   wire [TRK_N-1:0] upd_take_vec = pf_trk_upd_ready ? upd_grant : {TRK_N{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -1128,7 +1128,7 @@ module vhn_tracker #(
           .linked(ent_linked[g]),
           .lline(ent_lline[g*LOCAL_LINE_W+:LOCAL_LINE_W]),
           .addr(ent_addr[g*SYS_ADDR_W+:SYS_ADDR_W]),
-          .opc(ent_opc[g*4+:4]),
+          .opc(ent_opc[g*REQ_OPC_W+:REQ_OPC_W]),
           .port(ent_port[g*PORT_W+:PORT_W]),
           .socket(ent_socket[g*SOCKET_W+:SOCKET_W]),
           .rtag(ent_rtag[g*RTAG_W+:RTAG_W]),
@@ -1140,12 +1140,12 @@ module vhn_tracker #(
           .epoch(ent_epoch[g]),
           .bcast(ent_bcast[g]),
           .listed(ent_listed[g*NUM_SOCKETS+:NUM_SOCKETS]),
-          .lst_state(ent_lst_state[g*2+:2]),
+          .lst_state(ent_lst_state[g*PFE_STATE_W+:PFE_STATE_W]),
           .lst_owner(ent_lst_owner[g*PFE_OWNER_W+:PFE_OWNER_W]),
           .targets(ent_targets[g*NUM_SOCKETS+:NUM_SOCKETS]),
           .upg_data(ent_upg_data[g]),
           .way(ent_way[g*PF_WAY_W+:PF_WAY_W]),
-          .upd_state(ent_upd_state[g*2+:2]),
+          .upd_state(ent_upd_state[g*PFE_STATE_W+:PFE_STATE_W]),
           .upd_owner(ent_upd_owner[g*PFE_OWNER_W+:PFE_OWNER_W]),
           .upd_sharers(ent_upd_sharers[g*PFE_SHARERS_W+:PFE_SHARERS_W]),
           .mrd_ready(ent_mrd_ready[g]),
@@ -1153,9 +1153,9 @@ module vhn_tracker #(
           .pf_update(ent_pf_update[g]),
           .prb_ready(ent_prb_ready[g]),
           .rsp_ready(ent_rsp_ready[g]),
-          .rsp_opc(ent_rsp_opc[g*4+:4]),
-          .rsp_state(ent_rsp_state[g*3+:3]),
-          .rsp_status(ent_rsp_status[g*2+:2]),
+          .rsp_opc(ent_rsp_opc[g*RSP_OPC_W+:RSP_OPC_W]),
+          .rsp_state(ent_rsp_state[g*RSP_STATE_W+:RSP_STATE_W]),
+          .rsp_status(ent_rsp_status[g*RSP_STATUS_W+:RSP_STATUS_W]),
           .rsp_data(ent_rsp_data[g]),
           .rsv_ready(ent_rsv_ready[g]),
           .mwr_ready(ent_mwr_ready[g]),
@@ -1213,18 +1213,18 @@ module vhn_tracker #(
         mrd_lline = mrd_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
       end
       if (pf_grant[i]) begin
-        pf_opc   = pf_opc | ent_opc[i*4+:4];
+        pf_opc   = pf_opc | ent_opc[i*REQ_OPC_W+:REQ_OPC_W];
         pf_lline = pf_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
       end
       if (upd_grant[i]) begin
         upd_lline = upd_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
         upd_way = upd_way | ent_way[i*PF_WAY_W+:PF_WAY_W];
-        upd_state = upd_state | ent_upd_state[i*2+:2];
+        upd_state = upd_state | ent_upd_state[i*PFE_STATE_W+:PFE_STATE_W];
         upd_owner = upd_owner | ent_upd_owner[i*PFE_OWNER_W+:PFE_OWNER_W];
         upd_sharers = upd_sharers | ent_upd_sharers[i*PFE_SHARERS_W+:PFE_SHARERS_W];
       end
       if (prb_grant[i]) begin
-        prb_opc = prb_opc | ent_opc[i*4+:4];
+        prb_opc = prb_opc | ent_opc[i*REQ_OPC_W+:REQ_OPC_W];
         prb_addr = prb_addr | ent_addr[i*SYS_ADDR_W+:SYS_ADDR_W];
         prb_targets = prb_targets | ent_targets[i*NUM_SOCKETS+:NUM_SOCKETS];
       end
@@ -1295,7 +1295,7 @@ module vhn_tracker #(
       if (aio_sel[i]) begin
         aio_lline = aio_lline | ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
         aio_addr  = aio_addr | ent_addr[i*SYS_ADDR_W+:SYS_ADDR_W];
-        aio_opc   = aio_opc | ent_opc[i*4+:4];
+        aio_opc   = aio_opc | ent_opc[i*REQ_OPC_W+:REQ_OPC_W];
         aio_aop   = aio_aop | ent_aop[i*REQ_AOP_W+:REQ_AOP_W];
         aio_asize = aio_asize | ent_asize[i];
       end

@@ -185,12 +185,12 @@ module vhn_trk_entry #(
   input wire r_ev_miss;
   input wire r_upg_data;
   input wire [NUM_SOCKETS-1:0] r_listed;
-  input wire [1:0] r_lst_state;
+  input wire [PFE_STATE_W-1:0] r_lst_state;
   input wire [PFE_OWNER_W-1:0] r_lst_owner;
   input wire [NUM_SOCKETS-1:0] r_targets;
   input wire [2:0] r_grant;
   input wire r_mwr_due;
-  input wire [1:0] r_upd_state;
+  input wire [PFE_STATE_W-1:0] r_upd_state;
   input wire [PFE_OWNER_W-1:0] r_upd_owner;
   input wire [PFE_SHARERS_W-1:0] r_upd_sharers;
   input wire prb_take;
@@ -198,7 +198,7 @@ module vhn_trk_entry #(
   input wire q_dirty;
   input wire q_mwr_due;
   input wire [2:0] q_grant;
-  input wire [1:0] q_upd_state;
+  input wire [PFE_STATE_W-1:0] q_upd_state;
   input wire [PFE_OWNER_W-1:0] q_upd_owner;
   input wire [PFE_SHARERS_W-1:0] q_upd_sharers;
   input wire upd_done;
@@ -224,7 +224,7 @@ module vhn_trk_entry #(
   output reg linked;
   output wire [LOCAL_LINE_W-1:0] lline;
   output wire [SYS_ADDR_W-1:0] addr;
-  output wire [3:0] opc;
+  output wire [REQ_OPC_W-1:0] opc;
   output wire [PORT_W-1:0] port;
   output wire [SOCKET_W-1:0] socket;
   output wire [RTAG_W-1:0] rtag;
@@ -236,12 +236,12 @@ module vhn_trk_entry #(
   output wire epoch;
   output reg bcast;
   output wire [NUM_SOCKETS-1:0] listed;
-  output wire [1:0] lst_state;
+  output wire [PFE_STATE_W-1:0] lst_state;
   output wire [PFE_OWNER_W-1:0] lst_owner;
   output wire [NUM_SOCKETS-1:0] targets;
   output reg upg_data;
   output wire [PF_WAY_W-1:0] way;
-  output wire [1:0] upd_state;
+  output wire [PFE_STATE_W-1:0] upd_state;
   output wire [PFE_OWNER_W-1:0] upd_owner;
   output wire [PFE_SHARERS_W-1:0] upd_sharers;
 
@@ -251,9 +251,9 @@ module vhn_trk_entry #(
   output wire pf_update;
   output wire prb_ready;
   output wire rsp_ready;
-  output reg [3:0] rsp_opc;
-  output reg [2:0] rsp_state;
-  output reg [1:0] rsp_status;
+  output reg [RSP_OPC_W-1:0] rsp_opc;
+  output reg [RSP_STATE_W-1:0] rsp_state;
+  output reg [RSP_STATUS_W-1:0] rsp_status;
   output reg rsp_data;
   output wire rsv_ready;
   output wire mwr_ready;
@@ -378,12 +378,12 @@ module vhn_trk_entry #(
   wire op_coherent;
   wire op_posted;
 
-  wire [3:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
+  wire [REQ_OPC_W-1:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];
   wire alloc_no_line = (alloc_opc == REQ_FLUSH) || (alloc_opc == REQ_FENCE);
 
   // an upgrade reads memory only when its copy cannot be confirmed
   function automatic read_at_start;
-    input [3:0] code;
+    input [REQ_OPC_W-1:0] code;
     input full_line;
     input [1:0] mode;
     begin

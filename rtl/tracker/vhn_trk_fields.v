@@ -88,20 +88,20 @@ module vhn_trk_fields (
   input wire look_take;
   input wire [PF_WAY_W-1:0] r_way;
   input wire [NUM_SOCKETS-1:0] r_listed;
-  input wire [1:0] r_lst_state;
+  input wire [PFE_STATE_W-1:0] r_lst_state;
   input wire [PFE_OWNER_W-1:0] r_lst_owner;
   input wire [NUM_SOCKETS-1:0] look_targets;
-  input wire [1:0] r_upd_state;
+  input wire [PFE_STATE_W-1:0] r_upd_state;
   input wire [PFE_OWNER_W-1:0] r_upd_owner;
   input wire [PFE_SHARERS_W-1:0] r_upd_sharers;
   input wire probe_take;
-  input wire [1:0] q_upd_state;
+  input wire [PFE_STATE_W-1:0] q_upd_state;
   input wire [PFE_OWNER_W-1:0] q_upd_owner;
   input wire [PFE_SHARERS_W-1:0] q_upd_sharers;
 
   output reg [LOCAL_LINE_W-1:0] lline;
   output reg [SYS_ADDR_W-1:0] addr;
-  output reg [3:0] opc;
+  output reg [REQ_OPC_W-1:0] opc;
   output reg [PORT_W-1:0] port;
   output reg [SOCKET_W-1:0] socket;
   output reg [RTAG_W-1:0] rtag;
@@ -126,11 +126,11 @@ module vhn_trk_fields (
   output wire op_coherent;
   output wire op_posted;
   output reg [NUM_SOCKETS-1:0] listed;
-  output reg [1:0] lst_state;
+  output reg [PFE_STATE_W-1:0] lst_state;
   output reg [PFE_OWNER_W-1:0] lst_owner;
   output reg [NUM_SOCKETS-1:0] targets;
   output reg [PF_WAY_W-1:0] way;
-  output reg [1:0] upd_state;
+  output reg [PFE_STATE_W-1:0] upd_state;
   output reg [PFE_OWNER_W-1:0] upd_owner;
   output reg [PFE_SHARERS_W-1:0] upd_sharers;
 
@@ -143,7 +143,7 @@ module vhn_trk_fields (
         way <= ev_way;
         lline <= ev_lline;
         addr <= {ev_sline, {LINE_OFF_W{1'b0}}};
-        opc <= 4'd0;
+        opc <= {REQ_OPC_W{1'b0}};
         port <= {PORT_W{1'b0}};
         socket <= {SOCKET_W{1'b0}};
         rtag <= {RTAG_W{1'b0}};
@@ -196,7 +196,7 @@ module vhn_trk_fields (
   end
 
   function automatic [8:0] classes;
-    input [3:0] code;
+    input [REQ_OPC_W-1:0] code;
     input full_line;
     input is_ev;
     begin

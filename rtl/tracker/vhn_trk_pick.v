@@ -17,7 +17,7 @@ module vhn_trk_pick #(
   input wire take;
   output wire valid;
   output wire [N-1:0] grant;
-  output reg [ID_W-1:0] id;
+  output wire [ID_W-1:0] id;
 
   // an offer that was not taken is repeated unchanged until it is
   reg hold_q;
@@ -37,15 +37,13 @@ module vhn_trk_pick #(
 
   assign valid = |grant;
 
-  integer i;
-  always @(*) begin
-    id = {ID_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (grant[i]) begin
-        id = id | i[ID_W-1:0];
-      end
-    end
-  end
+  vhn_onehot_enc #(
+      .N(N),
+      .W(ID_W)
+  ) u_id (
+      .onehot(grant),
+      .index (id)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -21,7 +21,7 @@ module vhn_trk_pick_sweep #(
   input wire take;
   output wire valid;
   output wire [N-1:0] grant;
-  output reg [ID_W-1:0] id;
+  output wire [ID_W-1:0] id;
 
   // Sweep evictions and the other entries each keep their own round-robin pointer. A shared
   // pointer would be moved into the borrowed range by every sweep grant, and the other entries'
@@ -65,15 +65,13 @@ module vhn_trk_pick_sweep #(
   assign grant = sweep_pick ? sweep_grant : other_grant;
   assign valid = |grant;
 
-  integer i;
-  always @(*) begin
-    id = {ID_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (grant[i]) begin
-        id = id | i[ID_W-1:0];
-      end
-    end
-  end
+  vhn_onehot_enc #(
+      .N(N),
+      .W(ID_W)
+  ) u_id (
+      .onehot(grant),
+      .index (id)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

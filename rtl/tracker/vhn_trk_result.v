@@ -84,12 +84,12 @@ module vhn_trk_result #(
   input wire [SOCKET_W-1:0] prb_done_owner;
   input wire [NUM_SOCKETS-1:0] prb_done_lost;
 
-  input wire [TRK_N*4-1:0] ent_opc;
+  input wire [TRK_N*REQ_OPC_W-1:0] ent_opc;
   input wire [TRK_N*SOCKET_W-1:0] ent_socket;
   input wire [TRK_N-1:0] ent_bcast;
   input wire [TRK_N-1:0] ent_upg_data;
   input wire [TRK_N*NUM_SOCKETS-1:0] ent_listed;
-  input wire [TRK_N*2-1:0] ent_lst_state;
+  input wire [TRK_N*PFE_STATE_W-1:0] ent_lst_state;
   input wire [TRK_N*PFE_OWNER_W-1:0] ent_lst_owner;
   input wire [TRK_N*NUM_SOCKETS-1:0] ent_targets;
 
@@ -108,7 +108,7 @@ module vhn_trk_result #(
   output reg [NUM_SOCKETS-1:0] r_targets;
   output wire [2:0] r_grant;
   output wire r_mwr_due;
-  output wire [1:0] r_upd_state;
+  output wire [PFE_STATE_W-1:0] r_upd_state;
   output wire [PFE_OWNER_W-1:0] r_upd_owner;
   output wire [PFE_SHARERS_W-1:0] r_upd_sharers;
 
@@ -118,7 +118,7 @@ module vhn_trk_result #(
   output wire q_poison;
   output wire q_mwr_due;
   output wire [2:0] q_grant;
-  output wire [1:0] q_upd_state;
+  output wire [PFE_STATE_W-1:0] q_upd_state;
   output wire [PFE_OWNER_W-1:0] q_upd_owner;
   output wire [PFE_SHARERS_W-1:0] q_upd_sharers;
   input wire [TRK_N-1:0] ent_ev;
@@ -172,11 +172,11 @@ module vhn_trk_result #(
   // entry fields of the two results
   reg [TRK_N-1:0] r_sel;
   reg [TRK_N-1:0] q_sel;
-  reg [3:0] r_opc;
+  reg [REQ_OPC_W-1:0] r_opc;
   reg [SOCKET_W-1:0] r_socket;
   reg r_bcast;
   reg r_entry_upg_data;
-  reg [3:0] q_opc;
+  reg [REQ_OPC_W-1:0] q_opc;
   reg [SOCKET_W-1:0] q_socket;
   reg [NUM_SOCKETS-1:0] q_listed;
   reg [1:0] q_lst_state;
@@ -186,11 +186,11 @@ module vhn_trk_result #(
 
   integer i;
   always @(*) begin
-    r_opc = 4'd0;
+    r_opc = {REQ_OPC_W{1'b0}};
     r_socket = {SOCKET_W{1'b0}};
     r_bcast = 1'b0;
     r_entry_upg_data = 1'b0;
-    q_opc = 4'd0;
+    q_opc = {REQ_OPC_W{1'b0}};
     q_socket = {SOCKET_W{1'b0}};
     q_listed = {NUM_SOCKETS{1'b0}};
     q_lst_state = PFS_I;
@@ -201,13 +201,13 @@ module vhn_trk_result #(
       r_sel[i] = r_valid_q && (r_tid_q == i[HTAG_W-1:0]);
       q_sel[i] = q_valid_q && (q_tid_q == i[HTAG_W-1:0]);
       if (r_sel[i]) begin
-        r_opc = r_opc | ent_opc[i*4+:4];
+        r_opc = r_opc | ent_opc[i*REQ_OPC_W+:REQ_OPC_W];
         r_socket = r_socket | ent_socket[i*SOCKET_W+:SOCKET_W];
         r_bcast = r_bcast | ent_bcast[i];
         r_entry_upg_data = r_entry_upg_data | ent_upg_data[i];
       end
       if (q_sel[i]) begin
-        q_opc = q_opc | ent_opc[i*4+:4];
+        q_opc = q_opc | ent_opc[i*REQ_OPC_W+:REQ_OPC_W];
         q_socket = q_socket | ent_socket[i*SOCKET_W+:SOCKET_W];
         q_listed = q_listed | ent_listed[i*NUM_SOCKETS+:NUM_SOCKETS];
         q_lst_state = q_lst_state | ent_lst_state[i*2+:2];
