@@ -49,6 +49,13 @@ module vhn_link_bfm (
     down = 0;
   end
 
+  function automatic void note_wr_data(logic [RSP_HDR_W-1:0] hdr);
+    rsp_msg_t m;
+    m = unpack_rsp(hdr);
+    if (m.opc == RSP_WR_DATA && pull_map[port].exists(int'(m.htag)))
+      wr_data_sent[port][pull_map[port][int'(m.htag)]] = cycle;
+  endfunction
+
   function automatic bit throttle_ok();
     return int'($urandom % 100) < link_cfg[port].credit_pct;
   endfunction
@@ -146,6 +153,7 @@ module vhn_link_bfm (
           rsp_in_data <= f.data;
           rsp_in_mask <= f.mask;
           rsp_credits--;
+          note_wr_data(f.hdr);
           home_rsp_in(port, f.hdr, f.data, f.mask);
           sent_rsp = 1;
         end

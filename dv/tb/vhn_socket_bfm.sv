@@ -20,6 +20,16 @@ module vhn_socket_bfm (
   logic [HTAG_W-1:0] flush_htag;
   bit flush_late[longint];
 
+  // a departing socket stops issuing once only its answer is left, and after the answer issues
+  // non-coherent requests alone
+  bit depart_closing;
+  bit depart_done;
+  int depart_after;
+
+  // requests sent after the flush done; the removal waits for an empty REQ buffer, so the socket stops
+  // after a few to let it finish
+  localparam int DEPART_AFTER_MAX = 6;
+
   // test command in progress
   bit cmd_active;
   sock_cmd_t cmd;
@@ -32,6 +42,9 @@ module vhn_socket_bfm (
     n_outst = 0;
     fresh_count = 0;
     flush_active = 0;
+    depart_closing = 0;
+    depart_done = 0;
+    depart_after = 0;
     cmd_active = 0;
     wait_left = 0;
     probe_stall = 0;
@@ -103,6 +116,9 @@ module vhn_socket_bfm (
     o.mask = c.full ? '1 : c.mask;
     o.prior_state = cache_state(port, line_of(addr));
     o.expect_error = (!addr_mapped(addr) && !(opc inside {REQ_FLUSH, REQ_FENCE})) || !socket_enabled[port];
+    // sent after the flush done, so the home may serve it or refuse it
+    o.maybe_error = depart_done;
+    if (depart_done) depart_after++;
     o.expect_poison = mem_rresp.exists(sys_to_local(line_of(addr))) ||
         mem_poison.exists(sys_to_local(line_of(addr)));
     // dirty data from a socket wins over a poisoned memory line, if it is still held when probed
@@ -288,12 +304,13 @@ module vhn_socket_bfm (
     else if ((pick -= k.w_atomic) < 0) c.op = OP_ATOMIC;
     else if ((pick -= k.w_fence) < 0) c.op = OP_FENCE;
     else c.op = OP_FLUSH;
+    if (depart_done && !(c.op inside {OP_NC_WRITE, OP_ATOMIC})) c.op = OP_NC_READ;
     if (c.op == OP_EVICT && caches[port].size() > 0) begin
       lineaddr_t held[$];
       foreach (caches[port][l]) held.push_back(l);
       c.addr = addr_of(held[$urandom % held.size()]);
     end
-    c.posted = $urandom % 2;
+    c.posted = depart_done ? 0 : $urandom % 2;
     c.full = ($urandom % 3) == 0;
     c.stream = $urandom % 4;
     c.relaxed = ($urandom % 8) == 0;
@@ -323,6 +340,7 @@ module vhn_socket_bfm (
     logic [2:0] s;
     line_t d;
     if (prb_rxq[port].size() == 0 || prb_rxq[port][0].due > cycle) return;
+    if (sock_cfg[port].mute_probes) return;
     if (probe_stall > 0) begin
       probe_stall--;
       return;
@@ -388,7 +406,7 @@ module vhn_socket_bfm (
 
     case (m.opc)
       RSP_DATA: begin
-        send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
+        if (!sock_cfg[port].mute_acks) send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
         if (m.status == STS_ERROR) begin
           retire(t);
           return;
@@ -412,7 +430,7 @@ module vhn_socket_bfm (
         retire(t);
       end
       RSP_UPG_GRANT: begin
-        send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
+        if (!sock_cfg[port].mute_acks) send_rsp(RSP_COMP_ACK, m.htag, CST_I, 0, 0, '0, '0);
         grant_seen(port, o.line, m.htag);
         if (flush_active) begin
           flush_late[o.line] = 1;
@@ -425,6 +443,7 @@ module vhn_socket_bfm (
         retire(t);
       end
       RSP_PULL: begin
+        if (sock_cfg[port].mute_pulls) return;
         case (o.req.opc)
           REQ_WRITEBACK:
             if (!wbbuf[port].exists(o.line) || wbbuf[port][o.line].given)
@@ -446,13 +465,36 @@ module vhn_socket_bfm (
     endcase
   endfunction
 
+  function automatic bit in_pool(lineaddr_t line);
+    return longint'(line) >= sock_cfg[port].pool_base &&
+        longint'(line) < sock_cfg[port].pool_base + sock_cfg[port].pool_lines;
+  endfunction
+
+  // a departing socket keeps the lines of its own pool that were granted after the probe
+  function automatic bit flush_keeps(lineaddr_t line);
+    if (sock_cfg[port].depart) return flush_late.exists(line) && in_pool(line);
+    return sock_cfg[port].flush_keep_late && flush_late.exists(line);
+  endfunction
+
+  // a departing socket answers once its write-backs and clean evictions have been answered and no
+  // cache request outside its pool is left; only non-coherent requests can be outstanding then
+  function automatic bit depart_settled();
+    int keys[$];
+    outst_keys(port, keys);
+    foreach (keys[k])
+      if (outst[port][keys[k]].req.opc inside {REQ_WRITEBACK, REQ_EVICT_CLEAN} ||
+          (outst[port][keys[k]].req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE} &&
+           !in_pool(outst[port][keys[k]].line)))
+        return 0;
+    return wbbuf[port].size() == 0 && req_txq[port].size() == 0;
+  endfunction
+
   // flush cache: write back and invalidate everything, then report; with flush_ignore set the
   // socket does neither
   function automatic void flush_progress();
     lineaddr_t held[$];
     if (!flush_active || sock_cfg[port].flush_ignore) return;
-    foreach (caches[port][l])
-      if (!(sock_cfg[port].flush_keep_late && flush_late.exists(l))) held.push_back(l);
+    foreach (caches[port][l]) if (!flush_keeps(l)) held.push_back(l);
     if (held.size() > 0) begin
       foreach (held[i]) begin
         if (n_outst >= 200) break;
@@ -460,9 +502,15 @@ module vhn_socket_bfm (
       end
       return;
     end
-    if (n_outst > 0 || wbbuf[port].size() > 0 || sock_cfg[port].flush_hold) return;
+    if (sock_cfg[port].depart) begin
+      depart_closing = 1;
+      if (!depart_settled() || sock_cfg[port].flush_hold) return;
+      depart_done = 1;
+      depart_after = 0;
+    end else if (n_outst > 0 || wbbuf[port].size() > 0 || sock_cfg[port].flush_hold) return;
     send_rsp(RSP_FLUSH_DONE, flush_htag, CST_I, 0, 0, '0, '0);
     flush_active = 0;
+    depart_closing = 0;
   endfunction
 
   // after a restart: the home forgot everything, so resend write-backs still holding data
@@ -473,6 +521,8 @@ module vhn_socket_bfm (
     for (int i = 0; i < 256; i++) rtag_used[i] = 0;
     n_outst = 0;
     flush_active = 0;
+    depart_closing = 0;
+    depart_done = 0;
     probe_stall = 0;
     foreach (wbbuf[port][l]) wbbuf[port][l].sent = 0;
   endfunction
@@ -492,7 +542,7 @@ module vhn_socket_bfm (
   // with flush_issue set, test commands keep going out while the flush runs
   function automatic void issue();
     sock_cmd_t c;
-    if (flush_active && !sock_cfg[port].flush_issue) return;
+    if (flush_active && !sock_cfg[port].flush_issue && !sock_cfg[port].depart) return;
     resend_writebacks();
     if (!cmd_active && cmd_q[port].size() > 0) begin
       cmd = cmd_q[port].pop_front();
@@ -510,7 +560,9 @@ module vhn_socket_bfm (
       endcase
       return;
     end
-    if (sock_cfg[port].random_en && !flush_active && n_outst < sock_cfg[port].max_outst &&
+    if (sock_cfg[port].random_en && (!flush_active || (sock_cfg[port].depart && !depart_closing)) &&
+        !(depart_done && depart_after >= DEPART_AFTER_MAX) &&
+        n_outst < sock_cfg[port].max_outst &&
         int'($urandom % 100) < sock_cfg[port].issue_pct) begin
       c = random_cmd();
       void'(start_op(c));
@@ -529,6 +581,7 @@ module vhn_socket_bfm (
 
   always @(posedge clk) begin
     if (port_epoch[port] != epoch_seen) restart();
+    if (!sock_cfg[port].depart) depart_done = 0;
     retire_posted();
     if (port_active[port] && !tx_stop) begin
       handle_probe();

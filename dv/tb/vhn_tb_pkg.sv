@@ -105,6 +105,12 @@ package vhn_tb_pkg;
     bit flush_keep_late;
     bit flush_issue;
     bit flush_ignore;
+    // answers that a socket holds back, so that the home's wait on it times out
+    bit mute_probes;
+    bit mute_pulls;
+    bit mute_acks;
+    // a departing socket keeps issuing through its flush, and only non-coherent requests after it
+    bit depart;
   } sock_cfg_t;
 
   typedef struct {
@@ -193,6 +199,9 @@ package vhn_tb_pkg;
   bit link_down[NUM_PORTS];
   // the link stays up but drops what the home sends, for a socket that the home gave up on
   bit link_discard[NUM_PORTS];
+
+  // cycle in which each request's pulled data left the socket's link, by port and rtag
+  longint wr_data_sent[NUM_PORTS][int];
 
   // responses that a test sends on a port's RSP channel behind the socket model's back, with the cycle
   // from which each may go; the home is expected to drop them
@@ -402,6 +411,10 @@ package vhn_tb_pkg;
       sock_cfg[p].flush_keep_late = 0;
       sock_cfg[p].flush_issue = 0;
       sock_cfg[p].flush_ignore = 0;
+      sock_cfg[p].mute_probes = 0;
+      sock_cfg[p].mute_pulls = 0;
+      sock_cfg[p].mute_acks = 0;
+      sock_cfg[p].depart = 0;
       link_cfg[p].prb_depth = 4;
       link_cfg[p].rsp_depth = 4;
       link_cfg[p].lat_min = 1;
