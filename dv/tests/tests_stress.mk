@@ -12,3 +12,20 @@ $(eval $(call add_test,removal_grant_during_flush_warmup,removal_grant_during_fl
 $(eval $(call add_test,flush_done_timeout_warmup,flush_done_timeout,1,+KIND=warmup,$(SMALL)))
 $(eval $(call add_test,flush_done_timeout_removal_broadcast,flush_done_timeout,1,+KIND=removal +MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,flush_done_timeout_removal_directed,flush_done_timeout,1,+KIND=removal +MODE=directed,$(SMALL)))
+
+# random reconfiguration with link loss, timeouts of every kind and departing sockets that keep sending
+$(eval $(call add_test,stress_ras_1,stress_ras,11,,$(SMALL)))
+$(eval $(call add_test,stress_ras_2,stress_ras,12,+FLOOD=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_3,stress_ras,13,+LINES=32,$(SMALL)))
+$(eval $(call add_test,stress_ras_4,stress_ras,14,+FLOOD=1 +LINES=96 +GAP=1000,-GPF_SETS=16))
+
+# a socket lost while its non-coherent write and atomic hold other sockets' dirty data
+$(eval $(call add_test,lost_writer_dirty_link_broadcast,lost_writer_dirty,1,+KIND=link +MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,lost_writer_dirty_probe_link_broadcast,lost_writer_dirty,1,+KIND=link +WAIT=probe +MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,lost_writer_dirty_probe_timeout_directed,lost_writer_dirty,1,+KIND=timeout +WAIT=probe +MODE=directed,$(SMALL)))
+$(eval $(call add_test,lost_writer_dirty_owner_link_directed,lost_writer_dirty,1,+KIND=link +WAIT=owner +MODE=directed,$(SMALL)))
+$(eval $(call add_test,lost_writer_posted_owner_link_directed,lost_writer_dirty,1,+KIND=link +WAIT=owner +MODE=directed +POSTED=1,$(SMALL)))
+$(eval $(call add_test,lost_writer_full_owner_link_directed,lost_writer_dirty,1,+KIND=link +WAIT=owner +MODE=directed +FULL=1,$(SMALL)))
+$(eval $(call add_test,lost_writer_full_pull_link_broadcast,lost_writer_dirty,1,+KIND=link +WAIT=pull +MODE=broadcast +FULL=1,$(SMALL)))
+$(eval $(call add_test,lost_writer_full_pull_timeout_directed,lost_writer_dirty,1,+KIND=timeout +WAIT=pull +MODE=directed +FULL=1,$(SMALL)))
+$(eval $(call add_test,lost_writer_offsets,lost_writer_offsets,1,,$(SMALL)))

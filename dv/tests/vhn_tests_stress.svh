@@ -774,6 +774,876 @@ task automatic t_flush_done_timeout();
   wait_cycles(1500);
 endtask
 
+bit sync_flood_en;
+
+// error accounting: poisoned read beats since the last clear, which the log may count as ERR_POISON
+longint ruser_beats;
+longint ruser_first = -1;
+
+always @(posedge clk)
+  if (m_axi_rvalid && m_axi_rready && (m_axi_ruser || m_axi_rresp[1])) begin
+    if (ruser_beats == 0) ruser_first = cycle;
+    ruser_beats++;
+  end
+
+task automatic errors_begin();
+  ruser_beats = 0;
+  ruser_first = -1;
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+endtask
+
+// the log after one loss or timeout of a socket: that error alone, apart from reads of lines that
+// earlier losses left poisoned in memory
+task automatic expect_loss_log(logic [3:0] code, int p, bit fatal, longint at, string where);
+  logic [31:0] v;
+  logic [31:0] status;
+  int count[16];
+  int total;
+  int seen;
+  total = 0;
+  for (int c = ERR_DECODE; c <= ERR_REFUSED; c++) begin
+    read_class(4'(c), count[c]);
+    total += count[c];
+  end
+  if (count[code] != 1) tb_error($sformatf("%s: error code %0d counted %0d times, expected once", where, code, count[code]));
+  if (count[ERR_POISON] > ruser_beats)
+    tb_error($sformatf("%s: %0d poisoned reads counted, %0d poisoned beats seen", where, count[ERR_POISON], ruser_beats));
+  for (int c = ERR_DECODE; c <= ERR_REFUSED; c++)
+    if (c != code && c != ERR_POISON && count[c] != 0)
+      tb_error($sformatf("%s: error code %0d counted %0d times", where, c, count[c]));
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (int'(v[15:0]) != total) tb_error($sformatf("%s: ERR_COUNT %0d, the classes add up to %0d", where, v[15:0], total));
+  apb.read_ok(REG_ERR_STATUS, status);
+  if (!status[0]) tb_error($sformatf("%s: error log empty", where));
+  if (status[1] != fatal) tb_error($sformatf("%s: ERR_STATUS.FATAL %0d, expected %0d", where, status[1], fatal));
+  if (status[TB_ERR_OVERFLOW_BIT] != (total > 1))
+    tb_error($sformatf("%s: ERR_STATUS.OVERFLOW %0d with %0d errors since the clear", where, status[TB_ERR_OVERFLOW_BIT], total));
+
+  // a fatal error replaces a poisoned read; a non-fatal one is kept only if it came first
+  apb.read_ok(REG_ERR_INFO, v);
+  seen = int'(v[3:0]);
+  if (seen != code && !(seen == ERR_POISON && !fatal && ruser_first >= 0 && ruser_first <= at + 4))
+    tb_error($sformatf("%s: error code %0d logged, expected %0d", where, seen, code));
+  if (seen == code) begin
+    if (code == ERR_PROBE_TIMEOUT && v[TB_ERR_PORT_LSB+:3] != 3'(p))
+      tb_error($sformatf("%s: timeout logged on port %0d, expected %0d", where, v[TB_ERR_PORT_LSB+:3], p));
+    apb.read_ok(REG_ERR_ADDR_LO, v);
+    if (v[2:0] != 3'(port_socket[p]))
+      tb_error($sformatf("%s: socket %0d logged, expected %0d", where, v[2:0], port_socket[p]));
+  end
+  if (!sync_flood_en && sync_flood_req) tb_error($sformatf("%s: sync flood raised while it is not enabled", where));
+  if (sync_flood_en && sync_flood_req != fatal)
+    tb_error($sformatf("%s: sync_flood_req %0d after an error with fatal %0d", where, sync_flood_req, fatal));
+endtask
+
+// Lines that a lost socket owned in directed mode, or whose write-back pull it owed, are poisoned.
+// The first data response of each after the loss must say so. A full-line write of another socket
+// cleans the line, and a line that nobody asked for again must be poisoned in memory at the end.
+bit owned_watch[longint];
+int owned_poison_seen;
+int owned_overwritten;
+
+always @(posedge clk)
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (rsp_out_valid[p]) begin
+      rsp_msg_t m;
+      longint line;
+      m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+      if (outst[p].exists(int'(m.rtag)) && m.status != STS_ERROR) begin
+        line = longint'(outst[p][int'(m.rtag)].line);
+        if (owned_watch.exists(line) && m.opc == RSP_DATA) begin
+          if (m.status != STS_POISON)
+            tb_error($sformatf("line %h of a lost owner returned to port %0d with status %0d", line, p, m.status));
+          else owned_poison_seen++;
+          owned_watch.delete(line);
+        end
+        if (owned_watch.exists(line) && m.opc == RSP_PULL && outst[p][int'(m.rtag)].req.opc == REQ_NC_WRITE &&
+            outst[p][int'(m.rtag)].req.full) begin
+          owned_overwritten++;
+          owned_watch.delete(line);
+        end
+      end
+    end
+
+task automatic owned_untouched_check();
+  int checked;
+  checked = 0;
+  foreach (owned_watch[l]) begin
+    checked++;
+    if (!mem_poison.exists(sys_to_local(lineaddr_t'(l))))
+      tb_error($sformatf("line %h of a lost owner, not asked for since, is not poisoned in memory", l));
+  end
+  $display("%0d lines of lost owners not asked for again, checked poisoned in memory", checked);
+  owned_watch.delete();
+endtask
+
+// longest wait for a probe answer on a port that answers, from the probe flit to the answer
+longint probe_out_at[NUM_PORTS][int];
+longint probe_answer_max;
+bit answer_watch[NUM_PORTS];
+
+always @(posedge clk)
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (prb_out_valid[p]) begin
+      prb_msg_t m;
+      m = unpack_prb(prb_out_flit[p*PRB_W+:PRB_W]);
+      if (m.opc != PRB_FLUSH_CACHE) probe_out_at[p][int'(m.htag)] = cycle;
+    end
+    if (rsp_in_valid[p]) begin
+      rsp_msg_t m;
+      m = unpack_rsp(rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+      if (m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA} && probe_out_at[p].exists(int'(m.htag))) begin
+        if (answer_watch[p] && cycle - probe_out_at[p][int'(m.htag)] > probe_answer_max)
+          probe_answer_max = cycle - probe_out_at[p][int'(m.htag)];
+        probe_out_at[p].delete(int'(m.htag));
+      end
+    end
+  end
+
+// first flit of a kind to a port after a given cycle, which starts the wait that a muted socket lets
+// time out
+int first_port = -1;
+longint first_after;
+longint first_probe;
+longint first_pull;
+longint first_grant;
+longint first_any;
+
+always @(posedge clk)
+  if (first_port >= 0 && cycle > first_after) begin
+    if (prb_out_valid[first_port] && first_probe < 0 &&
+        unpack_prb(prb_out_flit[first_port*PRB_W+:PRB_W]).opc != PRB_FLUSH_CACHE)
+      first_probe = cycle;
+    if (rsp_out_valid[first_port]) begin
+      rsp_msg_t m;
+      m = unpack_rsp(rsp_out_hdr[first_port*RSP_HDR_W+:RSP_HDR_W]);
+      if (m.opc == RSP_PULL && first_pull < 0) first_pull = cycle;
+      if (m.opc inside {RSP_DATA, RSP_UPG_GRANT} && first_grant < 0) first_grant = cycle;
+    end
+    if ((prb_out_valid[first_port] || rsp_out_valid[first_port]) && first_any < 0) first_any = cycle;
+  end
+
+task automatic first_watch(int p);
+  first_probe = -1;
+  first_pull = -1;
+  first_grant = -1;
+  first_any = -1;
+  first_after = cycle;
+  first_port = p;
+endtask
+
+int loss_count[string];
+
+function automatic void loss_tally(string what);
+  if (loss_count.exists(what)) loss_count[what]++;
+  else loss_count[what] = 1;
+endfunction
+
+// after a fatal error with sync flood enabled the home holds its state until reset; the testbench
+// resets it and starts again from broadcast mode with every socket enabled
+task automatic stress_flood_reset(string where);
+  logic [31:0] v;
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_SYNC_FLOOD_BIT]) tb_error($sformatf("%s: STATUS.SYNC_FLOOD clear", where));
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_BROADCAST});
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (!v[CMDST_REFUSED_BIT]) tb_error($sformatf("%s: command accepted after the sync flood", where));
+  wait_cycles(urange(200, 600));
+  if (!sync_flood_req) tb_error($sformatf("%s: sync_flood_req fell before reset", where));
+  stop_random();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].mute_probes = 0;
+    sock_cfg[p].mute_pulls = 0;
+    sock_cfg[p].mute_acks = 0;
+    sock_cfg[p].depart = 0;
+    sock_cfg[p].flush_hold = 0;
+    sock_cfg[p].flush_ignore = 0;
+    link_down[p] = 0;
+    link_discard[p] = 0;
+    socket_leaving[p] = 0;
+  end
+  stress_restore_links();
+  owned_watch.delete();
+  for (int p = 0; p < NUM_PORTS; p++) probe_out_at[p].delete();
+  reset_home(10);
+  idle_mask = '1;
+  stress_reset_state();
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT | 32'(sync_flood_en) << CTRL_SYNC_FLOOD_EN_BIT);
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].random_en = 1;
+  stress_expect_state("after the sync flood reset");
+  loss_tally("sync flood resets");
+endtask
+
+// link credits toward the home as the knobs first set them
+int saved_prb_depth[NUM_PORTS];
+int saved_rsp_depth[NUM_PORTS];
+
+task automatic stress_restore_links();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    link_cfg[p].prb_depth = saved_prb_depth[p];
+    link_cfg[p].rsp_depth = saved_rsp_depth[p];
+  end
+endtask
+
+// A transaction in flight may already hold the lost socket's probe answer, which the home still
+// takes, so a read may be granted S on a copy that the testbench has since dropped. Requests in flight
+// are taken out of the strict grant checks by moving them to an older mode epoch.
+function automatic void loss_grants_free();
+  mode_epoch++;
+endfunction
+
+// A timeout is seen only when it is logged, a few cycles after the home gave the socket up, so pulled
+// data that left the socket just before may have been taken or dropped. The lines of such writes
+// and write-backs may hold either value, poisoned or not.
+function automatic void loss_window(int p, longint since);
+  int keys[$];
+  outst_keys(p, keys);
+  foreach (keys[k])
+    if (outst[p][keys[k]].wrote && wr_data_sent[p].exists(keys[k]) && wr_data_sent[p][keys[k]] >= since &&
+        outst[p][keys[k]].req.opc inside {REQ_WRITEBACK, REQ_NC_WRITE, REQ_ATOMIC}) begin
+      unknown_bytes[outst[p][keys[k]].line] = '1;
+      allow_poison(outst[p][keys[k]].line);
+      $display("%0d port %0d %s of line %h sent its data %0d cycles before the timeout was seen", cycle, p,
+               req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, cycle - wr_data_sent[p][keys[k]]);
+    end
+endfunction
+
+// write-backs whose data a probe has already taken, so that the probing transaction writes it; and in
+// directed mode the lines of the socket's cache reads in flight, which may already be granted and
+// listed with it as owner, so that the loss may poison them
+function automatic void given_writebacks(int p, ref bit given[longint]);
+  longint lines[$];
+  int keys[$];
+  outst_keys(p, keys);
+  if (ref_mode == MODE_DIRECTED)
+    foreach (keys[k]) if (cache_read(outst[p][keys[k]].req.opc)) allow_poison(outst[p][keys[k]].line);
+  given.delete();
+  wbbuf_keys(p, lines);
+  foreach (lines[k]) if (wbbuf[p][lines[k]].given) given[lines[k]] = 1;
+endfunction
+
+// as give_up_socket, with the lines that the loss poisons
+task automatic give_up_socket_owned(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
+  lineaddr_t owed[$];
+  sock_cfg[p].random_en = 0;
+  link_discard[p] = 1;
+  drop_undelivered(p, owned_poisoned);
+  owed_writebacks(p, owed);
+  socket_lost(p, owned_poisoned, owned);
+  foreach (owed[i]) owned.push_back(owed[i]);
+  port_restart(p);
+  idle_mask[p] = 0;
+endtask
+
+// the rest of a loss: the flow that ran ends, the socket leaves SOCKET_EN, and in directed mode the
+// lines it owned are poisoned
+task automatic stress_after_loss(int p, bit directed, lineaddr_t owned[$], string where);
+  bit ok;
+  longint start;
+  start = cycle;
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 100000 / 8, ok);
+  if (!ok) tb_error($sformatf("%s: still busy %0d cycles after the loss", where, cycle - start));
+  expect_socket_en(stress_sockets & ~(8'h1 << port_socket[p]), where);
+  socket_removed(p);
+  stress_sockets[port_socket[p]] = 0;
+  $display("%0d %s: socket %0d gone %0d cycles after the loss, %0d owned lines watched", cycle, where,
+           port_socket[p], cycle - start, owned.size());
+endtask
+
+// Lines that the lost socket owned in directed mode, and lines whose write-back pull it owed, are
+// poisoned from the loss on. Requests issued since may see either status, and the watch checks the
+// first answer or memory write of each.
+function automatic void loss_owned(lineaddr_t owned[$], bit given[longint]);
+  foreach (owned[i]) begin
+    if (given.exists(longint'(owned[i]))) continue;
+    allow_poison(owned[i]);
+    owned_watch[longint'(owned[i])] = 1;
+  end
+endfunction
+
+// link_up of a random socket falls under traffic, alone or in the middle of a flow
+task automatic stress_link_loss(int p);
+  lineaddr_t owned[$];
+  bit given[longint];
+  logic [1:0] now;
+  string flow;
+  string where;
+  bit accepted;
+  bit directed;
+  bit fatal;
+  int other;
+  int pick;
+  longint at;
+  logic [15:0] ways;
+  if (!stress_sockets[port_socket[p]] || enabled_count() <= 3) return;
+
+  // a flow for the loss to meet, where the state allows one
+  other = -1;
+  for (int i = 0; i < NUM_PORTS; i++) begin
+    int q;
+    q = (p + 1 + i) % NUM_PORTS;
+    if (q != p && stress_sockets[port_socket[q]] && other < 0 && $urandom % 3 == 0) other = q;
+  end
+  pick = urange(0, 5);
+  if (pick == 1 && !(stress_mode == MODE_DIRECTED && $countones(stress_ways) > 1)) pick = 0;
+  if (pick == 2 && !(stress_mode == MODE_BROADCAST && stress_ways != 0)) pick = 0;
+  if (pick == 3 && (other < 0 || enabled_count() <= 4)) pick = 0;
+  flow = pick == 1 ? "way sweep" : pick == 2 ? "warm-up" : pick == 3 ? "removal of another socket" :
+      pick == 4 ? "its own removal" : pick == 5 ? "epoch switch" : "traffic";
+  where = $sformatf("link down of port %0d in mode %0d during %s", p, stress_mode, flow);
+  $display("%0d %s", cycle, where);
+  directed = stress_mode == MODE_DIRECTED;
+
+  case (pick)
+    1: begin
+      ways = stress_ways & ~16'($urandom);
+      if (ways == 0) ways = stress_ways & -stress_ways;
+      stress_issue(CMD_SET_WAYS, ways, accepted);
+      if (accepted) stress_ways = ways;
+    end
+    2: begin
+      sock_cfg[p].flush_hold = 1;
+      mode_uncertain = 1;
+      mode_epoch++;
+      stress_issue(CMD_DIRECTED, 16'd0, accepted);
+      if (accepted) wait (sock_flushing[p] || !reconfig_busy);
+      directed = 0;
+    end
+    3: begin
+      sock_cfg[other].random_en = 0;
+      sock_cfg[other].flush_hold = $urandom % 2;
+      socket_remove_begin(other);
+      stress_issue(CMD_REMOVE_SOCKET, 16'(port_socket[other]), accepted);
+      if (!accepted) socket_leaving[other] = 0;
+    end
+    4: begin
+      sock_cfg[p].random_en = 0;
+      sock_cfg[p].flush_hold = 1;
+      socket_remove_begin(p);
+      stress_issue(CMD_REMOVE_SOCKET, 16'(port_socket[p]), accepted);
+      if (accepted) wait (sock_flushing[p] || !reconfig_busy);
+      else socket_leaving[p] = 0;
+    end
+    5: begin
+      stress_epoch_switch();
+      accepted = 1;
+    end
+    default: accepted = 1;
+  endcase
+  if (!accepted) tb_error($sformatf("%s: the flow was refused", where));
+  wait_cycles(pick == 5 ? urange(0, 4) : urange(1, 300));
+
+  // the loss
+  errors_begin();
+  fatal = !directed;
+  at = cycle;
+  given_writebacks(p, given);
+  lose_link(p, directed, owned);
+  loss_grants_free();
+  loss_owned(owned, given);
+  sock_cfg[p].flush_hold = 0;
+  wait_cycles(20);
+  expect_loss_log(ERR_LINK_DOWN, p, fatal, at, where);
+  loss_tally($sformatf("link down during %s", flow));
+  if (fatal && sync_flood_en) begin
+    if (pick == 3) sock_cfg[other].flush_hold = 0;
+    stress_flood_reset(where);
+    return;
+  end
+  if (pick == 3) begin
+    wait_cycles(urange(0, 500));
+    sock_cfg[other].flush_hold = 0;
+    stress_sockets[port_socket[other]] = 0;
+  end
+  stress_after_loss(p, directed, owned, where);
+
+  // the flow's own outcome
+  case (pick)
+    2: begin
+      read_mode(now);
+      if (now != MODE_BROADCAST) tb_error($sformatf("%s: mode %0d, expected broadcast", where, now));
+      stress_mode = MODE_BROADCAST;
+      ref_mode = MODE_BROADCAST;
+      mode_uncertain = 0;
+    end
+    3: socket_removed(other);
+    default: ;
+  endcase
+  flow_expected = -1;
+  stress_expect_state(where);
+endtask
+
+// a socket holds back one kind of answer, or its link stops returning credits, until the home's wait
+// on it times out; only the limit under test is on, and the other sockets answer quickly
+// The testbench learns of a timeout some cycles after the home gave the socket up, and the home may
+// answer reads with poison meanwhile. From the earliest cycle the timeout can fire, reads in flight and
+// new ones, and reads of the lines the socket owns, may see poison.
+function automatic void timeout_imminent(int p);
+  int keys[$];
+  longint lines[$];
+  poison_window_end = 64'h7fff_ffff_ffff_ffff;
+  for (int q = 0; q < NUM_PORTS; q++) begin
+    outst_keys(q, keys);
+    foreach (keys[k]) allow_poison(outst[q][keys[k]].line);
+  end
+  cache_keys(p, lines);
+  foreach (lines[k]) allow_poison(lineaddr_t'(lines[k]));
+endfunction
+
+task automatic stress_timeout(int p);
+  lineaddr_t owned[$];
+  bit armed;
+  bit given[longint];
+  string kind;
+  string where;
+  logic [1:0] now;
+  bit accepted;
+  bit directed;
+  bit warmup;
+  int prescale;
+  int limit;
+  int tick;
+  int field;
+  int span;
+  int count;
+  longint muted;
+  longint start;
+  longint fired;
+  longint deadline;
+  logic [31:0] v;
+  int saved_delay[NUM_PORTS];
+  int saved_credit[NUM_PORTS];
+  if (!stress_sockets[port_socket[p]] || enabled_count() <= 3) return;
+  case (urange(0, 4))
+    0: kind = "probe";
+    1: kind = "pull";
+    2: kind = "ack";
+    3: kind = "credit";
+    default: kind = "flush";
+  endcase
+  warmup = kind == "flush" && stress_mode == MODE_BROADCAST && stress_ways != 0 && $urandom % 2;
+  directed = stress_mode == MODE_DIRECTED;
+  where = $sformatf("%s timeout of port %0d in mode %0d%s", kind, p, stress_mode, warmup ? " during warm-up" :
+                    kind == "flush" ? " during its removal" : "");
+  $display("%0d %s", cycle, where);
+  // the silent socket answers the rest at once, since the probe limit applies to it as well
+  for (int q = 0; q < NUM_PORTS; q++) begin
+    saved_delay[q] = sock_cfg[q].probe_delay_max;
+    saved_credit[q] = link_cfg[q].credit_pct;
+    sock_cfg[q].probe_delay_max = urange(0, 2);
+    link_cfg[q].credit_pct = urange(80, 100);
+    link_cfg[q].prb_depth = 8;
+    link_cfg[q].rsp_depth = 8;
+  end
+
+  // the flush limit shares the probe field, counted in units of 256 ticks
+  prescale = kind == "flush" ? 0 : urange(1, 2);
+  limit = kind == "flush" ? urange(6, 8) : urange(3, 6);
+  tick = 1 << (prescale + TB_TICK_BASE_LOG2);
+  field = kind inside {"probe", "flush"} ? TB_TIMEOUT_PROBE_LSB : kind == "credit" ? TB_TIMEOUT_CREDIT_LSB :
+      TB_TIMEOUT_PULL_LSB;
+  span = (kind == "flush" ? 256 : 1) * limit * tick;
+  apb.write_ok(TB_REG_TIMEOUT, 32'(prescale) << TB_TIMEOUT_PRESCALE_LSB | 32'(limit) << field);
+  probe_answer_max = 0;
+  for (int q = 0; q < NUM_PORTS; q++) answer_watch[q] = q != p;
+  wait_cycles(urange(50, 400));
+
+  // the socket goes silent under traffic
+  errors_begin();
+  first_watch(p);
+  muted = cycle;
+  case (kind)
+    "probe": sock_cfg[p].mute_probes = 1;
+    "pull": sock_cfg[p].mute_pulls = 1;
+    "ack": sock_cfg[p].mute_acks = 1;
+    "credit": begin
+      link_cfg[p].prb_depth = 0;
+      link_cfg[p].rsp_depth = 0;
+    end
+    default: begin
+      sock_cfg[p].flush_ignore = 1;
+      if (warmup) begin
+        mode_uncertain = 1;
+        mode_epoch++;
+        stress_issue(CMD_DIRECTED, 16'd0, accepted);
+        directed = 0;
+      end else begin
+        sock_cfg[p].random_en = 0;
+        socket_remove_begin(p);
+        stress_issue(CMD_REMOVE_SOCKET, 16'(port_socket[p]), accepted);
+      end
+      if (!accepted) tb_error($sformatf("%s: the flow was refused", where));
+      // the flow's command cleared the log
+      ruser_beats = 0;
+      ruser_first = -1;
+      apb.write_ok(REG_ERR_CLEAR, 32'h1);
+    end
+  endcase
+
+  // the timeout is counted within the limit of the wait's start
+  deadline = muted + span + 20000;
+  count = 0;
+  armed = 0;
+  while (count == 0 && cycle < deadline) begin
+    if (!armed && (kind != "flush" || (flush_probe_at[p] > muted &&
+                                       cycle >= flush_probe_at[p] + span - 256 * tick - 64))) begin
+      timeout_imminent(p);
+      armed = 1;
+    end
+    read_class(ERR_PROBE_TIMEOUT, count);
+    if (count == 0) wait_cycles(1);
+  end
+  fired = cycle;
+  first_port = -1;
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  apb.read_ok(REG_ERR_INFO, v);
+  if (v[3:0] == ERR_PROBE_TIMEOUT && v[TB_ERR_PORT_LSB+:3] != 3'(p))
+    tb_error($sformatf("%s: port %0d timed out, which answers", where, v[TB_ERR_PORT_LSB+:3]));
+
+  // a probe wait starts no later than the oldest probe flit that the socket has not answered
+  if (kind == "probe") foreach (probe_out_at[p][h]) if (first_probe < 0 || probe_out_at[p][h] < first_probe) first_probe = probe_out_at[p][h];
+  start = kind == "probe" ? first_probe : kind == "pull" ? first_pull : kind == "ack" ? first_grant :
+      kind == "credit" ? first_any : flush_probe_at[p];
+  if (count == 0) begin
+    tb_error($sformatf("%s: no timeout %0d cycles after the socket went silent", where, cycle - muted));
+    return;
+  end
+  $display("%0d %s: fired %0d cycles after the socket went silent, %0d after the wait could start, limit %0d",
+           cycle, where, fired - muted, start < 0 ? -1 : fired - start, span);
+  if (start >= 0 && kind != "credit" && fired - start > span + (kind == "flush" ? 80 : 16))
+    tb_error($sformatf("%s: fired %0d cycles after the wait began, limit %0d", where, fired - start, span));
+  $display("%0d longest probe answer of the other sockets %0d cycles, probe limit %0d", cycle, probe_answer_max,
+           kind inside {"probe", "flush"} ? limit * tick : 0);
+
+  given_writebacks(p, given);
+  loss_window(p, fired - 24);
+  give_up_socket_owned(p, directed, owned);
+  loss_grants_free();
+  loss_owned(owned, given);
+  poison_window_end = cycle + POISON_WINDOW;
+  sock_cfg[p].mute_probes = 0;
+  sock_cfg[p].mute_pulls = 0;
+  sock_cfg[p].mute_acks = 0;
+  sock_cfg[p].flush_ignore = 0;
+  stress_restore_links();
+  for (int q = 0; q < NUM_PORTS; q++) begin
+    sock_cfg[q].probe_delay_max = saved_delay[q];
+    link_cfg[q].credit_pct = saved_credit[q];
+    answer_watch[q] = 0;
+  end
+  wait_cycles(20);
+  expect_loss_log(ERR_PROBE_TIMEOUT, p, 1, fired, where);
+  loss_tally($sformatf("%s timeout%s", kind, warmup ? " in warm-up" : ""));
+  if (sync_flood_en) begin
+    stress_flood_reset(where);
+    return;
+  end
+  stress_after_loss(p, directed, owned, where);
+  if (warmup) begin
+    read_mode(now);
+    if (now != MODE_BROADCAST) tb_error($sformatf("%s: mode %0d, expected broadcast", where, now));
+    stress_mode = MODE_BROADCAST;
+    ref_mode = MODE_BROADCAST;
+    mode_uncertain = 0;
+  end
+  flow_expected = -1;
+  stress_expect_state(where);
+endtask
+
+// a departing socket keeps sending reads, write-backs, atomics and posted writes up to its flush
+// done, and non-coherent requests after it; its lines come from a pool of its own, so that lines it
+// is still granted after the flush-cache probe meet no other socket
+int depart_error_rsp;
+int depart_normal_rsp;
+bit depart_port[NUM_PORTS];
+
+always @(posedge clk)
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (depart_port[p] && rsp_out_valid[p]) begin
+      rsp_msg_t m;
+      m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+      if (m.opc inside {RSP_DATA, RSP_DONE, RSP_UPG_GRANT}) begin
+        if (m.status == STS_ERROR) depart_error_rsp++;
+        else depart_normal_rsp++;
+      end
+    end
+
+task automatic stress_depart(int p);
+  logic [7:0] socket;
+  longint base;
+  int lines;
+  int late;
+  int keys[$];
+  bit accepted;
+  bit broadcast;
+  if (!stress_sockets[port_socket[p]] || enabled_count() <= 3) return;
+  socket = 8'(port_socket[p]);
+  base = sock_cfg[p].pool_base;
+  lines = sock_cfg[p].pool_lines;
+  private_knobs(p, 4096 + 64 * p, 24);
+  sock_cfg[p].depart = 1;
+  sock_cfg[p].random_en = 1;
+  sock_cfg[p].issue_pct = urange(40, 80);
+  depart_port[p] = 1;
+  broadcast = stress_mode == MODE_BROADCAST;
+  late = flush_late_grants[p];
+  wait_cycles(urange(20, 200));
+  socket_remove_begin(p);
+  stress_issue(CMD_REMOVE_SOCKET, 16'(socket), accepted);
+  if (accepted) begin
+    stress_flow_end(CMD_REMOVE_SOCKET, 100000);
+    if (broadcast && flush_late_grants[p] != late)
+      tb_error($sformatf("port %0d was granted %0d lines after its flush-cache probe in broadcast mode", p,
+                         flush_late_grants[p] - late));
+    socket_removed(p);
+    stress_sockets[socket] = 0;
+    loss_tally(broadcast ? "removals with traffic in broadcast mode" : "removals with traffic in directed mode");
+
+    // after the removal every request gets an error response
+    sock_cfg[p].depart = 0;
+    wait_cycles(urange(100, 400));
+  end else socket_leaving[p] = 0;
+  sock_cfg[p].random_en = 0;
+  wait_quiet(1 << p);
+  sock_cfg[p].depart = 0;
+  depart_port[p] = 0;
+  sock_cfg[p].pool_base = base;
+  sock_cfg[p].pool_lines = lines;
+  if (accepted) begin
+    outst_keys(p, keys);
+    if (keys.size() != 0) tb_error($sformatf("port %0d has %0d requests left after its removal", p, keys.size()));
+  end else sock_cfg[p].random_en = 1;
+  flow_expected = accepted ? 1 : -1;
+  stress_expect_state("removal with traffic");
+endtask
+
+// a lost socket's link comes back, and it returns through CMD_ADD_SOCKET
+task automatic stress_return(int p);
+  if (link_down[p] || link_discard[p]) begin
+    link_down[p] = 0;
+    link_discard[p] = 0;
+    wait_cycles(50);
+  end
+  idle_mask[p] = 1;
+  probe_out_at[p].delete();
+  stress_removed_traffic(p);
+  stress_add(p);
+endtask
+
+task automatic t_stress_ras();
+  int commands;
+  int lines;
+  int gap;
+  int flood;
+  configure_map();
+  if (!$value$plusargs("COMMANDS=%d", commands)) commands = 30;
+  if (!$value$plusargs("LINES=%d", lines)) lines = 64;
+  if (!$value$plusargs("GAP=%d", gap)) gap = 1500;
+  if (!$value$plusargs("FLOOD=%d", flood)) flood = 0;
+  sync_flood_en = flood != 0;
+  stress_knobs(lines);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    saved_prb_depth[p] = link_cfg[p].prb_depth;
+    saved_rsp_depth[p] = link_cfg[p].rsp_depth;
+  end
+  chk.sweep_period = 8;
+  stress_reset_state();
+  stress_expect_state("start");
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT | 32'(sync_flood_en) << CTRL_SYNC_FLOOD_EN_BIT);
+  wait_cycles(1000);
+
+  for (int k = 0; k < commands; k++) begin
+    int pick;
+    int p;
+    wait_cycles(urange(gap / 4, gap));
+    pick = urange(0, 99);
+    p = urange(0, NUM_PORTS - 1);
+    if (pick < 10) stress_broadcast();
+    else if (pick < 22) stress_directed();
+    else if (pick < 30) stress_set_ways();
+    else if (pick < 35) stress_epoch_switch();
+    else if (pick < 50) begin
+      if (!stress_sockets[port_socket[p]]) stress_return(p);
+      else stress_link_loss(p);
+    end else if (pick < 65) begin
+      if (!stress_sockets[port_socket[p]]) stress_return(p);
+      else stress_timeout(p);
+    end else if (pick < 78) begin
+      if (!stress_sockets[port_socket[p]]) stress_return(p);
+      else stress_depart(p);
+    end else if (pick < 90) begin
+      for (int q = 0; q < NUM_PORTS; q++) if (!stress_sockets[port_socket[q]]) stress_return(q);
+    end else if (pick < 95) stress_bad_command();
+    else stress_shake();
+  end
+
+  for (int p = 0; p < NUM_PORTS; p++) if (!stress_sockets[port_socket[p]]) stress_return(p);
+  wait_cycles(gap);
+  stop_random();
+  wait_idle(100000);
+  stress_expect_state("end");
+  drain_memory();
+  owned_untouched_check();
+  $display("losses, timeouts and removals:");
+  foreach (loss_count[what]) $display("  %s: %0d", what, loss_count[what]);
+  $display("%0d lines of lost owners seen poisoned, %0d replaced by a full-line write", owned_poison_seen,
+           owned_overwritten);
+  $display("%0d answers to departing sockets served, %0d error responses", depart_normal_rsp, depart_error_rsp);
+  $display("%0d flows completed, %0d commands refused while a flow ran", stress_flows, stress_busy_refused);
+endtask
+
+// A socket is lost while its non-coherent write and atomic wait for its own probe answers, for their
+// pulled data, or for the owners' dirty answers, which arrive after the loss. The write and the
+// atomic are not performed, and the dirty data they collect is written to memory.
+task automatic t_lost_writer_dirty();
+  localparam int P = 7;
+  string kind;
+  string mode;
+  string wait_on;
+  lineaddr_t x;
+  lineaddr_t y;
+  lineaddr_t owned[$];
+  longint issued;
+  int pulls;
+  int count;
+  int posted;
+  int full;
+  bit directed;
+  if (!$value$plusargs("KIND=%s", kind)) kind = "link";
+  if (!$value$plusargs("POSTED=%d", posted)) posted = 0;
+  if (!$value$plusargs("FULL=%d", full)) full = 0;
+  if (!$value$plusargs("WAIT=%s", wait_on)) wait_on = "pull";
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  configure_map();
+  directed = mode == "directed";
+  if (directed) enter_directed();
+  x = L(1200);
+  y = L(1201);
+  step_store(6, x, 8100);
+  step_store(5, y, 8101);
+
+  // in directed mode the socket must be listed to be probed on its own requests
+  if (wait_on == "probe") begin
+    step(P, OP_LOAD, x);
+    step(P, OP_LOAD, y);
+  end
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  if (kind == "timeout")
+    apb.write_ok(TB_REG_TIMEOUT, 32'h4 << (wait_on == "probe" ? TB_TIMEOUT_PROBE_LSB : TB_TIMEOUT_PULL_LSB));
+
+  // the socket holds back its pulled data, and its probe answers as well when they are waited for;
+  // or the owners hold back their answers until the socket is lost
+  sock_cfg[P].mute_probes = wait_on == "probe";
+  sock_cfg[P].mute_pulls = 1;
+  link_cfg[6].rsp_hold = wait_on == "owner";
+  link_cfg[5].rsp_hold = wait_on == "owner";
+  issued = cycle;
+  do_nc_write(P, x, pattern(8200), 64'h00ff_00ff_00ff_00ff, posted != 0, full != 0);
+  do_atomic(P, addr_of(y) + 8, AOP_ADD, 1, 64'd7);
+  pulls = 0;
+  while ((wait_on == "pull" ? pulls < 2 : holds(6, x) || holds(5, y)) && cycle - issued < 3000) begin
+    @(posedge clk);
+    if (rsp_out_valid[P] && unpack_rsp(rsp_out_hdr[P*RSP_HDR_W+:RSP_HDR_W]).opc == RSP_PULL) pulls++;
+  end
+  wait_cycles(20);
+  if (wait_on == "owner" && kind == "timeout") tb_error("the owners' answers are held only for a link loss");
+  if (holds(6, x) || holds(5, y)) tb_error("the dirty lines were not taken by the probes");
+  $display("%0d %0d pulls reached port %0d before the loss", cycle, pulls, P);
+  if (wait_on == "pull" && pulls < 2) tb_error($sformatf("%0d pulls reached port %0d", pulls, P));
+
+  if (kind == "timeout") begin
+    count = 0;
+    while (count == 0 && cycle - issued < 5000) read_class(ERR_PROBE_TIMEOUT, count);
+    if (count == 0) tb_error("no timeout");
+    give_up_socket(P, directed);
+    expect_error_log(ERR_PROBE_TIMEOUT, 1, "timeout");
+  end else begin
+    lose_link(P, directed, owned);
+    wait_cycles(20);
+    expect_error_log(ERR_LINK_DOWN, !directed, "link down with answers owed");
+    link_cfg[6].rsp_hold = 0;
+    link_cfg[5].rsp_hold = 0;
+  end
+  sock_cfg[P].mute_pulls = 0;
+  sock_cfg[P].mute_probes = 0;
+  expect_socket_en(8'h7f, "socket lost with answers owed");
+  wait_ports(8'h7f);
+  drain_memory();
+
+  // the dirty values of sockets 6 and 5 are the lines' values
+  step(1, OP_NC_READ, x);
+  step(2, OP_NC_READ, y);
+  if (mem_poison.exists(sys_to_local(x)) || mem_poison.exists(sys_to_local(y)))
+    tb_error("a line whose dirty data was collected was written poisoned");
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  link_down[P] = 0;
+  link_discard[P] = 0;
+  idle_mask = '1;
+endtask
+
+// The same meeting with the loss at every offset: socket 7 holds back a completion acknowledgment, so
+// that its wait times out, and issues its non-coherent write to a line that socket 6 holds dirty at a
+// later cycle each round.
+// cycle in which irq_error last rose, and in which a port last sent pulled data
+longint irq_rose = -1;
+longint wr_data_at[NUM_PORTS];
+bit irq_last;
+
+always @(posedge clk) begin
+  if (irq_error && !irq_last) irq_rose = cycle;
+  irq_last = irq_error;
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (rsp_in_valid[p] && unpack_rsp(rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]).opc == RSP_WR_DATA) wr_data_at[p] = cycle;
+end
+
+task automatic t_lost_writer_offsets();
+  localparam int P = 7;
+  int rounds;
+  int count;
+  longint granted;
+  lineaddr_t x;
+  logic [31:0] v;
+  bit ok;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  for (int i = 0; i < rounds; i++) begin
+    x = L(1300 + i);
+    step_store(6, x, 8300 + i);
+    apb.write_ok(REG_ERR_CLEAR, 32'h1);
+    apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_PULL_LSB);
+
+    // the acknowledgment wait starts with the grant and lasts 49 to 64 cycles
+    sock_cfg[P].mute_acks = 1;
+    wr_data_at[P] = -1;
+    first_watch(P);
+    do_op(P, OP_NC_READ, L(1400 + i));
+    while (first_grant < 0) @(posedge clk);
+    first_port = -1;
+    wait_cycles(2 * i % 70);
+    do_nc_write(P, x, pattern(8400 + i), 64'h0f0f_0f0f_0f0f_0f0f, 0, 0);
+    count = 0;
+    while (count == 0 && cycle - first_grant < 2000) read_class(ERR_PROBE_TIMEOUT, count);
+    if (count == 0) tb_error($sformatf("round %0d: no acknowledgment timeout", i));
+    $display("%0d round %0d: timeout logged at %0d, pulled data sent at %0d", cycle, i, irq_rose, wr_data_at[P]);
+    loss_window(P, irq_rose - 1);
+    give_up_socket(P, 0);
+    sock_cfg[P].mute_acks = 0;
+    apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+    expect_socket_en(8'h7f, $sformatf("round %0d", i));
+    apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
+    wait_ports(8'h7f);
+
+    // the line holds socket 6's value, or socket 7's write over it if its data was taken
+    step(1, OP_NC_READ, x);
+    link_discard[P] = 0;
+    idle_mask = '1;
+    wait_cycles(20);
+    add_socket_back(P);
+  end
+endtask
+
 task automatic run_stress_test(string name, output bit found);
   found = 1;
   if (!$value$plusargs("ORDER_CHECKS=%d", order_checks)) order_checks = 1;
@@ -781,6 +1651,9 @@ task automatic run_stress_test(string name, output bit found);
     "stress": t_stress();
     "removal_grant_during_flush": t_removal_grant_during_flush();
     "flush_done_timeout": t_flush_done_timeout();
+    "stress_ras": t_stress_ras();
+    "lost_writer_dirty": t_lost_writer_dirty();
+    "lost_writer_offsets": t_lost_writer_offsets();
     default: found = 0;
   endcase
 endtask
