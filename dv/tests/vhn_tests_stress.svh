@@ -987,10 +987,12 @@ task automatic stress_restore_links();
 endtask
 
 // A transaction in flight may already hold the lost socket's probe answer, which the home still
-// takes, so a read may be granted S on a copy that the testbench has since dropped. Requests in flight
-// are taken out of the strict grant checks by moving them to an older mode epoch.
+// takes, and in directed mode entries list the lost socket until its removal sweep, so a read may be
+// granted S on a copy that the testbench has dropped. From the loss to the end of the removal the
+// mode counts as uncertain, and requests issued meanwhile are left with an older mode epoch.
 function automatic void loss_grants_free();
   mode_epoch++;
+  mode_uncertain = 1;
 endfunction
 
 // A timeout is seen only when it is logged, a few cycles after the home gave the socket up, so pulled
@@ -1047,6 +1049,8 @@ task automatic stress_after_loss(int p, bit directed, lineaddr_t owned[$], strin
   expect_socket_en(stress_sockets & ~(8'h1 << port_socket[p]), where);
   socket_removed(p);
   stress_sockets[port_socket[p]] = 0;
+  mode_epoch++;
+  mode_uncertain = 0;
   $display("%0d %s: socket %0d gone %0d cycles after the loss, %0d owned lines watched", cycle, where,
            port_socket[p], cycle - start, owned.size());
 endtask

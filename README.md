@@ -156,11 +156,15 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   lost, a broadcast-mode `UPGRADE` whose requester is lost after its data
   step, and a lookup that fell back to broadcast after an uncorrectable
   probe-filter error.
-- The random reconfiguration tests (`stress_*`) mix mode changes, way
-  disable and enable, socket removal and addition and epoch switches under
-  traffic, but no link loss or timeout, and the departing socket stops its
-  own requests before its removal (the directed tests
-  `removal_grant_during_flush_*` cover requests during the flush).
+- A socket lost while its full-line `NC_WRITE` waits for its pulled data
+  loses the dirty line that the write's probe took from another socket, so
+  memory keeps a stale value. `lost_writer_full_*` and `stress_ras_1` fail.
+- The random loss tests (`stress_ras_*`) cannot see the cycle in which the
+  home gives a timed-out socket up, only when the timeout is logged. From
+  the earliest cycle a timeout can fire, reads may see either status, and
+  a write whose pulled data left the socket within 24 cycles of the logged
+  timeout may or may not be performed, so such lines are not checked for
+  their value.
 - The second response lane, the eviction-room order and the bank-room offers
   of the probe-filter ports changed the architecture without a separate
   design review of their own beyond the rows R11 and R45.
