@@ -661,6 +661,7 @@ package vhn_ref_pkg;
     logic [NUM_PORTS-1:0] probed;
     logic [NUM_PORTS-1:0] owner_probed;
     logic [NUM_PORTS-1:0] answered;
+    logic [NUM_PORTS-1:0] answered_late;
     logic [NUM_PORTS-1:0] kept;
     logic [2:0] probe_opc;
     bit dirty;
@@ -674,6 +675,10 @@ package vhn_ref_pkg;
   } htx_t;
 
   htx_t htx[int];
+
+  // A test that silences a socket until its wait times out names it here. Until the test reports the
+  // loss, an answer from it after irq_error rose may have been dropped by the home.
+  bit timeout_suspect[NUM_PORTS];
 
   // poison of the home's copy of a line, once the model has predicted a write of it, and the lines whose
   // copy the specification lets be either until a read shows it
@@ -714,6 +719,7 @@ package vhn_ref_pkg;
     r.probed = '0;
     r.owner_probed = '0;
     r.answered = '0;
+    r.answered_late = '0;
     r.kept = '0;
     r.probe_opc = '0;
     r.dirty = 0;
@@ -751,6 +757,7 @@ package vhn_ref_pkg;
     if (!(m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA})) return;
     if (!htx.exists(h) || !htx[h].probed[p] || htx[h].answered[p]) return;
     htx[h].answered[p] = 1'b1;
+    if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
     // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
     // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
@@ -830,6 +837,18 @@ package vhn_ref_pkg;
   function automatic bit lost_kept(int p, lineaddr_t line, int h);
     if (!htx.exists(h) || htx[h].line != line) return 0;
     for (int q = 0; q < NUM_PORTS; q++) if (q != p && htx[h].kept[q] && lost_at[q] >= 0) return 1;
+    return 0;
+  endfunction
+
+  // lines a lost socket held or was being granted when it was lost
+  bit lost_held[NUM_PORTS][longint];
+
+  // In directed mode the filter lists a lost socket until its removal sweep, so a read picked before the
+  // fall of reconfig_busy that ends the removal may be granted S on a copy that the socket dropped.
+  function automatic bit lost_listed(int p, lineaddr_t line, longint picked);
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (q != p && lost_at[q] >= 0 && lost_held[q].exists(longint'(line)) && (gone_at[q] < 0 || picked < gone_at[q]))
+        return 1;
     return 0;
   endfunction
 
@@ -921,8 +940,13 @@ package vhn_ref_pkg;
       if (s.why != "clean line") s.may_poison = 1;
     end
 
+    if (have && (r.answered_late & r.probed) != 0) begin
+      s.may_poison = 1;
+      s.why = "an answer came after a timeout not yet reported";
+    end
+
     if (have && r.dirty) begin
-      s.may_poison = 0;
+      s.may_poison = (r.answered_late & r.probed) != 0;
       s.may_ok = 1;
       s.why = "dirty probe data";
     end
@@ -1003,7 +1027,8 @@ package vhn_ref_pkg;
               if (m.state != CST_S)
                 tb_error($sformatf("%s: granted %s while another socket holds the line", where,
                                    cst_name(m.state)));
-            end else if (!other_evicting(p, o.line) && strict_mode) begin
+            end else if (!other_evicting(p, o.line) && strict_mode &&
+                       !lost_listed(p, o.line, picked_at(p, int'(o.req.rtag), o.sent_at))) begin
               if (m.state != CST_E)
                 tb_error($sformatf("%s: granted %s, expected E (no other holder)", where, cst_name(m.state)));
             end else if (!(m.state inside {CST_S, CST_E}))
@@ -1285,7 +1310,9 @@ package vhn_ref_pkg;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
-        link_fall_seen[p] = 0;
+      link_fall_seen[p] = 0;
+      lost_held[p].delete();
+      timeout_suspect[p] = 0;
       arrival_of[p].delete();
       pick_cycle[p].delete();
     end
@@ -1299,13 +1326,16 @@ package vhn_ref_pkg;
     longint lines[$];
     int keys[$];
     owned.delete();
+    timeout_suspect[p] = 0;
     // a timeout takes effect in the cycle before irq_error rises
     if (lost_at[p] < 0) begin
       lost_at[p] = !link_down[p] && irq_rose_at > 0 ? irq_rose_at - 1 : cycle;
     end
+    lost_held[p].delete();
     cache_keys(p, lines);
     foreach (lines[k]) begin
       logic [2:0] s;
+      lost_held[p][lines[k]] = 1;
       s = cache_state(p, lineaddr_t'(lines[k]));
       if (s inside {CST_M, CST_O}) unknown_bytes[lines[k]] = '1;
       if (owned_poisoned && s inside {CST_E, CST_M, CST_O}) begin
@@ -1332,8 +1362,15 @@ package vhn_ref_pkg;
             !(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
           set_home_poison(longint'(o.line), 1);
       end
-      // a read it was granted may leave an entry that names it as owner
-      if (owned_poisoned && o.req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE}) unknown_bytes[o.line] = '1;
+      if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
+
+      // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
+      // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned.
+      if (owned_poisoned && cache_read(o.req.opc)) begin
+        unknown_bytes[o.line] = '1;
+        if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+          home_poison_free[longint'(o.line)] = 1;
+      end
 
       if (o.req.opc == REQ_UPGRADE) begin
         h = htx_of_line(o.line);
