@@ -639,10 +639,9 @@ endtask
 task automatic removal_round(int p, longint base, bit late_lines);
   longint probes;
   int late;
-  lineaddr_t owned[$];
   sock_cfg[p].random_en = 0;
 
-  // reads in flight when the flush-cache probe arrives are granted late and kept
+  // reads in flight at the command; a line granted after the flush-cache probe would be kept
   late = flush_late_grants[p];
   if (late_lines) begin
     sock_cfg[p].flush_keep_late = 1;
@@ -661,18 +660,18 @@ task automatic removal_round(int p, longint base, bit late_lines);
     sock_cfg[(p + 1) % NUM_PORTS].random_en = 1;
   end
 
-  // the lines it kept were written poisoned in directed mode
-  for (int i = 0; i < 4; i++) if (late_lines && is_unknown(L(base + 40 + i))) owned.push_back(L(base + 40 + i));
+  // Reads allocated before the command complete before the flush-cache probe, so none is granted
+  // after it in any mode. The flush writes the lines back, and none may reach memory poisoned.
   if (late_lines) begin
     drain_memory();
     late = flush_late_grants[p] - late;
-    $display("port %0d was granted %0d lines after its flush-cache probe and still owned %0d at its removal", p,
-             late, owned.size());
-    if (late == 0) tb_error("no line was granted to the departing socket after its flush-cache probe");
-    foreach (owned[i]) begin
-      if (!mem_poison.exists(sys_to_local(owned[i])))
-        tb_error($sformatf("line %h owned by the removed socket was not written poisoned", owned[i]));
-      op_wait(7, OP_NC_READ, owned[i]);
+    $display("port %0d was granted %0d lines after its flush-cache probe", p, late);
+    if (late != 0) tb_error($sformatf("port %0d was granted %0d lines after its flush-cache probe", p, late));
+    for (int i = 0; i < 4; i++) begin
+      if (mem_poison.exists(sys_to_local(L(base + 40 + i))))
+        tb_error($sformatf("line %h read by the removed socket before the command was written poisoned",
+                           L(base + 40 + i)));
+      op_wait(7, OP_NC_READ, L(base + 40 + i));
     end
   end
 
