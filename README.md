@@ -160,15 +160,25 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   a mode command or filter error and the test's read of the new mode). A
   timeout is seen at the ports only through `irq_error`, so a test with
   `CTRL.IRQ_EN` clear must report the lost socket to the model itself.
-- `removal_directed` fails. It still expects the directed-mode removal
-  before design review R49, in which cache reads of the departing socket in
-  flight at the command are granted after its flush-cache probe and then
-  written poisoned by the sweep. They are now refused as in broadcast mode.
-- The random reconfiguration tests (`stress_*`) mix mode changes, way
-  disable and enable, socket removal and addition and epoch switches under
-  traffic, but no link loss or timeout, and the departing socket stops its
-  own requests before its removal (the directed tests
-  `removal_grant_during_flush_*` cover requests during the flush).
+- The model also accepts either status for a line that a socket lost in
+  directed mode was reading when it was lost, because the grant and the
+  entry naming it as owner are not seen at the ports. An answer taken from a
+  socket that a test has silenced, after `irq_error` rose and before the test
+  reports the loss, may have been dropped, so the status of that read is free
+  too. While the filter still lists a lost socket, a read of a line it held
+  may be granted S.
+- The random loss tests (`stress_ras_*`) fail. In `stress_ras_1` a cache
+  read of a socket lost in broadcast mode collects another socket's dirty
+  line after the loss, and the dirty data is not written to memory, so a
+  later read returns the stale line. The failures of `stress_ras_2` to
+  `stress_ras_4` are unexpected poison status after a loss or timeout and
+  are not yet traced to the design or the model.
+- A socket lost while its full-line `NC_WRITE` waits for its pulled data
+  loses the dirty line that the write's probe took from another socket, so
+  memory keeps a stale value (`lost_writer_full_*`).
+- A socket removed with a flush is refused its cache reads from the cycle
+  after the command in every mode, and the random stress tests check that
+  no departing socket is granted a line after its flush-cache probe.
 - The second response lane, the eviction-room order and the bank-room offers
   of the probe-filter ports changed the architecture without a separate
   design review of their own beyond the rows R11 and R45.
