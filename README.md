@@ -173,9 +173,6 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   later read returns the stale line. The failures of `stress_ras_2` to
   `stress_ras_4` are unexpected poison status after a loss or timeout and
   are not yet traced to the design or the model.
-- A socket lost while its full-line `NC_WRITE` waits for its pulled data
-  loses the dirty line that the write's probe took from another socket, so
-  memory keeps a stale value (`lost_writer_full_*`).
 - A socket removed with a flush is refused its cache reads from the cycle
   after the command in every mode, and the random stress tests check that
   no departing socket is granted a line after its flush-cache probe.
