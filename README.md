@@ -170,12 +170,10 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
 - The random loss tests (`stress_ras_*`) fail. In `stress_ras_1` a cache
   read of a socket lost in broadcast mode collects another socket's dirty
   line after the loss, and the dirty data is not written to memory, so a
-  later read returns the stale line. The failures of `stress_ras_2` to
-  `stress_ras_4` are unexpected poison status after a loss or timeout and
-  are not yet traced to the design or the model.
-- A socket removed with a flush is refused its cache reads from the cycle
-  after the command in every mode, and the random stress tests check that
-  no departing socket is granted a line after its flush-cache probe.
+  later read returns the stale line. In `stress_ras_3` and `stress_ras_4`
+  reads after a loss or timeout are poisoned where the model predicts OK,
+  and in `stress_ras_2` lines that a lost socket owned are returned
+  unpoisoned. These three are not yet traced to the design or the model.
 - The second response lane, the eviction-room order and the bank-room offers
   of the probe-filter ports changed the architecture without a separate
   design review of their own beyond the rows R11 and R45.
