@@ -492,8 +492,8 @@ and row R54 by a test of a lost writer.
        needs room only in its own op's bank, and the tracker offers only
        ops whose bank has room. Eviction-pool lookups go ahead of request
        lookups, with a round-robin pointer of their own.
-     - ``pf_room``, ``way_disable_full_load``; ``perf_reconfig`` has not
-       been run to the end on the last fix (known issue)
+     - ``pf_room``, ``way_disable_full_load``, ``perf_reconfig`` (longest
+       acceptance gap 41 cycles at the shipped size)
    * - R46
      - A sweep eviction's borrowed entry went back to the general pool when
        it retired. Under full load the ingress won nearly every freed entry,

@@ -128,11 +128,11 @@ and simulated from its RTL model. The target runs outside CI.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (279 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | not measured at the shipped size since eviction lookups go ahead of requests (the run did not finish); before that change 149,505 cycles (met) and a gap of 84 cycles (missed); with it, at 512 sets the sweep finishes in 10,240 cycles with a longest gap of 30 cycles (both met) | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 148,214 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 10,240 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on this revision; 41 of 49 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 654,922 cells and 125,421 registers; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 46 ps to spare beyond it, latest path from the socket map register (`PORT_SOCKET`) into the tracker's count of unexpected responses; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | met, on the RTL with the data-buffer change and the merged socket-removal, poison, eviction-room and response-lane work: every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from the port checks of the final report (`syn/corner_slack.tcl`), which were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too | `make pnr` |
+| line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on an earlier revision before the cover tests; 41 of 49 cover points hit | `make coverage` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 655,730 cells and 125,654 registers; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 24 ps to spare beyond it, latest path from a tracker entry's line address register into another entry's chain release flag; not laid out at full size | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | met on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the last poison fixes and the file splits, and with constraints that held back no setup uncertainty (`make pnr` has not been run since): every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from the port checks of the final report (`syn/corner_slack.tcl`), which were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too | `make pnr` |
 | routed netlist equal to the RTL | equal, on the same run, in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 58 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in 46 s, with the RAM macros compared at their pins | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the same RTL and constraints as the reduced layout | `make gate` |
 
@@ -142,11 +142,6 @@ Each line is a failing test, a missed target or a feature not yet built, with
 its reason. `dv/tests/known_issues.txt` holds the failing tests that
 `make test` reports as known.
 
-- The reconfiguration target is not yet shown at the shipped size (see the
-  results). Eviction lookups now go ahead of request lookups, which removed
-  the bursts of request completions behind a way-disable sweep at 512 sets
-  (design review R45), but `perf_reconfig` has not been run to the end on
-  this change and stays listed as failing.
 - A socket lost in directed mode whose removal sweep is ended by an
   uncorrectable probe-filter error leaves the lines it owned in the sets not
   yet swept unpoisoned (design review R53). The error is fatal and requests
@@ -174,6 +169,22 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   reads after a loss or timeout are poisoned where the model predicts OK,
   and in `stress_ras_2` lines that a lost socket owned are returned
   unpoisoned. These three are not yet traced to the design or the model.
+- Eviction lookups go ahead of request lookups, but eviction updates still
+  share one round-robin pointer with requests at the update port, and no
+  bound assertion limits how long an eviction waits for its lookup.
+- Structure: `vhn_trk_entry.v` is still about 1,000 lines (about 480 of
+  logic, 370 of them the phase machine), and `vhn_mem_wbuf.v` (669) and
+  `vhn_mem.v` (646) are not split. The shared one-hot encoder and select
+  (`rtl/common/vhn_onehot_enc.v`, `vhn_onehot_mux.v`) serve the pickers and
+  the reconfiguration controller, while `vhn_trk_rsp`, `vhn_trk_order` and
+  `vhn_mem_wbuf` keep their own loops and `vhn_trk_rsp` its literal widths.
+  The splits were proved equal to the RTL before them with a Yosys
+  equivalence script that is not in the repository.
+- Full-size paths inside the 100 ps held back by the constraints include the
+  tracker's chain release match, the atomic unit's head pointer through its
+  64-bit add, tracker entry ports into the egress, and the tracker's count of
+  unexpected responses. Two synthesis runs moved an untouched path by about
+  75 ps.
 - The second response lane, the eviction-room order and the bank-room offers
   of the probe-filter ports changed the architecture without a separate
   design review of their own beyond the rows R11 and R45.
@@ -227,24 +238,14 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   before it is performed, so the raised hold is never read. That the wait
   comes first is a bounded check of 11 to 16 cycles (`make formal`) and a
   simulator assertion.
-- Of the eight cover points of the bound checkers that no passing top-level
-  run hit, the `cover_*` tests now hit six. This was checked on the coverage
-  build with the runs of these tests alone merged (`covers.sh`), and a whole
-  `make coverage` has not been run since, so the figures in the results are
-  from before. Two points stay unhit. The register checker's back-to-back cover
-  (`c_back_to_back`) cannot be hit as written, because it asks for a completed
-  access in the cycle before a setup phase, and no cycle is both.
-  `cover_apb_back_to_back` makes the transfers it means, a setup phase
-  directly after an access phase with `psel` held. A way-disable sweep ended
-  by an uncorrectable error (`c_sweep_ended_uerr`) is reached by
-  `cover_sweep_uerr`, which fails on two bound assertions, so its run is not
-  merged.
-- `cover_sweep_uerr` fails. The sweep that reads a double-bit filter error
-  ends in broadcast mode with the ways left disabled, as specified, but the
-  filter checker expects an uncorrectable error only together with a lookup
-  result (`a_ecc_flags`), and the reconfiguration checker sees one more sweep
-  read after the mode has become broadcast (`a_sweep_read_order`). Whether
-  the checkers or the RTL are to change has not been decided.
+- The `cover_*` tests were written for the eight cover points of the bound
+  checkers that no passing top-level run hit before. The register checker's
+  back-to-back cover asked for a completed access in the cycle before a setup
+  phase, which no cycle can be, and now asks for an access completed two
+  cycles before the next one completes. A way-disable sweep ended by an
+  uncorrectable error issued one more set read after its stop, which the
+  sweep engine now holds back. Which cover points are hit is listed by
+  `make coverage` (`build/coverage/covers.txt`).
 - `bash .ci/run` took 41 minutes on a clean clone on 8 cores while it ran
   the targets one after another (tests 14, formal proofs 3, mutants 6 and
   coverage 16 minutes), against the aim of half an hour. It now runs them in
