@@ -246,21 +246,20 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   uncorrectable error issued one more set read after its stop, which the
   sweep engine now holds back. Which cover points are hit is listed by
   `make coverage` (`build/coverage/covers.txt`).
-- `bash .ci/run` took 41 minutes on a clean clone on 8 cores while it ran
-  the targets one after another (tests 14, formal proofs 3, mutants 6 and
-  coverage 16 minutes), against the aim of half an hour. It now runs them in
-  three chains side by side, with the long tests started first, and prints
-  the minutes of each target and of the whole run. The tests and the
-  coverage chain run at a lower priority, because the proofs have
-  wall-clock time limits that a loaded machine can otherwise exceed. That total has not been
-  measured on an otherwise idle machine, so it is not known whether it meets
-  the aim. The coverage chain cannot take less than its build, which took
-  924 s of processor time: 151 s in the Verilator front end, which runs
-  first, and the rest in compiling 110 C++ files (174 MB), one of which
-  (54 MB, the test bodies in one function) is compiled on its own. That
-  compile grew past 1.8 GB, and on a machine whose memory was taken by other
-  work it was once killed for lack of memory. Running the chains side by
-  side raises the peak memory of a CI run. The coverage target also runs the
+- `bash .ci/run` runs three chains side by side: the tests and the
+  coverage target at a lower priority, and the tool check, proofs, lint,
+  elaboration and mutants at normal priority, because the proofs have
+  wall-clock limits. On a clean clone on 8 cores the last run took 1.1
+  minutes for lint, under a minute for elaboration, 5.0 for the proofs, 8.3
+  for the mutants and 25.8 for the tests. The coverage target's Verilator
+  build took 39 minutes at the lower priority, because its front end and the
+  compile of the one 54 MB function that holds the test bodies were starved
+  by the tests, and its longest run (`way_disable_full_load`) was still
+  going 20 minutes after the build, so the whole run takes over an hour
+  against the aim of half an hour. That run's mutant target failed on table
+  rows whose lines had moved and on two proofs that lacked the shared
+  one-hot modules; with both fixed, `make mutants` passes (19 killed, 10
+  proved equivalent, M30 waived). The coverage target also runs the
   top-level tests a second time under Verilator.
 - The coverage runs use one Verilator build at the reduced size, so a test
   that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
