@@ -3,7 +3,9 @@ module vhn_trk_progress_chk #(
     // cycles an order hold may last
     parameter integer HOLD_LIMIT = 4096,
     // cycles an entry may keep waiting on a socket whose port is lost
-    parameter integer LOSS_LIMIT = 3
+    parameter integer LOSS_LIMIT = 3,
+    // cycles an op may wait for a probe-filter port
+    parameter integer FILTER_WAIT_LIMIT = 4096
 ) (
     clk,
     rst_n
@@ -43,6 +45,17 @@ module vhn_trk_progress_chk #(
   } order_t;
 
   order_t ent[TRK_N];
+
+  // longest filter port wait seen, and cycles in which evictions waited for bank room
+  int filter_wait_max = 0;
+  longint evict_bank_waits = 0;
+
+  wire [TRK_N-1:0] evict_blocked = vhn_tracker.ent_ev & ~vhn_tracker.bank_ok &
+      (vhn_tracker.ent_pf_ready | vhn_tracker.ent_pf_update);
+
+  always @(posedge clk) begin
+    if (rst_n && (evict_blocked != '0)) evict_bank_waits <= evict_bank_waits + 1;
+  end
   longint seq_next;
   wire alloc = vhn_tracker.req_valid && !vhn_tracker.req_err;
   wire [REQ_W-1:0] alloc_flit = vhn_tracker.req_flit;
@@ -108,6 +121,32 @@ module vhn_trk_progress_chk #(
     end
   endfunction
 
+  // filter port pickers: a held offer is one entry that still asks, and each pointer masks a
+  // top range of entries
+  function automatic bit top_range(logic [TRK_N-1:0] mask);
+    return (mask == '0) || ((mask | (mask - 1'b1)) == '1);
+  endfunction
+
+  a_pick_lookup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vhn_tracker.u_pf_pick.hold_q |-> $onehot(vhn_tracker.u_pf_pick.hold_grant_q) &&
+      (vhn_tracker.u_pf_pick.hold_grant_q & ~vhn_tracker.ent_pf_ready) == '0)
+  else $error("lookup picker holds an offer of no waiting entry");
+  a_pick_update_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vhn_tracker.u_upd_pick.hold_q |-> $onehot(vhn_tracker.u_upd_pick.hold_grant_q) &&
+      (vhn_tracker.u_upd_pick.hold_grant_q & ~vhn_tracker.ent_pf_update) == '0)
+  else $error("update picker holds an offer of no waiting entry");
+  a_pick_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    top_range(vhn_tracker.u_pf_pick.u_sweep_arb.mask_q) &&
+      top_range(vhn_tracker.u_pf_pick.u_first_arb.mask_q) &&
+      top_range(vhn_tracker.u_pf_pick.u_other_arb.mask_q) &&
+      top_range(vhn_tracker.u_upd_pick.u_sweep_arb.mask_q) &&
+      top_range(vhn_tracker.u_upd_pick.u_first_arb.mask_q) &&
+      top_range(vhn_tracker.u_upd_pick.u_other_arb.mask_q))
+  else $error("a filter port pointer masks no top range");
+
   for (genvar g = 0; g < TRK_N; g++) begin : g_entry
     wire [4:0] state = vhn_tracker.g_ent[g].u_ent.st_q;
     wire [PORT_W-1:0] port = vhn_tracker.ent_port[g*PORT_W+:PORT_W];
@@ -167,6 +206,50 @@ module vhn_trk_progress_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       ent[g].live && fell_q && !ent[g].performed |-> !vhn_tracker.ord_hold[g])
     else $error("entry %0d held again by the posted-write order before its write", g);
+
+    // filter port waits
+    wire lookup_want = vhn_tracker.ent_pf_ready[g] &&
+        !(vhn_tracker.pf_room_wait[g] && !vhn_tracker.ent_ev[g]);
+    wire lookup_taken = vhn_tracker.pf_grant[g] && vhn_tracker.pf_trk_ready;
+    wire update_want = vhn_tracker.ent_pf_update[g];
+    wire update_taken = vhn_tracker.upd_grant[g] && vhn_tracker.pf_trk_upd_ready;
+    wire update_stalled = vhn_tracker.upd_valid && !vhn_tracker.pf_trk_upd_ready;
+    int lookup_wait_q;
+    int update_wait_q;
+    int update_room_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lookup_wait_q <= 0;
+        update_wait_q <= 0;
+        update_room_q <= 0;
+      end else begin
+        lookup_wait_q <= (lookup_want && !lookup_taken) ? lookup_wait_q + 1 : 0;
+        update_wait_q <= (update_want && !update_taken) ? update_wait_q + 1 : 0;
+        if (!update_want || !vhn_tracker.bank_ok[g] || update_taken) update_room_q <= 0;
+        else if (!update_stalled) update_room_q <= update_room_q + 1;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (lookup_wait_q > filter_wait_max) filter_wait_max <= lookup_wait_q;
+      if (update_wait_q > filter_wait_max) filter_wait_max <= update_wait_q;
+    end
+
+    a_filter_lookup_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_wait_q < FILTER_WAIT_LIMIT)
+    else $error("entry %0d (eviction %0d) waited %0d cycles for a filter lookup", g,
+                vhn_tracker.ent_ev[g], lookup_wait_q);
+    a_filter_update_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) update_wait_q < FILTER_WAIT_LIMIT)
+    else $error("entry %0d (eviction %0d) waited %0d cycles for a filter update", g,
+                vhn_tracker.ent_ev[g], update_wait_q);
+
+    // An update whose bank has room is taken within two slots per entry. Cycles in which the
+    // filter refuses the offer on the port, as during a filter clear, are not counted.
+    a_filter_update_room :
+    assert property (@(posedge clk) disable iff (!rst_n) update_room_q < 2 * TRK_N + 2)
+    else $error("entry %0d waited %0d cycles for a filter update with bank room", g, update_room_q);
 
     // a transaction waiting on a lost socket is terminated
     a_lost_terminated :
