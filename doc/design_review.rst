@@ -15,7 +15,8 @@ was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
-and row R54 by a test of a lost writer.
+row R54 by a test of a lost writer, and row R68 by a proof of the
+probe-filter port schedulers.
 
 .. list-table::
    :header-rows: 1
@@ -607,3 +608,17 @@ and row R54 by a test of a lost writer.
      - ``lost_writer_full_owner_link_directed``,
        ``lost_writer_full_pull_link_broadcast``,
        ``lost_writer_full_pull_timeout_directed``
+   * - R68
+     - The lookup and update schedulers offer only ops whose filter bank
+       has room, and a class pointer passes over an entry whose bank is
+       without room in the cycle of its turn. With 4 entries and 2 banks,
+       bank 1 refuses in step with the pointer for at most 3 cycles at a
+       time while bank 0 keeps the port busy, and an op of bank 1 waits
+       past 24 cycles without being taken. A sweep entry is held back in
+       the same way when its bank is full in the sweep turns. The wait of
+       an eviction, and of any op, for a filter port has no bound.
+     - medium
+     - None yet. The pointer should stay on an entry whose bank is without
+       room while the slot goes to other entries, and the sweep turn should
+       stay with the sweep until its entry is taken.
+     - ``pick-update`` and ``pick-lookup`` proofs (fail), ``hammer_bank``

@@ -2,8 +2,8 @@ Formal verification
 ===================
 
 The credit loops of the ingress and egress, the line serialization and
-progress of the tracker, its posted-write order unit and the way-disable
-sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is
+progress of the tracker, its posted-write order unit, the schedulers of its
+probe-filter ports and the way-disable sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is
 instantiated in a harness under ``dv/formal`` that leaves its inputs free,
 constrains them with assumptions that model its neighbours, and states the
 properties as immediate assertions, because the SystemVerilog front end of
@@ -67,6 +67,14 @@ harness                       unit       sizes                             envir
                                                                            ready and victim ready are free. In the bound job a
                                                                            read is accepted by its second cycle and a victim
                                                                            taken by its second cycle.
+``vhn_pick_formal.sv``        filter     4 entries (the top one is the     An entry starts to wait for the port on a free bank
+                              port       eviction pool), 2 banks           and keeps its bank and class until its op is taken.
+                              pickers                                      Bank room is free, but a bank is never without room
+                                                                           for more than 3 cycles in a row. The port takes the
+                                                                           offer whenever the offered op's bank has room. In the
+                                                                           lookup job a sweep read takes the slot of a sweep
+                                                                           turn at most once in 4 cycles, and an eviction starts
+                                                                           to wait only against a request lookup taken before.
 ============================  =========  ================================  =====================================================
 
 In the tracker jobs ``order8``, ``order4``, ``progress`` and ``handoff`` no
@@ -251,6 +259,19 @@ shown.
        ``a_sweep_ev_held``, ``a_sweep_alloc``, ``a_sweep_held``
      - proved, k-induction of depth 4 at ``TRK_N`` 8 and ``TRK_SWEEP_N`` 2,
        28 s of process time
+   * - P1
+     - Every op that waits for a probe-filter port, an eviction's as well as
+       a request's, is taken within 24 cycles.
+     - ``a_filter_lookup_wait``, ``a_filter_update_wait``, with a limit of
+       4,096 cycles
+     - fails at step 26 in both the update and the lookup job (see `Filter
+       port waits`_)
+   * - P2
+     - An update whose bank has room in every cycle of its wait is taken
+       within 2 x 4 + 2 = 10 cycles, two slots for each entry.
+     - ``a_filter_update_room``, with a limit of 2 x ``TRK_N`` + 2 cycles
+       and the cycles in which the filter refuses the port not counted
+     - proved, k-induction of depth 12, 4 s
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
@@ -351,6 +372,33 @@ a hold that has fallen stays low until the performance, and T6 that no entry
 is in the order wait after it. A hold that rises again is therefore never
 read, and the order properties are stated for the whole life of an entry
 except O2, which ends at the performance.
+
+
+Filter port waits
+-----------------
+
+The lookup and update schedulers (``vhn_trk_pick_sweep``) offer only ops
+whose bank has room, and each class keeps a round-robin pointer over the
+entries that are offered. An entry whose bank is without room in the cycle in
+which the pointer reaches it is passed over, and the pointer moves on to the
+next winner. The counterexample of the update job keeps bank 1 without room
+in exactly those cycles, for a few cycles at a time, while bank 0 and
+the sweep turns keep the port busy, so an entry of bank 1 waits past 24
+cycles and is never taken. In the lookup job the sweep class is held back in
+the same way, because its turns fall in the cycles in which its bank is full
+and the other classes take the slot. The environment does not show that the
+bank queues can produce this room pattern at the shipped size, but nothing
+in the schedulers bounds the wait of an entry while its bank keeps refusing
+in step with the pointer.
+
+P2 shows that the schedulers themselves are fair. The unbounded wait comes
+only from room that is missing in the cycles of an entry's turn. A fair
+scheduler would keep the pointer on an entry whose bank is without room and
+pass the slot to other entries without moving the pointer, so that the entry
+wins as soon as its bank has room again. The sweep turn needs the same rule.
+``make formal`` reports the update and lookup jobs as failed until such a
+change is made, and the ``hammer_bank`` test measures the longest wait on a
+full filter with one bank kept busy.
 
 
 What is not proved

@@ -343,6 +343,15 @@ filter schedulers therefore offer an op only while its filter bank has room
 would stop the port for every bank. The lookup scheduler also skips requests
 that wait for eviction room (``pf_room_wait``, see `Free way and victim`_).
 
+The bank-room offers do not bound how long an op waits. A class pointer
+passes over an entry whose bank has no room in the cycle of its turn, so an
+op whose bank refuses in step with the pointer can wait without limit, and
+so can a sweep entry whose bank is full in every sweep turn. The schedulers
+are fair otherwise: an update whose bank has room in every cycle of its wait
+is taken within two slots for each entry. Eviction updates share the
+update pointer with requests. The formal verification document, under filter
+port waits, gives the proof and the failing case.
+
 Response issue
 ~~~~~~~~~~~~~~
 
