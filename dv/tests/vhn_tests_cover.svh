@@ -424,6 +424,49 @@ task automatic t_cover_apb_back_to_back();
   step(3, OP_LOAD, L(9));
 endtask
 
+// Four ports keep bank 0 of a full filter busy with stores to lines that the others share, while
+// three ports miss on new lines of the same bank, so the evictions of those misses wait for bank
+// room beside requests that find it.
+task automatic t_hammer_bank();
+  longint fill_lines;
+  longint bank_lines;
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 150;
+  configure_map();
+  all_unlimited();
+  enter_directed();
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].max_outst = 32;
+
+  // every way of every set
+  fill_lines = longint'(PF_SETS) * PF_WAYS;
+  bank_lines = fill_lines / PF_BANKS;
+  for (longint i = 0; i < fill_lines; i++) do_op(int'(i % NUM_PORTS), OP_LOAD, L(i));
+  wait_idle(int'(fill_lines * 8));
+
+  // bank 0 only: stores to cached lines and loads of new ones
+  for (int k = 0; k < rounds; k++) begin
+    for (int p = 0; p < 4; p++) begin
+      lineaddr_t x;
+      x = L(PF_BANKS * ((longint'(k) + 16 * p) % bank_lines));
+      do_store(p, x, pattern(1000 + k * 4 + p));
+    end
+    for (int p = 4; p < NUM_PORTS; p++) begin
+      do_op(p, OP_LOAD, L(fill_lines + PF_BANKS * (longint'(k) * 3 + p - 4)));
+    end
+  end
+  wait_idle(rounds * 400);
+
+  // every line of bank 0 read back from a port that did not store to it last
+  for (longint i = 0; i < bank_lines; i++) do_op(int'(4 + i % 3), OP_LOAD, L(PF_BANKS * i));
+  wait_idle(int'(bank_lines * 100));
+
+  $display("%0d evictions waited for bank room in %0d cycles, longest filter port wait %0d cycles",
+           cycle, dut.u_tracker.u_progress_chk.evict_bank_waits,
+           dut.u_tracker.u_progress_chk.filter_wait_max);
+  if (dut.u_tracker.u_progress_chk.evict_bank_waits == 0)
+    tb_error("no eviction waited for bank room");
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -434,6 +477,7 @@ task automatic run_cover_test(string name, output bit found);
     "cover_error_sources": t_cover_error_sources();
     "cover_count_saturate": t_cover_count_saturate();
     "cover_apb_back_to_back": t_cover_apb_back_to_back();
+    "hammer_bank": t_hammer_bank();
     default: found = 0;
   endcase
 endtask
