@@ -348,8 +348,9 @@ most 17 × 8 + 4 + 1 + 2 = 143 cycles, so every entry retires within
 ``TRK_N`` × 143 = 572 cycles of its allocation at ``TRK_N`` 4, also when
 ports are lost (L1). This bound is derived from T4, T5, O2 and L1. It is not
 itself proved, and T4, T5 and L1 hold only to the depths given above. The
-rule at the shipped size is given in the interface specification under
-timeouts.
+bounded environment keeps every filter bank ready, so the unbounded filter
+port wait of P1 lies outside it. The rule at the shipped size is given in
+the interface specification under timeouts.
 
 
 Hold of a performed write
@@ -397,13 +398,22 @@ scheduler would keep the pointer on an entry whose bank is without room and
 pass the slot to other entries without moving the pointer, so that the entry
 wins as soon as its bank has room again. The sweep turn needs the same rule.
 ``make formal`` reports the update and lookup jobs as failed until such a
-change is made, and the ``hammer_bank`` test measures the longest wait on a
-full filter with one bank kept busy.
+change is made.
+
+The ``hammer_bank`` test runs at ``TRK_N`` 32 with a filter of 16 sets. Four
+ports store to the lines of bank 0 that the others share, and three ports
+miss on new lines of bank 0, whose evictions then wait for its room. With
+seed 1, evictions waited for bank room in 315 cycles, and the longest wait of
+any op for a filter port was 48 cycles, so the simulator's limit of 4,096
+cycles was not reached. The test fails when no eviction waits for bank room.
 
 
 What is not proved
 ------------------
 
+* The wait of an op for a probe-filter port is bounded only while its bank
+  keeps room (P2). Without that, the failing case of P1 stands, and the
+  retirement bound below rests on an argument that P1 contradicts.
 * The tracker properties are bounded checks, not proofs. Property-directed
   reachability (``abc pdr``) did not converge within five minutes at
   ``TRK_N`` 8, and induction needs invariants on the chain links and the
