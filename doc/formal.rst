@@ -134,6 +134,14 @@ cycles, so T6 is shown by the other three. A full ``make formal`` has not
 been run with them, so the 5-minute limit for it on an idle machine is not
 shown.
 
+The filter port jobs were added last and run in a full ``make formal`` of
+all 20 jobs, under a load average of 80 to 135 on the eight cores. That run
+took about 23 minutes. Five jobs passed their timeouts at that load
+(ingress proof and cover, order cover, and the tracker jobs ``order4`` and
+``progress``), so the 10-minute aim for ``make formal`` is not shown. The
+filter port jobs took 94 s (update), 183 s (lookup) and 21 s (update with
+room kept) of wall-clock time.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 44 26 24
@@ -264,14 +272,14 @@ shown.
        a request's, is taken within 24 cycles.
      - ``a_filter_lookup_wait``, ``a_filter_update_wait``, with a limit of
        4,096 cycles
-     - fails at step 26 in both the update and the lookup job (see `Filter
-       port waits`_)
+     - fails at step 26 in both the update and the lookup job, 6 s and
+       17 s of process time (see `Filter port waits`_)
    * - P2
      - An update whose bank has room in every cycle of its wait is taken
        within 2 x 4 + 2 = 10 cycles, two slots for each entry.
      - ``a_filter_update_room``, with a limit of 2 x ``TRK_N`` + 2 cycles
        and the cycles in which the filter refuses the port not counted
-     - proved, k-induction of depth 12, 4 s
+     - proved, k-induction of depth 12, 1 s of process time
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
@@ -416,8 +424,10 @@ What is not proved
   retirement bound below rests on an argument that P1 contradicts.
 * The tracker properties are bounded checks, not proofs. Property-directed
   reachability (``abc pdr``) did not converge within five minutes at
-  ``TRK_N`` 8, and induction needs invariants on the chain links and the
-  tail vector that have not been written.
+  ``TRK_N`` 8, nor within 13 minutes at ``TRK_N`` 4 with the properties of
+  ``order4``, where it had reached its ninth frame. Induction needs
+  invariants on the chain links and the tail vector that have not been
+  written. The retirement bound is therefore still derived, not proved.
 * The progress bound assumes answers within one cycle and no lookup replay.
   A replay waits for reservations held by other lines, which the harness
   does not model. Depth 16 reaches only the states that an entry enters in
@@ -431,9 +441,11 @@ What is not proved
   fence, first appears at step 10 of the order cover. A check 11 cycles deep
   does not fit the time of ``make formal``: the eighth cycle alone took about
   90 s of process time, and a check 10 cycles deep passed its 20-minute
-  limit in the ninth cycle on the loaded machine. A proof by induction needs
-  invariants that tie the counts, tags and chain pointers of the unit to the
-  harness, which have not been written.
+  limit in the ninth cycle on the loaded machine. Property-directed
+  reachability on the order harness had reached its ninth frame after 13
+  minutes without a result. A proof by induction needs invariants that tie
+  the counts, tags and chain pointers of the unit to the harness, which have
+  not been written.
 * The order seen at the tracker's ports is checked in simulation by the
   bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter
   contents are not covered. The socket protocol is model-checked
