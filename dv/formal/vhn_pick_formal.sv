@@ -139,7 +139,9 @@ module vhn_pick_formal #(
       for (int e = 0; e < TRK_N; e++) wait_q[e] <= {COUNT_W{1'b0}};
       for (int e = 0; e < TRK_N; e++) room_wait_q[e] <= {COUNT_W{1'b0}};
     end else begin
-      for (int b = 0; b < BANKS; b++) full_q[b] <= bank_room[b] ? {COUNT_W{1'b0}} : full_q[b] + 1'b1;
+      for (int b = 0; b < BANKS; b++) begin
+        full_q[b] <= bank_room[b] ? {COUNT_W{1'b0}} : full_q[b] + 1'b1;
+      end
       for (int e = 0; e < TRK_N; e++) begin
         wait_q[e] <= (pending_q[e] && !(take && grant[e])) ? wait_q[e] + 1'b1 : {COUNT_W{1'b0}};
         room_wait_q[e] <= (pending_q[e] && bank_ok[e] && !(take && grant[e])) ?
@@ -176,8 +178,11 @@ module vhn_pick_formal #(
   always_comb begin
     if (check) begin
       for (int e = 0; e < TRK_N; e++) begin
-        if (ROOM_KEPT) assert (room_wait_q[e] < 2 * TRK_N + 2);
-        else assert (wait_q[e] < WAIT_LIMIT);
+        if (ROOM_KEPT) begin
+          assert (room_wait_q[e] < 2 * TRK_N + 2);
+        end else begin
+          assert (wait_q[e] < WAIT_LIMIT);
+        end
       end
     end
   end
