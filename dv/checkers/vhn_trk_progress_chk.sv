@@ -127,24 +127,36 @@ module vhn_trk_progress_chk #(
     return (mask == '0) || ((mask | (mask - 1'b1)) == '1);
   endfunction
 
+  function automatic bit top_ranges(logic [TRK_N-1:0] sweep, logic [TRK_N-1:0] first,
+                                    logic [TRK_N-1:0] other);
+    return top_range(sweep) && top_range(first) && top_range(other);
+  endfunction
+
+  wire [TRK_N-1:0] lookup_held = vhn_tracker.u_pf_pick.hold_grant_q;
+  wire [TRK_N-1:0] update_held = vhn_tracker.u_upd_pick.hold_grant_q;
+  wire lookup_held_one = $onehot(lookup_held);
+  wire update_held_one = $onehot(update_held);
+  wire lookup_held_ok = !vhn_tracker.u_pf_pick.hold_q ||
+      (lookup_held_one && (lookup_held & ~vhn_tracker.ent_pf_ready) == '0);
+  wire update_held_ok = !vhn_tracker.u_upd_pick.hold_q ||
+      (update_held_one && (update_held & ~vhn_tracker.ent_pf_update) == '0);
+  wire [TRK_N-1:0] lookup_sweep_mask = vhn_tracker.u_pf_pick.u_sweep_arb.mask_q;
+  wire [TRK_N-1:0] lookup_first_mask = vhn_tracker.u_pf_pick.u_first_arb.mask_q;
+  wire [TRK_N-1:0] lookup_other_mask = vhn_tracker.u_pf_pick.u_other_arb.mask_q;
+  wire [TRK_N-1:0] update_sweep_mask = vhn_tracker.u_upd_pick.u_sweep_arb.mask_q;
+  wire [TRK_N-1:0] update_first_mask = vhn_tracker.u_upd_pick.u_first_arb.mask_q;
+  wire [TRK_N-1:0] update_other_mask = vhn_tracker.u_upd_pick.u_other_arb.mask_q;
+  wire lookup_pointers_ok = top_ranges(lookup_sweep_mask, lookup_first_mask, lookup_other_mask);
+  wire update_pointers_ok = top_ranges(update_sweep_mask, update_first_mask, update_other_mask);
+
   a_pick_lookup_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    vhn_tracker.u_pf_pick.hold_q |-> $onehot(vhn_tracker.u_pf_pick.hold_grant_q) &&
-      (vhn_tracker.u_pf_pick.hold_grant_q & ~vhn_tracker.ent_pf_ready) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_held_ok)
   else $error("lookup picker holds an offer of no waiting entry");
   a_pick_update_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    vhn_tracker.u_upd_pick.hold_q |-> $onehot(vhn_tracker.u_upd_pick.hold_grant_q) &&
-      (vhn_tracker.u_upd_pick.hold_grant_q & ~vhn_tracker.ent_pf_update) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) update_held_ok)
   else $error("update picker holds an offer of no waiting entry");
   a_pick_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    top_range(vhn_tracker.u_pf_pick.u_sweep_arb.mask_q) &&
-      top_range(vhn_tracker.u_pf_pick.u_first_arb.mask_q) &&
-      top_range(vhn_tracker.u_pf_pick.u_other_arb.mask_q) &&
-      top_range(vhn_tracker.u_upd_pick.u_sweep_arb.mask_q) &&
-      top_range(vhn_tracker.u_upd_pick.u_first_arb.mask_q) &&
-      top_range(vhn_tracker.u_upd_pick.u_other_arb.mask_q))
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_pointers_ok && update_pointers_ok)
   else $error("a filter port pointer masks no top range");
 
   for (genvar g = 0; g < TRK_N; g++) begin : g_entry
@@ -238,12 +250,10 @@ module vhn_trk_progress_chk #(
 
     a_filter_lookup_wait :
     assert property (@(posedge clk) disable iff (!rst_n) lookup_wait_q < FILTER_WAIT_LIMIT)
-    else $error("entry %0d (eviction %0d) waited %0d cycles for a filter lookup", g,
-                vhn_tracker.ent_ev[g], lookup_wait_q);
+    else $error("entry %0d waited %0d cycles for a filter lookup", g, lookup_wait_q);
     a_filter_update_wait :
     assert property (@(posedge clk) disable iff (!rst_n) update_wait_q < FILTER_WAIT_LIMIT)
-    else $error("entry %0d (eviction %0d) waited %0d cycles for a filter update", g,
-                vhn_tracker.ent_ev[g], update_wait_q);
+    else $error("entry %0d waited %0d cycles for a filter update", g, update_wait_q);
 
     // An update whose bank has room is taken within two slots per entry. Cycles in which the
     // filter refuses the offer on the port, as during a filter clear, are not counted.
