@@ -427,38 +427,50 @@ endtask
 // Four ports keep bank 0 of a full filter busy with stores to lines that the others share, while
 // three ports miss on new lines of the same bank, so the evictions of those misses wait for bank
 // room beside requests that find it.
+function automatic lineaddr_t line_at(int set, longint way);
+  return L(way * PF_SETS + set);
+endfunction
+
 task automatic t_hammer_bank();
-  longint fill_lines;
-  longint bank_lines;
+  int sets;
+  int bank_sets;
+  int bank_lines;
   int rounds;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 150;
+  sets = filter_sets();
+  bank_sets = sets / PF_BANKS;
+  bank_lines = bank_sets * PF_WAYS;
   configure_map();
   all_unlimited();
   enter_directed();
   for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].max_outst = 32;
 
   // every way of every set
-  fill_lines = longint'(PF_SETS) * PF_WAYS;
-  bank_lines = fill_lines / PF_BANKS;
-  for (longint i = 0; i < fill_lines; i++) do_op(int'(i % NUM_PORTS), OP_LOAD, L(i));
-  wait_idle(int'(fill_lines * 8));
+  for (int i = 0; i < sets * PF_WAYS; i++) begin
+    do_op(i % NUM_PORTS, OP_LOAD, line_at(i % sets, i / sets));
+  end
+  wait_idle(sets * PF_WAYS * 8);
 
   // bank 0 only: stores to cached lines and loads of new ones
   for (int k = 0; k < rounds; k++) begin
     for (int p = 0; p < 4; p++) begin
-      lineaddr_t x;
-      x = L(PF_BANKS * ((longint'(k) + 16 * p) % bank_lines));
-      do_store(p, x, pattern(1000 + k * 4 + p));
+      int j;
+      j = (k + 16 * p) % bank_lines;
+      do_store(p, line_at(PF_BANKS * (j % bank_sets), j / bank_sets), pattern(1000 + k * 4 + p));
     end
     for (int p = 4; p < NUM_PORTS; p++) begin
-      do_op(p, OP_LOAD, L(fill_lines + PF_BANKS * (longint'(k) * 3 + p - 4)));
+      int n;
+      n = k * 3 + p - 4;
+      do_op(p, OP_LOAD, line_at(PF_BANKS * (n % bank_sets), PF_WAYS + n / bank_sets));
     end
   end
   wait_idle(rounds * 400);
 
-  // every line of bank 0 read back from a port that did not store to it last
-  for (longint i = 0; i < bank_lines; i++) do_op(int'(4 + i % 3), OP_LOAD, L(PF_BANKS * i));
-  wait_idle(int'(bank_lines * 100));
+  // every cached line of bank 0 read back
+  for (int j = 0; j < bank_lines; j++) begin
+    do_op(4 + j % 3, OP_LOAD, line_at(PF_BANKS * (j % bank_sets), j / bank_sets));
+  end
+  wait_idle(bank_lines * 100);
 
   $display("%0d evictions waited for bank room in %0d cycles, longest filter port wait %0d cycles",
            cycle, dut.u_tracker.u_progress_chk.evict_bank_waits,
