@@ -3,11 +3,12 @@ Formal verification
 
 The credit loops of the ingress and egress, the line serialization and
 progress of the tracker, its posted-write order unit, the schedulers of its
-probe-filter ports and the way-disable sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is
-instantiated in a harness under ``dv/formal`` that leaves its inputs free,
-constrains them with assumptions that model its neighbours, and states the
-properties as immediate assertions, because the SystemVerilog front end of
-Yosys takes no sequences. Every property of the design that a harness proves
+probe-filter ports and the way-disable sweep engine are checked with
+SymbiYosys on the unit RTL itself. Each unit is instantiated in a harness
+under ``dv/formal`` that leaves its inputs free, constrains them with
+assumptions that model its neighbours, and states the properties as
+immediate assertions, because the SystemVerilog front end of Yosys takes no
+sequences. Every property of the design that a harness proves
 is also written as a concurrent assertion in a bound checker, so it is
 checked in every simulation as well.
 
@@ -138,9 +139,10 @@ The filter port jobs were added last and run in a full ``make formal`` of
 all 20 jobs, under a load average of 80 to 135 on the eight cores. That run
 took about 23 minutes. Five jobs passed their timeouts at that load
 (ingress proof and cover, order cover, and the tracker jobs ``order4`` and
-``progress``), so the 10-minute aim for ``make formal`` is not shown. The
-filter port jobs took 94 s (update), 183 s (lookup) and 21 s (update with
-room kept) of wall-clock time.
+``progress``), so the 10-minute aim for ``make formal`` is not shown. Run
+again two at a time, the ingress proof passed in 65 s and the order cover
+in 132 s. The filter port jobs took 94 s (update), 183 s (lookup) and 21 s
+(update with room kept) of wall-clock time.
 
 .. list-table::
    :header-rows: 1
