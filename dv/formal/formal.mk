@@ -1,5 +1,6 @@
 # formal proofs: each job is one task of a .sby file in dv/formal, named <file>-<task>
-# sby exits nonzero on a failed, undecided or timed-out task
+# sby exits nonzero on a failed, undecided or timed-out task; a failed job listed in the known issues
+# is reported as known and does not fail the target
 
 FORMAL_DIR := build/formal
 FORMAL_PAR ?= $(shell nproc)
@@ -19,11 +20,19 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 
 formal:
 	@$(MAKE) --no-print-directory -k -j $(FORMAL_PAR) $(addprefix formal-,$(FORMAL_JOBS)) || true
-	@pass=0; fail=0; \
+	@pass=0; fail=0; unexpected=0; \
 	for job in $(FORMAL_JOBS); do \
 	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$$job/status 2>/dev/null); \
-	  echo "$$job $${status:-ERROR}"; \
-	  if [ "$$status" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  listed=0; grep -q "^$$job[[:space:]]" $(KNOWN_ISSUES) && listed=1; \
+	  if [ "$$status" = PASS ]; then \
+	    pass=$$((pass + 1)); \
+	    if [ $$listed = 1 ]; then echo "$$job PASS (listed as a known issue: remove it from the list)"; \
+	    else echo "$$job PASS"; fi; \
+	  else \
+	    fail=$$((fail + 1)); \
+	    if [ $$listed = 1 ]; then echo "$$job KNOWN $${status:-ERROR}"; \
+	    else echo "$$job $${status:-ERROR}"; unexpected=$$((unexpected + 1)); fi; \
+	  fi; \
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	[ $$unexpected -eq 0 ]
