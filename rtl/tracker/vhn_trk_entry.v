@@ -465,6 +465,12 @@ module vhn_trk_entry #(
   wire upg_late_loss = lost && !ack_in && look_bcast && op_upgrade && upg_data && !mwr_due_q &&
       !late_mwr_q;
 
+  // A line granted M from dirty or poisoned probe data is in no other place than the response. When
+  // the requester is lost before its acknowledgment, egress may have dropped that response, so the
+  // line is written back. A copy that did arrive went with the socket and is not read again.
+  wire held_late_loss = lost && !ack_in && (grant_q == CST_M) && (dirty_q || sock_poison_q) &&
+      !mwr_due_q && !late_mwr_q;
+
   // an eviction whose system address is unknown writes its way invalid without probes
   wire [NUM_SOCKETS-1:0] look_targets = (ev && noprobe_q) ? {NUM_SOCKETS{1'b0}} : r_targets;
 
@@ -603,8 +609,8 @@ module vhn_trk_entry #(
             mem_poison_d  = 1'b1;
             sock_poison_d = 1'b1;
           end
-          // dirty data collected for a lost requester is written back, since nobody takes it
-          mwr_due_d = q_mwr_due || (lost && q_dirty);
+          // dirty or poisoned data collected for a lost requester is written back, since nobody takes it
+          mwr_due_d = q_mwr_due || (lost && (q_dirty || q_poison));
           grant_d   = q_grant;
           if (op_posted) begin
             st_d = (pfon_q && has_way_q) ? S_UPD : S_ORD;
@@ -633,7 +639,7 @@ module vhn_trk_entry #(
           if (op_merge) begin
             st_d = S_RSV;
           end else begin
-            mwr_due_d = mwr_due_q || (lost && dirty_q);
+            mwr_due_d = mwr_due_q || (lost && (dirty_q || sock_poison_q));
 
             // a lost upgrader may have held the line dirty, which no broadcast lookup can tell
             if (lost && look_bcast && op_upgrade && !dirty_q) begin
@@ -747,13 +753,13 @@ module vhn_trk_entry #(
         end
       end
 
-      // An upgrader lost after its data step may still have held the line in O. The line goes to
-      // memory, poisoned unless another socket gave dirty data, and the steps already passed are
-      // not repeated.
+      // A requester lost after its data step goes back to the memory write, and the steps already
+      // passed are not repeated. An upgrader may still have held the line in O, so its line is
+      // poisoned unless another socket gave dirty data.
       S_ACK: begin
-        if (upg_late_loss) begin
+        if (upg_late_loss || held_late_loss) begin
           mwr_due_d = 1'b1;
-          sock_poison_d = sock_poison_q || !dirty_q;
+          sock_poison_d = sock_poison_q || (upg_late_loss && !dirty_q);
           late_mwr_d = 1'b1;
           st_d = S_MWR;
         end else if (ack_in || lost) begin
