@@ -199,15 +199,16 @@ module vhn_databuf_chk #(
     end
   end
 
+  // A poisoned line written from a slot that was never filled carries X, so the compare is exact on X.
   a_egr_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dbuf_egr_rvalid && known_egr[DBUF_RD_LAT-1] |-> dbuf_egr_rdata == expect_egr[DBUF_RD_LAT-1]);
+      dbuf_egr_rvalid && known_egr[DBUF_RD_LAT-1] |-> dbuf_egr_rdata === expect_egr[DBUF_RD_LAT-1]);
   a_mem_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dbuf_mem_rvalid && known_mem[DBUF_RD_LAT-1] |-> dbuf_mem_rdata == expect_mem[DBUF_RD_LAT-1]);
+      dbuf_mem_rvalid && known_mem[DBUF_RD_LAT-1] |-> dbuf_mem_rdata === expect_mem[DBUF_RD_LAT-1]);
   a_aio_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dbuf_aio_rvalid && known_aio[DBUF_RD_LAT-1] |-> dbuf_aio_rdata == expect_aio[DBUF_RD_LAT-1]);
+      dbuf_aio_rvalid && known_aio[DBUF_RD_LAT-1] |-> dbuf_aio_rdata === expect_aio[DBUF_RD_LAT-1]);
 
 endmodule
 
