@@ -385,6 +385,158 @@ task automatic t_ras_upgrade_lost();
   idle_mask = '1;
 endtask
 
+// The requester of a cache read or upgrade is lost while its transaction holds dirty data that socket 6
+// gave up: either the answer arrives after the loss (+AT=probe), or the data response waits in egress
+// for a credit when the loss comes (+AT=response). In broadcast mode the data must reach memory
+// unpoisoned, and a read from another port must return it. In directed mode and after warm-up the
+// entry lists the lost requester as owner, so its removal poisons the line. With +OWNER_LOST=1 socket
+// 6 is lost too before it answers, in broadcast mode, and the poisoned line must reach memory instead.
+task automatic t_ras_lost_dirty();
+  localparam int OWNER = 6;
+  localparam int REQUESTER = 7;
+  localparam int READER = 1;
+  localparam int HELD = 5;
+  string op;
+  string mode;
+  string kind;
+  string at;
+  lineaddr_t x;
+  lineaddr_t owned[$];
+  line_t owner_value;
+  logic [1:0] now;
+  logic [2:0] prior;
+  longint start;
+  int count;
+  int k;
+  bit directed;
+  bit listed;
+  bit got;
+  int owner_lost;
+  if (!$value$plusargs("OWNER_LOST=%d", owner_lost)) owner_lost = 0;
+  if (!$value$plusargs("OP=%s", op)) op = "excl";
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  if (!$value$plusargs("KIND=%s", kind)) kind = "link";
+  if (!$value$plusargs("AT=%s", at)) at = "response";
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  directed = mode == "directed";
+  listed = mode != "broadcast";
+  if (directed) enter_directed();
+
+  // warm-up is kept running by a socket that holds its flush answer
+  if (mode == "warmup") begin
+    sock_cfg[HELD].flush_hold = 1;
+    mode_uncertain = 1;
+    mode_epoch++;
+    apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+    apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, got);
+    if (!got) tb_error("mode never read warm-up");
+    wait_cycles(3000);
+  end
+
+  // socket 6 holds the line dirty, shared with the requester for an upgrade
+  x = L(1500);
+  step_store(OWNER, x, 9100);
+  if (op == "upgrade") begin
+    step(REQUESTER, OP_LOAD, x);
+    if (cache_state(REQUESTER, x) != CST_S) tb_error("the requester does not share the line before its upgrade");
+  end
+  if (!(cache_state(OWNER, x) inside {CST_M, CST_O})) tb_error("socket 6 does not hold the line dirty");
+  owner_value = golden_get(x);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // no response credits are left at the requester's port, so its data response stays in egress
+  if (at == "response") begin
+    link_cfg[REQUESTER].rsp_depth = 0;
+    k = 0;
+    while (g_port[REQUESTER].link.rsp_home_credits > 0 && k < 8) begin
+      step(REQUESTER, OP_NC_READ, L(1510 + k));
+      k++;
+    end
+    if (g_port[REQUESTER].link.rsp_home_credits > 0) tb_error("the requester's port still has response credits");
+    if (kind == "timeout") apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_CREDIT_LSB);
+  end
+
+  // for a timeout at the probe, an acknowledgment that the requester withholds times out
+  if (at == "probe" && kind == "timeout") begin
+    apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_PULL_LSB);
+    sock_cfg[REQUESTER].mute_acks = 1;
+    do_op(REQUESTER, OP_NC_READ, L(1520));
+    got = 0;
+    start = cycle;
+    while (!got && cycle - start < 2000) begin
+      @(posedge clk);
+      if (rsp_out_valid[REQUESTER] && unpack_rsp(rsp_out_hdr[REQUESTER*RSP_HDR_W+:RSP_HDR_W]).opc == RSP_DATA) got = 1;
+    end
+    if (!got) tb_error("the read whose acknowledgment is withheld got no data");
+  end
+
+  // the request, and the owner's answer
+  link_cfg[OWNER].rsp_hold = at == "probe" || owner_lost != 0;
+  prior = cache_state(OWNER, x);
+  do_op(REQUESTER, op == "shared" ? OP_LOAD : OP_STORE, x);
+  start = cycle;
+  while (cache_state(OWNER, x) == prior && cycle - start < 3000) @(posedge clk);
+  if (cache_state(OWNER, x) == prior) tb_error("socket 6 never took the probe");
+  if (owner_lost != 0) begin
+    wait_cycles(10);
+    lose_link(OWNER, listed, owned);
+  end
+  wait_cycles(at == "response" ? 60 : 10);
+
+  // the loss
+  if (kind == "timeout") begin
+    count = 0;
+    start = cycle;
+    while (count == 0 && cycle - start < 3000) read_class(ERR_PROBE_TIMEOUT, count);
+    if (count == 0) tb_error("no timeout of the requester");
+    give_up_socket(REQUESTER, listed);
+    expect_error_log(ERR_PROBE_TIMEOUT, 1, "requester timed out with dirty data collected");
+  end else begin
+    lose_link(REQUESTER, listed, owned);
+    wait_cycles(20);
+    expect_error_log(ERR_LINK_DOWN, !directed, "requester lost with dirty data collected");
+  end
+  link_cfg[OWNER].rsp_hold = 0;
+  sock_cfg[REQUESTER].mute_acks = 0;
+  link_cfg[REQUESTER].rsp_depth = 4;
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+
+  // Warm-up ends in directed mode, because the lost socket had answered its flush. Its entry was filled
+  // in warm-up, so its removal then poisons the line as in directed mode.
+  if (mode == "warmup") begin
+    sock_cfg[HELD].flush_hold = 0;
+    wait_busy_clear("warm-up with a lost requester");
+    read_mode(now);
+    if (now != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up with a lost requester, expected directed", now));
+    ref_mode = MODE_DIRECTED;
+    mode_uncertain = 0;
+  end
+  expect_socket_en(owner_lost != 0 ? 8'h3f : 8'h7f, "requester lost with dirty data collected");
+  wait_busy_clear("removal of the lost requester");
+  wait_ports(owner_lost != 0 ? 8'h3f : 8'h7f);
+  drain_memory();
+
+  // socket 6 gave its copy up to the lost transaction, so memory holds the only one
+  if (op != "shared" || !holds(OWNER, x)) begin
+    if ((listed && op != "shared") || owner_lost != 0) begin
+      expect_memory_poison(x, 1, "line listed as owned by the lost requester");
+    end else begin
+      expect_memory_poison(x, 0, "dirty data of a lost requester's transaction");
+      if (mem_read(sys_to_local(x)) !== owner_value)
+        tb_error("memory does not hold the dirty data that the lost requester's transaction collected");
+    end
+  end
+  do_op(READER, OP_NC_READ, x);
+  wait_req_flit(READER);
+  if ((listed && op != "shared") || owner_lost != 0) expect_poison_for(READER, x);
+  wait_ports(1 << READER);
+  link_down[REQUESTER] = 0;
+  link_discard[REQUESTER] = 0;
+  link_down[OWNER] = 0;
+  idle_mask = '1;
+endtask
+
 task automatic run_ras_test(string name, output bit found);
   found = 1;
   case (name)
@@ -397,6 +549,7 @@ task automatic run_ras_test(string name, output bit found);
     "ras_sync_flood": t_ras_sync_flood();
     "ras_flush_timeout": t_ras_flush_timeout();
     "ras_upgrade_lost": t_ras_upgrade_lost();
+    "ras_lost_dirty": t_ras_lost_dirty();
     default: found = 0;
   endcase
 endtask
