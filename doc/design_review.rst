@@ -15,7 +15,7 @@ was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
-and row R54 by a test of a lost writer.
+row R54 by a test of a lost writer, and row R55 by the random loss test.
 
 .. list-table::
    :header-rows: 1
@@ -607,3 +607,21 @@ and row R54 by a test of a lost writer.
      - ``lost_writer_full_owner_link_directed``,
        ``lost_writer_full_pull_link_broadcast``,
        ``lost_writer_full_pull_timeout_directed``
+   * - R55
+     - In broadcast mode a socket's ``RD_EXCL`` collects the only, dirty
+       copy of its line from another socket, and its data response is taken
+       by egress. The requester's link falls before the response leaves, so
+       egress drops it with the port's queue, and the acknowledgment wait
+       takes the loss as ``RSP_COMP_ACK``. Nothing is written to memory, and
+       a later read from another port returns the stale line with status OK
+       (``stress_ras_1``, line 0x100009).
+     - high
+     - An entry granted M from dirty or poisoned probe data whose requester
+       is lost in the acknowledgment wait goes back to the memory-write step
+       and writes the line, as R52 does for an upgrade. A requester lost
+       before its completion or data step now writes back a completion
+       poisoned for a lost owner as well as dirty data.
+     - ``ras_lost_dirty_excl_response_link_broadcast``,
+       ``ras_lost_dirty_excl_response_timeout_broadcast``,
+       ``ras_lost_dirty_upgrade_response_link_broadcast``,
+       ``ras_lost_dirty_excl_response_link_owner_lost``

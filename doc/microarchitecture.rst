@@ -1072,9 +1072,20 @@ entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
 writes its line poisoned, a full-line write writes back the dirty data its
 probes collected or else skips its memory write, and a merge asks for a
 cancelled merge. An entry whose requester is lost with
-dirty data collected and its memory-write step not yet passed writes the
-data back. Responses to the lost port are dropped by egress, so an entry
-never waits for a credit of a lost port.
+dirty data collected, or with a completion poisoned for a lost owner, and
+its memory-write step not yet passed writes the data back. Responses to the
+lost port are dropped by egress, so an entry never waits for a credit of a
+lost port.
+
+An entry granted M from such data makes no memory write, because the
+requester takes the line. Its response can still be dropped by egress if the
+requester is lost after the response issue. The acknowledgment wait
+therefore sends an entry whose requester is lost, and which was granted M
+from dirty or poisoned probe data without a memory write, back to the
+memory-write step (``late_mwr_q`` set, see the upgrade below). When the
+response did reach the socket, the write is harmless, because that copy went
+with the socket. In directed mode the removal then poisons the line, and in
+the other modes the loss is fatal.
 
 A probe completion whose lost sockets include the owner named by the lookup
 (``q_poison`` in ``vhn_trk_result``), with no dirty data from another
