@@ -385,12 +385,14 @@ task automatic t_ras_upgrade_lost();
   idle_mask = '1;
 endtask
 
-// The requester of a cache read or upgrade is lost while its transaction holds dirty data that socket 6
-// gave up: either the answer arrives after the loss (+AT=probe), or the data response waits in egress
-// for a credit when the loss comes (+AT=response). In broadcast mode the data must reach memory
-// unpoisoned, and a read from another port must return it. In directed mode and after warm-up the
-// entry lists the lost requester as owner, so its removal poisons the line. With +OWNER_LOST=1 socket
-// 6 is lost too before it answers, in broadcast mode, and the poisoned line must reach memory instead.
+// The requester of a read, upgrade or write is lost while its transaction holds dirty data that socket
+// 6 gave up: either the answer arrives after the loss (+AT=probe), or the data response or pull waits
+// in egress for a credit when the loss comes (+AT=response). The data must reach memory unpoisoned, and
+// a read from another port must return it. In directed mode and after warm-up the entry of a read for
+// ownership lists the lost requester as owner, so its removal poisons the line. An eviction (+OP=evict,
+// directed mode with one way) is taken by the requester's miss, and the victim's owner answers it. With
+// +OWNER_LOST=1 socket 6 is lost too before it answers, in broadcast mode, and the poisoned line must
+// reach memory instead.
 task automatic t_ras_lost_dirty();
   localparam int OWNER = 6;
   localparam int REQUESTER = 7;
@@ -401,6 +403,7 @@ task automatic t_ras_lost_dirty();
   string kind;
   string at;
   lineaddr_t x;
+  lineaddr_t target;
   lineaddr_t owned[$];
   line_t owner_value;
   logic [1:0] now;
@@ -411,6 +414,7 @@ task automatic t_ras_lost_dirty();
   bit directed;
   bit listed;
   bit got;
+  bit takes_line;
   int owner_lost;
   if (!$value$plusargs("OWNER_LOST=%d", owner_lost)) owner_lost = 0;
   if (!$value$plusargs("OP=%s", op)) op = "excl";
@@ -421,6 +425,8 @@ task automatic t_ras_lost_dirty();
   apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
   directed = mode == "directed";
   listed = mode != "broadcast";
+  takes_line = op == "excl" || op == "upgrade";
+  if (op == "evict") expect_command(CMD_SET_WAYS, 16'h0001);
   if (directed) enter_directed();
 
   // warm-up is kept running by a socket that holds its flush answer
@@ -435,7 +441,8 @@ task automatic t_ras_lost_dirty();
   end
 
   // socket 6 holds the line dirty, shared with the requester for an upgrade
-  x = L(1500);
+  x = op == "evict" ? set_line(3, 0) : L(1500);
+  target = op == "evict" ? set_line(3, 1) : x;
   step_store(OWNER, x, 9100);
   if (op == "upgrade") begin
     step(REQUESTER, OP_LOAD, x);
@@ -474,7 +481,14 @@ task automatic t_ras_lost_dirty();
   // the request, and the owner's answer
   link_cfg[OWNER].rsp_hold = at == "probe" || owner_lost != 0;
   prior = cache_state(OWNER, x);
-  do_op(REQUESTER, op == "shared" ? OP_LOAD : OP_STORE, x);
+  sock_cfg[REQUESTER].mute_pulls = op == "partial" || op == "full" || op == "atomic";
+  case (op)
+    "shared": do_op(REQUESTER, OP_LOAD, x);
+    "partial": do_nc_write(REQUESTER, x, pattern(9200), 64'h00ff_00ff_00ff_00ff, 0, 0);
+    "full": do_nc_write(REQUESTER, x, pattern(9200), '1, 0, 1);
+    "atomic": do_atomic(REQUESTER, addr_of(x) + 8, AOP_ADD, 1, 64'd7);
+    default: do_op(REQUESTER, OP_STORE, target);
+  endcase
   start = cycle;
   while (cache_state(OWNER, x) == prior && cycle - start < 3000) @(posedge clk);
   if (cache_state(OWNER, x) == prior) tb_error("socket 6 never took the probe");
@@ -499,6 +513,7 @@ task automatic t_ras_lost_dirty();
   end
   link_cfg[OWNER].rsp_hold = 0;
   sock_cfg[REQUESTER].mute_acks = 0;
+  sock_cfg[REQUESTER].mute_pulls = 0;
   link_cfg[REQUESTER].rsp_depth = 4;
   apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
 
@@ -519,7 +534,7 @@ task automatic t_ras_lost_dirty();
 
   // socket 6 gave its copy up to the lost transaction, so memory holds the only one
   if (op != "shared" || !holds(OWNER, x)) begin
-    if ((listed && op != "shared") || owner_lost != 0) begin
+    if ((listed && takes_line) || owner_lost != 0) begin
       expect_memory_poison(x, 1, "line listed as owned by the lost requester");
     end else begin
       expect_memory_poison(x, 0, "dirty data of a lost requester's transaction");
@@ -529,7 +544,7 @@ task automatic t_ras_lost_dirty();
   end
   do_op(READER, OP_NC_READ, x);
   wait_req_flit(READER);
-  if ((listed && op != "shared") || owner_lost != 0) expect_poison_for(READER, x);
+  if ((listed && takes_line) || owner_lost != 0) expect_poison_for(READER, x);
   wait_ports(1 << READER);
   link_down[REQUESTER] = 0;
   link_discard[REQUESTER] = 0;
