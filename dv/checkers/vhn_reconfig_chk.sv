@@ -42,6 +42,8 @@ module vhn_reconfig_chk #(
     bie_sw_busy,
     trk_sw_busy,
     rcfg_sw_remove,
+    rcfg_sw_owned,
+    rm_rescue,
     ing_req_empty,
     rcfg_bcast_en,
     rcfg_grant_refuse
@@ -94,6 +96,8 @@ module vhn_reconfig_chk #(
   input logic bie_sw_busy;
   input logic trk_sw_busy;
   input logic rcfg_sw_remove;
+  input logic rcfg_sw_owned;
+  input logic rm_rescue;
   input logic [NUM_PORTS-1:0] ing_req_empty;
   input logic [NUM_SOCKETS-1:0] rcfg_bcast_en;
   input logic [NUM_SOCKETS-1:0] rcfg_grant_refuse;
@@ -178,7 +182,7 @@ module vhn_reconfig_chk #(
         if (since_snap >= 2'd1 && trk_snap_empty) snap_drained <= 1'b1;
       end
       owed <= (owed & ~answered & ~down) | (flush_taken ? rcfg_flush_targets : '0);
-      hold_run <= !rcfg_arb_hold ? 2'd0 : (hold_run == 2'd3) ? hold_run : hold_run + 2'd1;
+      hold_run <= !(rcfg_arb_hold && !rm_rescue) ? 2'd0 : (hold_run == 2'd3) ? hold_run : hold_run + 2'd1;
       flush_valid_d <= rcfg_flush_valid;
       mode_d <= rcfg_mode;
       epoch_d <= rcfg_epoch;
@@ -304,7 +308,7 @@ module vhn_reconfig_chk #(
 
   a_sweep_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sweep_read |-> rcfg_busy && snap_drained && rcfg_mode == MODE_DIRECTED &&
+    sweep_read |-> rcfg_busy && snap_drained && (rcfg_mode == MODE_DIRECTED || rm_rescue) &&
       rcfg_sw_set == sweep_reads[$clog2(PF_SETS)-1:0] && sweep_reads < PF_SETS);
 
   a_sweep_victim_disabled :
@@ -326,6 +330,26 @@ module vhn_reconfig_chk #(
   a_remove_sweep_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
     sw_remove_d && !rcfg_sw_remove |-> sweep_reads == PF_SETS || rcfg_mode == MODE_BROADCAST);
+
+  // a removal sweep of a socket lost in directed mode reads every set after a filter error, with
+  // acceptance held, the socket a broadcast target and only its owned entries evicted
+  logic rescue_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rescue_d <= 1'b0;
+    else rescue_d <= rm_rescue;
+  end
+
+  a_rescue_sweep_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sw_remove_d && !rcfg_sw_remove && rescue_d |-> sweep_reads == PF_SETS);
+
+  a_rescue_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rm_rescue |-> rcfg_busy && rcfg_arb_hold && rcfg_mode == MODE_BROADCAST &&
+      rcfg_bcast_en == rcfg_socket_en && rcfg_port_req_en != '1 && rcfg_sw_owned);
+
+  a_owned_only_in_rescue :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_sw_owned |-> rm_rescue);
 
   // removal: a socket leaves only at the end of a flow, one at a time, and the ports held for it
   // are released; a second lost socket keeps the controller busy
@@ -451,6 +475,8 @@ module vhn_reconfig_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) rcfg_flush_valid && !prb_flush_ready);
   c_removal_sweep :
   cover property (@(posedge clk) disable iff (!rst_n) rcfg_sw_remove && sweep_read);
+  c_rescue_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) rm_rescue && sweep_read);
   c_sweep_ended_uerr :
   cover property (@(posedge clk) disable iff (!rst_n)
     sweep_on && busy_d && !rcfg_busy && rcfg_mode == MODE_BROADCAST);

@@ -50,6 +50,7 @@ module vhn_pf #(
     pf_sw_tags_p3,
     rcfg_sw_remove,
     rcfg_sw_socket,
+    rcfg_sw_owned,
     bie_ev_free,
     pf_room_wait,
     pf_bank_room
@@ -128,6 +129,7 @@ module vhn_pf #(
   output wire [PF_WAYS*(LOCAL_LINE_W-$clog2(PF_SETS))-1:0] pf_sw_tags_p3;
   input wire rcfg_sw_remove;
   input wire [SOCKET_W-1:0] rcfg_sw_socket;
+  input wire rcfg_sw_owned;
 
   // eviction room left, and the transactions that wait for a unit of it and must not look up
   input wire [$clog2(TRK_N+1)-1:0] bie_ev_free;
@@ -709,6 +711,7 @@ module vhn_pf #(
   end
 
   // sweep result: valid entries in disabled ways, or entries that list the departing socket
+  // (only those it owns once a filter error has ended directed mode, since a shared line is clean)
   wire [PF_WAYS-1:0] way_lists;
 
   generate
@@ -718,7 +721,8 @@ module vhn_pf #(
       wire [PFE_SHARERS_W-1:0] sharers = p3_entry_q[w*ENTRY_W+PFE_SHARERS_LSB+:PFE_SHARERS_W];
       wire owned = (state == PFS_EM) || (state == PFS_O);
 
-      assign way_lists[w] = sharers[rcfg_sw_socket] || (owned && (owner == rcfg_sw_socket));
+      assign way_lists[w] = (sharers[rcfg_sw_socket] && !rcfg_sw_owned) ||
+          (owned && (owner == rcfg_sw_socket));
     end
   endgenerate
 

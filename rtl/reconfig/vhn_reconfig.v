@@ -48,6 +48,7 @@ module vhn_reconfig #(
     trk_sw_busy,
     rcfg_sw_remove,
     rcfg_sw_socket,
+    rcfg_sw_owned,
     ing_req_empty,
     ras_lost_valid,
     ras_lost_socket,
@@ -130,6 +131,7 @@ module vhn_reconfig #(
   // socket removal: the sweep's kind, the port buffers, and sockets lost by a timeout
   output wire rcfg_sw_remove;
   output wire [SOCKET_W-1:0] rcfg_sw_socket;
+  output wire rcfg_sw_owned;
   input wire [NUM_PORTS-1:0] ing_req_empty;
   input wire ras_lost_valid;
   input wire [SOCKET_W-1:0] ras_lost_socket;
@@ -183,6 +185,7 @@ module vhn_reconfig #(
   reg [SOCKET_W-1:0] rm_socket_q;
   reg [NUM_PORTS-1:0] port_hold_q;
   reg [NUM_SOCKETS-1:0] lost_pending_q;
+  reg [NUM_SOCKETS-1:0] lost_directed_q;
   reg [NUM_SOCKETS-1:0] bcast_en_q;
   reg [NUM_SOCKETS-1:0] grant_refuse_q;
 
@@ -280,6 +283,15 @@ module vhn_reconfig #(
   wire rm_drained = &(ing_req_empty | ~rm_ports);
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
 
+  // A socket lost in directed mode may own lines that only the filter records. If an uncorrectable
+  // error ends directed mode before its removal sweep has read every set, the sweep goes on in
+  // broadcast mode, acceptance is held and the socket is a broadcast target again until the removal
+  // ends, so no transaction reads such a line unpoisoned before the sweep has evicted it.
+  wire rm_in_removal = state_q == ST_RM_HOLD || state_q == ST_RM_SNAP || state_q == ST_RM_SWEEP;
+  wire rm_owned_sweep = lost_directed_q[rm_socket_q];
+  wire rm_rescue = rm_in_removal && rm_owned_sweep && mode_q != MODE_DIRECTED;
+  wire rm_sweeps = mode_q == MODE_DIRECTED || rm_owned_sweep;
+
   // flow control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,11 +312,14 @@ module vhn_reconfig #(
       rm_socket_q <= {SOCKET_W{1'b0}};
       port_hold_q <= {NUM_PORTS{1'b0}};
       lost_pending_q <= {NUM_SOCKETS{1'b0}};
+      lost_directed_q <= {NUM_SOCKETS{1'b0}};
       bcast_en_q <= {NUM_SOCKETS{1'b1}};
       grant_refuse_q <= {NUM_SOCKETS{1'b0}};
     end else begin
       lost_pending_q <= (lost_pending_q | socket_lost) & socket_en_q &
           ~(lost_start ? rm_pick_oh : {NUM_SOCKETS{1'b0}});
+      lost_directed_q <= (lost_directed_q |
+          (socket_lost & {NUM_SOCKETS{mode_q == MODE_DIRECTED}})) & socket_en_q;
       pf_clear_q <= 1'b0;
       snap_q <= 1'b0;
       if (!settled) begin
@@ -520,7 +535,7 @@ module vhn_reconfig #(
         ST_RM_SNAP: begin
           if (settled && trk_snap_empty) begin
             settle_q <= SETTLE_CYCLES;
-            if (mode_q == MODE_DIRECTED) begin
+            if (rm_sweeps) begin
               state_q <= ST_RM_SWEEP;
             end else begin
               socket_en_q[rm_socket_q] <= 1'b0;
@@ -534,6 +549,7 @@ module vhn_reconfig #(
         ST_RM_SWEEP: begin
           if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
             socket_en_q[rm_socket_q] <= 1'b0;
+            bcast_en_q[rm_socket_q] <= 1'b0;
             port_hold_q <= {NUM_PORTS{1'b0}};
             grant_refuse_q <= {NUM_SOCKETS{1'b0}};
             state_q <= ST_IDLE;
@@ -550,9 +566,9 @@ module vhn_reconfig #(
   end
 
   // sweep engine
-  wire sweep_start = (state_q == ST_WAYS_SNAP || state_q == ST_RM_SNAP) &&
-      mode_q == MODE_DIRECTED && settled && trk_snap_empty;
-  wire sweep_stop = mode_q != MODE_DIRECTED;
+  wire sweep_start = settled && trk_snap_empty &&
+      ((state_q == ST_WAYS_SNAP && mode_q == MODE_DIRECTED) || (state_q == ST_RM_SNAP && rm_sweeps));
+  wire sweep_stop = mode_q != MODE_DIRECTED && !(state_q == ST_RM_SWEEP && rm_owned_sweep);
 
   vhn_rcfg_sweep #(
       .PF_SETS(PF_SETS)
@@ -599,12 +615,13 @@ module vhn_reconfig #(
   assign rcfg_way_en = way_en_q;
   assign rcfg_socket_en = socket_en_q;
   assign rcfg_epoch = epoch_q;
-  assign rcfg_arb_hold = arb_hold_q;
+  assign rcfg_arb_hold = arb_hold_q || rm_rescue;
   assign rcfg_port_req_en = ~port_hold_q;
   assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
   assign rcfg_sw_hold = state_q == ST_WAYS_SWEEP || state_q == ST_RM_SWEEP;
   assign rcfg_sw_socket = rm_socket_q;
-  assign rcfg_bcast_en = bcast_en_q;
+  assign rcfg_sw_owned = rm_rescue;
+  assign rcfg_bcast_en = bcast_en_q | (rm_rescue ? rm_oh : {NUM_SOCKETS{1'b0}});
   assign rcfg_grant_refuse = grant_refuse_q;
   assign rcfg_pf_clear = pf_clear_q;
   assign rcfg_snap = snap_q;

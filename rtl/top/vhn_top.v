@@ -508,6 +508,7 @@ module vhn_top #(
   wire [NUM_SOCKETS-1:0] rcfg_bcast_en;
   wire [NUM_SOCKETS-1:0] rcfg_grant_refuse;
   wire [SOCKET_W-1:0] rcfg_sw_socket;
+  wire rcfg_sw_owned;
 
   // eviction room order
   wire [$clog2(TRK_N+1)-1:0] bie_ev_free;
@@ -715,6 +716,7 @@ module vhn_top #(
       .pf_sw_tags_p3(pf_sw_tags_p3),
       .rcfg_sw_remove(rcfg_sw_remove),
       .rcfg_sw_socket(rcfg_sw_socket),
+      .rcfg_sw_owned(rcfg_sw_owned),
       .bie_ev_free(bie_ev_free),
       .pf_room_wait(pf_room_wait),
       .pf_bank_room(pf_bank_room)
@@ -1041,6 +1043,7 @@ module vhn_top #(
       .trk_sw_busy(trk_sw_busy),
       .rcfg_sw_remove(rcfg_sw_remove),
       .rcfg_sw_socket(rcfg_sw_socket),
+      .rcfg_sw_owned(rcfg_sw_owned),
       .ing_req_empty(ing_req_empty),
       .ras_lost_valid(ras_lost_valid),
       .ras_lost_socket(ras_lost_socket),

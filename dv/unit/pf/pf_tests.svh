@@ -727,12 +727,19 @@ task automatic test_sweep();
     @(posedge clk);
     for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
     drain();
+
+    // after a filter error a removal sweep reports only the entries that the socket owns
+    rcfg_sw_owned <= 1'b1;
+    @(posedge clk);
+    for (int s = 0; s < PF_SETS; s++) sw_send_q.push_back(s);
+    drain();
+    rcfg_sw_owned <= 1'b0;
     rcfg_sw_remove <= 1'b0;
     @(posedge clk);
     clear_filter();
   end
-  if (sw_results != 3 * rounds * PF_SETS) tb_error($sformatf("%0d sweep results, expected %0d", sw_results,
-                                                            3 * rounds * PF_SETS));
+  if (sw_results != 4 * rounds * PF_SETS) tb_error($sformatf("%0d sweep results, expected %0d", sw_results,
+                                                            4 * rounds * PF_SETS));
   if (sw_victims == 0) tb_error("no sweep found an entry");
   $display("sweep: %0d set reads, %0d entries found, longest wait for the port %0d cycles", sw_results,
            sw_victims, sw_wait_max);

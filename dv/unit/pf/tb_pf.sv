@@ -98,6 +98,7 @@ module tb_pf #(
   wire [PF_WAYS*TAG_W-1:0] pf_sw_tags_p3;
   logic rcfg_sw_remove = 1'b0;
   logic [SOCKET_W-1:0] rcfg_sw_socket = '0;
+  logic rcfg_sw_owned = 1'b0;
 
   // the presented op goes to the lookup port or, for an update, to the update port
   wire op_is_update = (trk_pf_op == PFOP_UPDATE);
@@ -174,6 +175,7 @@ module tb_pf #(
       .pf_sw_tags_p3(pf_sw_tags_p3),
       .rcfg_sw_remove(rcfg_sw_remove),
       .rcfg_sw_socket(rcfg_sw_socket),
+      .rcfg_sw_owned(rcfg_sw_owned),
       .bie_ev_free(bie_ev_free),
       .pf_room_wait(pf_room_wait)
   );
@@ -386,7 +388,7 @@ module tb_pf #(
       entry_t e;
       bit listed;
       e = model[set][w];
-      listed = e.sharers[rcfg_sw_socket] ||
+      listed = (e.sharers[rcfg_sw_socket] && !rcfg_sw_owned) ||
           (((e.state == PFS_EM) || (e.state == PFS_O)) && (e.owner == rcfg_sw_socket));
       exp_ways[w] = (rcfg_sw_remove ? listed : !rcfg_way_en[w]) && !hard_err[set][w] &&
           (e.state != PFS_I);
