@@ -257,6 +257,90 @@ task automatic t_ras2_removal_grant_uerr();
   idle_mask = 8'hbf;
 endtask
 
+// Socket 7 owns dirty lines in three neighbouring sets and is lost in directed mode, with sync flood off.
+// Its removal sweep finds a double-bit error in the middle set, the mode falls to broadcast, and the
+// sweep goes on: the owned lines before and after the error are written poisoned, a line it only shared
+// is left alone, and the line in the unreadable set is left to the fatal error. No request is accepted
+// from the error until the removal ends.
+task automatic t_ras2_loss_sweep_uerr();
+  lineaddr_t owned[$];
+  lineaddr_t early_line;
+  lineaddr_t broken_line;
+  lineaddr_t late_line;
+  lineaddr_t shared_line;
+  lineaddr_t probe_line;
+  logic [31:0] v;
+  logic [1:0] mode;
+  bit answered_in_removal;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  early_line = L(1280);
+  broken_line = L(1281);
+  late_line = L(1282);
+  shared_line = L(1283);
+  probe_line = L(1290);
+  step_store(7, early_line, 21);
+  step_store(7, broken_line, 22);
+  step_store(7, late_line, 23);
+  step(5, OP_LOAD, shared_line);
+  step(7, OP_LOAD, shared_line);
+  if (cache_state(7, early_line) != CST_M || cache_state(7, broken_line) != CST_M ||
+      cache_state(7, late_line) != CST_M)
+    tb_error("socket 7 does not hold its three lines in M");
+  if (cache_state(7, shared_line) != CST_S) tb_error("socket 7 does not share its fourth line");
+  pf_flip_tag(broken_line);
+
+  // the loss; the removal sweep meets the error and the mode falls while BUSY stays set
+  mode_uncertain = 1;
+  mode_epoch++;
+  lose_link(7, 1, owned);
+  while (!reconfig_busy) @(posedge clk);
+  mode = MODE_DIRECTED;
+  while (mode == MODE_DIRECTED && reconfig_busy) read_mode(mode);
+  if (mode != MODE_BROADCAST || !reconfig_busy)
+    tb_error($sformatf("mode %0d, BUSY %0d: the removal ended before the sweep met the error", mode, reconfig_busy));
+
+  // a request sent now waits until the removal has ended
+  answered_in_removal = 0;
+  do_op(1, OP_NC_READ, probe_line);
+  while (reconfig_busy) begin
+    @(posedge clk);
+    if (outst[1].size() == 0) answered_in_removal = 1;
+  end
+  if (answered_in_removal) tb_error("a request was served while the removal sweep ran after the filter error");
+  wait_ports(8'h02);
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  expect_socket_en(8'h7f, "socket 7 lost, its removal sweep met a filter error");
+
+  // the fatal error replaced the link loss in the log with the set that the sweep read, and sync
+  // flood stays off
+  expect_error_log(ERR_PF_UNCORRECTED, 1, "filter error in a removal sweep");
+  apb.read_ok(REG_ERR_ADDR_LO, v);
+  if (v != 32'(sys_to_local(broken_line) % PF_SETS))
+    tb_error($sformatf("error address %h, expected set %h", v, sys_to_local(broken_line) % PF_SETS));
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+
+  // poisoned on both sides of the error, the unreadable line left as it was, the shared line clean
+  drain_memory();
+  expect_memory_poison(early_line, 1, "owned line in a set before the error");
+  expect_memory_poison(late_line, 1, "owned line in a set after the error");
+  expect_memory_poison(broken_line, 0, "owned line in the set with the error");
+  expect_memory_poison(shared_line, 0, "line the lost socket only shared");
+  do_op(2, OP_RD_SHARED, early_line);
+  wait_req_flit(2);
+  expect_poison_for(2, early_line);
+  do_op(3, OP_NC_READ, late_line);
+  wait_req_flit(3);
+  expect_poison_for(3, late_line);
+  wait_ports(8'h0c);
+  step(6, OP_LOAD, shared_line);
+  link_down[7] = 0;
+  idle_mask = 8'h7f;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -264,6 +348,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_upgrade_lost_after_data": t_ras2_upgrade_lost_after_data();
     "ras2_uerr_broadcast_lost": t_ras2_uerr_broadcast_lost();
     "ras2_removal_grant_uerr": t_ras2_removal_grant_uerr();
+    "ras2_loss_sweep_uerr": t_ras2_loss_sweep_uerr();
     default: found = 0;
   endcase
 endtask
