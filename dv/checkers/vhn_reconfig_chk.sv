@@ -43,7 +43,7 @@ module vhn_reconfig_chk #(
     trk_sw_busy,
     rcfg_sw_remove,
     rcfg_sw_owned,
-    rm_rescue,
+    rescue_q,
     ing_req_empty,
     rcfg_bcast_en,
     rcfg_grant_refuse
@@ -97,7 +97,7 @@ module vhn_reconfig_chk #(
   input logic trk_sw_busy;
   input logic rcfg_sw_remove;
   input logic rcfg_sw_owned;
-  input logic rm_rescue;
+  input logic rescue_q;
   input logic [NUM_PORTS-1:0] ing_req_empty;
   input logic [NUM_SOCKETS-1:0] rcfg_bcast_en;
   input logic [NUM_SOCKETS-1:0] rcfg_grant_refuse;
@@ -182,7 +182,8 @@ module vhn_reconfig_chk #(
         if (since_snap >= 2'd1 && trk_snap_empty) snap_drained <= 1'b1;
       end
       owed <= (owed & ~answered & ~down) | (flush_taken ? rcfg_flush_targets : '0);
-      hold_run <= !(rcfg_arb_hold && !rm_rescue) ? 2'd0 : (hold_run == 2'd3) ? hold_run : hold_run + 2'd1;
+      hold_run <= !(rcfg_arb_hold && !rescue_q) ? 2'd0 :
+          (hold_run == 2'd3) ? hold_run : hold_run + 2'd1;
       flush_valid_d <= rcfg_flush_valid;
       mode_d <= rcfg_mode;
       epoch_d <= rcfg_epoch;
@@ -308,7 +309,7 @@ module vhn_reconfig_chk #(
 
   a_sweep_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sweep_read |-> rcfg_busy && snap_drained && (rcfg_mode == MODE_DIRECTED || rm_rescue) &&
+    sweep_read |-> rcfg_busy && snap_drained && (rcfg_mode == MODE_DIRECTED || rescue_q) &&
       rcfg_sw_set == sweep_reads[$clog2(PF_SETS)-1:0] && sweep_reads < PF_SETS);
 
   a_sweep_victim_disabled :
@@ -336,7 +337,7 @@ module vhn_reconfig_chk #(
   logic rescue_d;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rescue_d <= 1'b0;
-    else rescue_d <= rm_rescue;
+    else rescue_d <= rescue_q;
   end
 
   a_rescue_sweep_whole :
@@ -345,11 +346,11 @@ module vhn_reconfig_chk #(
 
   a_rescue_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rm_rescue |-> rcfg_busy && rcfg_arb_hold && rcfg_mode == MODE_BROADCAST &&
+    rescue_q |-> rcfg_busy && rcfg_arb_hold && rcfg_mode == MODE_BROADCAST &&
       rcfg_bcast_en == rcfg_socket_en && rcfg_port_req_en != '1 && rcfg_sw_owned);
 
   a_owned_only_in_rescue :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_sw_owned |-> rm_rescue);
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_sw_owned |-> rescue_q);
 
   // removal: a socket leaves only at the end of a flow, one at a time, and the ports held for it
   // are released; a second lost socket keeps the controller busy
@@ -476,7 +477,7 @@ module vhn_reconfig_chk #(
   c_removal_sweep :
   cover property (@(posedge clk) disable iff (!rst_n) rcfg_sw_remove && sweep_read);
   c_rescue_sweep :
-  cover property (@(posedge clk) disable iff (!rst_n) rm_rescue && sweep_read);
+  cover property (@(posedge clk) disable iff (!rst_n) rescue_q && sweep_read);
   c_sweep_ended_uerr :
   cover property (@(posedge clk) disable iff (!rst_n)
     sweep_on && busy_d && !rcfg_busy && rcfg_mode == MODE_BROADCAST);

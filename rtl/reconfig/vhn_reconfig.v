@@ -186,6 +186,7 @@ module vhn_reconfig #(
   reg [NUM_PORTS-1:0] port_hold_q;
   reg [NUM_SOCKETS-1:0] lost_pending_q;
   reg [NUM_SOCKETS-1:0] lost_directed_q;
+  reg rescue_q;
   reg [NUM_SOCKETS-1:0] bcast_en_q;
   reg [NUM_SOCKETS-1:0] grant_refuse_q;
 
@@ -286,11 +287,14 @@ module vhn_reconfig #(
   // A socket lost in directed mode may own lines that only the filter records. If an uncorrectable
   // error ends directed mode before its removal sweep has read every set, the sweep goes on in
   // broadcast mode, acceptance is held and the socket is a broadcast target again until the removal
-  // ends, so no transaction reads such a line unpoisoned before the sweep has evicted it.
-  wire rm_in_removal = state_q == ST_RM_HOLD || state_q == ST_RM_SNAP || state_q == ST_RM_SWEEP;
+  // ends, so no transaction reads such a line unpoisoned before the sweep has evicted it. The hold
+  // and the target are registers that change at the same edge as the mode.
   wire rm_owned_sweep = lost_directed_q[rm_socket_q];
-  wire rm_rescue = rm_in_removal && rm_owned_sweep && mode_q != MODE_DIRECTED;
   wire rm_sweeps = mode_q == MODE_DIRECTED || rm_owned_sweep;
+  wire directed_ends = pf_ecc_uerr || mode_q != MODE_DIRECTED;
+  wire rescue_due = !rescue_q && rm_owned_sweep && directed_ends;
+  wire rescue_at_start = lost_directed_q[rm_pick] && directed_ends;
+  wire rm_swept = settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy;
 
   // flow control
   always @(posedge clk or negedge rst_n) begin
@@ -313,6 +317,7 @@ module vhn_reconfig #(
       port_hold_q <= {NUM_PORTS{1'b0}};
       lost_pending_q <= {NUM_SOCKETS{1'b0}};
       lost_directed_q <= {NUM_SOCKETS{1'b0}};
+      rescue_q <= 1'b0;
       bcast_en_q <= {NUM_SOCKETS{1'b1}};
       grant_refuse_q <= {NUM_SOCKETS{1'b0}};
     end else begin
@@ -363,6 +368,11 @@ module vhn_reconfig #(
               bcast_en_q <= socket_en_q & ~rm_pick_oh;
               settle_q <= SETTLE_CYCLES;
               state_q <= ST_RM_HOLD;
+              if (rescue_at_start) begin
+                bcast_en_q <= socket_en_q;
+                arb_hold_q <= 1'b1;
+                rescue_q <= 1'b1;
+              end
             end
           end else if (cmd_accept) begin
             case (reg_cmd_op)
@@ -520,11 +530,21 @@ module vhn_reconfig #(
             bcast_en_q <= socket_en_q & ~rm_oh;
             settle_q <= SETTLE_CYCLES;
             state_q <= ST_RM_HOLD;
+            if (rescue_due) begin
+              bcast_en_q <= socket_en_q;
+              arb_hold_q <= 1'b1;
+              rescue_q <= 1'b1;
+            end
           end
         end
 
         // a request picked before the hold is decoded and allocated before the snapshot
         ST_RM_HOLD: begin
+          if (rescue_due) begin
+            bcast_en_q <= socket_en_q;
+            arb_hold_q <= 1'b1;
+            rescue_q <= 1'b1;
+          end
           if (settled && !amap_busy) begin
             snap_q   <= 1'b1;
             settle_q <= SETTLE_CYCLES;
@@ -533,6 +553,11 @@ module vhn_reconfig #(
         end
 
         ST_RM_SNAP: begin
+          if (rescue_due) begin
+            bcast_en_q <= socket_en_q;
+            arb_hold_q <= 1'b1;
+            rescue_q <= 1'b1;
+          end
           if (settled && trk_snap_empty) begin
             settle_q <= SETTLE_CYCLES;
             if (rm_sweeps) begin
@@ -547,12 +572,18 @@ module vhn_reconfig #(
         end
 
         ST_RM_SWEEP: begin
-          if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
+          if (rm_swept) begin
             socket_en_q[rm_socket_q] <= 1'b0;
             bcast_en_q[rm_socket_q] <= 1'b0;
             port_hold_q <= {NUM_PORTS{1'b0}};
             grant_refuse_q <= {NUM_SOCKETS{1'b0}};
+            arb_hold_q <= 1'b0;
+            rescue_q <= 1'b0;
             state_q <= ST_IDLE;
+          end else if (rescue_due) begin
+            bcast_en_q <= socket_en_q;
+            arb_hold_q <= 1'b1;
+            rescue_q <= 1'b1;
           end
         end
 
@@ -615,13 +646,13 @@ module vhn_reconfig #(
   assign rcfg_way_en = way_en_q;
   assign rcfg_socket_en = socket_en_q;
   assign rcfg_epoch = epoch_q;
-  assign rcfg_arb_hold = arb_hold_q || rm_rescue;
+  assign rcfg_arb_hold = arb_hold_q;
   assign rcfg_port_req_en = ~port_hold_q;
   assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
   assign rcfg_sw_hold = state_q == ST_WAYS_SWEEP || state_q == ST_RM_SWEEP;
   assign rcfg_sw_socket = rm_socket_q;
-  assign rcfg_sw_owned = rm_rescue;
-  assign rcfg_bcast_en = bcast_en_q | (rm_rescue ? rm_oh : {NUM_SOCKETS{1'b0}});
+  assign rcfg_sw_owned = rescue_q;
+  assign rcfg_bcast_en = bcast_en_q;
   assign rcfg_grant_refuse = grant_refuse_q;
   assign rcfg_pf_clear = pf_clear_q;
   assign rcfg_snap = snap_q;
