@@ -15,7 +15,8 @@ was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
-and row R54 by a test of a lost writer.
+row R54 by a test of a lost writer, and row R59 on the sweep that R53 now
+continues after the error.
 
 .. list-table::
    :header-rows: 1
@@ -589,12 +590,15 @@ and row R54 by a test of a lost writer.
        it reached every set. The owned lines in the unswept sets are never
        poisoned, and later broadcast reads return stale memory.
      - medium
-     - None. The error is fatal and requests sync flood when
-       ``CTRL.SYNC_FLOOD_EN`` is set. Finishing the sweep in broadcast mode
-       was rejected, because the filter is no longer updated in that mode,
-       and a sweep eviction of a line that another socket has written back
-       since would write poison over good data.
-     - not covered, known issue
+     - The removal sweep of a socket lost in directed mode reads every set
+       after the error, the set with the error included, and evicts each
+       readable entry that the socket owns. The eviction is looked up in
+       broadcast mode with the lost socket among its targets, so it writes
+       the line poisoned unless another socket gives dirty data. Only the
+       entry with the error is left to the fatal error. Acceptance is held
+       and the lost socket is a broadcast target until the removal ends
+       (R59).
+     - ``ras2_loss_sweep_uerr``
    * - R54
      - The invalidating probe of a full-line ``NC_WRITE`` takes the only,
        dirty copy of the line from its owner, and the writer is lost before
@@ -607,3 +611,17 @@ and row R54 by a test of a lost writer.
      - ``lost_writer_full_owner_link_directed``,
        ``lost_writer_full_pull_link_broadcast``,
        ``lost_writer_full_pull_timeout_directed``
+   * - R59
+     - The removal sweep of R53 goes on in broadcast mode after the error.
+       A read of a line that the lost socket owns in a set not yet swept is
+       looked up in broadcast mode, leaves out the held socket, and returns
+       stale memory with good status before the sweep reaches it.
+     - high
+     - From the error to the end of the removal no request is accepted and
+       the lost socket is a broadcast target again. A transaction already in
+       the tracker that chooses its targets after the error is therefore
+       poisoned, and no new one is allocated. Sharer entries are not
+       evicted in this phase (``rcfg_sw_owned``), so a line the lost socket
+       held clean is not poisoned by the sweep.
+     - ``ras2_loss_sweep_uerr``, reconfiguration checker ``a_rescue_hold``,
+       ``a_rescue_sweep_whole``

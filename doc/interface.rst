@@ -1382,7 +1382,8 @@ Socket removal
 4. In directed mode all sets are swept, and every entry that lists the socket
    as owner or sharer is evicted as in `Way disable`_. The other holders of
    such a line are invalidated too. A line the socket still owns is written
-   to memory poisoned (``m_axi_wuser`` high).
+   to memory poisoned (``m_axi_wuser`` high). A socket lost in directed
+   mode is swept in broadcast mode as well (see below).
 5. The socket is cleared from ``SOCKET_EN``, the ports are released and
    ``BUSY`` clears. The requests that waited, and all later requests from
    the ports, get error responses.
@@ -1390,8 +1391,8 @@ Socket removal
 Step 1 makes every line granted to the socket reach its cache before the
 flush-cache probe, so the flush covers it. This is done in directed mode as
 well, although the sweep of step 4 would find such a line, because an
-uncorrectable probe-filter error ends the sweep and switches to broadcast
-mode, after which nothing records the line.
+uncorrectable probe-filter error ends the sweep of a socket that was not
+lost and switches to broadcast mode, after which nothing records the line.
 
 If the socket's link is down when the command is accepted, steps 1 and 2 are
 skipped and the removal proceeds without flush. A link that goes down
@@ -1401,6 +1402,34 @@ wait for ``RSP_FLUSH_DONE`` and the removal goes on from step 3.
 A socket whose link goes down, or that the RAS unit reports lost after a
 timeout, is removed without flush as soon as no other flow runs. From the
 loss until that removal starts, ``BUSY`` reads 1 and commands are refused.
+
+A socket lost while the mode was directed may own lines that only the
+probe filter records. If an uncorrectable probe-filter error switches the
+home to broadcast mode before the removal sweep of such a socket has read
+every set, the sweep still runs to its end, and from the switch (or from
+step 3, if the switch came first) until ``BUSY`` clears:
+
+* no request is accepted, so no REQ credit is returned for a request that
+  waits,
+* the lost socket is a broadcast target again, so a transaction that
+  chooses its targets in this interval is poisoned as described in `Loss of
+  a socket`_. Only transactions allocated before the switch can be in this
+  position,
+* every set is read once, the set with the error included, and each
+  readable entry that names the socket as owner (``PFS_EM`` or ``PFS_O``) is
+  evicted. The eviction invalidates every enabled socket and writes the line
+  to memory poisoned, unless another socket answers with dirty data. An
+  entry that lists the socket only as a sharer is left, because the line is
+  clean elsewhere.
+
+The entry that holds the uncorrectable error cannot be read, so a line
+that the socket owned there is not poisoned. It is covered only by the
+fatal ``ERR_PF_UNCORRECTED`` and, when ``CTRL.SYNC_FLOOD_EN`` is set, by
+sync flood. A read of such a line after the removal can return the value
+in memory with ``STS_OK``. A line that a transaction allocated before the
+switch writes in full, and that the sweep evicts afterwards from an entry
+that still names the socket, is written poisoned, so whether such a write
+survives is free.
 
 
 Errors
@@ -1442,9 +1471,12 @@ which stays high until reset.
    * - ``ERR_PF_UNCORRECTED`` (3)
      - yes
      - A double-bit error. The home switches to broadcast mode at once
-       (ending a warm-up or sweep), and the transaction is probed by
-       broadcast. Directed mode returns only through warm-up.
-     - local line address
+       (ending a warm-up or a sweep), and the transaction is probed by
+       broadcast. The removal sweep of a socket lost in directed mode is
+       not ended (see `Socket removal`_). Directed mode returns only
+       through warm-up.
+     - local line address, or for an error found by a sweep read the set
+       with the tag bits zero
    * - ``ERR_AXI`` (4)
      - no
      - RRESP or BRESP of SLVERR or DECERR. Read data is returned with
@@ -1570,7 +1602,9 @@ free.
 When an enabled socket becomes lost, the reconfiguration controller is told
 once, and removes the socket as in `Socket removal`_ without flush as soon as
 no other flow is running. In directed mode that removal poisons the lines
-that the socket still owns in the probe filter.
+that the socket still owns in the probe filter. It does so also when an
+uncorrectable probe-filter error ends directed mode before or during its
+sweep, as described at the end of `Socket removal`_.
 
 Sync flood
 ~~~~~~~~~~

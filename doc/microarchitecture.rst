@@ -526,8 +526,9 @@ op                     port         behaviour
 ``PFOP_SWEEP``         sweep        reads a set, and reports at P3 the
                                     valid ways that are disabled, or for a
                                     removal (``rcfg_sw_remove``) those that
-                                    list ``rcfg_sw_socket``, with the tags
-                                    of all ways (``pf_sw_*_p3``)
+                                    list ``rcfg_sw_socket`` (only as owner
+                                    while ``rcfg_sw_owned`` is high), with
+                                    the tags of all ways (``pf_sw_*_p3``)
 update                 update       writes one way with the given state,
                                     owner and sharers and clears the entry's
                                     pending row, with ``pf_upd_done`` when
@@ -769,7 +770,10 @@ then treats the completion as dirty and poisoned (see `Termination`_), so
 the eviction writes the slot to memory with ``m_axi_wuser`` high. This is
 how the removal sweep poisons the lines that a lost socket still owns. The
 slot holds no valid data at that point, and none is needed, because the
-poison makes every later reader discard it.
+poison makes every later reader discard it. After an uncorrectable error
+has ended directed mode, the same eviction is looked up in broadcast mode
+and is poisoned because the lost socket is one of its broadcast targets
+(see `Reconfiguration controller`_).
 
 
 Memory path
@@ -963,8 +967,9 @@ to the error log, in that order of priority. The sweep engine
        (``rcfg_port_req_en``) and drop the socket from the broadcast targets
        (``rcfg_bcast_en``). Wait two cycles and for ``amap_busy`` to fall,
        so that every request picked before the hold is allocated, then take a
-       snapshot and wait for it. In directed mode, sweep all sets and evict
-       each entry that lists the socket. Clear the socket's enable and the
+       snapshot and wait for it. In directed mode, or for a socket lost in
+       directed mode, sweep all sets and evict each entry that lists the
+       socket. Clear the socket's enable and broadcast target and the
        refusal, and release the ports, whose waiting and later requests then
        get error responses.
    * - epoch switch
@@ -981,8 +986,10 @@ read, so a sweep of a filter with few entries in the disabled ways takes
 about 46,000 cycles at the shipped size.
 
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
-a warm-up or a sweep. A sweep that ends this way reads no further set, and
-the victims already taken still run.
+a warm-up or a sweep, except the removal sweep of a socket lost in directed
+mode (below). A sweep that ends this way reads no further set, and the
+victims already taken still run. A sweep read that finds the error logs the
+set with a zero tag, because the line is not known.
 
 Broadcast targets come from ``rcfg_bcast_en``, which equals
 ``rcfg_socket_en`` except that it drops the departing socket when its ports
@@ -1013,10 +1020,37 @@ covers only the lines held when that probe arrived. The removal waits for
 it and then sends its own probe.
 
 An uncorrectable error during a removal in directed mode switches to
-broadcast mode and ends the sweep. After a flush the socket holds no line of
-this home, so nothing is lost. For a socket removed without flush because
-it was lost, the lines it owned in the sets that the sweep had not reached
-are not poisoned.
+broadcast mode. After a flush the socket holds no line of this home, so the
+sweep ends and nothing is lost. A socket lost in directed mode may still own
+lines that only the filter records, so its sweep goes on. The controller
+keeps one bit per socket (``lost_directed_q``) for a loss taken while the
+mode was directed, and while such a socket is removed with the mode no
+longer directed (``rescue_q``, from the hold of its ports to the end of the
+sweep):
+
+* the sweep is started, or is not stopped, and reads every set,
+* ``rcfg_arb_hold`` is high, so no request is picked,
+* the socket is added back to ``rcfg_bcast_en``, and
+* ``rcfg_sw_owned`` limits the sweep's report to entries that the socket
+  owns (``PFS_EM`` or ``PFS_O``).
+
+A sweep eviction looked up in broadcast mode probes every broadcast target.
+The lost socket among them is answered by its loss, which makes the
+eviction poisoned (``prb_done_dropped``) unless another socket gives dirty
+data, so the line is written to memory with ``m_axi_wuser`` high. A sharer
+entry is not reported, because a clean line would be poisoned for nothing.
+A set with the error still reports its readable ways, because the ECC
+decode marks only the failing way invalid. The failing way itself is left
+to the fatal error.
+
+The hold and the broadcast target work together. Without the target, a
+read of a line in a set not yet swept would be probed by broadcast without
+the held socket and would return stale memory with good status. With the
+target alone, every transaction allocated until the sweep ends would be
+poisoned, whether the socket owned its line or not. With both, only the
+transactions already in the tracker at the error can be poisoned, and only
+when they probe. The hold lasts for the rest of the sweep, which is about
+46,000 cycles at the shipped size when the socket owns few lines.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
