@@ -341,6 +341,72 @@ task automatic t_ras2_loss_sweep_uerr();
   idle_mask = 8'h7f;
 endtask
 
+// The same loss with the filter error before the removal sweep starts: socket 7 is lost in directed mode
+// while the removal of socket 6 waits for its flush answer, and a read then finds a double-bit error.
+// Socket 7 stays a broadcast target until its own removal, whose sweep runs in broadcast mode and
+// poisons the lines it owned.
+task automatic t_ras2_loss_uerr_before_sweep();
+  lineaddr_t owned[$];
+  lineaddr_t first_owned;
+  lineaddr_t second_owned;
+  lineaddr_t broken_line;
+  logic [1:0] mode;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  enter_directed();
+  first_owned = L(1300);
+  second_owned = L(1310);
+  broken_line = L(1305);
+  step_store(7, first_owned, 31);
+  step_store(7, second_owned, 32);
+  step(3, OP_LOAD, broken_line);
+
+  // removal of socket 6 with its flush answer held, then the loss of socket 7 behind it
+  sock_cfg[6].flush_hold = 1;
+  socket_remove_begin(6);
+  apb.write_ok(REG_CMD, {16'd6, 12'd0, CMD_REMOVE_SOCKET});
+  wait_flush_probe(6);
+  lose_link(7, 1, owned);
+  wait_cycles(50);
+
+  // the filter error while socket 7 is still a broadcast target
+  pf_flip_tag(broken_line);
+  mode_uncertain = 1;
+  mode_epoch++;
+  do_op(2, OP_NC_READ, broken_line);
+  wait_req_flit(2);
+  expect_poison_for(2, broken_line);
+  wait_cycles(100);
+  uerr_lookup(broken_line);
+  wait_ports(8'h04);
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after an uncorrectable filter error", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  if (!reconfig_busy) tb_error("the removals ended before socket 6 answered its flush");
+
+  // both removals finish, and socket 7's sweep has poisoned its lines
+  sock_cfg[6].flush_hold = 0;
+  wait_busy_clear("removals of sockets 6 and 7");
+  expect_socket_en(8'h3f, "removals of sockets 6 and 7");
+  socket_removed(6);
+  expect_error_log(ERR_PF_UNCORRECTED, 1, "filter error between a loss and its removal");
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+  drain_memory();
+  expect_memory_poison(first_owned, 1, "first owned line");
+  expect_memory_poison(second_owned, 1, "second owned line");
+  do_op(4, OP_RD_EXCL, first_owned);
+  wait_req_flit(4);
+  expect_poison_for(4, first_owned);
+  do_op(5, OP_NC_READ, second_owned);
+  wait_req_flit(5);
+  expect_poison_for(5, second_owned);
+  wait_ports(8'h30);
+  link_down[7] = 0;
+  idle_mask = 8'h3f;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -349,6 +415,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_uerr_broadcast_lost": t_ras2_uerr_broadcast_lost();
     "ras2_removal_grant_uerr": t_ras2_removal_grant_uerr();
     "ras2_loss_sweep_uerr": t_ras2_loss_sweep_uerr();
+    "ras2_loss_uerr_before_sweep": t_ras2_loss_uerr_before_sweep();
     default: found = 0;
   endcase
 endtask
