@@ -598,7 +598,7 @@ continues after the error.
        entry with the error is left to the fatal error. Acceptance is held
        and the lost socket is a broadcast target until the removal ends
        (R59).
-     - ``ras2_loss_sweep_uerr``
+     - ``ras2_loss_sweep_uerr``, ``ras2_loss_uerr_before_sweep``
    * - R54
      - The invalidating probe of a full-line ``NC_WRITE`` takes the only,
        dirty copy of the line from its owner, and the writer is lost before
@@ -623,5 +623,5 @@ continues after the error.
        poisoned, and no new one is allocated. Sharer entries are not
        evicted in this phase (``rcfg_sw_owned``), so a line the lost socket
        held clean is not poisoned by the sweep.
-     - ``ras2_loss_sweep_uerr``, reconfiguration checker ``a_rescue_hold``,
-       ``a_rescue_sweep_whole``
+     - ``ras2_loss_sweep_uerr``, ``ras2_loss_uerr_before_sweep``,
+       reconfiguration checker ``a_rescue_hold``, ``a_rescue_sweep_whole``
