@@ -3,7 +3,8 @@ $(eval $(call add_test,ras2_probe_after_loss,ras2_probe_after_loss,1,,$(SMALL)))
 $(eval $(call add_test,ras2_upgrade_lost_after_data,ras2_upgrade_lost_after_data,1,,$(SMALL)))
 $(eval $(call add_test,ras2_uerr_broadcast_lost,ras2_uerr_broadcast_lost,1,,$(SMALL)))
 $(eval $(call add_test,ras2_removal_grant_uerr,ras2_removal_grant_uerr,1,,$(SMALL)))
-# The sweep's poisoned evictions write data slots that nothing has filled since reset, and the lines
-# are read back, so the RAMs start from random values as in silicon rather than from X.
+# In these two the sweep's poisoned evictions write data slots that nothing has filled since reset,
+# and the lines are read back, so the RAMs start from random values as in silicon rather than from X.
 $(eval $(call add_test,ras2_loss_sweep_uerr,ras2_loss_sweep_uerr,1,,$(SMALL) $(call SIM_RANDOM_INIT,8)))
-$(eval $(call add_test,ras2_loss_uerr_before_sweep,ras2_loss_uerr_before_sweep,1,,$(SMALL) $(call SIM_RANDOM_INIT,9)))
+$(eval $(call add_test,ras2_loss_uerr_before_sweep,ras2_loss_uerr_before_sweep,1,,$(SMALL) \
+  $(call SIM_RANDOM_INIT,9)))
