@@ -274,8 +274,9 @@ module vhn_ingress #(
 
   wire out_expected;
 
-  assign out_fire = live && out_valid_q &&
-      (!out_expected || (out_merge_q ? aio_ing_ready : dbuf_ing_ready));
+  // A line leaves when its destination is ready, whether or not it is expected, so that the
+  // lane valid never waits for the tracker's and probe engine's decode of the header.
+  assign out_fire = live && out_valid_q && (out_merge_q ? aio_ing_ready : dbuf_ing_ready);
 
   wire out_open = live && (!out_valid_q || out_fire);
   wire out_load = out_open && (|line_req);
@@ -346,8 +347,7 @@ module vhn_ingress #(
     end
   end
 
-  // A line that no transaction expects is dropped here. The tracker or the probe engine sees its
-  // header in the same cycle and reports it.
+  // a line that no transaction expects leaves without a write, and its header is reported
   assign out_expected = trk_wr_open[out_port_q] || prb_ack_open[out_port_q];
 
   assign ing_dw_valid = live && out_valid_q && !out_merge_q && out_expected;

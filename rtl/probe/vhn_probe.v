@@ -540,8 +540,9 @@ module vhn_probe #(
     end
   end
 
+  // the headers are taken on any ack, so the capture enable does not wait for the entry match
   always @(posedge clk) begin
-    if (|unexpected) begin
+    if (|ack_valid) begin
       unexpected_hdr_q <= ing_rsp_hdr;
     end
   end
