@@ -41,7 +41,7 @@ module vhn_atomic_io_chk (
   `include "vhn_msg.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int ENTRIES = 5;
+  localparam int ENTRIES = 6;
   localparam int ENT_W = 3;
 
   input logic clk;

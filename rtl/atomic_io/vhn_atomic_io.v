@@ -83,8 +83,8 @@ module vhn_atomic_io #(
   input wire [HTAG_W-1:0] trk_mw_cancel_tid;
   output wire aio_cancel_ready;
 
-  // an entry lives from the pulled data to the result stage, five cycles at one merge per cycle
-  localparam integer ENTRIES = 5;
+  // an entry lives from the pulled data to the result stage, six cycles at one merge per cycle
+  localparam integer ENTRIES = 6;
   localparam integer ENT_W = 3;
   localparam integer WORD_W = 4;
   localparam integer WORD_LSB = 2;
@@ -133,9 +133,7 @@ module vhn_atomic_io #(
   reg [ENTRIES-1:0] ent_wide_q;
   reg [ENTRIES-1:0] ent_atomic_q;
   reg [REQ_AOP_W-1:0] ent_aop_q[0:ENTRIES-1];
-  reg [63:0] ent_old_q[0:ENTRIES-1];
-  reg [63:0] ent_operand_q[0:ENTRIES-1];
-  reg [63:0] ent_swap_q[0:ENTRIES-1];
+  reg [63:0] ent_result_q[0:ENTRIES-1];
   reg [ENTRIES-1:0] ent_ready_q;
   reg [ENTRIES-1:0] ent_cancel_q;
   reg [ENTRIES-1:0] ent_poison_q;
@@ -186,14 +184,12 @@ module vhn_atomic_io #(
   reg [WORD_W-1:0] arr_word;
   reg arr_wide;
   reg arr_atomic;
+  reg [REQ_AOP_W-1:0] arr_aop;
   reg [HTAG_W-1:0] head_tid;
   reg [LOCAL_LINE_W-1:0] head_lline;
   reg [LINE_BITS-1:0] head_stored;
-  reg [63:0] head_old;
-  reg [63:0] head_operand;
-  reg [63:0] head_swap;
+  reg [63:0] head_result;
   reg [WORD_W-1:0] head_word;
-  reg [REQ_AOP_W-1:0] head_aop;
   reg head_wide;
   reg head_atomic;
   reg head_ready;
@@ -206,14 +202,12 @@ module vhn_atomic_io #(
     arr_word = {WORD_W{1'b0}};
     arr_wide = 1'b0;
     arr_atomic = 1'b0;
+    arr_aop = {REQ_AOP_W{1'b0}};
     head_tid = {HTAG_W{1'b0}};
     head_lline = {LOCAL_LINE_W{1'b0}};
     head_stored = {LINE_BITS{1'b0}};
-    head_old = 64'd0;
-    head_operand = 64'd0;
-    head_swap = 64'd0;
+    head_result = 64'd0;
     head_word = {WORD_W{1'b0}};
-    head_aop = {REQ_AOP_W{1'b0}};
     head_wide = 1'b0;
     head_atomic = 1'b0;
     head_ready = 1'b0;
@@ -229,16 +223,14 @@ module vhn_atomic_io #(
         arr_word = ent_word_q[i];
         arr_wide = ent_wide_q[i];
         arr_atomic = ent_atomic_q[i];
+        arr_aop = ent_aop_q[i];
       end
       if (head_ptr_q == i[ENT_W-1:0]) begin
         head_tid = ent_tid_q[i];
         head_lline = ent_lline_q[i];
         head_stored = ent_line_q[i];
-        head_old = ent_old_q[i];
-        head_operand = ent_operand_q[i];
-        head_swap = ent_swap_q[i];
+        head_result = ent_result_q[i];
         head_word = ent_word_q[i];
-        head_aop = ent_aop_q[i];
         head_wide = ent_wide_q[i];
         head_atomic = ent_atomic_q[i];
         head_ready = ent_ready_q[i];
@@ -262,17 +254,43 @@ module vhn_atomic_io #(
   // the compare-and-swap value sits 8 bytes away from the compare value
   wire [WORD_W-1:0] arr_swap_word = arr_word ^ 4'b0010;
 
-  // result
+  // The operands are registered on arrival and the result is written into the entry a cycle
+  // later, because the 64-bit add does not fit behind the entry select of the head.
+  reg alu_valid_q;
+  reg [ENT_W-1:0] alu_ent_q;
+  reg [REQ_AOP_W-1:0] alu_aop_q;
+  reg [63:0] alu_old_q;
+  reg [63:0] alu_operand_q;
+  reg [63:0] alu_swap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_valid_q <= 1'b0;
+    end else begin
+      alu_valid_q <= arr_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arr_go) begin
+      alu_ent_q <= arr_ent;
+      alu_aop_q <= arr_aop;
+      alu_old_q <= lane_of(dbuf_aio_rdata, arr_word, arr_wide);
+      alu_operand_q <= lane_of(arr_new, arr_word, arr_wide);
+      alu_swap_q <= lane_of(arr_new, arr_swap_word, arr_wide);
+    end
+  end
+
   reg [63:0] alu_result;
   always @(*) begin
-    case (head_aop)
-      AOP_ADD:  alu_result = head_old + head_operand;
-      AOP_AND:  alu_result = head_old & head_operand;
-      AOP_OR:   alu_result = head_old | head_operand;
-      AOP_XOR:  alu_result = head_old ^ head_operand;
-      AOP_SWAP: alu_result = head_operand;
-      AOP_CAS:  alu_result = (head_old == head_operand) ? head_swap : head_old;
-      default:  alu_result = head_old;
+    case (alu_aop_q)
+      AOP_ADD:  alu_result = alu_old_q + alu_operand_q;
+      AOP_AND:  alu_result = alu_old_q & alu_operand_q;
+      AOP_OR:   alu_result = alu_old_q | alu_operand_q;
+      AOP_XOR:  alu_result = alu_old_q ^ alu_operand_q;
+      AOP_SWAP: alu_result = alu_operand_q;
+      AOP_CAS:  alu_result = (alu_old_q == alu_operand_q) ? alu_swap_q : alu_old_q;
+      default:  alu_result = alu_old_q;
     endcase
   end
 
@@ -280,7 +298,7 @@ module vhn_atomic_io #(
   always @(*) begin
     for (j = 0; j < LINE_BYTES; j = j + 1) begin
       if (head_atomic && !head_cancel && (head_wide ? (j[5:3] == head_word[WORD_W-1:1]) : (j[5:2] == head_word))) begin
-        head_line[8*j+:8] = head_wide ? alu_result[8*(j%8)+:8] : alu_result[8*(j%4)+:8];
+        head_line[8*j+:8] = head_wide ? head_result[8*(j%8)+:8] : head_result[8*(j%4)+:8];
       end else begin
         head_line[8*j+:8] = head_stored[8*j+:8];
       end
@@ -325,7 +343,7 @@ module vhn_atomic_io #(
       used_q <= used_q + {{(ENT_W - 1) {1'b0}}, alloc_go} - {{(ENT_W - 1) {1'b0}}, head_go};
       unissued_q <= unissued_q + {{(ENT_W - 1) {1'b0}}, alloc_go} - {{(ENT_W - 1) {1'b0}}, dr_go};
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
+        if (alu_valid_q && (alu_ent_q == i[ENT_W-1:0])) begin
           ent_ready_q[i] <= 1'b1;
         end else if (head_go && (head_ptr_q == i[ENT_W-1:0])) begin
           ent_ready_q[i] <= 1'b0;
@@ -357,9 +375,9 @@ module vhn_atomic_io #(
       end
       if (arr_go && (arr_ent == i[ENT_W-1:0])) begin
         ent_line_q[i] <= arr_atomic ? dbuf_aio_rdata : arr_merged;
-        ent_old_q[i] <= lane_of(dbuf_aio_rdata, arr_word, arr_wide);
-        ent_operand_q[i] <= lane_of(arr_new, arr_word, arr_wide);
-        ent_swap_q[i] <= lane_of(arr_new, arr_swap_word, arr_wide);
+      end
+      if (alu_valid_q && (alu_ent_q == i[ENT_W-1:0])) begin
+        ent_result_q[i] <= alu_result;
       end
     end
     if (head_go) begin
