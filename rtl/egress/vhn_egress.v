@@ -186,18 +186,15 @@ module vhn_egress (
   reg [ENT_W-1:0] alloc_ptr_q[0:NUM_PORTS-1];
   reg [ENT_W-1:0] head_ptr_q[0:NUM_PORTS-1];
 
-  wire rsp_accept = trk_rsp_valid && egr_rsp_ready[trk_rsp_port];
-  wire same_port = rsp_accept && (trk_pull_port == trk_rsp_port);
-  wire pull_accept = trk_pull_valid &&
-      (same_port ? egr_rsp_ready_both[trk_pull_port] : egr_rsp_ready[trk_pull_port]);
+  // Acceptance is decoded per port and entry from the lane's valid and port, with no index into
+  // the ready vector, because both arrive late from the tracker's pick.
+  wire [NUM_PORTS-1:0] accept_here;
+  wire [NUM_PORTS-1:0] pull_here;
+  wire rsp_accept = |accept_here;
   // an error response carries a zero line and reads no slot
   wire rsp_with_data = trk_rsp_hdr[RSP_DATA_BIT]
       && (trk_rsp_hdr[RSP_STATUS_LSB+:RSP_STATUS_W] != STS_ERROR);
   wire [TAG_W-1:0] accept_tag = {trk_rsp_port, alloc_ptr_q[trk_rsp_port]};
-
-  // a pull to the port of the completion lane goes in behind it
-  wire [ENT_W-1:0] pull_ptr = alloc_ptr_q[trk_pull_port] + (same_port ? ENT_ONE : ENT_NONE);
-  wire [TAG_W-1:0] pull_tag = {trk_pull_port, pull_ptr};
 
   // slot reads, in acceptance order
   wire rdq_push = rsp_accept && rsp_with_data;
@@ -266,12 +263,15 @@ module vhn_egress (
       wire [TAG_W-1:0] tail_tag = {p[PORT_W-1:0], alloc_ptr_q[p]};
       wire [ENT_W-1:0] next_ptr = alloc_ptr_q[p] + ENT_ONE;
       wire [TAG_W-1:0] next_tag = {p[PORT_W-1:0], next_ptr};
-      wire accept_here = rsp_accept && (trk_rsp_port == p);
-      wire pull_here = pull_accept && (trk_pull_port == p);
       reg [CREDIT_W-1:0] credit_q;
 
       assign egr_rsp_ready[p] = live && !ent_busy_q[tail_tag];
       assign egr_rsp_ready_both[p] = live && !ent_busy_q[tail_tag] && !ent_busy_q[next_tag];
+
+      // a pull to the port of the completion lane goes in behind it
+      assign accept_here[p] = trk_rsp_valid && (trk_rsp_port == p) && egr_rsp_ready[p];
+      assign pull_here[p] = trk_pull_valid && (trk_pull_port == p) &&
+          (accept_here[p] ? egr_rsp_ready_both[p] : egr_rsp_ready[p]);
       assign rsp_leave[p] = live && ent_busy_q[head_tag] && ent_full_q[head_tag]
           && (ras_port_lost[p] || (credit_q != {CREDIT_W{1'b0}}));
       assign rsp_send[p] = rsp_leave[p] && !ras_port_lost[p];
@@ -286,8 +286,8 @@ module vhn_egress (
           alloc_ptr_q[p] <= {ENT_W{1'b0}};
           head_ptr_q[p]  <= {ENT_W{1'b0}};
         end else begin
-          alloc_ptr_q[p] <= alloc_ptr_q[p] + (accept_here ? ENT_ONE : ENT_NONE) +
-              (pull_here ? ENT_ONE : ENT_NONE);
+          alloc_ptr_q[p] <= alloc_ptr_q[p] + (accept_here[p] ? ENT_ONE : ENT_NONE) +
+              (pull_here[p] ? ENT_ONE : ENT_NONE);
           if (rsp_leave[p]) begin
             head_ptr_q[p] <= head_ptr_q[p] + 1'b1;
           end
@@ -332,11 +332,12 @@ module vhn_egress (
   genvar k;
   generate
     for (k = 0; k < NUM_ENT; k = k + 1) begin : g_ent
-      wire alloc = rsp_accept && (accept_tag == k);
-      wire alloc_pull = pull_accept && (pull_tag == k);
-      wire fill = ret_valid && (ret_tag == k);
       localparam integer PORT = k / RSP_DEPTH;
       localparam integer ENTRY = k % RSP_DEPTH;
+      wire [ENT_W-1:0] pull_ptr = alloc_ptr_q[PORT] + (accept_here[PORT] ? ENT_ONE : ENT_NONE);
+      wire alloc = accept_here[PORT] && (alloc_ptr_q[PORT] == ENTRY[ENT_W-1:0]);
+      wire alloc_pull = pull_here[PORT] && (pull_ptr == ENTRY[ENT_W-1:0]);
+      wire fill = ret_valid && (ret_tag == k);
       wire leave = rsp_leave[PORT] && (head_ptr_q[PORT] == ENTRY[ENT_W-1:0]);
 
       always @(posedge clk or negedge rst_n) begin
