@@ -84,6 +84,32 @@ The general pool holds ``TRK_N - TRK_WB_N - TRK_EV_N`` entries (104 shipped,
 26 for make pnr).
 
 
+Port timing
+-----------
+
+The port delays below are the timing budget of the home at its borders. A
+neighbouring block must meet them, and the home is closed against them at the
+slow and the fast corner. Times count from the rising edge of ``clk`` as it
+reaches the registers of the home, so any skew between the neighbour's
+registers and the home's comes out of the neighbour's share.
+
+==========  ==========================================  ==========================================
+ports       latest (setup)                              earliest (hold)
+==========  ==========================================  ==========================================
+inputs      settled no later than 500 ps after the      unchanged until 50 ps after the edge
+            edge
+outputs     the neighbour may take up to 500 ps from    the neighbour's shortest path from the
+            the port to its register, setup included    port to a register exceeds that
+                                                        register's hold time by at least 50 ps
+==========  ==========================================  ==========================================
+
+Every input except ``clk`` and ``rst_n`` is assumed driven no more weakly
+than by a ``BUFx2_ASAP7_75t_R``, and every output drives at most 2 fF of
+wire and pins. ``rst_n`` is not timed, because its release is synchronized
+inside the home. The home keeps 100 ps of every setup check for clock jitter,
+and this margin is not part of the budget at the ports.
+
+
 Ports
 -----
 

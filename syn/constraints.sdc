@@ -6,10 +6,8 @@ create_clock -name clk -period 2500 [get_ports clk]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 
 # port delays
-# the neighbouring blocks register their ports on this clock tree, so the delays count from the
-# clock's arrival at one of its registers, and each corner takes the latency of its own tree.
-# 500 ps of the period is kept for their logic and wire beyond the port, and 50 ps is their
-# shortest clock-to-output and wire, which the fast corner must hold against.
+# These are the neighbours' budgets from the interface specification (Port timing). They count
+# from the clock's arrival at a register of this tree, so each corner takes its own tree latency.
 set port_reference [get_pins {u_rst_sync/sync_q\[1\]$_DFF_PN0_/CLK}]
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max 500 -clock clk -reference_pin $port_reference $data_inputs
