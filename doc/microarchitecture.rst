@@ -160,10 +160,12 @@ The data lane has a single write enable for both destinations, and a line is
 written only if its header is expected. ``trk_wr_open`` (an entry of that
 htag waits for pulled data from that port) and ``prb_ack_open`` (an entry of
 that htag waits for that port's socket) are decoded from the header alone in
-the same cycle. An unexpected line leaves the output register without a
-write, and its header still goes to the tracker and probe engine, which
-report it. Without the guard a stray line would land in the slot of a live
-transaction and win over its memory data.
+the same cycle. A line leaves the output register when its destination is
+ready, whether or not it is expected, so the lane valid on ``ing_rsp_valid``
+never depends on that decode. An unexpected line leaves without a write, and
+its header still goes to the tracker and probe engine, which report it.
+Without the guard a stray line would land in the slot of a live transaction
+and win over its memory data.
 
 A lost port (``ras_port_lost``) takes no new flit. Its REQ head is popped one
 per cycle without being offered, an arriving flit on either channel is
@@ -878,8 +880,10 @@ reads the entry's fields from the tracker (``aio_query_tid``), reads the old
 line from the slot, merges the masked bytes or computes the atomic, and
 writes the new line to the reserved write-buffer line (``aio_mwr_*``). The
 slot keeps the old line, which is the atomic's response. ``aio_done`` then
-tells the tracker that the write is complete. The pipeline takes one line
-per cycle. The tracker also returns the poison of the old line and of the
+tells the tracker that the write is complete. The operands of an atomic are
+registered as the old line arrives, and the result is written into the
+merge entry one cycle later. An entry therefore lives six cycles, and six
+entries keep the pipeline at one line per cycle. The tracker also returns the poison of the old line and of the
 pulled data (``trk_aio_poison``), and the merged line is written with it.
 
 A merge whose requester is lost before its data arrived is sent by the
@@ -1239,6 +1243,38 @@ share of the filter ports cannot be taken by requests, and the requests'
 share cannot be taken by the sweep. Because the two classes keep separate
 round-robin pointers, a sweep pick never moves the pointer of the other
 entries.
+
+
+Timing
+------
+
+Every unit is built for 2,500 ps at the slow corner with 100 ps of each
+setup check held back. The paths below are the longest by construction, and
+each is cut as given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - path
+     - how it is kept inside the period
+   * - ingress data lane to the probe engine's and tracker's response match
+     - The lane valid is formed from the output register and the
+       destination's ready alone (see `Ingress`_). The expectation decode
+       gates only the slot write.
+   * - probe engine, unexpected acknowledgments
+     - The lanes are registered before the reported lane is chosen, and the
+       headers are captured on every acknowledgment, so the capture does
+       not wait for the entry match.
+   * - tracker response lanes into the egress
+     - Acceptance is decoded per port and per queue entry from the lane
+       valid and port, without an index into the ready vector.
+   * - atomic result
+     - The 64-bit add and compare run in a stage of their own between
+       the arrival of the old line and the head of the merge entries.
+   * - ingress data lane into the data buffer
+     - The data buffer tells the ingress whether its write would win the
+       bank before the ingress request is known.
 
 
 RAMs
