@@ -35,11 +35,13 @@ synth:
 	grep -h "FLOW-04[06]" $(SYNTH_DIR)/synth.log
 	cat $(SYNTH_DIR)/results.txt
 
-# pnr: reduced build through synthesis, the layout flow and the equivalence check
+# pnr: reduced build through synthesis, the layout flow and the equivalence check, then the slack,
+# port, wiring and design-rule checks that syn/signoff.tcl wrote after extraction
 # the units below keep their boundaries in synthesis, so that each is proved against its own RTL
 # and the top only wires them; the routed netlist is then proved against the synthesized one
 PNR_DIR := $(CURDIR)/$(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/vhn/base
+PNR_REPORTS := $(PNR_DIR)/flow/reports/asap7/vhn/base
 PNR_UNITS := vhn_rst_sync vhn_ingress vhn_addr_map vhn_tracker vhn_trk_alloc vhn_trk_entry \
   vhn_trk_lanes vhn_trk_order vhn_trk_pick vhn_trk_result vhn_pf vhn_bie vhn_probe vhn_mem \
   vhn_mem_wbuf vhn_databuf vhn_atomic_io vhn_egress vhn_reconfig vhn_ras vhn_regs vhn_perf
@@ -61,6 +63,8 @@ pnr:
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 	cd $(PNR_DIR) && $(EQ_RUN) equiv $(PNR_RESULTS)/6_final.v synth/$(TOP).v synth/stages rtl/vhn.f \
 	  "$(PNR_UNITS)" "$(PNR_PARAMS)" $(EQ_LIBS)
+	cat $(PNR_REPORTS)/6_signoff.rpt
+	grep -q -x "layout checks failed: 0" $(PNR_REPORTS)/6_signoff.rpt
 
 # gate: the reduced netlist in the simulator from X, with every control output known after reset
 # and the smoke test passing; the platform's RAM macros have no simulation model, so the RAM

@@ -27,7 +27,7 @@ export PLACE_DENSITY = 0.55
 
 # hooks
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
-export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_slack.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
 
 # the units keep their boundaries, so the routed netlist can be checked unit by unit
 export OPENROAD_HIERARCHICAL = 1
