@@ -14,12 +14,18 @@ SIM_NETLIST = --timescale 1ns/1ps -nospecify $(SIM_CELLS) $(FLOW_HOME)/platforms
 # every register and memory of the design starts from a random two-state value: $(call SIM_RANDOM_INIT,SEED)
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(TOP)
 
-# synthesis elaboration check; the RAM macros are declared by their ports alone
-ELAB_CHECK = gatesyn lint --rules chip --no-latches --ours syn/fakeram_ports.v --empty-blackboxes
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+
+# the RAM macros that the layout config names, as the platform's own Verilog declares them
+RAM_MACROS = $(shell sed -n 's/^export MACRO_NAMES = //p' syn/config.mk)
+RAM_MODELS = $(foreach macro,$(RAM_MACROS),$(firstword $(wildcard $(ASAP7_DIR)/verilog/$(macro).sv \
+  $(ASAP7_DIR)/verilog/$(macro).v)))
+
+# synthesis elaboration check; the macro models are trusted and not judged
+ELAB_CHECK = gatesyn lint --rules chip --no-latches $(addprefix --ours ,$(RAM_MODELS)) --empty-blackboxes
 SYNTH = gatesyn
 
 # synthesis at the slow corner: $(SYNTH_RUN) out=DIR [stages=DIR] [param=NAME=VALUE ..]
-ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_SLOW_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 ASAP7_RAM_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib)
 SYNTH_RUN = gatesyn $(CURDIR)/tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(CURDIR)/syn/constraints.sdc \
