@@ -111,7 +111,10 @@ units, the tracker's entry, allocation, ordering, result, lane and pick blocks,
 and the write buffer) as modules of their own, so that the equivalence check
 proves each unit against its own RTL and the top only wires them. The
 routed netlist is then proved against the synthesized one, flat, because
-the router adds ports to the units.
+the router adds ports to the units. After extraction, `syn/signoff.tcl`
+writes the worst setup and hold slack at both corners, the same on the input
+and output ports, the count of unrouted signal nets and the design-rule count
+of the routed database to `6_signoff.rpt`, and `make pnr` fails on any miss.
 
 `make gate` synthesizes the same reduced build and runs the netlist in the
 simulator from unknown register values, through reset and the `smoke` test,
@@ -131,8 +134,8 @@ and simulated from its RTL model. The target runs outside CI.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 148,214 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 10,240 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on an earlier revision before the cover tests; 41 of 49 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 655,730 cells and 125,654 registers; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 24 ps to spare beyond it, latest path from a tracker entry's line address register into another entry's chain release flag; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | met on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the last poison fixes and the file splits, and with constraints that held back no setup uncertainty (`make pnr` has not been run since): every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from the port checks of the final report (`syn/corner_slack.tcl`), which were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too | `make pnr` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 658,691 cells, 125,904 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 330,279 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 11 ps to spare beyond it, latest path inside the tracker's memory-read pick, from its hold register into its round-robin mask; not laid out at full size. The run took 4.7 minutes of CPU and 2.2 GB, and 10 minutes of wall-clock time on the shared machine | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | met on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the last poison fixes and the file splits, and with constraints that held back no setup uncertainty (`make pnr` has not been run since): every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from port checks that were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too (both are now part of `syn/signoff.tcl`, which that run did not have) | `make pnr` |
 | routed netlist equal to the RTL | equal, on the same run, in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 58 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in 46 s, with the RAM macros compared at their pins | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the same RTL and constraints as the reduced layout | `make gate` |
 
@@ -180,11 +183,14 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   `vhn_mem_wbuf` keep their own loops and `vhn_trk_rsp` its literal widths.
   The splits were proved equal to the RTL before them with a Yosys
   equivalence script that is not in the repository.
-- Full-size paths inside the 100 ps held back by the constraints include the
-  tracker's chain release match, the atomic unit's head pointer through its
-  64-bit add, tracker entry ports into the egress, and the tracker's count of
-  unexpected responses. Two synthesis runs moved an untouched path by about
-  75 ps.
+- Synthesis's layout estimate leaves four full-size paths with less than
+  30 ps beyond the 100 ps held back: the tracker's memory-read pick (11 ps),
+  the back-invalidation engine's flag of an undecoded line into the address
+  map's reverse decode (14 ps), a tracker entry's port into the egress slot
+  read queue (22 ps), and a probe-filter queue level into the tracker's
+  sweep pick (27 ps). Synthesis spends spare time on area, so these figures
+  show only that the paths meet. Two synthesis runs moved an untouched path
+  by about 75 ps.
 - The second response lane, the eviction-room order and the bank-room offers
   of the probe-filter ports changed the architecture without a separate
   design review of their own beyond the rows R11 and R45.
@@ -195,20 +201,16 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   microarchitecture (deadlock freedom) but not proved. An operation for a bank
   that is refilled whenever it has room could wait long, which only the
   tracker checker's dwell bound would catch.
-- The ingress data-slot guard decodes the tracker's and probe engine's
-  expectation from the header in the cycle of the write. After placement of
-  the reduced build this was the worst setup path (-307.85 ps at the slow
-  corner): from an ingress response-buffer pointer through the tracker's
-  lanes, back to the ingress, through the data-buffer bank arbiter, back to
-  the ingress and into the probe engine's error capture (`err_hdr_q`), which
-  the router's setup repair then closed by rebuilding logic. The data buffer
+- The ingress data-slot guard was the worst setup path after placement of
+  the reduced build (-307.85 ps at the slow corner), from an ingress
+  response-buffer pointer through the tracker's lanes, the data-buffer bank
+  arbiter and back into the probe engine's error capture. The data buffer
   now tells the ingress whether its write would win the bank before the
-  ingress's own request is known, and the response buffer presents its head
-  header from a register, which takes the arbiter and the buffer's read mux
-  off the path. The probe engine's share (about 900 ps from the response
-  valid to `err_hdr_q`) is unchanged. The reduced layout in the results was
-  made before the header register and before the constraints held back
-  100 ps of setup uncertainty.
+  ingress's own request is known, the response buffer presents its head
+  header from a register, the lane valid no longer waits for the guard's
+  decode, and the probe engine captures the headers on any acknowledgment.
+  The reduced layout in the results predates all four changes and the 100 ps
+  of setup uncertainty in the constraints.
 - The global checker's probe-filter inclusion check follows the filter
   through the words written to its entry RAMs, decoded by the SECDED decoder,
   and not through the RAM arrays, so a stored word that changes without a
@@ -277,11 +279,11 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   be compared with its RTL alone.
 - `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
   without the global checker's probe-filter inclusion check.
-- Port timing. The port delays (500 ps and 50 ps) count from the clock's
-  arrival at one register of the tree, a flip-flop of the reset
+- Port timing. The port delays are the budget that the interface
+  specification gives the neighbouring blocks (Port timing). They count from
+  the clock's arrival at one register of the tree, a flip-flop of the reset
   synchronizer, so each corner times them with its own tree latency. With
   this, no endpoint of the reduced layout missed hold after clock-tree
-  synthesis. The delays have not been agreed with the neighbouring blocks,
-  and a neighbour whose registers sit elsewhere in the tree sees its margin
-  change by up to the skew of the tree (103.56 ps at the slow corner and
-  53.64 ps at the fast one in the routed reduced build).
+  synthesis. A neighbour whose registers sit elsewhere in the tree sees its
+  margin change by up to the skew of the tree (103.56 ps at the slow corner
+  and 53.64 ps at the fast one in the routed reduced build).
