@@ -112,10 +112,11 @@ memory_map
 use sat
 depth 5
 EQY
-  # a default that only exists for an out-of-range index, or a loop variable, is not matched as a net
+  # a default that only exists for an out-of-range index, the flag of an index in range, or a loop
+  # variable, is not matched as a net
   case $id in
     M17) nets="*.r" ;;
-    M25 | M35) nets="arr_wide arr_atomic" ;;
+    M25 | M35) nets="arr_wide arr_atomic arr_hit alu_load" ;;
     *) nets="" ;;
   esac
   if [ -n "$nets" ]; then

@@ -185,6 +185,7 @@ module vhn_atomic_io #(
   reg arr_wide;
   reg arr_atomic;
   reg [REQ_AOP_W-1:0] arr_aop;
+  reg arr_hit;
   reg [HTAG_W-1:0] head_tid;
   reg [LOCAL_LINE_W-1:0] head_lline;
   reg [LINE_BITS-1:0] head_stored;
@@ -203,6 +204,7 @@ module vhn_atomic_io #(
     arr_wide = 1'b0;
     arr_atomic = 1'b0;
     arr_aop = {REQ_AOP_W{1'b0}};
+    arr_hit = 1'b0;
     head_tid = {HTAG_W{1'b0}};
     head_lline = {LOCAL_LINE_W{1'b0}};
     head_stored = {LINE_BITS{1'b0}};
@@ -224,6 +226,7 @@ module vhn_atomic_io #(
         arr_wide = ent_wide_q[i];
         arr_atomic = ent_atomic_q[i];
         arr_aop = ent_aop_q[i];
+        arr_hit = 1'b1;
       end
       if (head_ptr_q == i[ENT_W-1:0]) begin
         head_tid = ent_tid_q[i];
@@ -256,6 +259,7 @@ module vhn_atomic_io #(
 
   // The operands are registered on arrival and the result is written into the entry a cycle
   // later, because the 64-bit add does not fit behind the entry select of the head.
+  wire alu_load = arr_go && arr_hit;
   reg alu_valid_q;
   reg [ENT_W-1:0] alu_ent_q;
   reg [REQ_AOP_W-1:0] alu_aop_q;
@@ -267,12 +271,12 @@ module vhn_atomic_io #(
     if (!rst_n) begin
       alu_valid_q <= 1'b0;
     end else begin
-      alu_valid_q <= arr_go;
+      alu_valid_q <= alu_load;
     end
   end
 
   always @(posedge clk) begin
-    if (arr_go) begin
+    if (alu_load) begin
       alu_ent_q <= arr_ent;
       alu_aop_q <= arr_aop;
       alu_old_q <= lane_of(dbuf_aio_rdata, arr_word, arr_wide);
