@@ -134,7 +134,7 @@ and simulated from its RTL model. The target runs outside CI.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 148,214 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 10,240 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on an earlier revision before the cover tests; 41 of 49 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 658,691 cells, 125,904 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 330,279 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 11 ps to spare beyond it, latest path inside the tracker's memory-read pick, from its hold register into its round-robin mask; not laid out at full size. The run took 4.7 minutes of CPU and 2.2 GB, and 10 minutes of wall-clock time on the shared machine | `make synth` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 660,027 cells, 125,903 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 330,442 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 37 ps to spare beyond it, latest path from the ingress data lane's port register through the data-slot guard's decode and the data-buffer bank arbiter into a bank macro's chip enable; not laid out at full size. The run took 3.7 minutes of CPU and 2.2 GB, and 10 minutes of wall-clock time on the shared machine | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | met on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the last poison fixes and the file splits, and with constraints that held back no setup uncertainty (`make pnr` has not been run since): every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from port checks that were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too (both are now part of `syn/signoff.tcl`, which that run did not have) | `make pnr` |
 | routed netlist equal to the RTL | equal, on the same run, in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 58 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in 46 s, with the RAM macros compared at their pins | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the same RTL and constraints as the reduced layout | `make gate` |
@@ -184,13 +184,16 @@ its reason. `dv/tests/known_issues.txt` holds the failing tests that
   The splits were proved equal to the RTL before them with a Yosys
   equivalence script that is not in the repository.
 - Synthesis's layout estimate leaves four full-size paths with less than
-  30 ps beyond the 100 ps held back: the tracker's memory-read pick (11 ps),
-  the back-invalidation engine's flag of an undecoded line into the address
-  map's reverse decode (14 ps), a tracker entry's port into the egress slot
-  read queue (22 ps), and a probe-filter queue level into the tracker's
-  sweep pick (27 ps). Synthesis spends spare time on area, so these figures
-  show only that the paths meet. Two synthesis runs moved an untouched path
-  by about 75 ps.
+  60 ps beyond the 100 ps held back: the ingress data lane through the
+  data-slot guard's decode and the data-buffer bank arbiter into a bank
+  macro's chip enable (37 ps), the home-ready flag into the tracker's pull
+  pick (55 ps), a tracker entry's port into the tracker's completion pick
+  (58 ps), and a probe-filter queue level into a tracker entry's chain
+  release flag (59 ps). Synthesis spends spare time on area, so these figures
+  show only that the paths meet. In a run on the same RTL but for one gate
+  in the atomic unit, the closest path was the tracker's memory-read pick
+  (11 ps), followed by the back-invalidation engine into the address map's
+  reverse decode (14 ps).
 - The second response lane, the eviction-room order and the bank-room offers
   of the probe-filter ports changed the architecture without a separate
   design review of their own beyond the rows R11 and R45.
