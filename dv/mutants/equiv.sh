@@ -52,7 +52,11 @@ gate_files=$(echo "$gold_files" | sed "s|$PWD/$file|$PWD/$mutated|")
 chparam=""
 for p in $params; do chparam="$chparam chparam -set ${p%%=*} ${p#*=} $top;"; done
 read_cmd="read_verilog -sv -I$PWD/rtl/include"
-macros="read_verilog -lib $PWD/syn/fakeram_ports.v"
+# the RAM macros of the layout config, as cells of the platform's libraries
+ram_libs=$(for macro in $(sed -n 's/^export MACRO_NAMES = //p' syn/config.mk); do
+  echo "$FLOW_HOME/platforms/asap7/lib/NLDM/$macro.lib"
+done | tr '\n' ' ')
+macros="read_liberty -lib $ram_libs"
 [ -z "$blackbox" ] || macros="$macros
 read_verilog -lib -sv -I$PWD/rtl/include $PWD/$blackbox"
 
