@@ -52,7 +52,11 @@ gate_files=$(echo "$gold_files" | sed "s|$PWD/$file|$PWD/$mutated|")
 chparam=""
 for p in $params; do chparam="$chparam chparam -set ${p%%=*} ${p#*=} $top;"; done
 read_cmd="read_verilog -sv -I$PWD/rtl/include"
-macros="read_verilog -lib $PWD/syn/fakeram_ports.v"
+# the RAM macros of the layout config, as cells of the platform's libraries
+ram_libs=$(for macro in $(sed -n 's/^export MACRO_NAMES = //p' syn/config.mk); do
+  echo "$FLOW_HOME/platforms/asap7/lib/NLDM/$macro.lib"
+done | tr '\n' ' ')
+macros="read_liberty -lib $ram_libs"
 [ -z "$blackbox" ] || macros="$macros
 read_verilog -lib -sv -I$PWD/rtl/include $PWD/$blackbox"
 
@@ -112,10 +116,11 @@ memory_map
 use sat
 depth 5
 EQY
-  # a default that only exists for an out-of-range index, or a loop variable, is not matched as a net
+  # a default that only exists for an out-of-range index, the flag of an index in range, or a loop
+  # variable, is not matched as a net
   case $id in
     M17) nets="*.r" ;;
-    M25 | M35) nets="arr_wide arr_atomic" ;;
+    M25 | M35) nets="arr_wide arr_atomic arr_hit alu_load" ;;
     *) nets="" ;;
   esac
   if [ -n "$nets" ]; then
