@@ -10,6 +10,7 @@ $(eval $(call add_test,model_nc_probe_requester,model_nc_probe_requester,1,,$(SM
 $(eval $(call add_test,model_nc_read_exclusive,model_nc_read_exclusive,1,,$(SMALL)))
 $(eval $(call add_test,model_stale_victim,model_stale_victim,1,,$(SMALL)))
 $(eval $(call add_test,model_queued_eviction,model_queued_eviction,1,,$(SMALL)))
+$(eval $(call add_test,model_update_in_lookup_window,model_update_in_lookup_window,1,,$(SMALL)))
 $(eval $(call add_test,model_upgrade_dirty_owner,model_upgrade_dirty_owner,1,,$(SMALL)))
 $(eval $(call add_test,model_warmup_old_update,model_warmup_old_update,1,,$(SMALL)))
 $(eval $(call add_test,model_writeback_second_probe,model_writeback_second_probe,1,,$(SMALL)))

@@ -287,6 +287,39 @@ task automatic t_model_queued_eviction();
   end
 endtask
 
+// A miss on C waits behind a held partial write of C while posted writes to C and A of one
+// stream follow it. The held write is released at a range of offsets from the invalidating probe
+// of A, so that the write to A clears A's way while the miss is in P1 to P3 or has just chosen A.
+task automatic t_model_update_in_lookup_window();
+  model_one_way_directed();
+  link_cfg[1].lat_min = 40;
+  link_cfg[1].lat_max = 40;
+  for (int offset = 0; offset < 100; offset++) begin
+    lineaddr_t a;
+    lineaddr_t c;
+    int probes;
+    a = set_line(100 + offset, 0);
+    c = set_line(100 + offset, 1);
+    step(1, OP_LOAD, a);
+    link_cfg[5].rsp_hold = 1;
+    do_nc_write(5, c, pattern(200 + offset), 64'h0000_0000_0000_00ff, 0, 0);
+    wait_req_flit(5);
+    do_op(2, OP_RD_SHARED, c);
+    wait_req_flit(2);
+    probes = probes_seen[1];
+    do_nc_write(3, c, pattern(300 + offset), '1, 1, 1, 0);
+    do_nc_write(3, a, pattern(400 + offset), '1, 1, 1, 0);
+    while (probes_seen[1] == probes) @(posedge clk);
+    wait_cycles(offset);
+    link_cfg[5].rsp_hold = 0;
+    wait_idle();
+    step(4, OP_LOAD, a);
+    step(4, OP_LOAD, c);
+  end
+  link_cfg[1].lat_min = 1;
+  link_cfg[1].lat_max = 1;
+endtask
+
 // an O owner upgrades in broadcast mode and must keep its own data against the memory data
 task automatic t_model_upgrade_dirty_owner();
   lineaddr_t x;
@@ -522,6 +555,7 @@ task automatic run_model_test(string name, output bit found);
     "model_nc_read_exclusive": t_model_nc_read_exclusive();
     "model_stale_victim": t_model_stale_victim();
     "model_queued_eviction": t_model_queued_eviction();
+    "model_update_in_lookup_window": t_model_update_in_lookup_window();
     "model_upgrade_dirty_owner": t_model_upgrade_dirty_owner();
     "model_warmup_old_update": t_model_warmup_old_update();
     "model_writeback_second_probe": t_model_writeback_second_probe();
