@@ -291,7 +291,10 @@ and row R54 by a test of a lost writer.
        or P3, so no way of a set changes between a lookup's read and its
        victim choice. The pipeline model closes the case by a replay of the
        lookup instead, and both rules remove the cycle.
-     - ``make model-vhn_pf_pipe``, ``model_stale_victim``
+     - ``make model-vhn_pf_pipe``, ``model_update_in_lookup_window``, in
+       which updates wait behind a lookup of their set. The test also passes
+       with the wait taken out, because the release of R28 then frees the
+       eviction. ``model_stale_victim`` does not reach the window.
    * - R28
      - As R27, but the write to A passes P1 after the read's P3 and before
        the back-invalidation engine has handed the eviction to the tracker.
@@ -301,8 +304,10 @@ and row R54 by a test of a lost writer.
      - An update that writes the victim's way invalid after the waiter's P3
        releases the eviction whether it is chained yet or still queued in
        the engine.
-     - ``make model-vhn_pf_pipe``; not yet covered by a top-level test (step
-       list ``model_queued_eviction``)
+     - ``make model-vhn_pf_pipe``, ``model_update_in_lookup_window``
+       (victims released in the engine and when they are chained, and a
+       deadlock when either release is taken out), ``model_queued_eviction``
+       (victims released once chained)
    * - R29
      - A read that looked up in directed mode completes after the switch to
        broadcast and the warm-up clear, and writes its old way, which a read
