@@ -369,6 +369,85 @@ task automatic t_model_warmup_old_update();
   step(4, OP_LOAD, b);
 endtask
 
+// As model_warmup_old_update, with the flush's write-back of B pulled only after the new line's
+// update. If the old read wrote B's entry after the clear, the write-back would hit it and write
+// the new line's way invalid, and directed mode would start with A held and unlisted.
+task automatic t_model_warmup_old_update_writeback();
+  lineaddr_t a;
+  lineaddr_t b;
+  logic [1:0] mode;
+  bit ok;
+  model_one_way_directed();
+  a = set_line(16, 1);
+  b = set_line(16, 0);
+  step_store(1, b, 1);
+  link_cfg[2].rsp_hold = 1;
+  do_op(2, OP_RD_EXCL, b);
+  while (cache_state(2, b) != CST_M) @(posedge clk);
+  enter_broadcast();
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+
+  // A is granted after port 0's flush-cache probe, which lets port 0 keep it
+  mem_cfg.rd_lat_min = 1500;
+  mem_cfg.rd_lat_max = 1500;
+  sock_cfg[0].flush_keep_late = 1;
+  do_op(0, OP_RD_EXCL, a);
+  wait_req_flit(0);
+  wait_cycles(20);
+
+  // the old read completes, and the write-back of B that the flush asks for is held in its pull
+  link_cfg[2].rsp_hold = 0;
+  wait_req_flit(2);
+  link_cfg[2].rsp_hold = 1;
+  while (cache_state(0, a) != CST_M) @(posedge clk);
+  wait_cycles(30);
+  link_cfg[2].rsp_hold = 0;
+
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 20000, ok);
+  read_mode(mode);
+  if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up, expected directed", mode));
+  ref_mode = MODE_DIRECTED;
+  mode_uncertain = 0;
+  mem_cfg.rd_lat_min = 20;
+  mem_cfg.rd_lat_max = 20;
+  if (cache_state(0, a) != CST_M) tb_error($sformatf("port 0 holds A in %s, expected M", cst_name(cache_state(0, a))));
+  step_store(0, a, 1);
+  step(3, OP_LOAD, a);
+  step(4, OP_LOAD, b);
+endtask
+
+// an upgrade looked up in broadcast mode whose requester is lost while its acknowledgment is owed
+task automatic t_model_upgrade_lost_at_ack();
+  lineaddr_t owned[$];
+  lineaddr_t x;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  x = L(781);
+  step(3, OP_LOAD, x);
+  step(4, OP_LOAD, x);
+  if (cache_state(3, x) != CST_S) tb_error("the line is not shared before the upgrade");
+  link_cfg[3].rsp_hold = 1;
+  do_op(3, OP_STORE, x);
+  while (cache_state(3, x) != CST_M) @(posedge clk);
+  wait_cycles(20);
+  lose_link(3, 0, owned);
+  link_cfg[3].rsp_hold = 0;
+  wait_ports(8'hf7, 2000);
+  expect_error_log(ERR_LINK_DOWN, 1, "link down while an upgrade waits for its acknowledgment");
+  drain_memory();
+  if (!mem_poison.exists(sys_to_local(x))) tb_error("line of an upgrader lost at its acknowledgment was not written poisoned");
+  do_op(5, OP_NC_READ, x);
+  wait_req_flit(5);
+  expect_poison_for(5, x);
+  wait_ports(8'h20);
+  link_down[3] = 0;
+  idle_mask = '1;
+endtask
+
 // a write-back held on the link gives its data to the first probe and none to the second
 task automatic t_model_writeback_second_probe();
   lineaddr_t x;
@@ -557,7 +636,9 @@ task automatic run_model_test(string name, output bit found);
     "model_queued_eviction": t_model_queued_eviction();
     "model_update_in_lookup_window": t_model_update_in_lookup_window();
     "model_upgrade_dirty_owner": t_model_upgrade_dirty_owner();
+    "model_upgrade_lost_at_ack": t_model_upgrade_lost_at_ack();
     "model_warmup_old_update": t_model_warmup_old_update();
+    "model_warmup_old_update_writeback": t_model_warmup_old_update_writeback();
     "model_writeback_second_probe": t_model_writeback_second_probe();
     "pf_double_error_directed": t_pf_double_error_directed();
     "pf_double_error_warmup": t_pf_double_error_warmup();
