@@ -5,6 +5,8 @@ set -u
 table=${1:-dv/mutants/mutants.tsv}
 root=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
+results=$root/results.txt
+[ "$table" = dv/mutants/mutants.tsv ] || results=$root/$(basename "$table" .tsv).txt
 mkdir -p "$root"
 
 run_one() {
@@ -65,9 +67,9 @@ grep -v -E '^(#|id\b)' "$table" | awk -F '\t' 'NF >= 8 { print }' |
   while IFS=$'\t' read -r id file line class old new test source; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$source"
   done |
-  xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >"$root/results.txt"
+  xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >"$results"
 
-sort -n "$root/results.txt"
+sort -n "$results"
 
 # a survivor passes only when waived in the table or listed as a known issue; no result never passes
 known=dv/tests/known_issues.txt
@@ -85,6 +87,6 @@ while read -r id verdict _; do
   else
     failed=$((failed + 1))
   fi
-done <"$root/results.txt"
+done <"$results"
 echo "$killed killed, $equivalent proved equivalent, $excused survived as waived or known issues, $failed failed"
 [ "$failed" -eq 0 ]
