@@ -319,7 +319,9 @@ and row R54 by a test of a lost writer.
      - A transaction allocated before the warm-up clear writes no entry
        after the clear and only frees the way it reserved. The flush-cache
        probes wait for it, so the lines it leaves cached are flushed.
-     - ``make model-vhn_protocol-mode_return``, ``model_warmup_old_update``
+     - ``make model-vhn_protocol-mode_return``,
+       ``model_warmup_old_update_writeback`` (the old read's entry would be
+       hit by a write-back), ``model_warmup_old_update``
    * - R30
      - A read exclusive that began in warm-up probes by broadcast, and the
        socket holding the line modified has not answered when directed mode
@@ -332,7 +334,8 @@ and row R54 by a test of a lost writer.
        ``UPGRADE`` or ``WRITEBACK``, unless another socket answered with the
        dirty data.
      - ``make model-vhn_protocol-warm_up``, ``model_link_down_warmup``,
-       ``ras_upgrade_lost``
+       ``ras_upgrade_lost`` (upgrader lost before its data step),
+       ``model_upgrade_lost_at_ack`` (lost at its acknowledgment)
    * - R31
      - A socket's write-back waits for a REQ credit when the flush-cache
        probe arrives. The socket no longer holds the line, so the flush
