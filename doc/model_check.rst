@@ -409,6 +409,109 @@ flush done waits for earlier write-backs       warm_up       directed mode lists
 =============================================  ============  ==================================  ========
 
 
+Rules in the RTL
+----------------
+
+The rules that the models added to the specification (design review rows
+R27 to R31) were read against the RTL. Each is implemented as the table
+gives, and each top-level test named reaches the logic of its rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - row
+     - logic
+     - test
+   * - R27
+     - In ``vhn_pf`` an update head does not issue while ``same_set`` shows
+       a lookup of its set in P2 or P3 (``update_req``).
+     - ``model_update_in_lookup_window``
+   * - R28
+     - In ``vhn_bie`` a queued victim whose way an accepted update writes
+       invalid is dropped and its waiter released (``gone_now``, ``drop``).
+       In ``vhn_tracker`` a chained eviction leaves its chain when such an
+       update matches its line and way (``inval_valid_q``,
+       ``inval_prev_valid_q``) or a lookup finds its line absent
+       (``absent_valid_q``), and an eviction chained behind an entry that
+       has left its line absent is gone at once (``ev_clear_at_alloc``).
+     - ``model_update_in_lookup_window``, ``model_queued_eviction``
+   * - R29
+     - In ``vhn_pf`` the RAM write of an update is enabled only by
+       ``update_fresh``, which the transaction's own lookup result sets and
+       every clear resets (``fresh_q``), and the pending row is freed either
+       way. In ``vhn_reconfig`` the state ``ST_WARM_SNAP`` waits for
+       ``trk_snap_empty`` before the flush-cache probes.
+     - ``model_warmup_old_update_writeback``, ``model_warmup_old_update``
+   * - R30
+     - In ``vhn_trk_result`` ``q_poison`` is set for a target lost after a
+       broadcast or uncorrectable lookup. In ``vhn_trk_entry`` a lost
+       write-back requester is poisoned in ``S_PULLW``, and a lost upgrader
+       at its data step in ``S_DATA`` or at its acknowledgment
+       (``upg_late_loss``).
+     - ``model_link_down_warmup``, ``ras_upgrade_lost``,
+       ``model_upgrade_lost_at_ack``
+   * - R31
+     - The rule binds the socket, and the socket models follow it
+       (``flush_progress``). In ``vhn_reconfig`` the state ``ST_WARM_WAIT``
+       ends only when every flushed socket has answered.
+     - ``model_flush_done_writeback``
+
+The RTL differs from the models in two places. For R27 it holds the update
+instead of replaying the lookup, which removes the same cycle. For R29 it
+decides by the lookup and not by the allocation, so a transaction allocated
+before the clear whose lookup comes after it still writes its entry. That
+lookup read the cleared filter and reserved its way after the clear, so the
+entry is correct, but the specification states the rule by allocation.
+
+``model_stale_victim`` and ``model_queued_eviction`` never hold an update
+behind a lookup, and the second releases its victims only once they are
+chained. ``model_update_in_lookup_window`` reaches the other cases. A miss
+on C waits behind a partial write of C whose pulled data is held, and the
+held data is released at 100 offsets from the invalidating probe of A that
+a posted write to A sends. In ``model_warmup_old_update`` the old read's
+update comes before the new line's update and is overwritten by it, so
+``model_warmup_old_update_writeback`` holds the pulled data of the flush's
+write-back of B until the new line's update has passed.
+``ras_upgrade_lost`` loses the upgrader before its data step and
+``model_upgrade_lost_at_ack`` loses it at its acknowledgment.
+
+Each rule was then taken out of a copy of the tree, one line at a time, and
+the test named for it was run (``bash dv/mutants/run.sh
+dv/mutants/rules.tsv``). These rows are not among the 30 drawn mutants, and
+a row that still passes is waived in its table with the reason.
+
+=====  =======================================  =====================================  ==============================
+row    taken out                                test                                   result
+=====  =======================================  =====================================  ==============================
+R27a   update wait for a same-set lookup        ``model_update_in_lookup_window``      passes, R28 frees the eviction
+R28a   drop of a queued victim in the engine    ``model_update_in_lookup_window``      deadlock
+R28b   release when chained behind an entry     ``model_update_in_lookup_window``      deadlock
+       that left the line absent
+R28c   release of a chained eviction by an      ``model_update_in_lookup_window``      deadlock
+       update of its way
+R28d   as R28c                                  ``model_queued_eviction``              deadlock
+R29a   write gate of updates from before the    ``model_warmup_old_update``            passes, the stale entry is
+       clear                                                                           overwritten
+R29b   wait for older transactions before the   ``model_warmup_old_update``            reconfiguration checker fails
+       flush
+R29c   as R29a                                  ``model_warmup_old_update_writeback``  directed mode starts with A
+                                                                                       held and unlisted
+R30a   poison for a target lost after a         ``model_link_down_warmup``             read returned with status OK
+       broadcast lookup
+R30b   poison of a lost upgrader at its data    ``ras_upgrade_lost``                   passes, poisoned at the
+       step                                                                            acknowledgment
+R30c   poison of a lost upgrader at its         ``ras_upgrade_lost``                   passes, poisoned at the data
+       acknowledgment                                                                  step
+R30d   as R30c                                  ``model_upgrade_lost_at_ack``          line not written poisoned
+R31a   wait of the home for every flush done    ``model_flush_done_writeback``         reconfiguration checker fails
+R31b   wait of the socket model for its         ``model_flush_done_writeback``         directed mode entered while
+       outstanding write-backs                                                         the write-back was held
+=====  =======================================  =====================================  ==============================
+
+A deadlock is reported by the posted-write order and progress checkers.
+
+
 Running
 -------
 
