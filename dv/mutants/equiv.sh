@@ -40,7 +40,11 @@ rm -rf "$work"
 mkdir -p "$work/gate"
 cp "$file" "$work/gate/"
 mutated=$work/gate/$(basename "$file")
-n=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$file") | head -n 1 | cut -d: -f1)
+n=$line
+if [ "$(sed -n "${n}p" "$file" | sed 's/^ *//')" != "$source" ]; then
+  n=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$file") | cut -d: -f1 |
+    awk -v l="$line" '{ d = $1 - l; if (d < 0) d = -d; if (NR == 1 || d < best) { best = d; n = $1 } } END { print n }')
+fi
 OLD="$old" NEW="$new" LINE="$n" awk '
   NR == ENVIRON["LINE"] { i = index($0, ENVIRON["OLD"]); $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"])) }
   { print }' "$file" >"$mutated.new"

@@ -28,9 +28,11 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv tools Makefile "$dir/"
 
-  # the drawn line is found by its text, since edits above it move its number
+  # the drawn line is found by its text, since edits above it move its number; of several lines
+  # with that text the one nearest the recorded number is taken
   if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')" != "$source" ]; then
-    line=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$dir/$file") | head -n 1 | cut -d: -f1)
+    line=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$dir/$file") | cut -d: -f1 |
+      awk -v l="$line" '{ d = $1 - l; if (d < 0) d = -d; if (NR == 1 || d < best) { best = d; n = $1 } } END { print n }')
   fi
   if [ -z "$line" ] || ! sed -n "${line}p" "$dir/$file" | grep -q -F -- "$old"; then
     echo "$id NO-RESULT line gone ($file)"
