@@ -293,7 +293,10 @@ proof of the probe-filter port schedulers.
        or P3, so no way of a set changes between a lookup's read and its
        victim choice. The pipeline model closes the case by a replay of the
        lookup instead, and both rules remove the cycle.
-     - ``make model-vhn_pf_pipe``, ``model_stale_victim``
+     - ``make model-vhn_pf_pipe``, ``model_update_in_lookup_window``, in
+       which updates wait behind a lookup of their set. The test also passes
+       with the wait taken out, because the release of R28 then frees the
+       eviction. ``model_stale_victim`` does not reach the window.
    * - R28
      - As R27, but the write to A passes P1 after the read's P3 and before
        the back-invalidation engine has handed the eviction to the tracker.
@@ -303,8 +306,10 @@ proof of the probe-filter port schedulers.
      - An update that writes the victim's way invalid after the waiter's P3
        releases the eviction whether it is chained yet or still queued in
        the engine.
-     - ``make model-vhn_pf_pipe``; not yet covered by a top-level test (step
-       list ``model_queued_eviction``)
+     - ``make model-vhn_pf_pipe``, ``model_update_in_lookup_window``
+       (victims released in the engine and when they are chained, and a
+       deadlock when either release is taken out), ``model_queued_eviction``
+       (victims released once chained)
    * - R29
      - A read that looked up in directed mode completes after the switch to
        broadcast and the warm-up clear, and writes its old way, which a read
@@ -316,7 +321,9 @@ proof of the probe-filter port schedulers.
      - A transaction allocated before the warm-up clear writes no entry
        after the clear and only frees the way it reserved. The flush-cache
        probes wait for it, so the lines it leaves cached are flushed.
-     - ``make model-vhn_protocol-mode_return``, ``model_warmup_old_update``
+     - ``make model-vhn_protocol-mode_return``,
+       ``model_warmup_old_update_writeback`` (the old read's entry would be
+       hit by a write-back), ``model_warmup_old_update``
    * - R30
      - A read exclusive that began in warm-up probes by broadcast, and the
        socket holding the line modified has not answered when directed mode
@@ -329,7 +336,8 @@ proof of the probe-filter port schedulers.
        ``UPGRADE`` or ``WRITEBACK``, unless another socket answered with the
        dirty data.
      - ``make model-vhn_protocol-warm_up``, ``model_link_down_warmup``,
-       ``ras_upgrade_lost``
+       ``ras_upgrade_lost`` (upgrader lost before its data step),
+       ``model_upgrade_lost_at_ack`` (lost at its acknowledgment)
    * - R31
      - A socket's write-back waits for a REQ credit when the flush-cache
        probe arrives. The socket no longer holds the line, so the flush

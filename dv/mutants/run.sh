@@ -5,6 +5,8 @@ set -u
 table=${1:-dv/mutants/mutants.tsv}
 root=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
+results=$root/results.txt
+[ "$table" = dv/mutants/mutants.tsv ] || results=$root/$(basename "$table" .tsv).txt
 mkdir -p "$root"
 
 run_one() {
@@ -26,9 +28,11 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv tools Makefile "$dir/"
 
-  # the drawn line is found by its text, since edits above it move its number
+  # the drawn line is found by its text, since edits above it move its number; of several lines
+  # with that text the one nearest the recorded number is taken
   if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')" != "$source" ]; then
-    line=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$dir/$file") | head -n 1 | cut -d: -f1)
+    line=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$dir/$file") | cut -d: -f1 |
+      awk -v l="$line" '{ d = $1 - l; if (d < 0) d = -d; if (NR == 1 || d < best) { best = d; n = $1 } } END { print n }')
   fi
   if [ -z "$line" ] || ! sed -n "${line}p" "$dir/$file" | grep -q -F -- "$old"; then
     echo "$id NO-RESULT line gone ($file)"
@@ -65,9 +69,9 @@ grep -v -E '^(#|id\b)' "$table" | awk -F '\t' 'NF >= 8 { print }' |
   while IFS=$'\t' read -r id file line class old new test source; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$source"
   done |
-  xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >"$root/results.txt"
+  xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >"$results"
 
-sort -n "$root/results.txt"
+sort -n "$results"
 
 # a survivor passes only when waived in the table or listed as a known issue; no result never passes
 known=dv/tests/known_issues.txt
@@ -85,6 +89,6 @@ while read -r id verdict _; do
   else
     failed=$((failed + 1))
   fi
-done <"$root/results.txt"
+done <"$results"
 echo "$killed killed, $equivalent proved equivalent, $excused survived as waived or known issues, $failed failed"
 [ "$failed" -eq 0 ]
