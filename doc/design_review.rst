@@ -15,7 +15,8 @@ was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
-and row R54 by a test of a lost writer.
+row R54 by a test of a lost writer, and rows R63 and R64 by the random
+loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -607,3 +608,30 @@ and row R54 by a test of a lost writer.
      - ``lost_writer_full_owner_link_directed``,
        ``lost_writer_full_pull_link_broadcast``,
        ``lost_writer_full_pull_timeout_directed``
+   * - R63
+     - In directed mode a socket sends ``RD_EXCL`` and its link falls after
+       the request has left its REQ buffer. The read still completes behind
+       an ``UPGRADE`` of another socket, takes that socket's dirty data and
+       lists the lost socket as owner, so the next read of the line is
+       poisoned. The specification did not say what a lost socket's own
+       cache read leaves in the filter, and the reference model took the
+       ``UPGRADE`` answered before it as proof that the line was clean.
+     - low
+     - The specification states that such a read completes and names the
+       lost socket as it was granted. The model leaves the line's poison free
+       for every transaction picked before the loss, and settles it only with
+       a read picked after the loss.
+     - ``stress_ras_3``
+   * - R64
+     - In broadcast mode a socket that holds back its ``RSP_COMP_ACK`` times
+       out while an ``NC_READ`` of another socket waits for its probe answer.
+       The answer arrives in the cycle in which ``irq_error`` is first sampled
+       high, so the home drops it and returns the line poisoned. The
+       reference model had taken the answer before the test reported the
+       timeout, and predicted OK.
+     - low
+     - The model records when each answer was taken. When a timeout is
+       reported it drops the answers of that socket from the edge before
+       ``irq_error`` was first sampled high, and until then leaves the status
+       of a read that took such an answer free.
+     - ``stress_ras_4``

@@ -1538,6 +1538,13 @@ transactions waiting on the lost socket complete at once:
   data, which is then written to memory,
 * a transaction of its own that collected dirty data and has not yet
   answered it writes that data to memory,
+* a cache read of its own that left its REQ buffer before the loss completes
+  as if its data response had been delivered. In directed mode its update
+  lists the socket in the state it was granted, so a line granted E or M
+  names the lost socket as owner and is poisoned as above by the next
+  transaction that looks it up, or by the removal sweep. A transaction on the
+  line that was allocated before the loss may be ordered ahead of that read,
+  and is then not affected by it,
 * an ``RSP_COMP_ACK`` it owes counts as received,
 * responses and probes to it are dropped without a credit, and
 * the requests in its REQ buffer are dropped and their credits returned, as

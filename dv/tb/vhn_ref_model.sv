@@ -25,9 +25,10 @@ package vhn_ref_pkg;
   bit mem_poison[longint];
   logic [1:0] mem_rresp[longint];
 
-  // A port is lost from the first cycle in which its link_up is sampled low. A timeout has no port of
-  // its own and is taken from the cycle before irq_error rises, or else from the test's report. The
-  // removal that follows has taken the socket out of SOCKET_EN at the first fall of reconfig_busy.
+  // A port is lost from the first cycle in which its link_up is sampled low, and its answers are dropped
+  // from the next. A timeout has no port of its own: its answers are dropped from the edge before
+  // irq_error is first sampled high, or else from the test's report. The removal that follows has taken
+  // the socket out of SOCKET_EN at the first fall of reconfig_busy.
   longint lost_at[NUM_PORTS];
   longint gone_at[NUM_PORTS];
   bit link_fall_seen[NUM_PORTS];
@@ -662,7 +663,9 @@ package vhn_ref_pkg;
     logic [NUM_PORTS-1:0] owner_probed;
     logic [NUM_PORTS-1:0] answered;
     logic [NUM_PORTS-1:0] answered_late;
+    longint answered_at[NUM_PORTS];
     logic [NUM_PORTS-1:0] kept;
+    logic [NUM_PORTS-1:0] dirty_from;
     logic [2:0] probe_opc;
     bit dirty;
     bit requester_lost;
@@ -685,9 +688,23 @@ package vhn_ref_pkg;
   bit home_poison[longint];
   bit home_poison_free[longint];
 
-  function automatic void set_home_poison(longint line, bit poisoned);
+  // A cache read of a socket lost in directed mode that the home picked before the loss still
+  // completes, and its entry then names the lost socket as owner. A transaction picked before the loss
+  // may be ordered on either side of that read, so it leaves the line's poison free.
+  longint lost_read_at[longint];
+
+  function automatic bit lost_read_early(longint line, longint picked);
+    return lost_read_at.exists(line) && picked <= lost_read_at[line];
+  endfunction
+
+  function automatic void set_home_poison(longint line, bit poisoned, longint picked = -1);
     home_poison[line] = poisoned;
+    if (lost_read_early(line, picked)) begin
+      home_poison_free[line] = 1;
+      return;
+    end
     home_poison_free.delete(line);
+    lost_read_at.delete(line);
   endfunction
 
   // every lookup between a warm-up command and the fall of BUSY is made outside directed mode
@@ -720,7 +737,9 @@ package vhn_ref_pkg;
     r.owner_probed = '0;
     r.answered = '0;
     r.answered_late = '0;
+    for (int q = 0; q < NUM_PORTS; q++) r.answered_at[q] = -1;
     r.kept = '0;
+    r.dirty_from = '0;
     r.probe_opc = '0;
     r.dirty = 0;
     r.requester_lost = 0;
@@ -752,17 +771,22 @@ package vhn_ref_pkg;
   function automatic void port_answer(int p, rsp_msg_t m);
     int h;
     h = int'(m.htag);
+    if (htx.exists(h))
+      trace(htx[h].line, $sformatf("home takes %s htag %0d from port %0d, lost at %0d, irq rose at %0d", rsp_name(m.opc),
+                                   m.htag, p, lost_at[p], irq_rose_at));
     if (lost_at[p] >= 0 && cycle > lost_at[p]) return;
     if (m.opc == RSP_COMP_ACK && htx.exists(h) && htx[h].requester == p) htx[h].comp_ack_seen = 1;
     if (!(m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA})) return;
     if (!htx.exists(h) || !htx[h].probed[p] || htx[h].answered[p]) return;
     htx[h].answered[p] = 1'b1;
+    htx[h].answered_at[p] = cycle;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
     // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
     // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
     if (m.opc == RSP_PRB_ACK_DATA && m.status != STS_POISON) begin
       htx[h].dirty = 1;
+      htx[h].dirty_from[p] = 1'b1;
       if (!htx[h].kept[p]) htx[h].dirty_released = 1;
       if (!htx[h].kept[p] && htx[h].partial_write) set_home_poison(longint'(htx[h].line), 0);
     end
@@ -870,6 +894,31 @@ package vhn_ref_pkg;
     return arrived;
   endfunction
 
+  // The home gives a timed-out socket up from the edge before irq_error is first sampled high, so an
+  // answer from a silenced socket on or after that edge may have been dropped. Until the test reports
+  // the loss, that timeout cannot be told from another error.
+  function automatic logic [NUM_PORTS-1:0] late_answers(htx_t r);
+    logic [NUM_PORTS-1:0] late;
+    late = r.answered_late;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (r.answered[q] && timeout_suspect[q] && irq_rose_at >= 0 && r.answered_at[q] >= irq_rose_at - 1)
+        late[q] = 1'b1;
+    return late & r.probed;
+  endfunction
+
+  // an answer taken before the test reported a timeout, from a socket the home had already given up
+  function automatic void answer_dropped(int h, int p);
+    if (!htx[h].answered[p] || htx[h].answered_at[p] <= lost_at[p]) return;
+    trace(htx[h].line, $sformatf("answer of htag %0d from port %0d at %0d dropped by the loss", h, p,
+                                 htx[h].answered_at[p]));
+    htx[h].answered[p] = 1'b0;
+    htx[h].answered_late[p] = 1'b0;
+    htx[h].kept[p] = 1'b0;
+    htx[h].dirty_from[p] = 1'b0;
+    htx[h].dirty = htx[h].dirty_from != 0;
+    htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
+  endfunction
+
   // A socket lost while the transaction still counted it as a probe target, and that had not answered
   // before the loss. A probe seen on its port makes the poison certain. With none seen, the probe may
   // have been chosen after the loss or not at all, so either status is correct. That window opens at
@@ -934,19 +983,23 @@ package vhn_ref_pkg;
       s.may_poison = 1;
       s.why = "the home's copy may be poisoned";
     end
+    if (!s.may_poison && lost_read_early(longint'(o.line), picked_at(p, int'(o.req.rtag), o.sent_at))) begin
+      s.may_poison = 1;
+      s.why = "a lost socket's read of the line may be ordered first";
+    end
     if (have && !s.may_poison) begin
       if (r.lookup == LOOKUP_OUTSIDE && possible) s.why = "a lost socket may still have been a target";
       if (r.lookup == LOOKUP_UNKNOWN && (certain || possible || owner_lost)) s.why = "the lookup mode is not known";
       if (s.why != "clean line") s.may_poison = 1;
     end
 
-    if (have && (r.answered_late & r.probed) != 0) begin
+    if (have && late_answers(r) != 0) begin
       s.may_poison = 1;
       s.why = "an answer came after a timeout not yet reported";
     end
 
     if (have && r.dirty) begin
-      s.may_poison = (r.answered_late & r.probed) != 0;
+      s.may_poison = late_answers(r) != 0;
       s.may_ok = 1;
       s.why = "dirty probe data";
     end
@@ -967,6 +1020,7 @@ package vhn_ref_pkg;
     logic [2:0] own;
     bit strict_mode;
     status_pred_t pred;
+    longint picked;
     m = unpack_rsp(hdr);
     stat_rsp_out++;
     if (!outst[p].exists(int'(m.rtag))) begin
@@ -978,6 +1032,7 @@ package vhn_ref_pkg;
     if (outst[p][int'(m.rtag)].maybe_error && m.status == STS_ERROR) outst[p][int'(m.rtag)].expect_error = 1;
     o = outst[p][int'(m.rtag)];
     where = where_of(p, m, o);
+    picked = picked_at(p, int'(o.req.rtag), o.sent_at);
     // a request that overlapped a mode change may be served under either mode
     strict_mode = !mode_uncertain && o.mode_epoch == mode_epoch;
     trace(o.line, $sformatf("home sends %s status %0d", where, m.status));
@@ -1014,11 +1069,13 @@ package vhn_ref_pkg;
         if (!((m.status == STS_OK && pred.may_ok) || (m.status == STS_POISON && pred.may_poison)))
           tb_error($sformatf("%s: status %0d, expected %s (%s)", where, m.status,
                              pred.may_poison ? "POISON" : "OK", pred.why == "" ? "clean line" : pred.why));
-        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o)) set_home_poison(longint'(o.line), 1);
-        else if (m.status == STS_OK && home_poison_free.exists(longint'(o.line))) set_home_poison(longint'(o.line), 0);
+        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o))
+          set_home_poison(longint'(o.line), 1, picked);
+        else if (m.status == STS_OK && home_poison_free.exists(longint'(o.line)))
+          set_home_poison(longint'(o.line), 0, picked);
         if (m.status == STS_OK && m.state != CST_M && htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line &&
             htx[int'(m.htag)].dirty_released)
-          set_home_poison(longint'(o.line), 0);
+          set_home_poison(longint'(o.line), 0, picked);
 
         // granted state
         case (o.req.opc)
@@ -1108,6 +1165,7 @@ package vhn_ref_pkg;
     rsp_msg_t m;
     int r;
     outst_t o;
+    longint picked;
     m = unpack_rsp(hdr);
     if (m.opc != RSP_WR_DATA) return;
     if (pull_map[p].exists(int'(m.htag)) && outst[p].exists(pull_map[p][int'(m.htag)]))
@@ -1120,27 +1178,29 @@ package vhn_ref_pkg;
     pull_map[p].delete(int'(m.htag));
     if (!outst[p].exists(r)) return;
     o = outst[p][r];
+    picked = picked_at(p, r, o.sent_at);
     outst[p][r].wrote = 1;
     if (o.req.opc == REQ_NC_WRITE && o.req.posted) order_wrote(p, r);
     case (o.req.opc)
       REQ_WRITEBACK: begin
         if (!m.cancel && !same_known(o.line, data, golden_get(o.line)))
           tb_error($sformatf("port %0d: write-back of line %h is not the line's last value", p, o.line));
-        if (!m.cancel) set_home_poison(longint'(o.line), m.status == STS_POISON);
+        if (!m.cancel) set_home_poison(longint'(o.line), m.status == STS_POISON, picked);
       end
       REQ_NC_WRITE: begin
         // a write merged onto dirty probe data, or over the whole line, leaves no older poison
         if (o.req.full || (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line && htx[int'(m.htag)].dirty))
-          set_home_poison(longint'(o.line), m.status == STS_POISON);
+          set_home_poison(longint'(o.line), m.status == STS_POISON, picked);
         else begin
           bit certain;
           bit possible;
           bit was_free;
           was_free = home_poison_free.exists(longint'(o.line));
           write_loss(p, o, int'(m.htag), certain, possible);
-          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain) set_home_poison(longint'(o.line), 1);
+          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain)
+            set_home_poison(longint'(o.line), 1, picked);
           else if (was_free || possible) home_poison_free[longint'(o.line)] = 1;
-          else set_home_poison(longint'(o.line), 0);
+          else set_home_poison(longint'(o.line), 0, picked);
           if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) htx[int'(m.htag)].partial_write = 1;
         end
         golden_set(o.line, merge_line(golden_get(o.line), data, o.req.full ? '1 : mask), o.req.full ? '1 : mask);
@@ -1304,6 +1364,7 @@ package vhn_ref_pkg;
     htx.delete();
     home_poison.delete();
     home_poison_free.delete();
+    lost_read_at.delete();
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
@@ -1327,9 +1388,10 @@ package vhn_ref_pkg;
     int keys[$];
     owned.delete();
     timeout_suspect[p] = 0;
-    // a timeout takes effect in the cycle before irq_error rises
+    // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
-      lost_at[p] = !link_down[p] && irq_rose_at > 0 ? irq_rose_at - 1 : cycle;
+      lost_at[p] = !link_down[p] && irq_rose_at > 1 ? irq_rose_at - 2 : cycle;
+      if (!link_down[p]) for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
     end
     lost_held[p].delete();
     cache_keys(p, lines);
@@ -1370,6 +1432,7 @@ package vhn_ref_pkg;
         unknown_bytes[o.line] = '1;
         if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
           home_poison_free[longint'(o.line)] = 1;
+        lost_read_at[longint'(o.line)] = lost_at[p];
       end
 
       if (o.req.opc == REQ_UPGRADE) begin
