@@ -233,6 +233,19 @@ module vhn_global_chk #(
       order_write_responded(aw_line[int'(tb.m_axi_bid)], aw_at[int'(tb.m_axi_bid)]);
   end
 
+  // memory writes of the traced line, address and data paired in order
+  longint trace_aw[$];
+  bit trace_wuser[$];
+
+  always @(posedge clk)
+    if (trace_line >= 0) begin
+      if (tb.m_axi_awvalid === 1'b1 && tb.m_axi_awready === 1'b1)
+        trace_aw.push_back(longint'(tb.m_axi_awaddr >> LINE_OFF_W));
+      if (tb.m_axi_wvalid === 1'b1 && tb.m_axi_wready === 1'b1) trace_wuser.push_back(tb.m_axi_wuser === 1'b1);
+      while (trace_aw.size() > 0 && trace_wuser.size() > 0)
+        trace(local_to_sys(trace_aw.pop_front()), $sformatf("memory write, poisoned %0d", trace_wuser.pop_front()));
+    end
+
   // probes, answers, memory reads, link_up, BUSY and irq_error, for the status of reads after a loss
   logic [NUM_PORTS-1:0] link_up_before = '1;
   logic busy_before = 1'b0;

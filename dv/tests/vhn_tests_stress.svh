@@ -786,10 +786,13 @@ always @(posedge clk)
     ruser_beats++;
   end
 
+longint errors_cleared_at;
+
 task automatic errors_begin();
   ruser_beats = 0;
   ruser_first = -1;
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  errors_cleared_at = cycle;
 endtask
 
 // the log after one loss or timeout of a socket: that error alone, apart from reads of lines that
@@ -816,8 +819,16 @@ task automatic expect_loss_log(logic [3:0] code, int p, bit fatal, longint at, s
   apb.read_ok(REG_ERR_STATUS, status);
   if (!status[0]) tb_error($sformatf("%s: error log empty", where));
   if (status[1] != fatal) tb_error($sformatf("%s: ERR_STATUS.FATAL %0d, expected %0d", where, status[1], fatal));
-  if (status[TB_ERR_OVERFLOW_BIT] != (total > 1))
-    tb_error($sformatf("%s: ERR_STATUS.OVERFLOW %0d with %0d errors since the clear", where, status[TB_ERR_OVERFLOW_BIT], total));
+  if (status[TB_ERR_OVERFLOW_BIT] != (total > 1)) begin
+    string counts;
+    counts = "";
+    for (int c = ERR_DECODE; c <= ERR_REFUSED; c++) if (count[c] != 0) counts = {counts, $sformatf(" %0d:%0d", c, count[c])};
+    apb.read_ok(REG_ERR_INFO, v);
+    tb_error($sformatf("%s: ERR_STATUS.OVERFLOW %0d with %0d errors since the clear (code:count%s, code %0d logged)",
+                       where, status[TB_ERR_OVERFLOW_BIT], total, counts, v[3:0]));
+    $display("  clear written by cycle %0d, loss at %0d, %0d poisoned read beats from cycle %0d", errors_cleared_at, at,
+             ruser_beats, ruser_first);
+  end
 
   // a fatal error replaces a poisoned read; a non-fatal one is kept only if it came first
   apb.read_ok(REG_ERR_INFO, v);
