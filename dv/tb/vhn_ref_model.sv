@@ -683,6 +683,9 @@ package vhn_ref_pkg;
   // loss, an answer from it after irq_error rose may have been dropped by the home.
   bit timeout_suspect[NUM_PORTS];
 
+  // earliest cycle at which the home may have given such a socket up, from the test's limit, or -1
+  longint timeout_from[NUM_PORTS];
+
   // poison of the home's copy of a line, once the model has predicted a write of it, and the lines whose
   // copy the specification lets be either until a read shows it
   bit home_poison[longint];
@@ -692,6 +695,9 @@ package vhn_ref_pkg;
   // completes, and its entry then names the lost socket as owner. A transaction picked before the loss
   // may be ordered on either side of that read, so it leaves the line's poison free.
   longint lost_read_at[longint];
+
+  // lines of non-coherent writes and atomics of lost sockets that were not performed
+  bit lost_writes[longint];
 
   function automatic bit lost_read_early(longint line, longint picked);
     return lost_read_at.exists(line) && picked <= lost_read_at[line];
@@ -788,6 +794,11 @@ package vhn_ref_pkg;
       htx[h].dirty = 1;
       htx[h].dirty_from[p] = 1'b1;
       if (!htx[h].kept[p]) htx[h].dirty_released = 1;
+      // a lost socket's write that is not performed still writes the dirty data its probes collected
+      if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
+        home_poison[longint'(htx[h].line)] = 0;
+        home_poison_free[longint'(htx[h].line)] = 1;
+      end
       if (!htx[h].kept[p] && htx[h].partial_write) set_home_poison(longint'(htx[h].line), 0);
     end
   endfunction
@@ -906,11 +917,23 @@ package vhn_ref_pkg;
     return late & r.probed;
   endfunction
 
+  // an answer taken when the home may already have given its socket up, which irq_error does not show
+  // because the log already held an error
+  function automatic void answer_maybe_dropped(int h, int p);
+    if (!htx[h].answered[p] || htx[h].answered_at[p] < timeout_from[p]) return;
+    htx[h].answered_late[p] = 1'b1;
+    if (htx[h].requester >= 0 && !(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
+      home_poison_free[longint'(htx[h].line)] = 1;
+  endfunction
+
   // an answer taken before the test reported a timeout, from a socket the home had already given up
   function automatic void answer_dropped(int h, int p);
     if (!htx[h].answered[p] || htx[h].answered_at[p] <= lost_at[p]) return;
-    trace(htx[h].line, $sformatf("answer of htag %0d from port %0d at %0d dropped by the loss", h, p,
+    trace(htx[h].line, $sformatf("answer of htag %0d from port %0d at %0d dropped by the timeout", h, p,
                                  htx[h].answered_at[p]));
+    // a read already answered was predicted with the answer, so its line's copy is no longer known
+    if (htx[h].requester >= 0 && !(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
+      home_poison_free[longint'(htx[h].line)] = 1;
     htx[h].answered[p] = 1'b0;
     htx[h].answered_late[p] = 1'b0;
     htx[h].kept[p] = 1'b0;
@@ -1345,6 +1368,18 @@ package vhn_ref_pkg;
     if (h >= 0) htx[h].lookup = LOOKUP_OUTSIDE;
   endfunction
 
+  // a read of the lost socket on the line that the home has not answered, so the transaction seen
+  // probing the line may be its own
+  function automatic bit read_pending(int p, lineaddr_t line);
+    int keys[$];
+    outst_keys(p, keys);
+    foreach (keys[k])
+      if (outst[p][keys[k]].line == line && outst[p][keys[k]].sent &&
+          outst[p][keys[k]].req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_READ})
+        return 1;
+    return 0;
+  endfunction
+
   // A transaction outside directed mode that a lost socket owed an answer poisons its line even when its
   // own requester is lost too, because the owing socket may have held the line dirty. With the requester
   // gone no answer will show it, so the home's copy is marked here.
@@ -1352,8 +1387,8 @@ package vhn_ref_pkg;
     htx_t r;
     bit owed;
     r = htx[h];
-    if (r.lookup != LOOKUP_OUTSIDE || r.dirty || r.requester < 0) return;
-    if (!(r.requester == p || lost_at[r.requester] >= 0)) return;
+    if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
+    if (r.requester < 0 ? !read_pending(p, r.line) : !(r.requester == p || lost_at[r.requester] >= 0)) return;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
@@ -1365,18 +1400,33 @@ package vhn_ref_pkg;
     home_poison.delete();
     home_poison_free.delete();
     lost_read_at.delete();
+    lost_writes.delete();
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
+      timeout_from[p] = -1;
       link_fall_seen[p] = 0;
       lost_held[p].delete();
       timeout_suspect[p] = 0;
       arrival_of[p].delete();
       pick_cycle[p].delete();
     end
+  endfunction
+
+  // Whether a request of a lost port left its REQ buffer before the loss: 2 when its credit came back
+  // by the last cycle the socket was surely served, 1 when it came back so close to the loss that it
+  // may have been dropped, 0 when it was dropped. Credits of dropped requests also come back.
+  function automatic int picked_before_loss(int p, int rtag, longint sure);
+    int index;
+    if (!arrival_of[p].exists(rtag)) return 0;
+    index = arrival_of[p][rtag];
+    if (!pick_cycle[p].exists(index)) return 0;
+    if (pick_cycle[p][index] <= sure) return 2;
+    if (pick_cycle[p][index] <= lost_at[p] + 2) return 1;
+    return 0;
   endfunction
 
   // A socket lost with its link or by a timeout is dropped with its cache, and its later requests get
@@ -1386,13 +1436,23 @@ package vhn_ref_pkg;
   function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
     longint lines[$];
     int keys[$];
+    longint sure;
     owned.delete();
     timeout_suspect[p] = 0;
     // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
-      lost_at[p] = !link_down[p] && irq_rose_at > 1 ? irq_rose_at - 2 : cycle;
-      if (!link_down[p]) for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
+      if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
+      else if (irq_rose_at >= timeout_from[p]) begin
+        lost_at[p] = irq_rose_at - 2;
+        for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
+      end else begin
+        lost_at[p] = cycle;
+        for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_maybe_dropped(h, p);
+      end
     end
+    sure = lost_at[p];
+    if (!link_down[p] && timeout_from[p] >= 0 && irq_rose_at < timeout_from[p]) sure = timeout_from[p] - 1;
+    timeout_from[p] = -1;
     lost_held[p].delete();
     cache_keys(p, lines);
     foreach (lines[k]) begin
@@ -1420,11 +1480,22 @@ package vhn_ref_pkg;
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
         // a write-back whose data a probe took is cancelled and writes nothing
-        if (arrival_of[p].exists(keys[k]) && arrival_of[p][keys[k]] < req_removed(p) &&
-            !(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
-          set_home_poison(longint'(o.line), 1);
+        if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
+          case (picked_before_loss(p, keys[k], sure))
+            2: set_home_poison(longint'(o.line), 1);
+            1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+              home_poison_free[longint'(o.line)] = 1;
+            default: ;
+          endcase
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
+      if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
+
+      // A clean eviction not yet served leaves the entry naming the socket as owner if it held the
+      // line in E, and a lookup ordered before the eviction poisons the line.
+      if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN &&
+          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+        home_poison_free[longint'(o.line)] = 1;
 
       // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
       // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned.

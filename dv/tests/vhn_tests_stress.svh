@@ -803,6 +803,7 @@ task automatic expect_loss_log(logic [3:0] code, int p, bit fatal, longint at, s
   int count[16];
   int total;
   int seen;
+  int late_poison;
   total = 0;
   for (int c = ERR_DECODE; c <= ERR_REFUSED; c++) begin
     read_class(4'(c), count[c]);
@@ -814,12 +815,18 @@ task automatic expect_loss_log(logic [3:0] code, int p, bit fatal, longint at, s
   for (int c = ERR_DECODE; c <= ERR_REFUSED; c++)
     if (c != code && c != ERR_POISON && count[c] != 0)
       tb_error($sformatf("%s: error code %0d counted %0d times", where, c, count[c]));
+
+  // a poisoned read not yet counted when its class was read may be logged before ERR_COUNT and
+  // ERR_STATUS are read
   apb.read_ok(REG_ERR_COUNT, v);
-  if (int'(v[15:0]) != total) tb_error($sformatf("%s: ERR_COUNT %0d, the classes add up to %0d", where, v[15:0], total));
+  late_poison = ruser_beats - count[ERR_POISON];
+  if (int'(v[15:0]) < total || int'(v[15:0]) > total + late_poison)
+    tb_error($sformatf("%s: ERR_COUNT %0d, the classes add up to %0d", where, v[15:0], total));
   apb.read_ok(REG_ERR_STATUS, status);
+  late_poison = ruser_beats - count[ERR_POISON];
   if (!status[0]) tb_error($sformatf("%s: error log empty", where));
   if (status[1] != fatal) tb_error($sformatf("%s: ERR_STATUS.FATAL %0d, expected %0d", where, status[1], fatal));
-  if (status[TB_ERR_OVERFLOW_BIT] != (total > 1)) begin
+  if (status[TB_ERR_OVERFLOW_BIT] != (total > 1) && !(total == 1 && late_poison > 0)) begin
     string counts;
     counts = "";
     for (int c = ERR_DECODE; c <= ERR_REFUSED; c++) if (count[c] != 0) counts = {counts, $sformatf(" %0d:%0d", c, count[c])};
@@ -1292,6 +1299,8 @@ task automatic stress_timeout(int p);
   $display("%0d longest probe answer of the other sockets %0d cycles, probe limit %0d", cycle, probe_answer_max,
            kind inside {"probe", "flush"} ? limit * tick : 0);
 
+  // the wait cannot have timed out before its last tick period began
+  timeout_from[p] = (start > muted ? start : muted) + span - (kind == "flush" ? 256 : 1) * tick;
   given_writebacks(p, given);
   loss_window(p, fired - 24);
   give_up_socket_owned(p, directed, owned);
