@@ -2,12 +2,13 @@ Formal verification
 ===================
 
 The credit loops of the ingress and egress, the line serialization and
-progress of the tracker, its posted-write order unit and the way-disable
-sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is
-instantiated in a harness under ``dv/formal`` that leaves its inputs free,
-constrains them with assumptions that model its neighbours, and states the
-properties as immediate assertions, because the SystemVerilog front end of
-Yosys takes no sequences. Every property of the design that a harness proves
+progress of the tracker, its posted-write order unit, the schedulers of its
+probe-filter ports and the way-disable sweep engine are checked with
+SymbiYosys on the unit RTL itself. Each unit is instantiated in a harness
+under ``dv/formal`` that leaves its inputs free, constrains them with
+assumptions that model its neighbours, and states the properties as
+immediate assertions, because the SystemVerilog front end of Yosys takes no
+sequences. Every property of the design that a harness proves
 is also written as a concurrent assertion in a bound checker, so it is
 checked in every simulation as well.
 
@@ -67,6 +68,14 @@ harness                       unit       sizes                             envir
                                                                            ready and victim ready are free. In the bound job a
                                                                            read is accepted by its second cycle and a victim
                                                                            taken by its second cycle.
+``vhn_pick_formal.sv``        filter     4 entries (the top one is the     An entry starts to wait for the port on a free bank
+                              port       eviction pool), 2 banks           and keeps its bank and class until its op is taken.
+                              pickers                                      Bank room is free, but a bank is never without room
+                                                                           for more than 3 cycles in a row. The port takes the
+                                                                           offer whenever the offered op's bank has room. In the
+                                                                           lookup job a sweep read takes the slot of a sweep
+                                                                           turn at most once in 4 cycles, and an eviction starts
+                                                                           to wait only against a request lookup taken before.
 ============================  =========  ================================  =====================================================
 
 In the tracker jobs ``order8``, ``order4``, ``progress`` and ``handoff`` no
@@ -125,6 +134,15 @@ limit twice at that load, with no failed assertion in the first 15 of its 16
 cycles, so T6 is shown by the other three. A full ``make formal`` has not
 been run with them, so the 5-minute limit for it on an idle machine is not
 shown.
+
+The filter port jobs were added last and run in a full ``make formal`` of
+all 20 jobs, under a load average of 80 to 135 on the eight cores. That run
+took about 23 minutes. Five jobs passed their timeouts at that load
+(ingress proof and cover, order cover, and the tracker jobs ``order4`` and
+``progress``), so the 10-minute aim for ``make formal`` is not shown. Run
+again two at a time, the ingress proof passed in 65 s and the order cover
+in 132 s. The filter port jobs took 94 s (update), 183 s (lookup) and 21 s
+(update with room kept) of wall-clock time.
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +269,19 @@ shown.
        ``a_sweep_ev_held``, ``a_sweep_alloc``, ``a_sweep_held``
      - proved, k-induction of depth 4 at ``TRK_N`` 8 and ``TRK_SWEEP_N`` 2,
        28 s of process time
+   * - P1
+     - Every op that waits for a probe-filter port, an eviction's as well as
+       a request's, is taken within 24 cycles.
+     - ``a_filter_lookup_wait``, ``a_filter_update_wait``, with a limit of
+       4,096 cycles
+     - fails at step 26 in both the update and the lookup job, 6 s and
+       17 s of process time (see `Filter port waits`_)
+   * - P2
+     - An update whose bank has room in every cycle of its wait is taken
+       within 2 x 4 + 2 = 10 cycles, two slots for each entry.
+     - ``a_filter_update_room``, with a limit of 2 x ``TRK_N`` + 2 cycles
+       and the cycles in which the filter refuses the port not counted
+     - proved, k-induction of depth 12, 1 s of process time
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
@@ -327,8 +358,9 @@ most 17 × 8 + 4 + 1 + 2 = 143 cycles, so every entry retires within
 ``TRK_N`` × 143 = 572 cycles of its allocation at ``TRK_N`` 4, also when
 ports are lost (L1). This bound is derived from T4, T5, O2 and L1. It is not
 itself proved, and T4, T5 and L1 hold only to the depths given above. The
-rule at the shipped size is given in the interface specification under
-timeouts.
+bounded environment keeps every filter bank ready, so the unbounded filter
+port wait of P1 lies outside it. The rule at the shipped size is given in
+the interface specification under timeouts.
 
 
 Hold of a performed write
@@ -353,13 +385,51 @@ read, and the order properties are stated for the whole life of an entry
 except O2, which ends at the performance.
 
 
+Filter port waits
+-----------------
+
+The lookup and update schedulers (``vhn_trk_pick_sweep``) offer only ops
+whose bank has room, and each class keeps a round-robin pointer over the
+entries that are offered. An entry whose bank is without room in the cycle in
+which the pointer reaches it is passed over, and the pointer moves on to the
+next winner. The counterexample of the update job keeps bank 1 without room
+in exactly those cycles, for a few cycles at a time, while bank 0 and
+the sweep turns keep the port busy, so an entry of bank 1 waits past 24
+cycles and is never taken. In the lookup job the sweep class is held back in
+the same way, because its turns fall in the cycles in which its bank is full
+and the other classes take the slot. The environment does not show that the
+bank queues can produce this room pattern at the shipped size, but nothing
+in the schedulers bounds the wait of an entry while its bank keeps refusing
+in step with the pointer.
+
+P2 shows that the schedulers themselves are fair. The unbounded wait comes
+only from room that is missing in the cycles of an entry's turn. A fair
+scheduler would keep the pointer on an entry whose bank is without room and
+pass the slot to other entries without moving the pointer, so that the entry
+wins as soon as its bank has room again. The sweep turn needs the same rule.
+``make formal`` reports the update and lookup jobs as failed until such a
+change is made.
+
+The ``hammer_bank`` test runs at ``TRK_N`` 32 with a filter of 16 sets. Four
+ports store to the lines of bank 0 that the others share, and three ports
+miss on new lines of bank 0, whose evictions then wait for its room. With
+seed 1, evictions waited for bank room in 315 cycles, and the longest wait of
+any op for a filter port was 48 cycles, so the simulator's limit of 4,096
+cycles was not reached. The test fails when no eviction waits for bank room.
+
+
 What is not proved
 ------------------
 
+* The wait of an op for a probe-filter port is bounded only while its bank
+  keeps room (P2). Without that, the failing case of P1 stands, and the
+  retirement bound below rests on an argument that P1 contradicts.
 * The tracker properties are bounded checks, not proofs. Property-directed
   reachability (``abc pdr``) did not converge within five minutes at
-  ``TRK_N`` 8, and induction needs invariants on the chain links and the
-  tail vector that have not been written.
+  ``TRK_N`` 8, nor within 13 minutes at ``TRK_N`` 4 with the properties of
+  ``order4``, where it had reached its ninth frame. Induction needs
+  invariants on the chain links and the tail vector that have not been
+  written. The retirement bound is therefore still derived, not proved.
 * The progress bound assumes answers within one cycle and no lookup replay.
   A replay waits for reservations held by other lines, which the harness
   does not model. Depth 16 reaches only the states that an entry enters in
@@ -373,9 +443,11 @@ What is not proved
   fence, first appears at step 10 of the order cover. A check 11 cycles deep
   does not fit the time of ``make formal``: the eighth cycle alone took about
   90 s of process time, and a check 10 cycles deep passed its 20-minute
-  limit in the ninth cycle on the loaded machine. A proof by induction needs
-  invariants that tie the counts, tags and chain pointers of the unit to the
-  harness, which have not been written.
+  limit in the ninth cycle on the loaded machine. Property-directed
+  reachability on the order harness had reached its ninth frame after 13
+  minutes without a result. A proof by induction needs invariants that tie
+  the counts, tags and chain pointers of the unit to the harness, which have
+  not been written.
 * The order seen at the tracker's ports is checked in simulation by the
   bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter
   contents are not covered. The socket protocol is model-checked

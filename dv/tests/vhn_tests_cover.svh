@@ -424,6 +424,61 @@ task automatic t_cover_apb_back_to_back();
   step(3, OP_LOAD, L(9));
 endtask
 
+// Four ports keep bank 0 of a full filter busy with stores to lines that the others share, while
+// three ports miss on new lines of the same bank, so the evictions of those misses wait for bank
+// room beside requests that find it.
+function automatic lineaddr_t line_at(int set, longint way);
+  return L(way * PF_SETS + set);
+endfunction
+
+task automatic t_hammer_bank();
+  int sets;
+  int bank_sets;
+  int bank_lines;
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 150;
+  sets = filter_sets();
+  bank_sets = sets / PF_BANKS;
+  bank_lines = bank_sets * PF_WAYS;
+  configure_map();
+  all_unlimited();
+  enter_directed();
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].max_outst = 32;
+
+  // every way of every set
+  for (int i = 0; i < sets * PF_WAYS; i++) begin
+    do_op(i % NUM_PORTS, OP_LOAD, line_at(i % sets, i / sets));
+  end
+  wait_idle(sets * PF_WAYS * 8);
+
+  // bank 0 only: stores to cached lines and loads of new ones
+  for (int k = 0; k < rounds; k++) begin
+    for (int p = 0; p < 4; p++) begin
+      int j;
+      j = (k + 16 * p) % bank_lines;
+      do_store(p, line_at(PF_BANKS * (j % bank_sets), j / bank_sets), pattern(1000 + k * 4 + p));
+    end
+    for (int p = 4; p < NUM_PORTS; p++) begin
+      int n;
+      n = k * 3 + p - 4;
+      do_op(p, OP_LOAD, line_at(PF_BANKS * (n % bank_sets), PF_WAYS + n / bank_sets));
+    end
+  end
+  wait_idle(rounds * 400);
+
+  // every cached line of bank 0 read back
+  for (int j = 0; j < bank_lines; j++) begin
+    do_op(4 + j % 3, OP_LOAD, line_at(PF_BANKS * (j % bank_sets), j / bank_sets));
+  end
+  wait_idle(bank_lines * 100);
+
+  $display("%0d evictions waited for bank room in %0d cycles, longest filter port wait %0d cycles",
+           cycle, dut.u_tracker.u_progress_chk.evict_bank_waits,
+           dut.u_tracker.u_progress_chk.filter_wait_max);
+  if (dut.u_tracker.u_progress_chk.evict_bank_waits == 0)
+    tb_error("no eviction waited for bank room");
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -434,6 +489,7 @@ task automatic run_cover_test(string name, output bit found);
     "cover_error_sources": t_cover_error_sources();
     "cover_count_saturate": t_cover_count_saturate();
     "cover_apb_back_to_back": t_cover_apb_back_to_back();
+    "hammer_bank": t_hammer_bank();
     default: found = 0;
   endcase
 endtask
