@@ -244,6 +244,8 @@ module vhn_global_chk #(
       if (tb.m_axi_wvalid === 1'b1 && tb.m_axi_wready === 1'b1) trace_wuser.push_back(tb.m_axi_wuser === 1'b1);
       while (trace_aw.size() > 0 && trace_wuser.size() > 0)
         trace(local_to_sys(trace_aw.pop_front()), $sformatf("memory write, poisoned %0d", trace_wuser.pop_front()));
+      if (tb.m_axi_bvalid === 1'b1 && tb.m_axi_bready === 1'b1 && aw_line.exists(int'(tb.m_axi_bid)))
+        trace(local_to_sys(aw_line[int'(tb.m_axi_bid)]), "memory write response");
     end
 
   // probes, answers, memory reads, link_up, BUSY and irq_error, for the status of reads after a loss

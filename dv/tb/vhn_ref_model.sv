@@ -806,6 +806,7 @@ package vhn_ref_pkg;
   function automatic void port_mem_read(int h, longint local_line);
     lineaddr_t line;
     line = local_to_sys(local_line);
+    trace(line, $sformatf("memory read htag %0d", h));
     if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen) htx_begin(h, line);
     htx[h].read_seen = 1;
   endfunction

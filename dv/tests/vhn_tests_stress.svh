@@ -1299,8 +1299,9 @@ task automatic stress_timeout(int p);
   $display("%0d longest probe answer of the other sockets %0d cycles, probe limit %0d", cycle, probe_answer_max,
            kind inside {"probe", "flush"} ? limit * tick : 0);
 
-  // the wait cannot have timed out before its last tick period began
-  timeout_from[p] = (start > muted ? start : muted) + span - (kind == "flush" ? 256 : 1) * tick;
+  // The wait cannot have timed out before its last tick period began. It may have begun a little
+  // before the socket went silent, with a grant or pull still on the link, so 64 cycles are allowed.
+  timeout_from[p] = muted + span - (kind == "flush" ? 256 : 1) * tick - 64;
   given_writebacks(p, given);
   loss_window(p, fired - 24);
   give_up_socket_owned(p, directed, owned);
