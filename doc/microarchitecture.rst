@@ -160,10 +160,12 @@ The data lane has a single write enable for both destinations, and a line is
 written only if its header is expected. ``trk_wr_open`` (an entry of that
 htag waits for pulled data from that port) and ``prb_ack_open`` (an entry of
 that htag waits for that port's socket) are decoded from the header alone in
-the same cycle. An unexpected line leaves the output register without a
-write, and its header still goes to the tracker and probe engine, which
-report it. Without the guard a stray line would land in the slot of a live
-transaction and win over its memory data.
+the same cycle. A line leaves the output register when its destination is
+ready, whether or not it is expected, so the lane valid on ``ing_rsp_valid``
+never depends on that decode. An unexpected line leaves without a write, and
+its header still goes to the tracker and probe engine, which report it.
+Without the guard a stray line would land in the slot of a live transaction
+and win over its memory data.
 
 A lost port (``ras_port_lost``) takes no new flit. Its REQ head is popped one
 per cycle without being offered, an arriving flit on either channel is
@@ -535,8 +537,9 @@ op                     port         behaviour
 ``PFOP_SWEEP``         sweep        reads a set, and reports at P3 the
                                     valid ways that are disabled, or for a
                                     removal (``rcfg_sw_remove``) those that
-                                    list ``rcfg_sw_socket``, with the tags
-                                    of all ways (``pf_sw_*_p3``)
+                                    list ``rcfg_sw_socket`` (only as owner
+                                    while ``rcfg_sw_owned`` is high), with
+                                    the tags of all ways (``pf_sw_*_p3``)
 update                 update       writes one way with the given state,
                                     owner and sharers and clears the entry's
                                     pending row, with ``pf_upd_done`` when
@@ -778,7 +781,10 @@ then treats the completion as dirty and poisoned (see `Termination`_), so
 the eviction writes the slot to memory with ``m_axi_wuser`` high. This is
 how the removal sweep poisons the lines that a lost socket still owns. The
 slot holds no valid data at that point, and none is needed, because the
-poison makes every later reader discard it.
+poison makes every later reader discard it. After an uncorrectable error
+has ended directed mode, the same eviction is looked up in broadcast mode
+and is poisoned because the lost socket is one of its broadcast targets
+(see `Reconfiguration controller`_).
 
 
 Memory path
@@ -887,8 +893,10 @@ reads the entry's fields from the tracker (``aio_query_tid``), reads the old
 line from the slot, merges the masked bytes or computes the atomic, and
 writes the new line to the reserved write-buffer line (``aio_mwr_*``). The
 slot keeps the old line, which is the atomic's response. ``aio_done`` then
-tells the tracker that the write is complete. The pipeline takes one line
-per cycle. The tracker also returns the poison of the old line and of the
+tells the tracker that the write is complete. The operands of an atomic are
+registered as the old line arrives, and the result is written into the
+merge entry one cycle later. An entry therefore lives six cycles, and six
+entries keep the pipeline at one line per cycle. The tracker also returns the poison of the old line and of the
 pulled data (``trk_aio_poison``), and the merged line is written with it.
 
 A merge whose requester is lost before its data arrived is sent by the
@@ -972,8 +980,9 @@ to the error log, in that order of priority. The sweep engine
        (``rcfg_port_req_en``) and drop the socket from the broadcast targets
        (``rcfg_bcast_en``). Wait two cycles and for ``amap_busy`` to fall,
        so that every request picked before the hold is allocated, then take a
-       snapshot and wait for it. In directed mode, sweep all sets and evict
-       each entry that lists the socket. Clear the socket's enable and the
+       snapshot and wait for it. In directed mode, or for a socket lost in
+       directed mode, sweep all sets and evict each entry that lists the
+       socket. Clear the socket's enable and broadcast target and the
        refusal, and release the ports, whose waiting and later requests then
        get error responses.
    * - epoch switch
@@ -990,8 +999,10 @@ read, so a sweep of a filter with few entries in the disabled ways takes
 about 46,000 cycles at the shipped size.
 
 A double-bit ECC error (``pf_ecc_uerr``) sets broadcast mode at once and ends
-a warm-up or a sweep. A sweep that ends this way reads no further set, and
-the victims already taken still run.
+a warm-up or a sweep, except the removal sweep of a socket lost in directed
+mode (below). A sweep that ends this way reads no further set, and the
+victims already taken still run. A sweep read that finds the error logs the
+set with a zero tag, because the line is not known.
 
 Broadcast targets come from ``rcfg_bcast_en``, which equals
 ``rcfg_socket_en`` except that it drops the departing socket when its ports
@@ -1022,10 +1033,37 @@ covers only the lines held when that probe arrived. The removal waits for
 it and then sends its own probe.
 
 An uncorrectable error during a removal in directed mode switches to
-broadcast mode and ends the sweep. After a flush the socket holds no line of
-this home, so nothing is lost. For a socket removed without flush because
-it was lost, the lines it owned in the sets that the sweep had not reached
-are not poisoned.
+broadcast mode. After a flush the socket holds no line of this home, so the
+sweep ends and nothing is lost. A socket lost in directed mode may still own
+lines that only the filter records, so its sweep goes on. The controller
+keeps one bit per socket (``lost_directed_q``) for a loss taken while the
+mode was directed, and while such a socket is removed with the mode no
+longer directed (``rescue_q``, from the hold of its ports to the end of the
+sweep):
+
+* the sweep is started, or is not stopped, and reads every set,
+* ``rcfg_arb_hold`` is high, so no request is picked,
+* the socket is added back to ``rcfg_bcast_en``, and
+* ``rcfg_sw_owned`` limits the sweep's report to entries that the socket
+  owns (``PFS_EM`` or ``PFS_O``).
+
+A sweep eviction looked up in broadcast mode probes every broadcast target.
+The lost socket among them is answered by its loss, which makes the
+eviction poisoned (``prb_done_dropped``) unless another socket gives dirty
+data, so the line is written to memory with ``m_axi_wuser`` high. A sharer
+entry is not reported, because a clean line would be poisoned for nothing.
+A set with the error still reports its readable ways, because the ECC
+decode marks only the failing way invalid. The failing way itself is left
+to the fatal error.
+
+The hold and the broadcast target work together. Without the target, a
+read of a line in a set not yet swept would be probed by broadcast without
+the held socket and would return stale memory with good status. With the
+target alone, every transaction allocated until the sweep ends would be
+poisoned, whether the socket owned its line or not. With both, only the
+transactions already in the tracker at the error can be poisoned, and only
+when they probe. The hold lasts for the rest of the sweep, which is about
+46,000 cycles at the shipped size when the socket owns few lines.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
@@ -1081,9 +1119,20 @@ entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
 writes its line poisoned, a full-line write writes back the dirty data its
 probes collected or else skips its memory write, and a merge asks for a
 cancelled merge. An entry whose requester is lost with
-dirty data collected and its memory-write step not yet passed writes the
-data back. Responses to the lost port are dropped by egress, so an entry
-never waits for a credit of a lost port.
+dirty data collected, or with a completion poisoned for a lost owner, and
+its memory-write step not yet passed writes the data back. Responses to the
+lost port are dropped by egress, so an entry never waits for a credit of a
+lost port.
+
+An entry granted M from such data makes no memory write, because the
+requester takes the line. Its response can still be dropped by egress if the
+requester is lost after the response issue. The acknowledgment wait
+therefore sends an entry whose requester is lost, and which was granted M
+from dirty or poisoned probe data without a memory write, back to the
+memory-write step (``late_mwr_q`` set, see the upgrade below). When the
+response did reach the socket, the write is harmless, because that copy went
+with the socket. In directed mode the removal then poisons the line, and in
+the other modes the loss is fatal.
 
 A probe completion whose lost sockets include the owner named by the lookup
 (``q_poison`` in ``vhn_trk_result``), with no dirty data from another
@@ -1248,6 +1297,38 @@ share of the filter ports cannot be taken by requests, and the requests'
 share cannot be taken by the sweep. Because the two classes keep separate
 round-robin pointers, a sweep pick never moves the pointer of the other
 entries.
+
+
+Timing
+------
+
+Every unit is built for 2,500 ps at the slow corner with 100 ps of each
+setup check held back. The paths below are the longest by construction, and
+each is cut as given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - path
+     - how it is kept inside the period
+   * - ingress data lane to the probe engine's and tracker's response match
+     - The lane valid is formed from the output register and the
+       destination's ready alone (see `Ingress`_). The expectation decode
+       gates only the slot write.
+   * - probe engine, unexpected acknowledgments
+     - The lanes are registered before the reported lane is chosen, and the
+       headers are captured on every acknowledgment, so the capture does
+       not wait for the entry match.
+   * - tracker response lanes into the egress
+     - Acceptance is decoded per port and per queue entry from the lane
+       valid and port, without an index into the ready vector.
+   * - atomic result
+     - The 64-bit add and compare run in a stage of their own between
+       the arrival of the old line and the head of the merge entries.
+   * - ingress data lane into the data buffer
+     - The data buffer tells the ingress whether its write would win the
+       bank before the ingress request is known.
 
 
 RAMs

@@ -48,6 +48,7 @@ module vhn_reconfig #(
     trk_sw_busy,
     rcfg_sw_remove,
     rcfg_sw_socket,
+    rcfg_sw_owned,
     ing_req_empty,
     ras_lost_valid,
     ras_lost_socket,
@@ -130,6 +131,7 @@ module vhn_reconfig #(
   // socket removal: the sweep's kind, the port buffers, and sockets lost by a timeout
   output wire rcfg_sw_remove;
   output wire [SOCKET_W-1:0] rcfg_sw_socket;
+  output wire rcfg_sw_owned;
   input wire [NUM_PORTS-1:0] ing_req_empty;
   input wire ras_lost_valid;
   input wire [SOCKET_W-1:0] ras_lost_socket;
@@ -183,6 +185,8 @@ module vhn_reconfig #(
   reg [SOCKET_W-1:0] rm_socket_q;
   reg [NUM_PORTS-1:0] port_hold_q;
   reg [NUM_SOCKETS-1:0] lost_pending_q;
+  reg [NUM_SOCKETS-1:0] lost_directed_q;
+  reg rescue_q;
   reg [NUM_SOCKETS-1:0] bcast_en_q;
   reg [NUM_SOCKETS-1:0] grant_refuse_q;
 
@@ -280,6 +284,18 @@ module vhn_reconfig #(
   wire rm_drained = &(ing_req_empty | ~rm_ports);
   wire [NUM_SOCKETS-1:0] flush_goal = socket_en_q & ~socket_down;
 
+  // A socket lost in directed mode may own lines that only the filter records. If an uncorrectable
+  // error ends directed mode before its removal sweep has read every set, the sweep goes on in
+  // broadcast mode, acceptance is held and the socket is a broadcast target again until the removal
+  // ends, so no transaction reads such a line unpoisoned before the sweep has evicted it. The hold
+  // and the target are registers that change at the same edge as the mode.
+  wire rm_owned_sweep = lost_directed_q[rm_socket_q];
+  wire rm_sweeps = mode_q == MODE_DIRECTED || rm_owned_sweep;
+  wire directed_ends = pf_ecc_uerr || mode_q != MODE_DIRECTED;
+  wire rescue_due = !rescue_q && rm_owned_sweep && directed_ends;
+  wire rescue_at_start = lost_directed_q[rm_pick] && directed_ends;
+  wire rm_swept = settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy;
+
   // flow control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,11 +316,15 @@ module vhn_reconfig #(
       rm_socket_q <= {SOCKET_W{1'b0}};
       port_hold_q <= {NUM_PORTS{1'b0}};
       lost_pending_q <= {NUM_SOCKETS{1'b0}};
+      lost_directed_q <= {NUM_SOCKETS{1'b0}};
+      rescue_q <= 1'b0;
       bcast_en_q <= {NUM_SOCKETS{1'b1}};
       grant_refuse_q <= {NUM_SOCKETS{1'b0}};
     end else begin
       lost_pending_q <= (lost_pending_q | socket_lost) & socket_en_q &
           ~(lost_start ? rm_pick_oh : {NUM_SOCKETS{1'b0}});
+      lost_directed_q <= (lost_directed_q |
+          (socket_lost & {NUM_SOCKETS{mode_q == MODE_DIRECTED}})) & socket_en_q;
       pf_clear_q <= 1'b0;
       snap_q <= 1'b0;
       if (!settled) begin
@@ -348,6 +368,11 @@ module vhn_reconfig #(
               bcast_en_q <= socket_en_q & ~rm_pick_oh;
               settle_q <= SETTLE_CYCLES;
               state_q <= ST_RM_HOLD;
+              if (rescue_at_start) begin
+                bcast_en_q <= socket_en_q;
+                arb_hold_q <= 1'b1;
+                rescue_q <= 1'b1;
+              end
             end
           end else if (cmd_accept) begin
             case (reg_cmd_op)
@@ -505,11 +530,21 @@ module vhn_reconfig #(
             bcast_en_q <= socket_en_q & ~rm_oh;
             settle_q <= SETTLE_CYCLES;
             state_q <= ST_RM_HOLD;
+            if (rescue_due) begin
+              bcast_en_q <= socket_en_q;
+              arb_hold_q <= 1'b1;
+              rescue_q <= 1'b1;
+            end
           end
         end
 
         // a request picked before the hold is decoded and allocated before the snapshot
         ST_RM_HOLD: begin
+          if (rescue_due) begin
+            bcast_en_q <= socket_en_q;
+            arb_hold_q <= 1'b1;
+            rescue_q <= 1'b1;
+          end
           if (settled && !amap_busy) begin
             snap_q   <= 1'b1;
             settle_q <= SETTLE_CYCLES;
@@ -518,9 +553,14 @@ module vhn_reconfig #(
         end
 
         ST_RM_SNAP: begin
+          if (rescue_due) begin
+            bcast_en_q <= socket_en_q;
+            arb_hold_q <= 1'b1;
+            rescue_q <= 1'b1;
+          end
           if (settled && trk_snap_empty) begin
             settle_q <= SETTLE_CYCLES;
-            if (mode_q == MODE_DIRECTED) begin
+            if (rm_sweeps) begin
               state_q <= ST_RM_SWEEP;
             end else begin
               socket_en_q[rm_socket_q] <= 1'b0;
@@ -532,11 +572,18 @@ module vhn_reconfig #(
         end
 
         ST_RM_SWEEP: begin
-          if (settled && !sweep_busy && !bie_sw_busy && !trk_sw_busy) begin
+          if (rm_swept) begin
             socket_en_q[rm_socket_q] <= 1'b0;
+            bcast_en_q[rm_socket_q] <= 1'b0;
             port_hold_q <= {NUM_PORTS{1'b0}};
             grant_refuse_q <= {NUM_SOCKETS{1'b0}};
+            arb_hold_q <= 1'b0;
+            rescue_q <= 1'b0;
             state_q <= ST_IDLE;
+          end else if (rescue_due) begin
+            bcast_en_q <= socket_en_q;
+            arb_hold_q <= 1'b1;
+            rescue_q <= 1'b1;
           end
         end
 
@@ -550,9 +597,9 @@ module vhn_reconfig #(
   end
 
   // sweep engine
-  wire sweep_start = (state_q == ST_WAYS_SNAP || state_q == ST_RM_SNAP) &&
-      mode_q == MODE_DIRECTED && settled && trk_snap_empty;
-  wire sweep_stop = mode_q != MODE_DIRECTED;
+  wire sweep_start = settled && trk_snap_empty &&
+      ((state_q == ST_WAYS_SNAP && mode_q == MODE_DIRECTED) || (state_q == ST_RM_SNAP && rm_sweeps));
+  wire sweep_stop = mode_q != MODE_DIRECTED && !(state_q == ST_RM_SWEEP && rm_owned_sweep);
 
   vhn_rcfg_sweep #(
       .PF_SETS(PF_SETS)
@@ -604,6 +651,7 @@ module vhn_reconfig #(
   assign rcfg_sw_remove = state_q == ST_RM_SWEEP;
   assign rcfg_sw_hold = state_q == ST_WAYS_SWEEP || state_q == ST_RM_SWEEP;
   assign rcfg_sw_socket = rm_socket_q;
+  assign rcfg_sw_owned = rescue_q;
   assign rcfg_bcast_en = bcast_en_q;
   assign rcfg_grant_refuse = grant_refuse_q;
   assign rcfg_pf_clear = pf_clear_q;
