@@ -799,7 +799,8 @@ package vhn_ref_pkg;
         home_poison[longint'(htx[h].line)] = 0;
         home_poison_free[longint'(htx[h].line)] = 1;
       end
-      if (!htx[h].kept[p] && htx[h].partial_write) set_home_poison(longint'(htx[h].line), 0);
+      // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
+      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
     end
   endfunction
 
