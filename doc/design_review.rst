@@ -672,6 +672,37 @@ schedulers.
        ``irq_error`` was first sampled high, and until then leaves the status
        of a read that took such an answer free.
      - ``stress_ras_4``
+   * - R65
+     - A socket sends ``WRITEBACK`` or ``EVICT_CLEAN`` and is lost by a
+       timeout before the home takes the request from its REQ buffer. The
+       request is dropped and its credit returned, so the write-back writes
+       nothing, and in directed mode the entry still names the socket as
+       owner of a line it held in E, which poisons the next read ordered
+       before the eviction. The reference model counted every credit
+       returned by the time the test reported the timeout as a pick, and
+       knew nothing of the eviction.
+     - low
+     - A request counts as picked only if its credit came back before the
+       loss, and one just after it leaves the line's poison free. An
+       unserved clean eviction of a socket lost in directed mode leaves the
+       line's poison free too.
+     - ``stress_ras_6``, ``stress_ras_7``
+   * - R66
+     - A socket's own ``NC_READ`` probes the socket, which times out in an
+       acknowledgment wait just before it answers. No response shows the
+       poison, because the requester is lost, and the model did not know
+       whose transaction it was. In other runs a timeout entered an error
+       log that already held an error, so ``irq_error`` gave no edge and the
+       model dropped every answer since an older error, and the dirty data
+       collected by a lost socket's unperformed write was written to memory
+       unpoisoned while the model kept the line poisoned.
+     - low
+     - A transaction probing the line of a lost socket's outstanding read,
+       whose requester is unknown, is taken as that read. With no
+       ``irq_error`` edge, answers since the earliest cycle at which the wait
+       could time out are left free. Dirty data collected for a lost
+       socket's write leaves the line's poison free.
+     - ``stress_ras_5``, ``stress_ras_7``
    * - R68
      - The lookup and update schedulers offer only ops whose filter bank
        has room, and a class pointer passes over an entry whose bank is

@@ -1617,7 +1617,9 @@ A link loss takes effect on the clock edge after the first edge at which
 still taken. A loss by a timeout takes effect one cycle before its
 ``ERR_PROBE_TIMEOUT`` enters an empty log, so responses from the socket are
 dropped from the edge before the first edge at which ``irq_error`` is
-sampled high (with ``CTRL.IRQ_EN`` set).
+sampled high (with ``CTRL.IRQ_EN`` set). When the log already holds an
+error, the loss is not seen at the ports, and whether a response that the
+socket sends in the last tick period of the wait is taken is free.
 
 Outside directed mode a lost socket stays a broadcast target until its
 removal holds its ports. Every transaction that chooses its targets before
