@@ -29,3 +29,14 @@ $(eval $(call add_test,lost_writer_full_owner_link_directed,lost_writer_dirty,1,
 $(eval $(call add_test,lost_writer_full_pull_link_broadcast,lost_writer_dirty,1,+KIND=link +WAIT=pull +MODE=broadcast +FULL=1,$(SMALL)))
 $(eval $(call add_test,lost_writer_full_pull_timeout_directed,lost_writer_dirty,1,+KIND=timeout +WAIT=pull +MODE=directed +FULL=1,$(SMALL)))
 $(eval $(call add_test,lost_writer_offsets,lost_writer_offsets,1,,$(SMALL)))
+
+# seeds of the loss stress that found model faults
+$(eval $(call add_test,stress_ras_5,stress_ras,111,+COMMANDS=10 +LINES=64 +GAP=800,$(SMALL)))
+$(eval $(call add_test,stress_ras_6,stress_ras,112,+COMMANDS=10 +LINES=64 +GAP=800 +FLOOD=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_7,stress_ras,113,+COMMANDS=12 +LINES=24 +GAP=1000,$(SMALL)))
+
+# seeds of the loss stress that still fail, with their reasons in the known issues
+$(eval $(call add_test,stress_ras_8,stress_ras,103,+COMMANDS=10 +LINES=64 +GAP=1000,$(SMALL)))
+$(eval $(call add_test,stress_ras_9,stress_ras,110,+COMMANDS=10 +LINES=32 +GAP=1200 +FLOOD=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_10,stress_ras,107,+COMMANDS=10 +LINES=48 +GAP=700,$(SMALL)))
+$(eval $(call add_test,stress_ras_11,stress_ras,119,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
