@@ -40,3 +40,4 @@ $(eval $(call add_test,stress_ras_8,stress_ras,103,+COMMANDS=10 +LINES=64 +GAP=1
 $(eval $(call add_test,stress_ras_9,stress_ras,110,+COMMANDS=10 +LINES=32 +GAP=1200 +FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_10,stress_ras,107,+COMMANDS=10 +LINES=48 +GAP=700,$(SMALL)))
 $(eval $(call add_test,stress_ras_11,stress_ras,119,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
+$(eval $(call add_test,stress_ras_12,stress_ras,120,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))
