@@ -16,8 +16,9 @@ of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
-R59 on the sweep that R53 now continues after the error, and row R68 by a
-proof of the probe-filter port schedulers.
+R59 on the sweep that R53 now continues after the error, rows R63 to R66
+by the random loss stress, and row R68 by a proof of the probe-filter port
+schedulers.
 
 .. list-table::
    :header-rows: 1
@@ -652,6 +653,64 @@ proof of the probe-filter port schedulers.
        held clean is not poisoned by the sweep.
      - ``ras2_loss_sweep_uerr``, ``ras2_loss_uerr_before_sweep``,
        reconfiguration checker ``a_rescue_hold``, ``a_rescue_sweep_whole``
+   * - R63
+     - In directed mode a socket sends ``RD_EXCL`` and its link falls after
+       the request has left its REQ buffer. The read still completes behind
+       an ``UPGRADE`` of another socket, takes that socket's dirty data and
+       lists the lost socket as owner, so the next read of the line is
+       poisoned. The specification did not say what a lost socket's own
+       cache read leaves in the filter, and the reference model took the
+       ``UPGRADE`` answered before it as proof that the line was clean.
+     - low
+     - The specification states that such a read completes and names the
+       lost socket as it was granted. The model leaves the line's poison free
+       for every transaction picked before the loss, and settles it only with
+       a read picked after the loss.
+     - ``stress_ras_3``
+   * - R64
+     - In broadcast mode a socket that holds back its ``RSP_COMP_ACK`` times
+       out while an ``NC_READ`` of another socket waits for its probe answer.
+       The answer arrives in the cycle in which ``irq_error`` is first sampled
+       high, so the home drops it and returns the line poisoned. The
+       reference model had taken the answer before the test reported the
+       timeout, and predicted OK.
+     - low
+     - The model records when each answer was taken. When a timeout is
+       reported it drops the answers of that socket from the edge before
+       ``irq_error`` was first sampled high, and until then leaves the status
+       of a read that took such an answer free.
+     - ``stress_ras_4``
+   * - R65
+     - A socket sends ``WRITEBACK`` or ``EVICT_CLEAN`` and is lost by a
+       timeout before the home takes the request from its REQ buffer. The
+       request is dropped and its credit returned, so the write-back writes
+       nothing, and in directed mode the entry still names the socket as
+       owner of a line it held in E, which poisons the next read ordered
+       before the eviction. The reference model counted every credit
+       returned by the time the test reported the timeout as a pick, and
+       knew nothing of the eviction.
+     - low
+     - A request counts as picked only if its credit came back before the
+       loss, and one just after it leaves the line's poison free. An
+       unserved clean eviction of a socket lost in directed mode leaves the
+       line's poison free too.
+     - ``stress_ras_6``, ``stress_ras_7``
+   * - R66
+     - A socket's own ``NC_READ`` probes the socket, which times out in an
+       acknowledgment wait just before it answers. No response shows the
+       poison, because the requester is lost, and the model did not know
+       whose transaction it was. In other runs a timeout entered an error
+       log that already held an error, so ``irq_error`` gave no edge and the
+       model dropped every answer since an older error, and the dirty data
+       collected by a lost socket's unperformed write was written to memory
+       unpoisoned while the model kept the line poisoned.
+     - low
+     - A transaction probing the line of a lost socket's outstanding read,
+       whose requester is unknown, is taken as that read. With no
+       ``irq_error`` edge, answers since the earliest cycle at which the wait
+       could time out are left free. Dirty data collected for a lost
+       socket's write leaves the line's poison free.
+     - ``stress_ras_5``, ``stress_ras_7``
    * - R68
      - The lookup and update schedulers offer only ops whose filter bank
        has room, and a class pointer passes over an entry whose bank is

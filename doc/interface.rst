@@ -1596,6 +1596,13 @@ transactions waiting on the lost socket complete at once:
   data, which is then written to memory,
 * a transaction of its own that collected dirty data and has not yet
   answered it writes that data to memory,
+* a cache read of its own that left its REQ buffer before the loss completes
+  as if its data response had been delivered. In directed mode its update
+  lists the socket in the state it was granted, so a line granted E or M
+  names the lost socket as owner and is poisoned as above by the next
+  transaction that looks it up, or by the removal sweep. A transaction on the
+  line that was allocated before the loss may be ordered ahead of that read,
+  and is then not affected by it,
 * an ``RSP_COMP_ACK`` it owes counts as received,
 * responses and probes to it are dropped without a credit, and
 * the requests in its REQ buffer are dropped and their credits returned, as
@@ -1610,7 +1617,9 @@ A link loss takes effect on the clock edge after the first edge at which
 still taken. A loss by a timeout takes effect one cycle before its
 ``ERR_PROBE_TIMEOUT`` enters an empty log, so responses from the socket are
 dropped from the edge before the first edge at which ``irq_error`` is
-sampled high (with ``CTRL.IRQ_EN`` set).
+sampled high (with ``CTRL.IRQ_EN`` set). When the log already holds an
+error, the loss is not seen at the ports, and whether a response that the
+socket sends in the last tick period of the wait is taken is free.
 
 Outside directed mode a lost socket stays a broadcast target until its
 removal holds its ports. Every transaction that chooses its targets before

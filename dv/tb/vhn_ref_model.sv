@@ -25,9 +25,10 @@ package vhn_ref_pkg;
   bit mem_poison[longint];
   logic [1:0] mem_rresp[longint];
 
-  // A port is lost from the first cycle in which its link_up is sampled low. A timeout has no port of
-  // its own and is taken from the cycle before irq_error rises, or else from the test's report. The
-  // removal that follows has taken the socket out of SOCKET_EN at the first fall of reconfig_busy.
+  // A port is lost from the first cycle in which its link_up is sampled low, and its answers are dropped
+  // from the next. A timeout has no port of its own: its answers are dropped from the edge before
+  // irq_error is first sampled high, or else from the test's report. The removal that follows has taken
+  // the socket out of SOCKET_EN at the first fall of reconfig_busy.
   longint lost_at[NUM_PORTS];
   longint gone_at[NUM_PORTS];
   bit link_fall_seen[NUM_PORTS];
@@ -662,7 +663,9 @@ package vhn_ref_pkg;
     logic [NUM_PORTS-1:0] owner_probed;
     logic [NUM_PORTS-1:0] answered;
     logic [NUM_PORTS-1:0] answered_late;
+    longint answered_at[NUM_PORTS];
     logic [NUM_PORTS-1:0] kept;
+    logic [NUM_PORTS-1:0] dirty_from;
     logic [2:0] probe_opc;
     bit dirty;
     bit requester_lost;
@@ -680,14 +683,34 @@ package vhn_ref_pkg;
   // loss, an answer from it after irq_error rose may have been dropped by the home.
   bit timeout_suspect[NUM_PORTS];
 
+  // earliest cycle at which the home may have given such a socket up, from the test's limit, or -1
+  longint timeout_from[NUM_PORTS];
+
   // poison of the home's copy of a line, once the model has predicted a write of it, and the lines whose
   // copy the specification lets be either until a read shows it
   bit home_poison[longint];
   bit home_poison_free[longint];
 
-  function automatic void set_home_poison(longint line, bit poisoned);
+  // A cache read of a socket lost in directed mode that the home picked before the loss still
+  // completes, and its entry then names the lost socket as owner. A transaction picked before the loss
+  // may be ordered on either side of that read, so it leaves the line's poison free.
+  longint lost_read_at[longint];
+
+  // lines of non-coherent writes and atomics of lost sockets that were not performed
+  bit lost_writes[longint];
+
+  function automatic bit lost_read_early(longint line, longint picked);
+    return lost_read_at.exists(line) && picked <= lost_read_at[line];
+  endfunction
+
+  function automatic void set_home_poison(longint line, bit poisoned, longint picked = -1);
     home_poison[line] = poisoned;
+    if (lost_read_early(line, picked)) begin
+      home_poison_free[line] = 1;
+      return;
+    end
     home_poison_free.delete(line);
+    lost_read_at.delete(line);
   endfunction
 
   // every lookup between a warm-up command and the fall of BUSY is made outside directed mode
@@ -720,7 +743,9 @@ package vhn_ref_pkg;
     r.owner_probed = '0;
     r.answered = '0;
     r.answered_late = '0;
+    for (int q = 0; q < NUM_PORTS; q++) r.answered_at[q] = -1;
     r.kept = '0;
+    r.dirty_from = '0;
     r.probe_opc = '0;
     r.dirty = 0;
     r.requester_lost = 0;
@@ -752,25 +777,37 @@ package vhn_ref_pkg;
   function automatic void port_answer(int p, rsp_msg_t m);
     int h;
     h = int'(m.htag);
+    if (htx.exists(h))
+      trace(htx[h].line, $sformatf("home takes %s htag %0d from port %0d, lost at %0d, irq rose at %0d", rsp_name(m.opc),
+                                   m.htag, p, lost_at[p], irq_rose_at));
     if (lost_at[p] >= 0 && cycle > lost_at[p]) return;
     if (m.opc == RSP_COMP_ACK && htx.exists(h) && htx[h].requester == p) htx[h].comp_ack_seen = 1;
     if (!(m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA})) return;
     if (!htx.exists(h) || !htx[h].probed[p] || htx[h].answered[p]) return;
     htx[h].answered[p] = 1'b1;
+    htx[h].answered_at[p] = cycle;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
     // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
     // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
     if (m.opc == RSP_PRB_ACK_DATA && m.status != STS_POISON) begin
       htx[h].dirty = 1;
+      htx[h].dirty_from[p] = 1'b1;
       if (!htx[h].kept[p]) htx[h].dirty_released = 1;
-      if (!htx[h].kept[p] && htx[h].partial_write) set_home_poison(longint'(htx[h].line), 0);
+      // a lost socket's write that is not performed still writes the dirty data its probes collected
+      if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
+        home_poison[longint'(htx[h].line)] = 0;
+        home_poison_free[longint'(htx[h].line)] = 1;
+      end
+      // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
+      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
     end
   endfunction
 
   function automatic void port_mem_read(int h, longint local_line);
     lineaddr_t line;
     line = local_to_sys(local_line);
+    trace(line, $sformatf("memory read htag %0d", h));
     if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen) htx_begin(h, line);
     htx[h].read_seen = 1;
   endfunction
@@ -870,6 +907,43 @@ package vhn_ref_pkg;
     return arrived;
   endfunction
 
+  // The home gives a timed-out socket up from the edge before irq_error is first sampled high, so an
+  // answer from a silenced socket on or after that edge may have been dropped. Until the test reports
+  // the loss, that timeout cannot be told from another error.
+  function automatic logic [NUM_PORTS-1:0] late_answers(htx_t r);
+    logic [NUM_PORTS-1:0] late;
+    late = r.answered_late;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (r.answered[q] && timeout_suspect[q] && irq_rose_at >= 0 && r.answered_at[q] >= irq_rose_at - 1)
+        late[q] = 1'b1;
+    return late & r.probed;
+  endfunction
+
+  // an answer taken when the home may already have given its socket up, which irq_error does not show
+  // because the log already held an error
+  function automatic void answer_maybe_dropped(int h, int p);
+    if (!htx[h].answered[p] || htx[h].answered_at[p] < timeout_from[p]) return;
+    htx[h].answered_late[p] = 1'b1;
+    if (htx[h].requester >= 0 && !(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
+      home_poison_free[longint'(htx[h].line)] = 1;
+  endfunction
+
+  // an answer taken before the test reported a timeout, from a socket the home had already given up
+  function automatic void answer_dropped(int h, int p);
+    if (!htx[h].answered[p] || htx[h].answered_at[p] <= lost_at[p]) return;
+    trace(htx[h].line, $sformatf("answer of htag %0d from port %0d at %0d dropped by the timeout", h, p,
+                                 htx[h].answered_at[p]));
+    // a read already answered was predicted with the answer, so its line's copy is no longer known
+    if (htx[h].requester >= 0 && !(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
+      home_poison_free[longint'(htx[h].line)] = 1;
+    htx[h].answered[p] = 1'b0;
+    htx[h].answered_late[p] = 1'b0;
+    htx[h].kept[p] = 1'b0;
+    htx[h].dirty_from[p] = 1'b0;
+    htx[h].dirty = htx[h].dirty_from != 0;
+    htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
+  endfunction
+
   // A socket lost while the transaction still counted it as a probe target, and that had not answered
   // before the loss. A probe seen on its port makes the poison certain. With none seen, the probe may
   // have been chosen after the loss or not at all, so either status is correct. That window opens at
@@ -934,19 +1008,23 @@ package vhn_ref_pkg;
       s.may_poison = 1;
       s.why = "the home's copy may be poisoned";
     end
+    if (!s.may_poison && lost_read_early(longint'(o.line), picked_at(p, int'(o.req.rtag), o.sent_at))) begin
+      s.may_poison = 1;
+      s.why = "a lost socket's read of the line may be ordered first";
+    end
     if (have && !s.may_poison) begin
       if (r.lookup == LOOKUP_OUTSIDE && possible) s.why = "a lost socket may still have been a target";
       if (r.lookup == LOOKUP_UNKNOWN && (certain || possible || owner_lost)) s.why = "the lookup mode is not known";
       if (s.why != "clean line") s.may_poison = 1;
     end
 
-    if (have && (r.answered_late & r.probed) != 0) begin
+    if (have && late_answers(r) != 0) begin
       s.may_poison = 1;
       s.why = "an answer came after a timeout not yet reported";
     end
 
     if (have && r.dirty) begin
-      s.may_poison = (r.answered_late & r.probed) != 0;
+      s.may_poison = late_answers(r) != 0;
       s.may_ok = 1;
       s.why = "dirty probe data";
     end
@@ -967,6 +1045,7 @@ package vhn_ref_pkg;
     logic [2:0] own;
     bit strict_mode;
     status_pred_t pred;
+    longint picked;
     m = unpack_rsp(hdr);
     stat_rsp_out++;
     if (!outst[p].exists(int'(m.rtag))) begin
@@ -978,6 +1057,7 @@ package vhn_ref_pkg;
     if (outst[p][int'(m.rtag)].maybe_error && m.status == STS_ERROR) outst[p][int'(m.rtag)].expect_error = 1;
     o = outst[p][int'(m.rtag)];
     where = where_of(p, m, o);
+    picked = picked_at(p, int'(o.req.rtag), o.sent_at);
     // a request that overlapped a mode change may be served under either mode
     strict_mode = !mode_uncertain && o.mode_epoch == mode_epoch;
     trace(o.line, $sformatf("home sends %s status %0d", where, m.status));
@@ -1014,11 +1094,13 @@ package vhn_ref_pkg;
         if (!((m.status == STS_OK && pred.may_ok) || (m.status == STS_POISON && pred.may_poison)))
           tb_error($sformatf("%s: status %0d, expected %s (%s)", where, m.status,
                              pred.may_poison ? "POISON" : "OK", pred.why == "" ? "clean line" : pred.why));
-        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o)) set_home_poison(longint'(o.line), 1);
-        else if (m.status == STS_OK && home_poison_free.exists(longint'(o.line))) set_home_poison(longint'(o.line), 0);
+        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o))
+          set_home_poison(longint'(o.line), 1, picked);
+        else if (m.status == STS_OK && home_poison_free.exists(longint'(o.line)))
+          set_home_poison(longint'(o.line), 0, picked);
         if (m.status == STS_OK && m.state != CST_M && htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line &&
             htx[int'(m.htag)].dirty_released)
-          set_home_poison(longint'(o.line), 0);
+          set_home_poison(longint'(o.line), 0, picked);
 
         // granted state
         case (o.req.opc)
@@ -1108,6 +1190,7 @@ package vhn_ref_pkg;
     rsp_msg_t m;
     int r;
     outst_t o;
+    longint picked;
     m = unpack_rsp(hdr);
     if (m.opc != RSP_WR_DATA) return;
     if (pull_map[p].exists(int'(m.htag)) && outst[p].exists(pull_map[p][int'(m.htag)]))
@@ -1120,27 +1203,29 @@ package vhn_ref_pkg;
     pull_map[p].delete(int'(m.htag));
     if (!outst[p].exists(r)) return;
     o = outst[p][r];
+    picked = picked_at(p, r, o.sent_at);
     outst[p][r].wrote = 1;
     if (o.req.opc == REQ_NC_WRITE && o.req.posted) order_wrote(p, r);
     case (o.req.opc)
       REQ_WRITEBACK: begin
         if (!m.cancel && !same_known(o.line, data, golden_get(o.line)))
           tb_error($sformatf("port %0d: write-back of line %h is not the line's last value", p, o.line));
-        if (!m.cancel) set_home_poison(longint'(o.line), m.status == STS_POISON);
+        if (!m.cancel) set_home_poison(longint'(o.line), m.status == STS_POISON, picked);
       end
       REQ_NC_WRITE: begin
         // a write merged onto dirty probe data, or over the whole line, leaves no older poison
         if (o.req.full || (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line && htx[int'(m.htag)].dirty))
-          set_home_poison(longint'(o.line), m.status == STS_POISON);
+          set_home_poison(longint'(o.line), m.status == STS_POISON, picked);
         else begin
           bit certain;
           bit possible;
           bit was_free;
           was_free = home_poison_free.exists(longint'(o.line));
           write_loss(p, o, int'(m.htag), certain, possible);
-          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain) set_home_poison(longint'(o.line), 1);
+          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain)
+            set_home_poison(longint'(o.line), 1, picked);
           else if (was_free || possible) home_poison_free[longint'(o.line)] = 1;
-          else set_home_poison(longint'(o.line), 0);
+          else set_home_poison(longint'(o.line), 0, picked);
           if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) htx[int'(m.htag)].partial_write = 1;
         end
         golden_set(o.line, merge_line(golden_get(o.line), data, o.req.full ? '1 : mask), o.req.full ? '1 : mask);
@@ -1285,6 +1370,18 @@ package vhn_ref_pkg;
     if (h >= 0) htx[h].lookup = LOOKUP_OUTSIDE;
   endfunction
 
+  // a read of the lost socket on the line that the home has not answered, so the transaction seen
+  // probing the line may be its own
+  function automatic bit read_pending(int p, lineaddr_t line);
+    int keys[$];
+    outst_keys(p, keys);
+    foreach (keys[k])
+      if (outst[p][keys[k]].line == line && outst[p][keys[k]].sent &&
+          outst[p][keys[k]].req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_READ})
+        return 1;
+    return 0;
+  endfunction
+
   // A transaction outside directed mode that a lost socket owed an answer poisons its line even when its
   // own requester is lost too, because the owing socket may have held the line dirty. With the requester
   // gone no answer will show it, so the home's copy is marked here.
@@ -1292,8 +1389,8 @@ package vhn_ref_pkg;
     htx_t r;
     bit owed;
     r = htx[h];
-    if (r.lookup != LOOKUP_OUTSIDE || r.dirty || r.requester < 0) return;
-    if (!(r.requester == p || lost_at[r.requester] >= 0)) return;
+    if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
+    if (r.requester < 0 ? !read_pending(p, r.line) : !(r.requester == p || lost_at[r.requester] >= 0)) return;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
@@ -1304,18 +1401,34 @@ package vhn_ref_pkg;
     htx.delete();
     home_poison.delete();
     home_poison_free.delete();
+    lost_read_at.delete();
+    lost_writes.delete();
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
+      timeout_from[p] = -1;
       link_fall_seen[p] = 0;
       lost_held[p].delete();
       timeout_suspect[p] = 0;
       arrival_of[p].delete();
       pick_cycle[p].delete();
     end
+  endfunction
+
+  // Whether a request of a lost port left its REQ buffer before the loss: 2 when its credit came back
+  // by the last cycle the socket was surely served, 1 when it came back so close to the loss that it
+  // may have been dropped, 0 when it was dropped. Credits of dropped requests also come back.
+  function automatic int picked_before_loss(int p, int rtag, longint sure);
+    int index;
+    if (!arrival_of[p].exists(rtag)) return 0;
+    index = arrival_of[p][rtag];
+    if (!pick_cycle[p].exists(index)) return 0;
+    if (pick_cycle[p][index] <= sure) return 2;
+    if (pick_cycle[p][index] <= lost_at[p] + 2) return 1;
+    return 0;
   endfunction
 
   // A socket lost with its link or by a timeout is dropped with its cache, and its later requests get
@@ -1325,12 +1438,23 @@ package vhn_ref_pkg;
   function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
     longint lines[$];
     int keys[$];
+    longint sure;
     owned.delete();
     timeout_suspect[p] = 0;
-    // a timeout takes effect in the cycle before irq_error rises
+    // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
-      lost_at[p] = !link_down[p] && irq_rose_at > 0 ? irq_rose_at - 1 : cycle;
+      if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
+      else if (irq_rose_at >= timeout_from[p]) begin
+        lost_at[p] = irq_rose_at - 2;
+        for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
+      end else begin
+        lost_at[p] = cycle;
+        for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_maybe_dropped(h, p);
+      end
     end
+    sure = lost_at[p];
+    if (!link_down[p] && timeout_from[p] >= 0 && irq_rose_at < timeout_from[p]) sure = timeout_from[p] - 1;
+    timeout_from[p] = -1;
     lost_held[p].delete();
     cache_keys(p, lines);
     foreach (lines[k]) begin
@@ -1358,11 +1482,22 @@ package vhn_ref_pkg;
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
         // a write-back whose data a probe took is cancelled and writes nothing
-        if (arrival_of[p].exists(keys[k]) && arrival_of[p][keys[k]] < req_removed(p) &&
-            !(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
-          set_home_poison(longint'(o.line), 1);
+        if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
+          case (picked_before_loss(p, keys[k], sure))
+            2: set_home_poison(longint'(o.line), 1);
+            1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+              home_poison_free[longint'(o.line)] = 1;
+            default: ;
+          endcase
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
+      if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
+
+      // A clean eviction not yet served leaves the entry naming the socket as owner if it held the
+      // line in E, and a lookup ordered before the eviction poisons the line.
+      if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN &&
+          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+        home_poison_free[longint'(o.line)] = 1;
 
       // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
       // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned.
@@ -1370,6 +1505,7 @@ package vhn_ref_pkg;
         unknown_bytes[o.line] = '1;
         if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
           home_poison_free[longint'(o.line)] = 1;
+        lost_read_at[longint'(o.line)] = lost_at[p];
       end
 
       if (o.req.opc == REQ_UPGRADE) begin
