@@ -584,6 +584,7 @@ endtask
 
 task automatic t_epoch_move();
   configure_map();
+  accept_gap_start();
   for (int round = 0; round < 4; round++) begin
     if (round == 2) enter_directed();
     move_round(round, 3 + round);
@@ -591,6 +592,7 @@ task automatic t_epoch_move();
   // the moved map serves coherent traffic
   random_knobs(40, 0);
   wait_cycles(3000);
+  accept_gap_check();
 endtask
 
 // socket removal: the caller stops the socket's own stimulus first
