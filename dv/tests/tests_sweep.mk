@@ -7,6 +7,7 @@ $(eval $(call add_test,way_disable_swap,way_disable_swap,1,,-GPF_SETS=16))
 $(eval $(call add_test,way_disable_bie,way_disable_bie,1,,-GPF_SETS=16))
 $(eval $(call add_test,way_disable_reset,way_disable_reset,1,,$(SMALL)))
 $(eval $(call add_test,way_disable_refuse,way_disable_refuse,1,,$(SMALL)))
+$(eval $(call add_test,way_disable_miss_evict,way_disable_miss_evict,1,,-GPF_SETS=16))
 
 # full size: the filter is filled first, then the sweep runs under load
 $(eval $(call add_test,perf_reconfig,perf_reconfig,1,+WATCHDOG=1500000,))
@@ -27,6 +28,7 @@ $(eval $(call add_test,timeout_ack,timeout,1,+KIND=ack +PRESCALE=2 +LIMIT=3,$(SM
 $(eval $(call add_test,error_log,error_log,1,,$(SMALL)))
 $(eval $(call add_test,poison_paths,poison_paths,1,,$(SMALL)))
 $(eval $(call add_test,perf_counters,perf_counters,1,,-GPF_SETS=16))
+$(eval $(call add_test,perf_counters_mix,perf_counters_mix,1,,$(SMALL)))
 
 # the measured sweep on a smaller filter, with the general pool and eviction pool at their shipped sizes
 $(eval $(call add_test,way_disable_full_load,perf_reconfig,1,+WATCHDOG=600000,-GPF_SETS=512))

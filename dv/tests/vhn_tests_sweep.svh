@@ -464,6 +464,77 @@ task automatic t_perf_reconfig();
   check_set_occupancy(16'h00ff, "after the measured sweep");
 endtask
 
+// requests taken and reads answered while a sweep runs
+bit overlap_on;
+longint overlap_req;
+longint overlap_data;
+always @(posedge clk)
+  if (overlap_on && reconfig_busy)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (req_in_valid[p]) overlap_req++;
+      if (rsp_out_valid[p] && unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]).opc == RSP_DATA) overlap_data++;
+    end
+
+// a full filter loses half its ways while misses into the same sets must each evict a victim from
+// the enabled half, so both kinds of back-invalidation run at once and every eviction is known
+task automatic t_way_disable_miss_evict();
+  localparam int MISSES_PER_SET = 4;
+  longint expected[PC_NUM];
+  longint delta[PC_NUM];
+  int count[int];
+  int sets;
+  logic [31:0] v;
+  bit ok;
+  sets = filter_sets();
+  configure_map();
+  all_unlimited();
+  enter_directed();
+
+  // every way of every set holds one line
+  for (int k = 0; k < PF_WAYS; k++)
+    for (int s = 0; s < sets; s++) do_op((s + k) % NUM_PORTS, OP_LOAD, L(s + longint'(PF_SETS) * k));
+  wait_idle();
+  cached_per_set(count);
+  foreach (count[s])
+    if (count[s] != PF_WAYS) tb_error($sformatf("set %0d caches %0d lines after the fill", s, count[s]));
+  if (count.size() != sets) tb_error($sformatf("%0d sets cached after the fill of %0d", count.size(), sets));
+
+  // slow answers keep the sweep's evictions going while the misses arrive
+  perf_phase_begin();
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 30;
+  overlap_req = 0;
+  overlap_data = 0;
+  overlap_on = 1;
+  apb.write_ok(REG_CMD, {16'h00ff, 12'd0, CMD_SET_WAYS});
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (v[CMDST_REFUSED_BIT]) tb_error("SET_WAYS 00ff refused in directed mode");
+  for (int m = 0; m < MISSES_PER_SET; m++)
+    for (int s = 0; s < sets; s++)
+      do_op((s + m + 3) % NUM_PORTS, OP_LOAD, L(s + longint'(PF_SETS) * (PF_WAYS + m)));
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 100000, ok);
+  if (!ok) tb_error("sweep never finished");
+  overlap_on = 0;
+  expect_way_en(16'h00ff);
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 0;
+  $display("%0d sweep over: %0d requests taken and %0d reads answered while it ran", cycle, overlap_req, overlap_data);
+  if (overlap_data == 0) tb_error("no miss completed while the sweep ran, so no back-invalidation met it");
+
+  // the sweep evicts the upper eight ways of every set and each miss exactly one victim
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = -1;
+  expected[PC_PF_EVICT] = longint'(sets) * (PF_WAYS / 2 + MISSES_PER_SET);
+  perf_phase_end("sweep beside misses", 1, expected, delta);
+  cached_per_set(count);
+  foreach (count[s])
+    if (count[s] != PF_WAYS / 2)
+      tb_error($sformatf("set %0d caches %0d lines after the sweep, expected %0d", s, count[s], PF_WAYS / 2));
+
+  // A later miss may choose an earlier one as its victim, so which lines stay cached is free. Stores
+  // to one line of each set check that the filter still finds whoever holds it.
+  for (int s = 0; s < sets; s++) step_store(s % NUM_PORTS, L(s + longint'(PF_SETS) * PF_WAYS), 4000 + s);
+  check_set_occupancy(16'h00ff, "after the sweep beside misses");
+endtask
+
 // htag of the last probe sent for each line, and the line of each port's last probe of each htag
 int probe_htag[longint];
 longint probe_line[NUM_PORTS][int];
@@ -1274,6 +1345,112 @@ function automatic longint requests_in(longint delta[PC_NUM]);
   return sum;
 endfunction
 
+// sum of the request counters, and of the request flits the links saw
+function automatic longint request_flits();
+  longint sum;
+  sum = 0;
+  for (int op = 0; op < 8; op++) sum += req_flits[op];
+  return sum + req_flits[REQ_FLUSH] + req_flits[REQ_FENCE];
+endfunction
+
+function automatic longint request_counts(longint value[PC_NUM]);
+  longint sum;
+  sum = 0;
+  for (int n = 0; n <= PC_FLUSH_FENCE; n++) sum += value[n];
+  return sum;
+endfunction
+
+// every request class under random traffic in both modes, then freeze and clear while events arrive
+task automatic t_perf_counters_mix();
+  longint expected[PC_NUM];
+  longint delta[PC_NUM];
+  longint frozen[PC_NUM];
+  longint later[PC_NUM];
+  longint flits_before;
+  longint flits_after;
+  longint counted;
+  configure_map();
+
+  // random traffic of every class, counted against the links and the memory port
+  for (int round = 0; round < 2; round++) begin
+    bit directed;
+    string phase;
+    directed = round == 1;
+    phase = directed ? "random directed" : "random broadcast";
+    if (directed) enter_directed();
+    perf_phase_begin();
+    random_knobs(48, 1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sock_cfg[p].w_atomic = 8;
+      sock_cfg[p].w_fence = 3;
+      sock_cfg[p].w_flush = 3;
+    end
+    wait_cycles(6000);
+    expected = '{default: -2};
+    for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = -1;
+    if (!directed) begin
+      expected[PC_PF_HIT] = 0;
+      expected[PC_PF_MISS] = 0;
+      expected[PC_PF_EVICT] = 0;
+    end
+    perf_phase_end(phase, directed, expected, delta);
+
+    // a counter that saw no event would pass any comparison
+    for (int n = 0; n <= PC_FLUSH_FENCE; n++)
+      if (delta[n] == 0) tb_error($sformatf("%s: request counter %0d saw no event", phase, n));
+    if (delta[directed ? PC_PRB_DIRECTED : PC_PRB_BCAST] == 0) tb_error($sformatf("%s: no probe counted", phase));
+    if (delta[PC_AXI_READ] == 0 || delta[PC_AXI_WRITE] == 0) tb_error($sformatf("%s: no AXI read or write counted", phase));
+    if (directed && delta[PC_PF_HIT] + delta[PC_PF_MISS] == 0) tb_error("random directed: no lookup counted");
+  end
+
+  // frozen under traffic: no counter moves
+  random_knobs(48, 0);
+  wait_cycles(1000);
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_FREEZE_BIT);
+  perf_snapshot(frozen);
+  flits_before = request_flits();
+  wait_cycles(1000);
+  perf_snapshot(later);
+  if (request_flits() == flits_before) tb_error("no request arrived while the counters were frozen");
+  for (int n = 0; n < PC_NUM; n++)
+    if (later[n] != frozen[n]) tb_error($sformatf("frozen counter %0d moved from %0d to %0d", n, frozen[n], later[n]));
+
+  // a clear while frozen zeroes them, and they stay zero
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_FREEZE_BIT | 32'h1 << PERF_CTRL_CLEAR_BIT);
+  perf_snapshot(later);
+  for (int n = 0; n < PC_NUM; n++) if (later[n] != 0) tb_error($sformatf("counter %0d reads %0d after a clear while frozen", n, later[n]));
+  wait_cycles(500);
+  perf_snapshot(later);
+  for (int n = 0; n < PC_NUM; n++) if (later[n] != 0) tb_error($sformatf("counter %0d reads %0d while frozen after a clear", n, later[n]));
+
+  // a clear under traffic keeps every request picked after it; at most the REQ buffers' contents
+  // at the write (8 credits per port) may have arrived before it and be counted too
+  apb.write_ok(REG_PERF_CTRL, 32'h0);
+  wait_cycles(500);
+  flits_before = request_flits();
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_CLEAR_BIT);
+  flits_after = request_flits();
+  wait_cycles(1000);
+  quiesce();
+  perf_snapshot(later);
+  counted = request_counts(later);
+  $display("%0d clear under traffic: %0d requests counted, %0d arrived after the write, %0d after its start", cycle,
+           counted, request_flits() - flits_after, request_flits() - flits_before);
+  if (counted < request_flits() - flits_after || counted > request_flits() - flits_before + 8 * NUM_PORTS)
+    tb_error($sformatf("%0d requests counted after a clear under traffic, expected %0d to %0d", counted,
+                       request_flits() - flits_after, request_flits() - flits_before + 8 * NUM_PORTS));
+
+  // counting resumes exactly once the freeze is lifted
+  enter_broadcast();
+  perf_phase_begin();
+  random_knobs(48, 0);
+  wait_cycles(2000);
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = -1;
+  perf_phase_end("after the freeze", 0, expected, delta);
+  if (request_counts(delta) == 0) tb_error("after the freeze: no request counted");
+endtask
+
 task automatic run_sweep_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1284,6 +1461,7 @@ task automatic run_sweep_test(string name, output bit found);
     "way_disable_swap": t_way_disable_swap();
     "way_disable_reset": t_way_disable_reset();
     "way_disable_refuse": t_way_disable_refuse();
+    "way_disable_miss_evict": t_way_disable_miss_evict();
     "perf_reconfig": t_perf_reconfig();
     "link_down_broadcast": t_link_down_broadcast();
     "link_down_directed": t_link_down_directed();
@@ -1295,6 +1473,7 @@ task automatic run_sweep_test(string name, output bit found);
     "error_log": t_error_log();
     "poison_paths": t_poison_paths();
     "perf_counters": t_perf_counters();
+    "perf_counters_mix": t_perf_counters_mix();
     default: found = 0;
   endcase
 endtask
