@@ -884,6 +884,14 @@ function automatic void inject_unexpected(int p, logic [3:0] opc, int htag, bit 
   if (stat_rsp_injected == 0 && rsp_inject_q[p].size() == 1) first_unexpected[p] = f.hdr;
 endfunction
 
+// most injected responses that left the links in one cycle
+longint injected_seen;
+int injected_burst_max;
+always @(negedge clk) begin
+  if (stat_rsp_injected - injected_seen > injected_burst_max) injected_burst_max = int'(stat_rsp_injected - injected_seen);
+  injected_seen = stat_rsp_injected;
+end
+
 task automatic t_unexpected_responses();
   lineaddr_t x;
   logic [31:0] v;
@@ -931,6 +939,8 @@ task automatic t_unexpected_responses();
     step(0, OP_LOAD, x);
   end
   if (stat_rsp_injected != sent) tb_error($sformatf("%0d of %0d injected responses left the links", stat_rsp_injected, sent));
+  $display("at most %0d unexpected responses in one cycle", injected_burst_max);
+  if (injected_burst_max < NUM_PORTS) tb_error($sformatf("at most %0d unexpected responses arrived in one cycle", injected_burst_max));
   expect_error_log(ERR_UNEXPECTED, 0, "unexpected responses");
   apb.read_ok(REG_ERR_COUNT, v);
   if (v[15:0] != sent) tb_error($sformatf("ERR_COUNT.ERRORS %0d after %0d unexpected responses", v[15:0], sent));
