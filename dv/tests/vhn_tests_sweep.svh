@@ -962,6 +962,67 @@ task automatic t_unexpected_responses();
   end
 endtask
 
+// cycle of the last unexpected response on port 2 and of the last ERR_CLEAR access phase
+longint race_rsp_at;
+longint race_clear_at;
+always @(posedge clk) begin
+  if (rsp_in_valid[2]) race_rsp_at = cycle;
+  if (psel && penable && pwrite && pready && paddr == REG_ERR_CLEAR) race_clear_at = cycle;
+end
+
+// one unexpected response lands at every offset around a clear: it is either cleared with the log
+// or kept whole, and once one offset keeps it every later offset does
+task automatic t_error_clear_race();
+  localparam int TRIALS = 28;
+  longint hidden_last;
+  longint kept_first;
+  int kept_count;
+  logic [31:0] v;
+  configure_map();
+  hidden_last = -1000;
+  kept_first = 1000;
+  kept_count = 0;
+  for (int k = 0; k < TRIALS; k++) begin
+    longint offset;
+    int count;
+    int unexpected;
+    bit kept;
+    apb.write_ok(REG_ERR_CLEAR, 32'h1);
+    wait_cycles(20);
+    apb.read_ok(REG_ERR_COUNT, v);
+    if (v != 0) tb_error($sformatf("trial %0d: ERR_COUNT %h before the response", k, v));
+
+    inject_unexpected(2, RSP_PRB_ACK, TRK_N - 1, 0, cycle + k);
+    wait_cycles(14);
+    apb.write_ok(REG_ERR_CLEAR, 32'h1);
+    wait_cycles(40);
+    offset = race_rsp_at - race_clear_at;
+
+    // count, class count and log agree
+    apb.read_ok(REG_ERR_COUNT, v);
+    count = int'(v[15:0]);
+    read_class(ERR_UNEXPECTED, unexpected);
+    apb.read_ok(REG_ERR_STATUS, v);
+    kept = count != 0;
+    if (count > 1 || unexpected != count || v[0] != kept || v[TB_ERR_OVERFLOW_BIT])
+      tb_error($sformatf("response %0d cycles from the clear: ERR_COUNT %0d, class count %0d, ERR_STATUS %h", offset,
+                         count, unexpected, v));
+    if (kept) begin
+      apb.read_ok(REG_ERR_INFO, v);
+      if (v[3:0] != ERR_UNEXPECTED || v[TB_ERR_PORT_LSB+:3] != 3'd2)
+        tb_error($sformatf("response %0d cycles from the clear logged as ERR_INFO %h", offset, v));
+      kept_count++;
+      if (offset < kept_first) kept_first = offset;
+    end else if (offset > hidden_last) hidden_last = offset;
+  end
+  $display("unexpected response at offset %0d or later from the clear kept, at %0d or earlier cleared", kept_first,
+           hidden_last);
+  if (kept_count == 0 || kept_count == TRIALS) tb_error("the trials did not straddle the clear");
+  if (hidden_last >= kept_first)
+    tb_error($sformatf("a response %0d cycles from the clear was cleared, one %0d cycles from it kept", hidden_last,
+                       kept_first));
+endtask
+
 // count of one error code in ERR_CLASS
 task automatic read_class(logic [3:0] code, output int count);
   logic [31:0] v;
@@ -1481,6 +1542,7 @@ task automatic run_sweep_test(string name, output bit found);
     "unexpected_responses": t_unexpected_responses();
     "timeout": t_timeout();
     "error_log": t_error_log();
+    "error_clear_race": t_error_clear_race();
     "poison_paths": t_poison_paths();
     "perf_counters": t_perf_counters();
     "perf_counters_mix": t_perf_counters_mix();
