@@ -9,6 +9,7 @@ $(eval $(call add_test,order_evict_deadlock,order_evict_deadlock,1,,-GPF_SETS=8 
 $(eval $(call add_test,flush_alone,flush_alone,1,,$(SMALL)))
 $(eval $(call add_test,epoch_fence,epoch_fence,1,+WATCHDOG=120000,$(SMALL)))
 $(eval $(call add_test,epoch_move,epoch_move,1,,$(SMALL)))
+$(eval $(call add_test,epoch_double,epoch_double,1,,$(SMALL)))
 $(eval $(call add_test,removal_broadcast,removal_broadcast,1,,$(SMALL)))
 $(eval $(call add_test,removal_warmup,removal_warmup,1,+WATCHDOG=150000,$(SMALL)))
 $(eval $(call add_test,removal_directed,removal_directed,1,,$(SMALL)))

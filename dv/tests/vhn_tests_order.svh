@@ -427,6 +427,117 @@ task automatic t_epoch_fence();
   accept_gap_check();
 endtask
 
+// program the copy not in use with the current range and write the switch without waiting for it
+task automatic epoch_switch_begin(output bit epoch_before);
+  logic [31:0] st;
+  logic [11:0] copy;
+  apb.read_ok(REG_STATUS, st);
+  epoch_before = st[STATUS_EPOCH_BIT];
+  copy = epoch_before ? REG_AMAP0_BASE : REG_AMAP1_BASE;
+  apb.write_ok(copy + AMAP_RANGE_BASE_OFS, 32'(map_base_block));
+  apb.write_ok(copy + AMAP_RANGE_LIMIT_OFS, 32'(map_limit_block));
+  apb.write_ok(copy + AMAP_RANGE_LOCAL_OFS, 32'(map_local_block));
+  apb.write_ok(copy + AMAP_RANGE_CTRL_OFS, 32'h1);
+  order_epoch_begin();
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_EPOCH_SWITCH});
+  apb.read_ok(REG_CMD_STATUS, st);
+  if (st[CMDST_REFUSED_BIT]) tb_error("epoch switch refused");
+endtask
+
+// a second switch while posted writes decoded two epochs back are held waits for them, and the
+// requests of every port are accepted meanwhile
+task automatic t_epoch_double();
+  longint took;
+  configure_map();
+  random_knobs(40, 0);
+  for (int p = 0; p < 3; p++) sock_cfg[p].random_en = 0;
+  sock_cfg[7].random_en = 0;
+  for (int p = 3; p < 7; p++) begin
+    sock_cfg[p].pool_base = L(256);
+    sock_cfg[p].w_fence = 4;
+    sock_cfg[p].w_flush = 2;
+    sock_cfg[p].w_nc_write = 20;
+  end
+  accept_gap_start();
+  wait_cycles(1000);
+
+  for (int round = 0; round < 2; round++) begin
+    longint base;
+    longint start;
+    logic [31:0] st;
+    bit epoch_before;
+    bit ok;
+    base = 1600 + round * 32;
+    if (round == 1) enter_directed();
+
+    // In broadcast mode every request waits for port 0's held probe answers, so the other traffic
+    // stops first to leave the tracker room for the requests that must be taken.
+    for (int p = 3; p < 7; p++) sock_cfg[p].random_en = 0;
+    wait_quiet(8'h78);
+
+    // port 0's writes cannot be performed while its write data is held
+    link_cfg[0].rsp_hold = 1;
+    for (int i = 0; i < 4; i++) post(0, L(base + i), pattern(6000 + round * 100 + i), i % 2);
+    wait_cycles(150);
+
+    // nothing two epochs back is unperformed, so the first switch goes ahead
+    timed_epoch_switch(took);
+    if (took > 100) tb_error($sformatf("first epoch switch took %0d cycles", took));
+    for (int i = 0; i < 4; i++) post(0, L(base + 4 + i), pattern(6010 + round * 100 + i), i % 2);
+    wait_cycles(100);
+
+    // The second waits for port 0's first writes and holds nothing else. Port 0's probe answers are
+    // held too, so the hold stays short and requests are only required to be taken meanwhile.
+    epoch_switch_begin(epoch_before);
+    start = cycle;
+    wait_cycles(100);
+    apb.read_ok(REG_STATUS, st);
+    if (!st[STATUS_BUSY_BIT]) tb_error("second epoch switch finished while writes two epochs back were held");
+    if (st[STATUS_EPOCH_BIT] != epoch_before) tb_error("STATUS.EPOCH flipped while writes two epochs back were held");
+    expect_refused(CMD_BROADCAST, 16'd0, "an epoch switch is waiting");
+    begin
+      int taken1;
+      int taken7;
+      longint asked;
+      taken1 = req_removed(1);
+      taken7 = req_removed(7);
+      post(1, L(base + 8), pattern(6020 + round * 100), 0);
+      do_op(7, OP_NC_READ, L(base + 9));
+      do_op(7, OP_LOAD, L(base + 10));
+      asked = cycle;
+      while ((req_removed(1) < taken1 + 1 || req_removed(7) < taken7 + 2) && cycle - asked < 200) @(posedge clk);
+      if (req_removed(1) < taken1 + 1 || req_removed(7) < taken7 + 2)
+        tb_error("requests of ports 1 and 7 not taken while the epoch switch waited");
+      else $display("requests of ports 1 and 7 taken within %0d cycles while the switch waited", cycle - asked);
+    end
+    apb.read_ok(REG_STATUS, st);
+    if (!st[STATUS_BUSY_BIT]) tb_error("second epoch switch finished while writes two epochs back were held");
+
+    // the held writes are performed, then the switch completes
+    link_cfg[0].rsp_hold = 0;
+    apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 5000, ok);
+    if (!ok) tb_error("second epoch switch still busy after the writes were released");
+    order_epoch_end();
+    apb.read_ok(REG_STATUS, st);
+    if (st[STATUS_EPOCH_BIT] == epoch_before) tb_error("STATUS.EPOCH did not flip on the second switch");
+    $display("second epoch switch completed %0d cycles after its command", cycle - start);
+    wait_quiet(8'h83);
+
+    // reads from another port see every write
+    for (int i = 0; i < 8; i++) begin
+      op_wait(7, OP_NC_READ, L(base + i));
+      if (read_value[7][longint'(L(base + i))] !== pattern(6000 + round * 100 + (i < 4 ? i : 6 + i)))
+        tb_error($sformatf("line %h does not hold port 0's write", L(base + i)));
+    end
+    op_wait(7, OP_NC_READ, L(base + 8));
+    if (read_value[7][longint'(L(base + 8))] !== pattern(6020 + round * 100))
+      tb_error($sformatf("line %h does not hold port 1's write", L(base + 8)));
+    for (int p = 3; p < 7; p++) sock_cfg[p].random_en = 1;
+    wait_cycles(1000);
+  end
+  accept_gap_check();
+endtask
+
 // AXI writes seen while a range moves, as local line and data tag
 bit move_watch;
 longint move_aw_q[$];
@@ -929,6 +1040,7 @@ task automatic run_order_test(string name, output bit found);
     "flush_alone": t_flush_alone();
     "epoch_fence": t_epoch_fence();
     "epoch_move": t_epoch_move();
+    "epoch_double": t_epoch_double();
     "removal_broadcast": t_remove_broadcast();
     "removal_directed": t_remove_directed();
     "removal_warmup": t_remove_warmup();
