@@ -1065,7 +1065,8 @@ task automatic t_timeout();
   if (!$value$plusargs("PRESCALE=%d", prescale)) prescale = 0;
   if (!$value$plusargs("LIMIT=%d", limit)) limit = 4;
   tick = 1 << (prescale + TB_TICK_BASE_LOG2);
-  field = kind == "probe" ? TB_TIMEOUT_PROBE_LSB : kind == "credit" ? TB_TIMEOUT_CREDIT_LSB : TB_TIMEOUT_PULL_LSB;
+  field = kind == "probe" ? TB_TIMEOUT_PROBE_LSB : kind inside {"credit", "credit_directed"} ? TB_TIMEOUT_CREDIT_LSB :
+      TB_TIMEOUT_PULL_LSB;
   configure_map();
   enter_directed();
 
@@ -1101,6 +1102,18 @@ task automatic t_timeout();
       while (last_rsp_to[7][RSP_DATA] <= issued && cycle - issued < 2000) @(posedge clk);
       start = last_rsp_to[7][RSP_DATA];
     end
+    "credit_directed": begin
+      // socket 7 shares lines that others then write, so only directed invalidations go to it
+      for (int i = 0; i < 12; i++) begin
+        step(7, OP_LOAD, L(1101 + i));
+        step(4 + i % 3, OP_LOAD, L(1101 + i));
+      end
+      link_cfg[7].prb_depth = 0;
+      issued = cycle;
+      for (int i = 0; i < 12; i++) do_op(1 + i % 3, OP_RD_EXCL, L(1101 + i));
+      wait_cycles(40);
+      start = last_probe_to[7];
+    end
     default: begin
       // socket 7 stops granting probe credits while broadcast probes keep coming
       enter_broadcast();
@@ -1116,6 +1129,10 @@ task automatic t_timeout();
   // the interrupt marks the cycle in which the timeout is logged
   while (!irq_error && cycle - start < 4 * limit * tick + 2000) @(posedge clk);
   fired = cycle;
+
+  // Socket 7 never got its invalidations, so it still holds the copies that the home grants to
+  // others right after the loss. The testbench drops it at once.
+  if (kind == "credit_directed" && irq_error) give_up_socket(7, 1);
   if (!irq_error) tb_error($sformatf("%s wait of socket 7 not timed out %0d cycles after it began", kind, cycle - start));
   else begin
     $display("%0d %s timeout after %0d cycles, limit %0d ticks of %0d cycles", cycle, kind, fired - start, limit, tick);
@@ -1129,7 +1146,7 @@ task automatic t_timeout();
   if (v[TB_ERR_PORT_LSB+:3] != 3'd7) tb_error($sformatf("timeout logged on port %0d, expected 7", v[TB_ERR_PORT_LSB+:3]));
   expect_class(ERR_PROBE_TIMEOUT, 1, "timeout");
 
-  give_up_socket(7, ref_mode == MODE_DIRECTED);
+  if (kind != "credit_directed") give_up_socket(7, ref_mode == MODE_DIRECTED);
   link_cfg[7].rsp_hold = 0;
   expect_socket_en(8'h7f, "after the timeout");
   wait_ports(8'h7f);
