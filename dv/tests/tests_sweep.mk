@@ -8,6 +8,7 @@ $(eval $(call add_test,way_disable_bie,way_disable_bie,1,,-GPF_SETS=16))
 $(eval $(call add_test,way_disable_reset,way_disable_reset,1,,$(SMALL)))
 $(eval $(call add_test,way_disable_refuse,way_disable_refuse,1,,$(SMALL)))
 $(eval $(call add_test,way_disable_miss_evict,way_disable_miss_evict,1,,-GPF_SETS=16))
+$(eval $(call add_test,way_disable_link_down,way_disable_link_down,1,,-GPF_SETS=16))
 
 # full size: the filter is filled first, then the sweep runs under load
 $(eval $(call add_test,perf_reconfig,perf_reconfig,1,+WATCHDOG=1500000,))

@@ -759,6 +759,79 @@ task automatic t_link_down_warmup();
   idle_mask = '1;
 endtask
 
+// a socket that owns lines in the ways being swept loses its link in the middle of the sweep: the
+// sweep finishes, the removal without flush follows, and every line it still owned is poisoned
+task automatic t_way_disable_link_down();
+  lineaddr_t owned[$];
+  lineaddr_t shared[$];
+  int count[int];
+  int sets;
+  logic [31:0] v;
+  bit ok;
+  sets = filter_sets();
+  configure_map();
+  all_unlimited();
+  enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // every way of every set holds a line; port 7 writes its own, and shares four of port 6's
+  for (int k = 0; k < PF_WAYS; k++)
+    for (int s = 0; s < sets; s++) begin
+      int p;
+      lineaddr_t x;
+      p = (s + k) % NUM_PORTS;
+      x = L(s + longint'(PF_SETS) * k);
+      if (p == 7) do_store(7, x, pattern(4100 + s * PF_WAYS + k));
+      else do_op(p, OP_LOAD, x);
+    end
+  wait_idle();
+  for (int k = 0; k < PF_WAYS && shared.size() < 4; k++)
+    for (int s = 0; s < sets && shared.size() < 4; s++)
+      if ((s + k) % NUM_PORTS == 6) begin
+        shared.push_back(L(s + longint'(PF_SETS) * k));
+        step(7, OP_LOAD, L(s + longint'(PF_SETS) * k));
+      end
+  cached_per_set(count);
+  foreach (count[s]) if (count[s] != PF_WAYS) tb_error($sformatf("set %0d caches %0d lines after the fill", s, count[s]));
+
+  // slow answers keep the sweep going when the link falls
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 20;
+  apb.write_ok(REG_CMD, {16'h00ff, 12'd0, CMD_SET_WAYS});
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (v[CMDST_REFUSED_BIT]) tb_error("SET_WAYS 00ff refused in directed mode");
+  wait_cycles(60);
+  if (!reconfig_busy) tb_error("the sweep ended before the link fell");
+  lose_link(7, 1, owned);
+  $display("%0d link of port 7 down during the sweep, %0d lines still owned", cycle, owned.size());
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 100000, ok);
+  if (!ok) tb_error("sweep and removal still busy");
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 0;
+  expect_way_en(16'h00ff);
+  expect_socket_en(8'h7f, "link down during a sweep");
+  expect_error_log(ERR_LINK_DOWN, 0, "link down during a sweep");
+  read_mode(v[1:0]);
+  if (v[1:0] != MODE_DIRECTED) tb_error($sformatf("mode %0d after a link fell during a sweep", v[1:0]));
+  if (owned.size() == 0) tb_error("port 7 owned no line when its link fell, so nothing was left to poison");
+
+  // owned lines poisoned in memory, the shared ones not written
+  quiesce();
+  expect_poisoned(owned, "link down during a sweep");
+  foreach (shared[i])
+    if (mem_poison.exists(sys_to_local(shared[i]))) tb_error($sformatf("shared line %h written poisoned", shared[i]));
+  begin
+    longint expected[PC_NUM];
+    longint delta[PC_NUM];
+    perf_phase_begin();
+    foreach (owned[i]) step(i % 7, OP_NC_READ, owned[i]);
+    expected = '{default: -1};
+    perf_phase_end("reads of the poisoned lines", 1, expected, delta);
+  end
+  foreach (shared[i]) step(i % 7, OP_NC_READ, shared[i]);
+  check_set_occupancy(16'h00ff, "after a sweep that lost a socket");
+  link_down[7] = 0;
+  idle_mask = '1;
+endtask
+
 // transactions waiting on lost sockets complete at once: a probe answer, a pull and a completion
 task automatic link_down_pending(bit directed);
   lineaddr_t owned[$];
@@ -1554,6 +1627,7 @@ task automatic run_sweep_test(string name, output bit found);
     "link_down_broadcast": t_link_down_broadcast();
     "link_down_directed": t_link_down_directed();
     "link_down_warmup": t_link_down_warmup();
+    "way_disable_link_down": t_way_disable_link_down();
     "link_down_pending": t_link_down_pending();
     "sync_flood": t_sync_flood();
     "unexpected_responses": t_unexpected_responses();
