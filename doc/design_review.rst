@@ -15,7 +15,8 @@ was built, rows R42 to R47 on the design of the way-disable sweep and
 of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
-and row R54 by a test of a lost writer.
+row R54 by a test of a lost writer, and row R79 by a test of a
+socket lost during a way-disable sweep.
 
 .. list-table::
    :header-rows: 1
@@ -607,3 +608,16 @@ and row R54 by a test of a lost writer.
      - ``lost_writer_full_owner_link_directed``,
        ``lost_writer_full_pull_link_broadcast``,
        ``lost_writer_full_pull_timeout_directed``
+   * - R79
+     - A socket that owns lines is lost in directed mode, and its removal
+       sweep evicts the entries that name it as owner. Each eviction writes
+       its line with ``m_axi_wuser`` high, but the data it sends comes from
+       a data-buffer slot that no transaction has written. The W beat is
+       unknown in the simulator, and in silicon it would carry whatever the
+       slot last held. A later read of the line returns that data with
+       ``STS_POISON``, and the data buffer's checker flags the read.
+     - low
+     - Not fixed. The payload of a poisoned line is not used, but the
+       write should send a defined value (zeros, or the line read from
+       memory).
+     - ``way_disable_link_down``, known issue
