@@ -562,6 +562,21 @@ always @(posedge clk) begin
   if (!rst_n) flood_cycle = -1;
 end
 
+// AXI write beats, and the requests taken and memory reads issued once a sync flood has held
+longint flood_aw_beats;
+longint flood_w_beats;
+longint flood_credits;
+longint flood_reads;
+always @(posedge clk)
+  if (rst_n) begin
+    if (m_axi_awvalid && m_axi_awready) flood_aw_beats++;
+    if (m_axi_wvalid && m_axi_wready) flood_w_beats++;
+    if (flood_cycle >= 0 && cycle > flood_cycle + 1) begin
+      flood_credits += $countones(req_in_credit);
+      if (m_axi_arvalid && m_axi_arready) flood_reads++;
+    end
+  end
+
 task automatic expect_error_log(logic [3:0] code, bit fatal, string where);
   logic [31:0] v;
   apb.read_ok(REG_ERR_STATUS, v);
@@ -925,6 +940,13 @@ task automatic t_sync_flood();
   wait_cycles(3000);
   expect_error_log(ERR_LINK_DOWN, 1, "held through the sync flood");
   if (!sync_flood_req) tb_error("sync_flood_req fell before reset");
+
+  // writes presented before the flood end whole, and requests and memory reads go on
+  $display("%0d after the sync flood: %0d AXI write addresses and %0d data beats in all, %0d REQ credits returned, %0d memory reads",
+           cycle, flood_aw_beats, flood_w_beats, flood_credits, flood_reads);
+  if (flood_w_beats != flood_aw_beats) tb_error($sformatf("%0d AXI write data beats for %0d write addresses after the sync flood", flood_w_beats, flood_aw_beats));
+  if (flood_credits == 0) tb_error("no request taken after the sync flood");
+  if (flood_reads == 0) tb_error("no memory read issued after the sync flood");
   stop_random();
   link_down[7] = 0;
   reset_home(6);
