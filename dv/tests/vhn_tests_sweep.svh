@@ -1160,7 +1160,7 @@ task automatic t_timeout();
   if (!$value$plusargs("PRESCALE=%d", prescale)) prescale = 0;
   if (!$value$plusargs("LIMIT=%d", limit)) limit = 4;
   tick = 1 << (prescale + TB_TICK_BASE_LOG2);
-  field = kind == "probe" ? TB_TIMEOUT_PROBE_LSB : kind inside {"credit", "credit_directed"} ? TB_TIMEOUT_CREDIT_LSB :
+  field = kind == "probe" ? TB_TIMEOUT_PROBE_LSB : (kind == "credit" || kind == "credit_directed") ? TB_TIMEOUT_CREDIT_LSB :
       TB_TIMEOUT_PULL_LSB;
   configure_map();
   enter_directed();
