@@ -16,6 +16,7 @@ PERF_TESTS += perf_reconfig
 
 $(eval $(call add_test,link_down_broadcast,link_down_broadcast,1,,$(SMALL)))
 $(eval $(call add_test,link_down_directed,link_down_directed,1,,$(SMALL)))
+$(eval $(call add_test,link_down_directed_2,link_down_directed,3,,$(SMALL)))
 $(eval $(call add_test,link_down_warmup,link_down_warmup,1,,$(SMALL)))
 $(eval $(call add_test,link_down_pending_broadcast,link_down_pending,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,link_down_pending_directed,link_down_pending,1,+MODE=directed,$(SMALL)))

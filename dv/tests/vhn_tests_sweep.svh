@@ -610,6 +610,9 @@ function automatic void drop_undelivered(int p, bit owned_poisoned);
       line = longint'(outst[p][pull_map[p][int'(m.htag)]].line);
     else continue;
     unknown_bytes[line] = '1;
+
+    // the pulled data of a write-back never arrived, so the home writes the line poisoned in any mode
+    if (m.opc == RSP_WR_DATA) set_home_poison(line, 1);
     if (!owned_poisoned) continue;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p) continue;
