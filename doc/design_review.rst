@@ -17,8 +17,9 @@ refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R59 on the sweep that R53 now continues after the error, rows R63 to R66
-by the random loss stress, and row R68 by a proof of the probe-filter port
-schedulers.
+by the random loss stress, row R68 by a proof of the probe-filter port
+schedulers, and row R79 by a test of a socket lost during a way-disable
+sweep.
 
 .. list-table::
    :header-rows: 1
@@ -725,3 +726,16 @@ schedulers.
        room while the slot goes to other entries, and the sweep turn should
        stay with the sweep until its entry is taken.
      - ``pick-update`` and ``pick-lookup`` proofs (fail), ``hammer_bank``
+   * - R79
+     - A socket that owns lines is lost in directed mode, and its removal
+       sweep evicts the entries that name it as owner. Each eviction writes
+       its line with ``m_axi_wuser`` high, but the data it sends comes from
+       a data-buffer slot that no transaction has written. The W beat is
+       unknown in the simulator, and in silicon it would carry whatever the
+       slot last held. A later read of the line returns that data with
+       ``STS_POISON``, and the data buffer's checker flags the read.
+     - low
+     - Not fixed. The payload of a poisoned line is not used, but the
+       write should send a defined value (zeros, or the line read from
+       memory).
+     - ``way_disable_link_down``, known issue

@@ -464,6 +464,77 @@ task automatic t_perf_reconfig();
   check_set_occupancy(16'h00ff, "after the measured sweep");
 endtask
 
+// requests taken and reads answered while a sweep runs
+bit overlap_on;
+longint overlap_req;
+longint overlap_data;
+always @(posedge clk)
+  if (overlap_on && reconfig_busy)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (req_in_valid[p]) overlap_req++;
+      if (rsp_out_valid[p] && unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]).opc == RSP_DATA) overlap_data++;
+    end
+
+// a full filter loses half its ways while misses into the same sets must each evict a victim from
+// the enabled half, so both kinds of back-invalidation run at once and every eviction is known
+task automatic t_way_disable_miss_evict();
+  localparam int MISSES_PER_SET = 4;
+  longint expected[PC_NUM];
+  longint delta[PC_NUM];
+  int count[int];
+  int sets;
+  logic [31:0] v;
+  bit ok;
+  sets = filter_sets();
+  configure_map();
+  all_unlimited();
+  enter_directed();
+
+  // every way of every set holds one line
+  for (int k = 0; k < PF_WAYS; k++)
+    for (int s = 0; s < sets; s++) do_op((s + k) % NUM_PORTS, OP_LOAD, L(s + longint'(PF_SETS) * k));
+  wait_idle();
+  cached_per_set(count);
+  foreach (count[s])
+    if (count[s] != PF_WAYS) tb_error($sformatf("set %0d caches %0d lines after the fill", s, count[s]));
+  if (count.size() != sets) tb_error($sformatf("%0d sets cached after the fill of %0d", count.size(), sets));
+
+  // slow answers keep the sweep's evictions going while the misses arrive
+  perf_phase_begin();
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 30;
+  overlap_req = 0;
+  overlap_data = 0;
+  overlap_on = 1;
+  apb.write_ok(REG_CMD, {16'h00ff, 12'd0, CMD_SET_WAYS});
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (v[CMDST_REFUSED_BIT]) tb_error("SET_WAYS 00ff refused in directed mode");
+  for (int m = 0; m < MISSES_PER_SET; m++)
+    for (int s = 0; s < sets; s++)
+      do_op((s + m + 3) % NUM_PORTS, OP_LOAD, L(s + longint'(PF_SETS) * (PF_WAYS + m)));
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 100000, ok);
+  if (!ok) tb_error("sweep never finished");
+  overlap_on = 0;
+  expect_way_en(16'h00ff);
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 0;
+  $display("%0d sweep over: %0d requests taken and %0d reads answered while it ran", cycle, overlap_req, overlap_data);
+  if (overlap_data == 0) tb_error("no miss completed while the sweep ran, so no back-invalidation met it");
+
+  // the sweep evicts the upper eight ways of every set and each miss exactly one victim
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = -1;
+  expected[PC_PF_EVICT] = longint'(sets) * (PF_WAYS / 2 + MISSES_PER_SET);
+  perf_phase_end("sweep beside misses", 1, expected, delta);
+  cached_per_set(count);
+  foreach (count[s])
+    if (count[s] != PF_WAYS / 2)
+      tb_error($sformatf("set %0d caches %0d lines after the sweep, expected %0d", s, count[s], PF_WAYS / 2));
+
+  // A later miss may choose an earlier one as its victim, so which lines stay cached is free. Stores
+  // to one line of each set check that the filter still finds whoever holds it.
+  for (int s = 0; s < sets; s++) step_store(s % NUM_PORTS, L(s + longint'(PF_SETS) * PF_WAYS), 4000 + s);
+  check_set_occupancy(16'h00ff, "after the sweep beside misses");
+endtask
+
 // htag of the last probe sent for each line, and the line of each port's last probe of each htag
 int probe_htag[longint];
 longint probe_line[NUM_PORTS][int];
@@ -490,6 +561,21 @@ always @(posedge clk) begin
   aw_held = m_axi_awvalid && !m_axi_awready;
   if (!rst_n) flood_cycle = -1;
 end
+
+// AXI write beats, and the requests taken and memory reads issued once a sync flood has held
+longint flood_aw_beats;
+longint flood_w_beats;
+longint flood_credits;
+longint flood_reads;
+always @(posedge clk)
+  if (rst_n) begin
+    if (m_axi_awvalid && m_axi_awready) flood_aw_beats++;
+    if (m_axi_wvalid && m_axi_wready) flood_w_beats++;
+    if (flood_cycle >= 0 && cycle > flood_cycle + 1) begin
+      flood_credits += $countones(req_in_credit);
+      if (m_axi_arvalid && m_axi_arready) flood_reads++;
+    end
+  end
 
 task automatic expect_error_log(logic [3:0] code, bit fatal, string where);
   logic [31:0] v;
@@ -524,6 +610,9 @@ function automatic void drop_undelivered(int p, bit owned_poisoned);
       line = longint'(outst[p][pull_map[p][int'(m.htag)]].line);
     else continue;
     unknown_bytes[line] = '1;
+
+    // the pulled data of a write-back never arrived, so the home writes the line poisoned in any mode
+    if (m.opc == RSP_WR_DATA) set_home_poison(line, 1);
     if (!owned_poisoned) continue;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p) continue;
@@ -688,6 +777,79 @@ task automatic t_link_down_warmup();
   idle_mask = '1;
 endtask
 
+// a socket that owns lines in the ways being swept loses its link in the middle of the sweep: the
+// sweep finishes, the removal without flush follows, and every line it still owned is poisoned
+task automatic t_way_disable_link_down();
+  lineaddr_t owned[$];
+  lineaddr_t shared[$];
+  int count[int];
+  int sets;
+  logic [31:0] v;
+  bit ok;
+  sets = filter_sets();
+  configure_map();
+  all_unlimited();
+  enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // every way of every set holds a line; port 7 writes its own, and shares four of port 6's
+  for (int k = 0; k < PF_WAYS; k++)
+    for (int s = 0; s < sets; s++) begin
+      int p;
+      lineaddr_t x;
+      p = (s + k) % NUM_PORTS;
+      x = L(s + longint'(PF_SETS) * k);
+      if (p == 7) do_store(7, x, pattern(4100 + s * PF_WAYS + k));
+      else do_op(p, OP_LOAD, x);
+    end
+  wait_idle();
+  for (int k = 0; k < PF_WAYS && shared.size() < 4; k++)
+    for (int s = 0; s < sets && shared.size() < 4; s++)
+      if ((s + k) % NUM_PORTS == 6) begin
+        shared.push_back(L(s + longint'(PF_SETS) * k));
+        step(7, OP_LOAD, L(s + longint'(PF_SETS) * k));
+      end
+  cached_per_set(count);
+  foreach (count[s]) if (count[s] != PF_WAYS) tb_error($sformatf("set %0d caches %0d lines after the fill", s, count[s]));
+
+  // slow answers keep the sweep going when the link falls
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 20;
+  apb.write_ok(REG_CMD, {16'h00ff, 12'd0, CMD_SET_WAYS});
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (v[CMDST_REFUSED_BIT]) tb_error("SET_WAYS 00ff refused in directed mode");
+  wait_cycles(60);
+  if (!reconfig_busy) tb_error("the sweep ended before the link fell");
+  lose_link(7, 1, owned);
+  $display("%0d link of port 7 down during the sweep, %0d lines still owned", cycle, owned.size());
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 100000, ok);
+  if (!ok) tb_error("sweep and removal still busy");
+  for (int p = 0; p < NUM_PORTS; p++) sock_cfg[p].probe_delay_max = 0;
+  expect_way_en(16'h00ff);
+  expect_socket_en(8'h7f, "link down during a sweep");
+  expect_error_log(ERR_LINK_DOWN, 0, "link down during a sweep");
+  read_mode(v[1:0]);
+  if (v[1:0] != MODE_DIRECTED) tb_error($sformatf("mode %0d after a link fell during a sweep", v[1:0]));
+  if (owned.size() == 0) tb_error("port 7 owned no line when its link fell, so nothing was left to poison");
+
+  // owned lines poisoned in memory, the shared ones not written
+  quiesce();
+  expect_poisoned(owned, "link down during a sweep");
+  foreach (shared[i])
+    if (mem_poison.exists(sys_to_local(shared[i]))) tb_error($sformatf("shared line %h written poisoned", shared[i]));
+  begin
+    longint expected[PC_NUM];
+    longint delta[PC_NUM];
+    perf_phase_begin();
+    foreach (owned[i]) step(i % 7, OP_NC_READ, owned[i]);
+    expected = '{default: -1};
+    perf_phase_end("reads of the poisoned lines", 1, expected, delta);
+  end
+  foreach (shared[i]) step(i % 7, OP_NC_READ, shared[i]);
+  check_set_occupancy(16'h00ff, "after a sweep that lost a socket");
+  link_down[7] = 0;
+  idle_mask = '1;
+endtask
+
 // transactions waiting on lost sockets complete at once: a probe answer, a pull and a completion
 task automatic link_down_pending(bit directed);
   lineaddr_t owned[$];
@@ -781,6 +943,13 @@ task automatic t_sync_flood();
   wait_cycles(3000);
   expect_error_log(ERR_LINK_DOWN, 1, "held through the sync flood");
   if (!sync_flood_req) tb_error("sync_flood_req fell before reset");
+
+  // writes presented before the flood end whole, and requests and memory reads go on
+  $display("%0d after the sync flood: %0d AXI write addresses and %0d data beats in all, %0d REQ credits returned, %0d memory reads",
+           cycle, flood_aw_beats, flood_w_beats, flood_credits, flood_reads);
+  if (flood_w_beats != flood_aw_beats) tb_error($sformatf("%0d AXI write data beats for %0d write addresses after the sync flood", flood_w_beats, flood_aw_beats));
+  if (flood_credits == 0) tb_error("no request taken after the sync flood");
+  if (flood_reads == 0) tb_error("no memory read issued after the sync flood");
   stop_random();
   link_down[7] = 0;
   reset_home(6);
@@ -812,6 +981,14 @@ function automatic void inject_unexpected(int p, logic [3:0] opc, int htag, bit 
   rsp_inject_q[p].push_back(f);
   if (stat_rsp_injected == 0 && rsp_inject_q[p].size() == 1) first_unexpected[p] = f.hdr;
 endfunction
+
+// most injected responses that left the links in one cycle
+longint injected_seen;
+int injected_burst_max;
+always @(negedge clk) begin
+  if (stat_rsp_injected - injected_seen > injected_burst_max) injected_burst_max = int'(stat_rsp_injected - injected_seen);
+  injected_seen = stat_rsp_injected;
+end
 
 task automatic t_unexpected_responses();
   lineaddr_t x;
@@ -860,6 +1037,8 @@ task automatic t_unexpected_responses();
     step(0, OP_LOAD, x);
   end
   if (stat_rsp_injected != sent) tb_error($sformatf("%0d of %0d injected responses left the links", stat_rsp_injected, sent));
+  $display("at most %0d unexpected responses in one cycle", injected_burst_max);
+  if (injected_burst_max < NUM_PORTS) tb_error($sformatf("at most %0d unexpected responses arrived in one cycle", injected_burst_max));
   expect_error_log(ERR_UNEXPECTED, 0, "unexpected responses");
   apb.read_ok(REG_ERR_COUNT, v);
   if (v[15:0] != sent) tb_error($sformatf("ERR_COUNT.ERRORS %0d after %0d unexpected responses", v[15:0], sent));
@@ -879,6 +1058,67 @@ task automatic t_unexpected_responses();
     if (v[2:0] != 3'(port) || v[31:6] != 26'(first_unexpected[port]))
       tb_error($sformatf("ERR_ADDR_LO %h, expected port %0d and header %h", v, port, first_unexpected[port]));
   end
+endtask
+
+// cycle of the last unexpected response on port 2 and of the last ERR_CLEAR access phase
+longint race_rsp_at;
+longint race_clear_at;
+always @(posedge clk) begin
+  if (rsp_in_valid[2]) race_rsp_at = cycle;
+  if (psel && penable && pwrite && pready && paddr == REG_ERR_CLEAR) race_clear_at = cycle;
+end
+
+// one unexpected response lands at every offset around a clear: it is either cleared with the log
+// or kept whole, and once one offset keeps it every later offset does
+task automatic t_error_clear_race();
+  localparam int TRIALS = 28;
+  longint hidden_last;
+  longint kept_first;
+  int kept_count;
+  logic [31:0] v;
+  configure_map();
+  hidden_last = -1000;
+  kept_first = 1000;
+  kept_count = 0;
+  for (int k = 0; k < TRIALS; k++) begin
+    longint offset;
+    int count;
+    int unexpected;
+    bit kept;
+    apb.write_ok(REG_ERR_CLEAR, 32'h1);
+    wait_cycles(20);
+    apb.read_ok(REG_ERR_COUNT, v);
+    if (v != 0) tb_error($sformatf("trial %0d: ERR_COUNT %h before the response", k, v));
+
+    inject_unexpected(2, RSP_PRB_ACK, TRK_N - 1, 0, cycle + k);
+    wait_cycles(14);
+    apb.write_ok(REG_ERR_CLEAR, 32'h1);
+    wait_cycles(40);
+    offset = race_rsp_at - race_clear_at;
+
+    // count, class count and log agree
+    apb.read_ok(REG_ERR_COUNT, v);
+    count = int'(v[15:0]);
+    read_class(ERR_UNEXPECTED, unexpected);
+    apb.read_ok(REG_ERR_STATUS, v);
+    kept = count != 0;
+    if (count > 1 || unexpected != count || v[0] != kept || v[TB_ERR_OVERFLOW_BIT])
+      tb_error($sformatf("response %0d cycles from the clear: ERR_COUNT %0d, class count %0d, ERR_STATUS %h", offset,
+                         count, unexpected, v));
+    if (kept) begin
+      apb.read_ok(REG_ERR_INFO, v);
+      if (v[3:0] != ERR_UNEXPECTED || v[TB_ERR_PORT_LSB+:3] != 3'd2)
+        tb_error($sformatf("response %0d cycles from the clear logged as ERR_INFO %h", offset, v));
+      kept_count++;
+      if (offset < kept_first) kept_first = offset;
+    end else if (offset > hidden_last) hidden_last = offset;
+  end
+  $display("unexpected response at offset %0d or later from the clear kept, at %0d or earlier cleared", kept_first,
+           hidden_last);
+  if (kept_count == 0 || kept_count == TRIALS) tb_error("the trials did not straddle the clear");
+  if (hidden_last >= kept_first)
+    tb_error($sformatf("a response %0d cycles from the clear was cleared, one %0d cycles from it kept", hidden_last,
+                       kept_first));
 endtask
 
 // count of one error code in ERR_CLASS
@@ -923,7 +1163,8 @@ task automatic t_timeout();
   if (!$value$plusargs("PRESCALE=%d", prescale)) prescale = 0;
   if (!$value$plusargs("LIMIT=%d", limit)) limit = 4;
   tick = 1 << (prescale + TB_TICK_BASE_LOG2);
-  field = kind == "probe" ? TB_TIMEOUT_PROBE_LSB : kind == "credit" ? TB_TIMEOUT_CREDIT_LSB : TB_TIMEOUT_PULL_LSB;
+  field = kind == "probe" ? TB_TIMEOUT_PROBE_LSB : (kind == "credit" || kind == "credit_directed") ? TB_TIMEOUT_CREDIT_LSB :
+      TB_TIMEOUT_PULL_LSB;
   configure_map();
   enter_directed();
 
@@ -959,6 +1200,18 @@ task automatic t_timeout();
       while (last_rsp_to[7][RSP_DATA] <= issued && cycle - issued < 2000) @(posedge clk);
       start = last_rsp_to[7][RSP_DATA];
     end
+    "credit_directed": begin
+      // socket 7 shares lines that others then write, so only directed invalidations go to it
+      for (int i = 0; i < 12; i++) begin
+        step(7, OP_LOAD, L(1101 + i));
+        step(4 + i % 3, OP_LOAD, L(1101 + i));
+      end
+      link_cfg[7].prb_depth = 0;
+      issued = cycle;
+      for (int i = 0; i < 12; i++) do_op(1 + i % 3, OP_RD_EXCL, L(1101 + i));
+      wait_cycles(40);
+      start = last_probe_to[7];
+    end
     default: begin
       // socket 7 stops granting probe credits while broadcast probes keep coming
       enter_broadcast();
@@ -974,6 +1227,10 @@ task automatic t_timeout();
   // the interrupt marks the cycle in which the timeout is logged
   while (!irq_error && cycle - start < 4 * limit * tick + 2000) @(posedge clk);
   fired = cycle;
+
+  // Socket 7 never got its invalidations, so it still holds the copies that the home grants to
+  // others right after the loss. The testbench drops it at once.
+  if (kind == "credit_directed" && irq_error) give_up_socket(7, 1);
   if (!irq_error) tb_error($sformatf("%s wait of socket 7 not timed out %0d cycles after it began", kind, cycle - start));
   else begin
     $display("%0d %s timeout after %0d cycles, limit %0d ticks of %0d cycles", cycle, kind, fired - start, limit, tick);
@@ -987,7 +1244,7 @@ task automatic t_timeout();
   if (v[TB_ERR_PORT_LSB+:3] != 3'd7) tb_error($sformatf("timeout logged on port %0d, expected 7", v[TB_ERR_PORT_LSB+:3]));
   expect_class(ERR_PROBE_TIMEOUT, 1, "timeout");
 
-  give_up_socket(7, ref_mode == MODE_DIRECTED);
+  if (kind != "credit_directed") give_up_socket(7, ref_mode == MODE_DIRECTED);
   link_cfg[7].rsp_hold = 0;
   expect_socket_en(8'h7f, "after the timeout");
   wait_ports(8'h7f);
@@ -1274,6 +1531,112 @@ function automatic longint requests_in(longint delta[PC_NUM]);
   return sum;
 endfunction
 
+// sum of the request counters, and of the request flits the links saw
+function automatic longint request_flits();
+  longint sum;
+  sum = 0;
+  for (int op = 0; op < 8; op++) sum += req_flits[op];
+  return sum + req_flits[REQ_FLUSH] + req_flits[REQ_FENCE];
+endfunction
+
+function automatic longint request_counts(longint value[PC_NUM]);
+  longint sum;
+  sum = 0;
+  for (int n = 0; n <= PC_FLUSH_FENCE; n++) sum += value[n];
+  return sum;
+endfunction
+
+// every request class under random traffic in both modes, then freeze and clear while events arrive
+task automatic t_perf_counters_mix();
+  longint expected[PC_NUM];
+  longint delta[PC_NUM];
+  longint frozen[PC_NUM];
+  longint later[PC_NUM];
+  longint flits_before;
+  longint flits_after;
+  longint counted;
+  configure_map();
+
+  // random traffic of every class, counted against the links and the memory port
+  for (int round = 0; round < 2; round++) begin
+    bit directed;
+    string phase;
+    directed = round == 1;
+    phase = directed ? "random directed" : "random broadcast";
+    if (directed) enter_directed();
+    perf_phase_begin();
+    random_knobs(48, 1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sock_cfg[p].w_atomic = 8;
+      sock_cfg[p].w_fence = 3;
+      sock_cfg[p].w_flush = 3;
+    end
+    wait_cycles(6000);
+    expected = '{default: -2};
+    for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = -1;
+    if (!directed) begin
+      expected[PC_PF_HIT] = 0;
+      expected[PC_PF_MISS] = 0;
+      expected[PC_PF_EVICT] = 0;
+    end
+    perf_phase_end(phase, directed, expected, delta);
+
+    // a counter that saw no event would pass any comparison
+    for (int n = 0; n <= PC_FLUSH_FENCE; n++)
+      if (delta[n] == 0) tb_error($sformatf("%s: request counter %0d saw no event", phase, n));
+    if (delta[directed ? PC_PRB_DIRECTED : PC_PRB_BCAST] == 0) tb_error($sformatf("%s: no probe counted", phase));
+    if (delta[PC_AXI_READ] == 0 || delta[PC_AXI_WRITE] == 0) tb_error($sformatf("%s: no AXI read or write counted", phase));
+    if (directed && delta[PC_PF_HIT] + delta[PC_PF_MISS] == 0) tb_error("random directed: no lookup counted");
+  end
+
+  // frozen under traffic: no counter moves
+  random_knobs(48, 0);
+  wait_cycles(1000);
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_FREEZE_BIT);
+  perf_snapshot(frozen);
+  flits_before = request_flits();
+  wait_cycles(1000);
+  perf_snapshot(later);
+  if (request_flits() == flits_before) tb_error("no request arrived while the counters were frozen");
+  for (int n = 0; n < PC_NUM; n++)
+    if (later[n] != frozen[n]) tb_error($sformatf("frozen counter %0d moved from %0d to %0d", n, frozen[n], later[n]));
+
+  // a clear while frozen zeroes them, and they stay zero
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_FREEZE_BIT | 32'h1 << PERF_CTRL_CLEAR_BIT);
+  perf_snapshot(later);
+  for (int n = 0; n < PC_NUM; n++) if (later[n] != 0) tb_error($sformatf("counter %0d reads %0d after a clear while frozen", n, later[n]));
+  wait_cycles(500);
+  perf_snapshot(later);
+  for (int n = 0; n < PC_NUM; n++) if (later[n] != 0) tb_error($sformatf("counter %0d reads %0d while frozen after a clear", n, later[n]));
+
+  // a clear under traffic keeps every request picked after it; at most the REQ buffers' contents
+  // at the write (8 credits per port) may have arrived before it and be counted too
+  apb.write_ok(REG_PERF_CTRL, 32'h0);
+  wait_cycles(500);
+  flits_before = request_flits();
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_CLEAR_BIT);
+  flits_after = request_flits();
+  wait_cycles(1000);
+  quiesce();
+  perf_snapshot(later);
+  counted = request_counts(later);
+  $display("%0d clear under traffic: %0d requests counted, %0d arrived after the write, %0d after its start", cycle,
+           counted, request_flits() - flits_after, request_flits() - flits_before);
+  if (counted < request_flits() - flits_after || counted > request_flits() - flits_before + 8 * NUM_PORTS)
+    tb_error($sformatf("%0d requests counted after a clear under traffic, expected %0d to %0d", counted,
+                       request_flits() - flits_after, request_flits() - flits_before + 8 * NUM_PORTS));
+
+  // counting resumes exactly once the freeze is lifted
+  enter_broadcast();
+  perf_phase_begin();
+  random_knobs(48, 0);
+  wait_cycles(2000);
+  expected = '{default: -2};
+  for (int n = PC_PRB_DIRECTED; n < PC_NUM; n++) expected[n] = -1;
+  perf_phase_end("after the freeze", 0, expected, delta);
+  if (request_counts(delta) == 0) tb_error("after the freeze: no request counted");
+endtask
+
 task automatic run_sweep_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1284,17 +1647,21 @@ task automatic run_sweep_test(string name, output bit found);
     "way_disable_swap": t_way_disable_swap();
     "way_disable_reset": t_way_disable_reset();
     "way_disable_refuse": t_way_disable_refuse();
+    "way_disable_miss_evict": t_way_disable_miss_evict();
     "perf_reconfig": t_perf_reconfig();
     "link_down_broadcast": t_link_down_broadcast();
     "link_down_directed": t_link_down_directed();
     "link_down_warmup": t_link_down_warmup();
+    "way_disable_link_down": t_way_disable_link_down();
     "link_down_pending": t_link_down_pending();
     "sync_flood": t_sync_flood();
     "unexpected_responses": t_unexpected_responses();
     "timeout": t_timeout();
     "error_log": t_error_log();
+    "error_clear_race": t_error_clear_race();
     "poison_paths": t_poison_paths();
     "perf_counters": t_perf_counters();
+    "perf_counters_mix": t_perf_counters_mix();
     default: found = 0;
   endcase
 endtask
