@@ -531,22 +531,11 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ev_pool = {{TRK_EV_N{1'b1}}, {EV_LO{1'b0}}};
   wire [TRK_N-1:0] ent_ev = ev_pool | sw_vec;
 
-  // Sweep evictions get every other lookup and update slot while one of them waits, so that a full
-  // filter under load cannot hold the sweep back. In the other lookup slots the eviction pool goes
-  // ahead of requests. A request on a full filter completes only after its eviction, and a pointer
-  // shared with the requests served the pool once per turn, so completions came in bursts.
-  reg sweep_turn_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_turn_q <= 1'b0;
-    end else begin
-      sweep_turn_q <= !sweep_turn_q;
-    end
-  end
-
-  // An op is offered only while its filter bank has room. An offer must be held until it is
-  // taken, and one held for a bank that a sweep keeps full would stop the port for every bank.
+  // Sweep evictions take every other filter port turn while one of them waits, so that a full
+  // filter under load cannot hold the sweep back. Eviction-pool lookups alternate with request
+  // lookups in the other turns, because a request on a full filter completes only after its
+  // eviction. An op is offered only while its bank has room, since an offer must be held until it
+  // is taken and one held for a bank that a sweep keeps full would stop the port for every bank.
   reg [TRK_N-1:0] bank_ok;
   integer b;
   always @(*) begin
@@ -601,9 +590,9 @@ module vhn_tracker #(
   ) u_pf_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ent_pf_ready & bank_ok & ~(pf_room_wait & ~ent_ev)),
+      .req(ent_pf_ready & ~(pf_room_wait & ~ent_ev)),
+      .room(bank_ok),
       .sweep(sw_vec),
-      .sweep_turn(sweep_turn_q),
       .take(pf_trk_ready),
       .valid(pf_valid),
       .grant(pf_grant),
@@ -617,9 +606,9 @@ module vhn_tracker #(
   ) u_upd_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ent_pf_update & bank_ok),
+      .req(ent_pf_update),
+      .room(bank_ok),
       .sweep(sw_vec),
-      .sweep_turn(sweep_turn_q),
       .take(pf_trk_upd_ready),
       .valid(upd_valid),
       .grant(upd_grant),
