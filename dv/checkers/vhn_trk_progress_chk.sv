@@ -1,11 +1,12 @@
 module vhn_trk_progress_chk #(
     parameter integer TRK_N = 128,
+    parameter integer TRK_EV_N = 20,
     // cycles an order hold may last
     parameter integer HOLD_LIMIT = 4096,
     // cycles an entry may keep waiting on a socket whose port is lost
     parameter integer LOSS_LIMIT = 3,
-    // cycles an op may wait for a probe-filter port
-    parameter integer FILTER_WAIT_LIMIT = 4096
+    // cycles a probe-filter bank may be without room in a row
+    parameter integer ROOM_GAP = 3
 ) (
     clk,
     rst_n
@@ -48,6 +49,11 @@ module vhn_trk_progress_chk #(
 
   // longest filter port wait seen, and cycles in which evictions waited for bank room
   int filter_wait_max = 0;
+
+  // An owed head is taken within ROOM_GAP + 1 cycles. Each entry ahead of an op in its class is
+  // served as head at most once before it, and the turns of the other classes come between.
+  localparam integer UPDATE_WAIT_LIMIT = 2 * TRK_N * (ROOM_GAP + 1);
+  localparam integer LOOKUP_WAIT_LIMIT = 4 * (TRK_N - TRK_EV_N) * (ROOM_GAP + 1);
   longint evict_bank_waits = 0;
 
   wire [TRK_N-1:0] evict_blocked = vhn_tracker.ent_ev & ~vhn_tracker.bank_ok &
@@ -146,8 +152,12 @@ module vhn_trk_progress_chk #(
   wire [TRK_N-1:0] update_sweep_mask = vhn_tracker.u_upd_pick.u_sweep_arb.mask_q;
   wire [TRK_N-1:0] update_first_mask = vhn_tracker.u_upd_pick.u_first_arb.mask_q;
   wire [TRK_N-1:0] update_other_mask = vhn_tracker.u_upd_pick.u_other_arb.mask_q;
-  wire lookup_pointers_ok = top_ranges(lookup_sweep_mask, lookup_first_mask, lookup_other_mask);
-  wire update_pointers_ok = top_ranges(update_sweep_mask, update_first_mask, update_other_mask);
+  wire [TRK_N-1:0] lookup_spare_mask = vhn_tracker.u_pf_pick.u_spare_arb.mask_q;
+  wire [TRK_N-1:0] update_spare_mask = vhn_tracker.u_upd_pick.u_spare_arb.mask_q;
+  wire lookup_pointers_ok = top_ranges(lookup_sweep_mask, lookup_first_mask, lookup_other_mask) &&
+      top_range(lookup_spare_mask);
+  wire update_pointers_ok = top_ranges(update_sweep_mask, update_first_mask, update_other_mask) &&
+      top_range(update_spare_mask);
 
   a_pick_lookup_held :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_held_ok)
@@ -226,19 +236,26 @@ module vhn_trk_progress_chk #(
     wire update_want = vhn_tracker.ent_pf_update[g];
     wire update_taken = vhn_tracker.upd_grant[g] && vhn_tracker.pf_trk_upd_ready;
     wire update_stalled = vhn_tracker.upd_valid && !vhn_tracker.pf_trk_upd_ready;
+    wire lookup_stalled = vhn_tracker.pf_valid && !vhn_tracker.pf_trk_ready;
     int lookup_wait_q;
     int update_wait_q;
+    int lookup_free_q;
+    int update_free_q;
     int update_room_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lookup_wait_q <= 0;
         update_wait_q <= 0;
+        lookup_free_q <= 0;
+        update_free_q <= 0;
         update_room_q <= 0;
       end else begin
         lookup_wait_q <= (lookup_want && !lookup_taken) ? lookup_wait_q + 1 : 0;
         update_wait_q <= (update_want && !update_taken) ? update_wait_q + 1 : 0;
-        if (!update_want || !vhn_tracker.bank_ok[g] || update_taken) update_room_q <= 0;
+        lookup_free_q <= (lookup_want && !lookup_taken) ? lookup_free_q + !lookup_stalled : 0;
+        update_free_q <= (update_want && !update_taken) ? update_free_q + !update_stalled : 0;
+        if (!update_want || !(&vhn_tracker.pf_bank_room) || update_taken) update_room_q <= 0;
         else if (!update_stalled) update_room_q <= update_room_q + 1;
       end
     end
@@ -248,17 +265,19 @@ module vhn_trk_progress_chk #(
       if (update_wait_q > filter_wait_max) filter_wait_max <= update_wait_q;
     end
 
+    // Cycles in which the filter refuses the offer on the port are not counted. The limits
+    // hold only while no bank is without room for more than ROOM_GAP cycles in a row.
     a_filter_lookup_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) lookup_wait_q < FILTER_WAIT_LIMIT)
-    else $error("entry %0d waited %0d cycles for a filter lookup", g, lookup_wait_q);
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_free_q < LOOKUP_WAIT_LIMIT)
+    else $error("entry %0d waited %0d cycles for a filter lookup", g, lookup_free_q);
     a_filter_update_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) update_wait_q < FILTER_WAIT_LIMIT)
-    else $error("entry %0d waited %0d cycles for a filter update", g, update_wait_q);
+    assert property (@(posedge clk) disable iff (!rst_n) update_free_q < UPDATE_WAIT_LIMIT)
+    else $error("entry %0d waited %0d cycles for a filter update", g, update_free_q);
 
-    // An update whose bank has room is taken within two slots per entry. Cycles in which the
-    // filter refuses the offer on the port, as during a filter clear, are not counted.
+    // While every bank has room, an update is taken within two heads per entry. Cycles in which
+    // the filter refuses the offer on the port, as during a filter clear, are not counted.
     a_filter_update_room :
-    assert property (@(posedge clk) disable iff (!rst_n) update_room_q < 2 * TRK_N + 2)
+    assert property (@(posedge clk) disable iff (!rst_n) update_room_q < 2 * TRK_N)
     else $error("entry %0d waited %0d cycles for a filter update with bank room", g, update_room_q);
 
     // a transaction waiting on a lost socket is terminated
@@ -270,7 +289,8 @@ module vhn_trk_progress_chk #(
 endmodule
 
 bind vhn_tracker vhn_trk_progress_chk #(
-    .TRK_N(TRK_N)
+    .TRK_N(TRK_N),
+    .TRK_EV_N(TRK_EV_N)
 ) u_progress_chk (
     .clk  (clk),
     .rst_n(rst_n)

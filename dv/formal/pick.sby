@@ -5,8 +5,8 @@ updateroom
 
 [options]
 mode prove
-update: depth 40
-lookup: depth 40
+update: depth 34
+lookup: depth 50
 updateroom: depth 12
 timeout 420
 

@@ -3,8 +3,7 @@ module vhn_pick_formal #(
     parameter integer TRK_EV_N = 1,
     parameter integer LOOKUP = 0,
     parameter integer ROOM_KEPT = 0,
-    parameter integer ROOM_GAP = 3,
-    parameter integer WAIT_LIMIT = 24
+    parameter integer ROOM_GAP = 3
 ) (
     clk,
     rst_n,
@@ -18,6 +17,11 @@ module vhn_pick_formal #(
   localparam integer ID_W = $clog2(TRK_N);
   localparam integer BANKS = 2;
   localparam integer COUNT_W = 8;
+
+  // An owed head is taken within ROOM_GAP + 1 cycles. Each entry ahead of an op in its class is
+  // served as head at most once before it, and the turns of the other classes come between.
+  localparam integer WAIT_TURNS = LOOKUP ? 4 * (TRK_N - TRK_EV_N) : 2 * TRK_N;
+  localparam integer WAIT_LIMIT = WAIT_TURNS * (ROOM_GAP + 1);
 
   input logic clk;
   input logic rst_n;
@@ -44,13 +48,13 @@ module vhn_pick_formal #(
   logic [TRK_N-1:0] pending_q;
   logic [TRK_N-1:0] bank_q;
   logic [TRK_N-1:0] sweep_q;
-  logic turn_q;
   logic [TRK_N-1:0] bank_ok;
 
   always_comb begin
     for (int e = 0; e < TRK_N; e++) bank_ok[e] = bank_room[bank_q[e]];
   end
 
+  wire [TRK_N-1:0] first_vec = LOOKUP ? ev_pool : {TRK_N{1'b0}};
   logic valid;
   logic take;
   logic [TRK_N-1:0] grant;
@@ -62,14 +66,14 @@ module vhn_pick_formal #(
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pending_q & bank_ok),
+      .req(pending_q),
+      .room(bank_ok),
       .sweep(sweep_q),
-      .sweep_turn(turn_q),
       .take(take),
       .valid(valid),
       .grant(grant),
       .id(id),
-      .first(LOOKUP ? ev_pool : {TRK_N{1'b0}})
+      .first(first_vec)
   );
 
   // filter port readiness
@@ -108,12 +112,10 @@ module vhn_pick_formal #(
       pending_q <= {TRK_N{1'b0}};
       bank_q <= {TRK_N{1'b0}};
       sweep_q <= {TRK_N{1'b0}};
-      turn_q <= 1'b0;
       turn_filter_q <= 1'b0;
       sweep_recent_q <= 3'b000;
     end else begin
       sweep_recent_q <= {sweep_recent_q[1:0], sweep_first};
-      turn_q <= !turn_q;
       turn_filter_q <= !turn_filter_q;
       for (int e = 0; e < TRK_N; e++) begin
         if (take && grant[e]) begin
@@ -132,27 +134,34 @@ module vhn_pick_formal #(
   logic [COUNT_W-1:0] full_q[BANKS];
   logic [COUNT_W-1:0] wait_q[TRK_N];
   logic [COUNT_W-1:0] room_wait_q[TRK_N];
+  logic [COUNT_W-1:0] free_wait_q[TRK_N];
+
+  // cycles in which the filter refuses an offer are not the picker's to spend
+  wire refused = valid && !take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < BANKS; b++) full_q[b] <= {COUNT_W{1'b0}};
       for (int e = 0; e < TRK_N; e++) wait_q[e] <= {COUNT_W{1'b0}};
       for (int e = 0; e < TRK_N; e++) room_wait_q[e] <= {COUNT_W{1'b0}};
+      for (int e = 0; e < TRK_N; e++) free_wait_q[e] <= {COUNT_W{1'b0}};
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         full_q[b] <= bank_room[b] ? {COUNT_W{1'b0}} : full_q[b] + 1'b1;
       end
       for (int e = 0; e < TRK_N; e++) begin
         wait_q[e] <= (pending_q[e] && !(take && grant[e])) ? wait_q[e] + 1'b1 : {COUNT_W{1'b0}};
-        room_wait_q[e] <= (pending_q[e] && bank_ok[e] && !(take && grant[e])) ?
+        room_wait_q[e] <= (pending_q[e] && (&bank_room) && !(take && grant[e])) ?
             room_wait_q[e] + 1'b1 : {COUNT_W{1'b0}};
+        free_wait_q[e] <= (pending_q[e] && !(take && grant[e])) ? free_wait_q[e] + !refused :
+            {COUNT_W{1'b0}};
       end
     end
   end
 
   always_comb begin
     if (check) begin
-      for (int b = 0; b < BANKS; b++) assume (full_q[b] < ROOM_GAP);
+      for (int b = 0; b < BANKS; b++) assume (full_q[b] <= ROOM_GAP);
     end
   end
 
@@ -162,6 +171,7 @@ module vhn_pick_formal #(
   endfunction
 
   wire [TRK_N-1:0] held = dut.hold_grant_q;
+  wire [TRK_N-1:0] owed = dut.owed_grant_q;
 
   always_comb begin
     if (check) begin
@@ -170,18 +180,40 @@ module vhn_pick_formal #(
       assert (top_range(dut.u_sweep_arb.mask_q));
       assert (top_range(dut.u_first_arb.mask_q));
       assert (top_range(dut.u_other_arb.mask_q));
+      assert (top_range(dut.u_spare_arb.mask_q));
+      assert (!dut.hold_q || !dut.hold_sweep_q || ((held & ~sweep_q) == '0));
+      assert (!dut.hold_q || !dut.hold_first_q || ((held & (sweep_q | ~first_vec)) == '0));
+      assert (!dut.hold_q || !dut.hold_head_q || dut.hold_sweep_q || dut.hold_first_q ||
+              ((held & (sweep_q | first_vec)) == '0));
+      assert (!(dut.hold_sweep_q && dut.hold_first_q));
+      assert (dut.hold_head_q || !(dut.hold_sweep_q || dut.hold_first_q));
+      assert (!(dut.owed_sweep_q && dut.owed_first_q));
+      assert (!dut.spare_stop_q || dut.owed_q);
+      assert (!dut.owed_q || ((owed != '0) && ((owed & (owed - 1'b1)) == '0)));
+      assert (!dut.owed_q || ((owed & ~pending_q) == '0));
+      assert (!dut.owed_q || !dut.hold_q ||
+              (dut.hold_head_q ? (held == owed) : ((held & owed) == '0)));
+      assert (!dut.owed_q || !dut.owed_sweep_q || ((owed & ~sweep_q) == '0));
+      assert (!dut.owed_q || !dut.owed_first_q || ((owed & (sweep_q | ~first_vec)) == '0));
+      assert (!dut.owed_q || dut.owed_sweep_q || dut.owed_first_q ||
+              ((owed & (sweep_q | first_vec)) == '0));
+      for (int e = 0; e < TRK_N; e++) begin
+        assert (pending_q[e] || ((wait_q[e] == '0) && (free_wait_q[e] == '0)));
+      end
+      assert (LOOKUP || !refused);
     end
   end
 
-  // P1: every op waiting for a filter port, eviction or not, is taken within WAIT_LIMIT cycles
-  // P2: an op whose bank keeps room is taken within two slots per entry
+  // P1: every op waiting for a filter port, eviction or not, is taken within WAIT_LIMIT cycles,
+  // on the lookup port not counting the cycles in which the filter refuses an offer
+  // P2: while every bank has room, an op is taken within two heads per entry
   always_comb begin
     if (check) begin
       for (int e = 0; e < TRK_N; e++) begin
         if (ROOM_KEPT) begin
-          assert (room_wait_q[e] < 2 * TRK_N + 2);
+          assert (room_wait_q[e] < 2 * TRK_N);
         end else begin
-          assert (wait_q[e] < WAIT_LIMIT);
+          assert ((LOOKUP ? free_wait_q[e] : wait_q[e]) < WAIT_LIMIT);
         end
       end
     end
