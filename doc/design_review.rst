@@ -618,7 +618,10 @@ probe-filter port schedulers.
        the same way when its bank is full in the sweep turns. The wait of
        an eviction, and of any op, for a filter port has no bound.
      - medium
-     - None yet. The pointer should stay on an entry whose bank is without
-       room while the slot goes to other entries, and the sweep turn should
-       stay with the sweep until its entry is taken.
-     - ``pick-update`` and ``pick-lookup`` proofs (fail), ``hammer_bank``
+     - Each class pointer and the turn stay on the head of the class until
+       it is taken. A head whose bank has no room is owed the next room of
+       its bank, and a spare pick that moves no pointer serves the entries
+       with room meanwhile. The sweep and the rest alternate by head.
+     - ``pick-update`` proof (an update is taken within 2N(G + 1)
+       cycles), ``pick-lookup`` (bounded to 50 cycles, induction open),
+       ``hammer_bank``

@@ -141,8 +141,10 @@ took about 23 minutes. Five jobs passed their timeouts at that load
 (ingress proof and cover, order cover, and the tracker jobs ``order4`` and
 ``progress``), so the 10-minute aim for ``make formal`` is not shown. Run
 again two at a time, the ingress proof passed in 65 s and the order cover
-in 132 s. The filter port jobs took 94 s (update), 183 s (lookup) and 21 s
-(update with room kept) of wall-clock time.
+in 132 s. The filter port jobs were run again alone after the change to the
+schedulers, two at a time under a load average of about 100. They took 21 s
+(update), 165 s (lookup) and 3 s (update with room kept) of wall-clock
+time.
 
 .. list-table::
    :header-rows: 1
@@ -271,17 +273,22 @@ in 132 s. The filter port jobs took 94 s (update), 183 s (lookup) and 21 s
        28 s of process time
    * - P1
      - Every op that waits for a probe-filter port, an eviction's as well as
-       a request's, is taken within 24 cycles.
-     - ``a_filter_lookup_wait``, ``a_filter_update_wait``, with a limit of
-       4,096 cycles
-     - fails at step 26 in both the update and the lookup job, 6 s and
-       17 s of process time (see `Filter port waits`_)
+       a request's, is taken within (2N)(G + 1) = 32 cycles on the update
+       port and 4(N - E)(G + 1) = 48 cycles on the lookup port, with
+       ``TRK_N`` N 4, E 1 eviction-pool entry and banks without room for
+       at most G 3 cycles in a row. On the lookup port the cycles in which
+       the filter refuses an offer are not counted.
+     - ``a_filter_lookup_wait``, ``a_filter_update_wait``, counted the same
+       way with G 3
+     - update: proved, k-induction of depth 34, 23 s of process time.
+       Lookup: no failure in 50 cycles from reset, induction does not
+       close, 176 s (see `Filter port waits`_)
    * - P2
-     - An update whose bank has room in every cycle of its wait is taken
-       within 2 x 4 + 2 = 10 cycles, two slots for each entry.
-     - ``a_filter_update_room``, with a limit of 2 x ``TRK_N`` + 2 cycles
-       and the cycles in which the filter refuses the port not counted
-     - proved, k-induction of depth 12, 1 s of process time
+     - While every bank has room, an update is taken within 2 x 4 = 8
+       cycles, two heads for each entry.
+     - ``a_filter_update_room``, with a limit of 2 x ``TRK_N`` cycles and
+       the cycles in which the filter refuses the port not counted
+     - proved, k-induction of depth 12, 4 s of process time
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
@@ -358,8 +365,8 @@ most 17 × 8 + 4 + 1 + 2 = 143 cycles, so every entry retires within
 ``TRK_N`` × 143 = 572 cycles of its allocation at ``TRK_N`` 4, also when
 ports are lost (L1). This bound is derived from T4, T5, O2 and L1. It is not
 itself proved, and T4, T5 and L1 hold only to the depths given above. The
-bounded environment keeps every filter bank ready, so the unbounded filter
-port wait of P1 lies outside it. The rule at the shipped size is given in
+bounded environment keeps every filter bank ready, so the filter port wait
+of P1 lies outside it. The rule at the shipped size is given in
 the interface specification under timeouts.
 
 
@@ -389,41 +396,57 @@ Filter port waits
 -----------------
 
 The lookup and update schedulers (``vhn_trk_pick_sweep``) offer only ops
-whose bank has room, and each class keeps a round-robin pointer over the
-entries that are offered. An entry whose bank is without room in the cycle in
-which the pointer reaches it is passed over, and the pointer moves on to the
-next winner. The counterexample of the update job keeps bank 1 without room
-in exactly those cycles, for a few cycles at a time, while bank 0 and
-the sweep turns keep the port busy, so an entry of bank 1 waits past 24
-cycles and is never taken. In the lookup job the sweep class is held back in
-the same way, because its turns fall in the cycles in which its bank is full
-and the other classes take the slot. The environment does not show that the
-bank queues can produce this room pattern at the shipped size, but nothing
-in the schedulers bounds the wait of an entry while its bank keeps refusing
-in step with the pointer.
+whose bank has room. The turn and each class pointer stay on the head of
+their class until it is taken, and a head whose bank has no room is owed
+the next room of its bank while a spare pick serves other entries (see the
+microarchitecture document, under schedulers). An owed head is therefore
+taken within G + 1 cycles, where G is the longest run of cycles without room
+in its bank. Each entry ahead of an op in its class is served as head at
+most once before it, because the pointer then moves past that entry. On
+the update port a sweep head can come before each of them and before the
+op itself, so the op is taken within 2N heads, (2N)(G + 1) cycles. On the
+lookup port the sweep, eviction-pool and other heads take turns, and an op
+is taken within 4(N - E) heads, with E entries in the eviction pool. With
+N 4, E 1 and G 3 the limits are 32 cycles for an update and 48 for a
+lookup. The count includes the sweep head that is being served when the op
+starts to wait, because that entry can wait again later as an entry ahead
+of the op in its class. A limit of 28 cycles on the update port fails at
+step 30 in this way.
 
-P2 shows that the schedulers themselves are fair. The unbounded wait comes
-only from room that is missing in the cycles of an entry's turn. A fair
-scheduler would keep the pointer on an entry whose bank is without room and
-pass the slot to other entries without moving the pointer, so that the entry
-wins as soon as its bank has room again. The sweep turn needs the same rule.
-``make formal`` reports the update and lookup jobs as failed until such a
-change is made.
+On the lookup port the cycles in which the filter refuses an offer are not
+counted. An offer must be held until it is taken, and the harness lets a
+sweep read take the slot of a held lookup once in 4 cycles, in exactly the
+cycles in which its bank has room, also once in 4 cycles. No scheduler can
+bound that wait, and whether the bank queues and the sweep can produce the
+pattern is not shown. On the update port the filter never refuses an
+offer, and the harness asserts this.
+
+The lookup job finds no failure in 50 cycles from reset, but its
+k-induction does not close. Because refused cycles are not counted, a wait
+can be longer than the induction window, and invariants that tie the count
+to the state of the scheduler have not been written. P2 holds only while
+every bank has room. When another bank refuses, an op whose own bank keeps
+room waits for the owed heads ahead of it, as P1 allows, and the former
+limit of 2N + 2 cycles for such an op fails at step 12.
 
 The ``hammer_bank`` test runs at ``TRK_N`` 32 with a filter of 16 sets. Four
 ports store to the lines of bank 0 that the others share, and three ports
 miss on new lines of bank 0, whose evictions then wait for its room. With
-seed 1, evictions waited for bank room in 315 cycles, and the longest wait of
-any op for a filter port was 48 cycles, so the simulator's limit of 4,096
-cycles was not reached. The test fails when no eviction waits for bank room.
+seed 1, evictions waited for bank room in 383 cycles, and the longest wait
+of any op for a filter port was 30 cycles, refused cycles included. The
+simulator's limits at that size are 256 cycles for an update and 448 for a
+lookup, counted as in the proof with G 3. The test fails when no eviction
+waits for bank room.
 
 
 What is not proved
 ------------------
 
-* The wait of an op for a probe-filter port is bounded only while its bank
-  keeps room (P2). Without that, the failing case of P1 stands, and the
-  retirement bound below rests on an argument that P1 contradicts.
+* The filter port waits of P1 are proved for banks that are never without
+  room for more than 3 cycles in a row. The bank queues at the shipped size
+  are not shown to keep to that, and on the lookup port the cycles in which
+  the filter refuses a held offer are not counted. The lookup bound is a
+  bounded check of 50 cycles, not a proof (see `Filter port waits`_).
 * The tracker properties are bounded checks, not proofs. Property-directed
   reachability (``abc pdr``) did not converge within five minutes at
   ``TRK_N`` 8, nor within 13 minutes at ``TRK_N`` 4 with the properties of

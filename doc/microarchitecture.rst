@@ -317,40 +317,47 @@ responses. Each picks among entries whose phase asks for that work, so no
 unit waits on another unit's queue. A directed-mode read needs a lookup and an
 update, and the two probe-filter schedulers let one of each leave per cycle.
 
-In every other cycle the lookup and update schedulers pick only among
-borrowed sweep entries, if one of them is waiting, so sweep evictions are
-guaranteed half of both filter ports and requests the other half. In the
-other slots the lookup scheduler takes an eviction-pool entry ahead of any
-request. Sweep entries, eviction-pool entries and the other entries each keep
-their own round-robin pointer (``vhn_trk_pick_sweep``). A shared pointer would
-be moved past the other entries by every pick of a higher class, their turns
-would wrap to the lowest index, and entries just below that class would never
-be picked.
+The lookup and update schedulers (``vhn_trk_pick_sweep``) split their
+entries into three classes: borrowed sweep entries, eviction-pool entries
+(lookup only) and the other entries. Each class keeps its own round-robin
+pointer, so a pick of one class never moves the pointer of another. The
+turn alternates between the sweep and the rest while a sweep entry waits,
+so sweep evictions get half of both filter ports. Within the rest,
+eviction-pool lookups and request lookups take turns. Eviction lookups must
+not fall behind, because on a full filter a request completes only after its
+eviction has been looked up, probed and written invalid. With one pointer
+over requests and evictions, the pool at the top of the index range was
+served once per turn of the pointer over the waiting requests, an eviction
+waited over 100 cycles for its lookup during a sweep, and acceptance stopped
+between bursts of completions. Evictions cannot starve requests, because
+each eviction-pool entry is created by a request lookup that took a victim.
 
-Eviction lookups go first because on a full filter a request completes only
-after its eviction has been looked up, probed and written invalid. With one
-pointer over requests and evictions, the eviction pool at the top of the
-index range was served once per turn of the pointer over the waiting
-requests. During a sweep an eviction then waited over 100 cycles for its
-lookup, the requests behind those evictions completed together, and
-acceptance stopped between the bursts. Evictions cannot starve requests,
-because each eviction-pool entry is created by a request lookup that took a
-victim and needs one lookup of its own.
+An op that is offered must be held until the filter takes it, so a
+scheduler offers an op only while its filter bank has room
+(``pf_bank_room``). An op held for a bank that the sweep keeps full would
+otherwise stop the port for every bank. The lookup scheduler also skips
+requests that wait for eviction room (``pf_room_wait``, see `Free way and
+victim`_).
 
-An op that is offered must be held until the filter takes it. The two
-filter schedulers therefore offer an op only while its filter bank has room
-(``pf_bank_room``), because an op held for a bank that the sweep keeps full
-would stop the port for every bank. The lookup scheduler also skips requests
-that wait for eviction room (``pf_room_wait``, see `Free way and victim`_).
+The turn and each class pointer stay on the next waiting entry, the head,
+whether or not its bank has room, and move only when that entry is taken.
+A head whose bank is without room is owed the next room of its bank. It is
+registered, its class arbiter sees only that entry until it is taken, and
+the slot goes meanwhile to a spare round-robin pick among the entries whose
+bank has room. The spare pick moves no class pointer. After one spare offer
+has had to be held while a head is owed, no further spare offer is made
+until the owed head is taken, because repeated held offers could fill every
+cycle in which the owed bank has room. The port stays busy whenever an op
+with room waits, so the rule costs no throughput.
 
-The bank-room offers do not bound how long an op waits. A class pointer
-passes over an entry whose bank has no room in the cycle of its turn, so an
-op whose bank refuses in step with the pointer can wait without limit, and
-so can a sweep entry whose bank is full in every sweep turn. The schedulers
-are fair otherwise: an update whose bank has room in every cycle of its wait
-is taken within two slots for each entry. Eviction updates share the
-update pointer with requests. The formal verification document, under filter
-port waits, gives the proof and the failing case.
+An owed head is therefore taken within G + 1 cycles, where G is the longest
+run of cycles in which its bank has no room, not counting the cycles in
+which the filter refuses the offer on the port. An op waits at most for the
+heads of the entries ahead of it in its class and for the turns of the other
+classes between them: (2N - 1)(G + 1) cycles on the update port and
+(4(N - E - 1) + 2)(G + 1) cycles on the lookup port, with N entries of
+which E are in the eviction pool. The formal verification document, under
+filter port waits, gives the proof.
 
 Response issue
 ~~~~~~~~~~~~~~
