@@ -143,7 +143,7 @@ took about 23 minutes. Five jobs passed their timeouts at that load
 again two at a time, the ingress proof passed in 65 s and the order cover
 in 132 s. The filter port jobs were run again alone after the change to the
 schedulers, two at a time under a load average of about 100. They took 21 s
-(update), 165 s (lookup) and 3 s (update with room kept) of wall-clock
+(update), 112 s (lookup) and 3 s (update with room kept) of wall-clock
 time.
 
 .. list-table::
@@ -282,7 +282,7 @@ time.
        way with G 3
      - update: proved, k-induction of depth 34, 23 s of process time.
        Lookup: no failure in 50 cycles from reset, induction does not
-       close, 176 s (see `Filter port waits`_)
+       close, 151 s (see `Filter port waits`_)
    * - P2
      - While every bank has room, an update is taken within 2 x 4 = 8
        cycles, two heads for each entry.
