@@ -570,6 +570,76 @@ module tb #(
   `include "vhn_tests_cover.svh"
   `include "vhn_tests.svh"
 
+  // test groups
+  // every file of tests runs from an initial block of its own and the dispatcher only hands the name
+  // over, because Verilator inlines each task into its caller and would otherwise build all the test
+  // bodies into one function; a new file of tests needs a group here
+  localparam int GROUP_NONE = 0;
+  localparam int GROUP_COUNT = 8;
+  int test_group = GROUP_NONE;
+  string group_test_name;
+  bit group_found;
+
+  task automatic run_group_test(string name, output bit found);
+    group_test_name = name;
+    found = 0;
+    for (int group = 1; group < GROUP_COUNT && !found; group++) begin
+      group_found = 0;
+      test_group = group;
+      wait (test_group == GROUP_NONE);
+      found = group_found;
+    end
+  endtask
+
+  initial
+    forever begin
+      wait (test_group == 1);
+      run_order_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 2);
+      run_sweep_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 3);
+      run_model_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 4);
+      run_ras_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 5);
+      run_ras2_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 6);
+      run_stress_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 7);
+      run_cover_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
   initial begin
     default_knobs();
     reset_model();

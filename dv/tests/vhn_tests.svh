@@ -1138,13 +1138,7 @@ task automatic run_test(string name);
     "way_disable": t_way_disable();
     default: begin
       bit found;
-      run_order_test(name, found);
-      if (!found) run_sweep_test(name, found);
-      if (!found) run_model_test(name, found);
-      if (!found) run_ras_test(name, found);
-      if (!found) run_ras2_test(name, found);
-      if (!found) run_stress_test(name, found);
-      if (!found) run_cover_test(name, found);
+      run_group_test(name, found);
       if (!found) tb_error($sformatf("no test named %s", name));
     end
   endcase
