@@ -7,24 +7,34 @@ COV_DIR := build/coverage
 COV_TARGET := 90
 VL_JOBS ?= $(TEST_JOBS)
 
-# the compiled test body and socket models are single functions of several megabytes, which the
-# compiler takes in minutes without optimization and in far longer with it
+# each group of tests compiles as a function of its own (run_group_test in dv/tb/tb.sv), and the
+# split output lets the compiler take the files in parallel
+VL_OPT ?= -O0
 VL_TB_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O0 -j $(VL_JOBS)
+  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS $(VL_OPT) -j $(VL_JOBS)
 
 # every top-level test runs at the reduced size whatever size it asks for, except the performance
 # measurements, whose targets hold for the shipped build, the runs from random register values,
 # whose start is an option of the other simulator, and the known failing tests, whose runs stop at
 # their first error and are never merged
 COV_KNOWN := $(shell awk '{ print $$1 }' $(KNOWN_ISSUES))
-COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
+COV_ALL := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
   $(foreach t,$(TEST_ORDER),$(if $($(t)_TOP),,$(t))))
+
+# long runs left out, because every line and branch that they reach is reached by the other runs
+# they still run in make test at their own size, and make cov-NAME runs one of them here
+COV_SKIP :=
+COV_TESTS := $(filter-out $(COV_SKIP),$(COV_ALL))
+
+# the coverage runs that repeat a run of make test: same testbench, same size, same seed
+same_size = $(if $(filter-out $(SMALL),$($(1)_PARAMS))$(filter-out $($(1)_PARAMS),$(SMALL)),,$(1))
+COV_REPEATS := $(strip $(foreach t,$(COV_TESTS),$(call same_size,$(t))))
 
 # a test that asks for a smaller filter is told its set count, so that a test whose length grows
 # with the filter (order_evict_deadlock, perf_counters) keeps to that many sets of the 512
 cov_sets = $(patsubst -GPF_SETS=%,+FILTER_SETS=%,$(filter -GPF_SETS=%,$($(1)_PARAMS)))
 
-.PHONY: tb-verilator coverage $(addprefix cov-,$(COV_TESTS))
+.PHONY: tb-verilator coverage $(addprefix cov-,$(COV_ALL))
 
 tb-verilator:
 	@mkdir -p build
@@ -32,7 +42,7 @@ tb-verilator:
 	  --top-module tb $(SMALL) -Mdir $(VL_TB_DIR) >$(VL_TB_DIR).log 2>&1 || { tail -30 $(VL_TB_DIR).log; exit 1; }
 
 # a failing run stops at its first error and writes no coverage
-$(addprefix cov-,$(COV_TESTS)): cov-%:
+$(addprefix cov-,$(COV_ALL)): cov-%:
 	@mkdir -p $(COV_DIR)
 	@rm -f $(COV_DIR)/$*.log $(COV_DIR)/$*.rc $(COV_DIR)/$*.dat
 	@echo "coverage run $*"
@@ -42,7 +52,7 @@ $(addprefix cov-,$(COV_TESTS)): cov-%:
 coverage: tb-verilator
 	@rm -rf $(COV_DIR)
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix cov-,$(COV_TESTS))
-	@sh dv/tests/summary.sh $(COV_DIR) $(KNOWN_ISSUES) $(COV_TESTS) || true
+	@sh dv/tests/summary.sh $(COV_DIR) $(KNOWN_ISSUES) $(COV_TESTS); echo $$? >$(COV_DIR)/summary.rc
 	@verilator_coverage --write $(COV_DIR)/merged.dat $$(for t in $(COV_TESTS); do \
 	  if [ "$$(cat $(COV_DIR)/$$t.rc)" = 0 ] && grep -q "^PASS " $(COV_DIR)/$$t.log; then echo $(COV_DIR)/$$t.dat; fi; done)
 	@verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null
@@ -52,3 +62,4 @@ coverage: tb-verilator
 	@awk -v target=$(COV_TARGET) '{ sub("%", "", $$3); if ($$3 + 0 < target) low = 1 } \
 	  END { if (NR != 2) { print "coverage: line or branch figure missing"; exit 1 } \
 	  if (low) { print "coverage: below " target "%"; exit 1 } }' $(COV_DIR)/summary.txt
+	@test "$$(cat $(COV_DIR)/summary.rc)" = 0 || { echo "coverage: a test failed that is not a known issue"; exit 1; }

@@ -138,9 +138,15 @@ $(addprefix run-,$(TESTS)): run-%:
 	  +SEED=$($*_SEED) +TEST=$($*_TEST) $($*_ARGS) $($*_PARAMS) >$(TEST_DIR)/$*.log 2>&1; \
 	  echo $$? >$(TEST_DIR)/$*.rc
 
+# with SKIP_COVERED=1 (as CI runs it) a top-level test that make coverage runs at the same size is
+# left to that target, so that no test is simulated twice in one CI run
+SKIP_COVERED ?= 0
+TEST_RUN = $(if $(filter 1,$(SKIP_COVERED)),$(filter-out $(COV_REPEATS),$(TEST_ORDER)),$(TEST_ORDER))
+
 test:
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(TEST_ORDER))
-	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(TEST_RUN))
+	@$(if $(filter 1,$(SKIP_COVERED)),echo "$(words $(filter-out $(TEST_RUN),$(TESTS))) top-level tests left to make coverage")
+	@sh dv/tests/summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(filter $(TEST_RUN),$(TESTS))
 
 perf:
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix run-,$(PERF_TESTS))
