@@ -573,7 +573,7 @@ module tb #(
   // test groups
   // every file of tests runs from an initial block of its own and the dispatcher only hands the name
   // over, because Verilator inlines each task into its caller and would otherwise build all the test
-  // bodies into one function; a new file of tests needs a group here
+  // bodies into one function
   localparam int GROUP_NONE = 0;
   localparam int GROUP_COUNT = 8;
   int test_group = GROUP_NONE;
