@@ -20,13 +20,8 @@ VL_TB_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-f
 # whose start is an option of the other simulator, and the known failing tests, whose runs stop at
 # their first error and are never merged
 COV_KNOWN := $(shell awk '{ print $$1 }' $(KNOWN_ISSUES))
-COV_ALL := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
+COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
   $(foreach t,$(TEST_ORDER),$(if $($(t)_TOP),,$(t))))
-
-# long runs left out, because every line and branch that they reach is reached by the other runs
-# they still run in make test at their own size, and make cov-NAME runs one of them here
-COV_SKIP :=
-COV_TESTS := $(filter-out $(COV_SKIP),$(COV_ALL))
 
 # the coverage runs that repeat a run of make test: same testbench, same size, same seed
 same_size = $(if $(filter-out $(SMALL),$($(1)_PARAMS))$(filter-out $($(1)_PARAMS),$(SMALL)),,$(1))
@@ -36,7 +31,7 @@ COV_REPEATS := $(strip $(foreach t,$(COV_TESTS),$(call same_size,$(t))))
 # with the filter (order_evict_deadlock, perf_counters) keeps to that many sets of the 512
 cov_sets = $(patsubst -GPF_SETS=%,+FILTER_SETS=%,$(filter -GPF_SETS=%,$($(1)_PARAMS)))
 
-.PHONY: tb-verilator coverage $(addprefix cov-,$(COV_ALL))
+.PHONY: tb-verilator coverage $(addprefix cov-,$(COV_TESTS))
 
 tb-verilator:
 	@mkdir -p build
@@ -44,7 +39,7 @@ tb-verilator:
 	  --top-module tb $(SMALL) -Mdir $(VL_TB_DIR) >$(VL_TB_DIR).log 2>&1 || { tail -30 $(VL_TB_DIR).log; exit 1; }
 
 # a failing run stops at its first error and writes no coverage
-$(addprefix cov-,$(COV_ALL)): cov-%:
+$(addprefix cov-,$(COV_TESTS)): cov-%:
 	@mkdir -p $(COV_DIR)
 	@rm -f $(COV_DIR)/$*.log $(COV_DIR)/$*.rc $(COV_DIR)/$*.dat
 	@echo "coverage run $*"
