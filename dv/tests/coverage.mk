@@ -9,8 +9,8 @@ VL_JOBS ?= $(TEST_JOBS)
 
 # each group of tests compiles as a function of its own (run_group_test in dv/tb/tb.sv), and the
 # split output lets the compiler take the files in parallel
-# the model is compiled without optimization, because -O1 more than doubled the compile time of the
-# largest file
+# the model is compiled without optimization, because at -O1 the largest file took over four times
+# as long to compile
 VL_OPT ?= -O0
 VL_TB_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --output-split 20000 --output-split-cfuncs 2000 -CFLAGS $(VL_OPT) -j $(VL_JOBS)
