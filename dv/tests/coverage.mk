@@ -23,6 +23,12 @@ COV_KNOWN := $(shell awk '{ print $$1 }' $(KNOWN_ISSUES))
 COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_start_2 %_random_start_3,\
   $(foreach t,$(TEST_ORDER),$(if $($(t)_TOP),,$(t))))
 
+# a test that runs the body of a performance measurement at another size is left out as well,
+# because the bound it checks holds only for the pools it asks for (way_disable_full_load did not
+# finish its sweep in 400,000 cycles with the reduced pools)
+PERF_BODIES := $(foreach t,$(PERF_TESTS),$($(t)_TEST))
+COV_TESTS := $(foreach t,$(COV_TESTS),$(if $(filter $(PERF_BODIES),$($(t)_TEST)),,$(t)))
+
 # the coverage runs that repeat a run of make test: same testbench, same size, same seed
 same_size = $(if $(filter-out $(SMALL),$($(1)_PARAMS))$(filter-out $($(1)_PARAMS),$(SMALL)),,$(1))
 COV_REPEATS := $(strip $(foreach t,$(COV_TESTS),$(call same_size,$(t))))
