@@ -1125,7 +1125,13 @@ entry in the acknowledgment wait takes the loss as its ``RSP_COMP_ACK``. An
 entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
 writes its line poisoned, a full-line write writes back the dirty data its
 probes collected or else skips its memory write, and a merge asks for a
-cancelled merge. An entry whose requester is lost with
+cancelled merge. The pull wait of a merge closes in the cycle after the loss,
+and the entry keeps the cancel it owes in ``cancel_due_q`` until the atomics
+unit takes it. That unit takes one cancel per cycle, and only while it has a
+free entry and no pulled data. Several merges of one lost port can
+therefore owe their cancels for many cycles. They wait on the atomics unit,
+which drains at its fixed rate, and not on the socket, and their ages in the
+RAS unit are cleared. An entry whose requester is lost with
 dirty data collected, or with a completion poisoned for a lost owner, and
 its memory-write step not yet passed writes the data back. Responses to the
 lost port are dropped by egress, so an entry never waits for a credit of a

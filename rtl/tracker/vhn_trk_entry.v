@@ -339,6 +339,7 @@ module vhn_trk_entry #(
   reg mwr_due_q;
   reg merge_q;
   reg wr_seen_q;
+  reg cancel_due_q;
   reg [2:0] grant_q;
   reg gone_q;
   reg handoff_q;
@@ -364,6 +365,7 @@ module vhn_trk_entry #(
   reg mwr_due_d;
   reg merge_d;
   reg wr_seen_d;
+  reg cancel_due_d;
   reg upg_data_d;
   reg [2:0] grant_d;
   reg gone_d;
@@ -492,6 +494,7 @@ module vhn_trk_entry #(
     mwr_due_d = mwr_due_q;
     merge_d = merge_q;
     wr_seen_d = wr_seen_q;
+    cancel_due_d = cancel_due_q && !cancel_take;
     upg_data_d = upg_data;
     grant_d = grant_q;
     gone_d = gone_q || (ev && ev_gone && (st_q == S_CHAIN));
@@ -514,6 +517,7 @@ module vhn_trk_entry #(
           mwr_due_d = 1'b0;
           merge_d = 1'b0;
           wr_seen_d = 1'b0;
+          cancel_due_d = 1'b0;
           grant_d = CST_I;
           upg_data_d = 1'b0;
           late_mwr_d = 1'b0;
@@ -675,8 +679,13 @@ module vhn_trk_entry #(
       // merged data goes to atomics and I/O, a whole line to the slot
       S_PULLW: begin
         if (op_merge) begin
-          if ((wr_in && !wr_cancel) || cancel_take) begin
+          // A lost requester closes the pull wait at once and leaves a cancel owed to the
+          // atomics unit, which takes one per cycle and only while it has room.
+          if (wr_in && !wr_cancel) begin
             wr_seen_d = 1'b1;
+          end else if (lost && !wr_seen_q) begin
+            wr_seen_d = 1'b1;
+            cancel_due_d = 1'b1;
           end
           if (aio_done) begin
             merge_d = 1'b0;
@@ -876,6 +885,7 @@ module vhn_trk_entry #(
       mwr_due_q <= 1'b0;
       merge_q <= 1'b0;
       wr_seen_q <= 1'b0;
+      cancel_due_q <= 1'b0;
       upg_data <= 1'b0;
       grant_q <= CST_I;
       gone_q <= 1'b0;
@@ -901,6 +911,7 @@ module vhn_trk_entry #(
       mwr_due_q <= mwr_due_d;
       merge_q <= merge_d;
       wr_seen_q <= wr_seen_d;
+      cancel_due_q <= cancel_due_d;
       upg_data <= upg_data_d;
       grant_q <= grant_d;
       gone_q <= gone_d && (st_d != S_IDLE);
@@ -1002,7 +1013,7 @@ module vhn_trk_entry #(
   assign upd_owed = pfon_q && has_way_q && (st_q != S_IDLE) && (st_q != S_FIN) && (st_q != S_DONE);
   assign done = (st_q == S_DONE) && !handoff_q;
   assign data_poison = (dirty_q ? sock_poison_q : mem_poison_q) || merge_poison_q;
-  assign cancel_req = (st_q == S_PULLW) && op_merge && !wr_seen_q && lost;
+  assign cancel_req = (st_q == S_PULLW) && cancel_due_q;
 
   // response header fields
   always @(*) begin
