@@ -18,8 +18,8 @@ for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R59 on the sweep that R53 now continues after the error, rows R63 to R66
 by the random loss stress, row R68 by a proof of the probe-filter port
-schedulers, and row R79 by a test of a socket lost during a way-disable
-sweep.
+schedulers, row R79 by a test of a socket lost during a way-disable
+sweep, and row R85 by the random loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -742,3 +742,18 @@ sweep.
        write should send a defined value (zeros, or the line read from
        memory).
      - ``way_disable_link_down``, known issue
+   * - R85
+     - In directed mode a socket times out on a pull while tracker entries
+       hold its partial ``NC_WRITE`` or ``ATOMIC`` requests in the pull
+       wait. Each of them leaves the wait only when the atomics unit takes
+       its cancelled merge, one per cycle and only in a cycle with a free
+       entry and no pulled data. An entry keeps waiting on the lost socket
+       past the 3 cycles that the interface specification allows (Timeouts),
+       and its age in the RAS unit keeps counting.
+     - medium
+     - A merge closes its pull wait in the cycle after the loss and keeps
+       the cancel it owes in ``cancel_due_q``, which is offered to the
+       atomics unit from that flop until it is taken.
+     - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
+       until the filter port pickers changed its timing. No test reaches
+       it now.
