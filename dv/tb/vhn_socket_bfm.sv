@@ -15,6 +15,10 @@ module vhn_socket_bfm (
   int n_outst;
   longint fresh_count;
 
+  // poisoned lines in the cache and in the write-back buffer
+  bit line_poison[longint];
+  bit wb_poison[longint];
+
   // flush-cache probe in progress, and lines granted after it arrived
   bit flush_active;
   logic [HTAG_W-1:0] flush_htag;
@@ -61,13 +65,15 @@ module vhn_socket_bfm (
   endfunction
 
   function automatic void send_rsp(logic [3:0] opc, logic [HTAG_W-1:0] htag, logic [2:0] state,
-                                   bit cancel, bit with_data, line_t data, mask_t mask);
+                                   bit cancel, bit with_data, line_t data, mask_t mask,
+                                   bit poison = 0);
     rsp_msg_t m;
     flit_t f;
     m = '{default: '0};
     m.opc = opc;
     m.htag = htag;
     m.state = state;
+    m.status = (with_data && poison) ? STS_POISON : STS_OK;
     m.cancel = cancel;
     m.has_data = with_data;
     f = '{default: '0};
@@ -143,6 +149,27 @@ module vhn_socket_bfm (
     n_outst--;
   endfunction
 
+  // poison
+  function automatic bit poisoned(lineaddr_t line);
+    return holds(port, line) && line_poison.exists(line);
+  endfunction
+
+  function automatic void set_poison(lineaddr_t line, bit value);
+    if (value) line_poison[line] = 1;
+    else if (line_poison.exists(line)) line_poison.delete(line);
+  endfunction
+
+  // the reference model and some tests drop cached lines and write-back entries directly, so stale
+  // marks are removed every cycle before a line can be filled again
+  function automatic void prune_poison();
+    lineaddr_t stale[$];
+    foreach (line_poison[l]) if (!holds(port, l)) stale.push_back(l);
+    foreach (stale[i]) line_poison.delete(stale[i]);
+    stale.delete();
+    foreach (wb_poison[l]) if (!wbbuf[port].exists(l)) stale.push_back(l);
+    foreach (stale[i]) wb_poison.delete(stale[i]);
+  endfunction
+
   // capacity
   function automatic int set_of(lineaddr_t line);
     return int'(line % sock_cfg[port].cache_sets);
@@ -169,10 +196,13 @@ module vhn_socket_bfm (
       w.sent = 1;
       if (issue_req(REQ_WRITEBACK, addr_of(line), c, 1) < 0) return 0;
       wbbuf[port][line] = w;
+      if (poisoned(line)) wb_poison[line] = 1;
+      else if (wb_poison.exists(line)) wb_poison.delete(line);
     end else begin
       if (issue_req(REQ_EVICT_CLEAN, addr_of(line), c, 1) < 0) return 0;
     end
     cache_set_state(port, line, CST_I);
+    set_poison(line, 0);
     return 1;
   endfunction
 
@@ -331,6 +361,7 @@ module vhn_socket_bfm (
     prb_msg_t m;
     logic [2:0] s;
     line_t d;
+    bit held_poisoned;
     if (prb_rxq[port].size() == 0 || prb_rxq[port][0].due > cycle) return;
     if (sock_cfg[port].mute_probes) return;
     if (probe_stall > 0) begin
@@ -354,27 +385,30 @@ module vhn_socket_bfm (
     if (wbbuf[port].exists(m.line)) begin
       if (!wbbuf[port][m.line].given) begin
         wbbuf[port][m.line].given = 1;
-        send_rsp(RSP_PRB_ACK_DATA, m.htag, CST_I, 0, 1, wbbuf[port][m.line].data, '1);
+        send_rsp(RSP_PRB_ACK_DATA, m.htag, CST_I, 0, 1, wbbuf[port][m.line].data, '1,
+                 wb_poison.exists(m.line));
       end else send_rsp(RSP_PRB_ACK, m.htag, CST_I, 0, 0, '0, '0);
       return;
     end
 
     s = cache_state(port, m.line);
     d = (s == CST_I) ? '0 : caches[port][m.line].data;
+    held_poisoned = poisoned(m.line);
     case (m.opc)
       PRB_INV: begin
-        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
+        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1, held_poisoned);
         else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
         if (s != CST_I) cache_set_state(port, m.line, CST_I);
+        set_poison(m.line, 0);
       end
       PRB_DOWNGRADE: begin
-        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
+        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1, held_poisoned);
         else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
         if (s == CST_M) cache_set_state(port, m.line, CST_O);
         if (s == CST_E) cache_set_state(port, m.line, CST_S);
       end
       PRB_READ: begin
-        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1);
+        if (s inside {CST_M, CST_O}) send_rsp(RSP_PRB_ACK_DATA, m.htag, s, 0, 1, d, '1, held_poisoned);
         else send_rsp(RSP_PRB_ACK, m.htag, s, 0, 0, '0, '0);
       end
       default: tb_error($sformatf("port %0d: probe opcode %0d", port, m.opc));
@@ -411,11 +445,22 @@ module vhn_socket_bfm (
           end
         end
         case (o.req.opc)
-          REQ_RD_SHARED: cache_install(port, o.line, m.state, f.data);
-          REQ_RD_EXCL: cache_install(port, o.line, CST_M, f.data);
+          REQ_RD_SHARED: begin
+            cache_install(port, o.line, m.state, f.data);
+            set_poison(o.line, m.status == STS_POISON);
+          end
+          REQ_RD_EXCL: begin
+            cache_install(port, o.line, CST_M, f.data);
+            set_poison(o.line, m.status == STS_POISON);
+          end
           REQ_UPGRADE:
-            if (own != CST_I) cache_set_state(port, o.line, CST_M);
-            else cache_install(port, o.line, CST_M, f.data);
+            if (own != CST_I) begin
+              cache_set_state(port, o.line, CST_M);
+              if (m.status == STS_POISON) set_poison(o.line, 1);
+            end else begin
+              cache_install(port, o.line, CST_M, f.data);
+              set_poison(o.line, m.status == STS_POISON);
+            end
           default: ;
         endcase
         if (o.store_after && holds(port, o.line)) cache_store(port, o.line, o.store_data, o.store_mask);
@@ -442,7 +487,8 @@ module vhn_socket_bfm (
               send_rsp(RSP_WR_DATA, m.htag, CST_I, 1, 0, '0, '0);
             else begin
               wbbuf[port][o.line].given = 1;
-              send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, wbbuf[port][o.line].data, '1);
+              send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, wbbuf[port][o.line].data, '1,
+                       wb_poison.exists(o.line));
             end
           REQ_NC_WRITE: send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
           REQ_ATOMIC: send_rsp(RSP_WR_DATA, m.htag, CST_I, 0, 1, o.data, o.mask);
@@ -450,7 +496,10 @@ module vhn_socket_bfm (
         endcase
       end
       RSP_DONE: begin
-        if (o.req.opc == REQ_WRITEBACK && wbbuf[port].exists(o.line)) wbbuf[port].delete(o.line);
+        if (o.req.opc == REQ_WRITEBACK && wbbuf[port].exists(o.line)) begin
+          wbbuf[port].delete(o.line);
+          if (wb_poison.exists(o.line)) wb_poison.delete(o.line);
+        end
         retire(t);
       end
       default: ;
@@ -573,6 +622,7 @@ module vhn_socket_bfm (
 
   always @(posedge clk) begin
     if (port_epoch[port] != epoch_seen) restart();
+    prune_poison();
     if (!sock_cfg[port].depart) depart_done = 0;
     retire_posted();
     if (port_active[port] && !tx_stop) begin
