@@ -668,6 +668,7 @@ package vhn_ref_pkg;
     logic [NUM_PORTS-1:0] dirty_from;
     logic [2:0] probe_opc;
     bit dirty;
+    bit poisoned_data;
     bit requester_lost;
     int requester;
     logic [2:0] granted;
@@ -748,6 +749,7 @@ package vhn_ref_pkg;
     r.dirty_from = '0;
     r.probe_opc = '0;
     r.dirty = 0;
+    r.poisoned_data = 0;
     r.requester_lost = 0;
     r.requester = -1;
     r.granted = CST_I;
@@ -801,6 +803,16 @@ package vhn_ref_pkg;
       end
       // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
+    end
+
+    // poisoned probe data keeps its poison through every merge and write of the line
+    if (m.opc == RSP_PRB_ACK_DATA && m.status == STS_POISON) begin
+      htx[h].poisoned_data = 1;
+      if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
+        home_poison[longint'(htx[h].line)] = 1;
+        home_poison_free.delete(longint'(htx[h].line));
+      end
+      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 1);
     end
   endfunction
 
@@ -1028,6 +1040,11 @@ package vhn_ref_pkg;
       s.may_ok = 1;
       s.why = "dirty probe data";
     end
+    if (have && r.poisoned_data && !r.dirty) begin
+      s.may_poison = 1;
+      s.may_ok = 0;
+      s.why = "poisoned probe data";
+    end
     if (o.expect_poison) begin
       s.may_poison = 1;
       s.may_ok = 0;
@@ -1222,7 +1239,8 @@ package vhn_ref_pkg;
           bit was_free;
           was_free = home_poison_free.exists(longint'(o.line));
           write_loss(p, o, int'(m.htag), certain, possible);
-          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain)
+          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain ||
+              (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line && htx[int'(m.htag)].poisoned_data))
             set_home_poison(longint'(o.line), 1, picked);
           else if (was_free || possible) home_poison_free[longint'(o.line)] = 1;
           else set_home_poison(longint'(o.line), 0, picked);
