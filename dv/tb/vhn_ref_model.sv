@@ -669,8 +669,11 @@ package vhn_ref_pkg;
     logic [2:0] probe_opc;
     bit dirty;
     bit poisoned_data;
+    longint poisoned_at;
     bit requester_lost;
     int requester;
+    int requester_rtag;
+    longint answered_cycle;
     logic [2:0] granted;
     bit upgrade;
     bit comp_ack_seen;
@@ -750,8 +753,11 @@ package vhn_ref_pkg;
     r.probe_opc = '0;
     r.dirty = 0;
     r.poisoned_data = 0;
+    r.poisoned_at = -1;
     r.requester_lost = 0;
     r.requester = -1;
+    r.requester_rtag = -1;
+    r.answered_cycle = -1;
     r.granted = CST_I;
     r.upgrade = 0;
     r.comp_ack_seen = 0;
@@ -808,6 +814,7 @@ package vhn_ref_pkg;
     // poisoned probe data keeps its poison through every merge and write of the line
     if (m.opc == RSP_PRB_ACK_DATA && m.status == STS_POISON) begin
       htx[h].poisoned_data = 1;
+      htx[h].poisoned_at = cycle;
       if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
         home_poison[longint'(htx[h].line)] = 1;
         home_poison_free.delete(longint'(htx[h].line));
@@ -877,6 +884,15 @@ package vhn_ref_pkg;
 
   function automatic void htx_answered(int p, outst_t o, int h, logic [2:0] granted);
     if (!htx.exists(h) || htx[h].line != o.line) return;
+
+    // A later request to the line can reuse the htag without a memory read or a probe of its own, so
+    // the record still holds the earlier transaction's poisoned answer. That answer is dropped here.
+    if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
+      if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
+      htx[h].answered_cycle = -1;
+    end
+    if (htx[h].answered_cycle < 0) htx[h].answered_cycle = cycle;
+    htx[h].requester_rtag = int'(o.req.rtag);
     htx[h].requester = p;
     htx[h].granted = granted;
     htx[h].upgrade = o.req.opc == REQ_UPGRADE;
