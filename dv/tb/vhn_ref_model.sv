@@ -668,8 +668,12 @@ package vhn_ref_pkg;
     logic [NUM_PORTS-1:0] dirty_from;
     logic [2:0] probe_opc;
     bit dirty;
+    bit poisoned_data;
+    longint poisoned_at;
     bit requester_lost;
     int requester;
+    int requester_rtag;
+    longint answered_cycle;
     logic [2:0] granted;
     bit upgrade;
     bit comp_ack_seen;
@@ -748,8 +752,12 @@ package vhn_ref_pkg;
     r.dirty_from = '0;
     r.probe_opc = '0;
     r.dirty = 0;
+    r.poisoned_data = 0;
+    r.poisoned_at = -1;
     r.requester_lost = 0;
     r.requester = -1;
+    r.requester_rtag = -1;
+    r.answered_cycle = -1;
     r.granted = CST_I;
     r.upgrade = 0;
     r.comp_ack_seen = 0;
@@ -801,6 +809,17 @@ package vhn_ref_pkg;
       end
       // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
+    end
+
+    // poisoned probe data keeps its poison through every merge and write of the line
+    if (m.opc == RSP_PRB_ACK_DATA && m.status == STS_POISON) begin
+      htx[h].poisoned_data = 1;
+      htx[h].poisoned_at = cycle;
+      if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
+        home_poison[longint'(htx[h].line)] = 1;
+        home_poison_free.delete(longint'(htx[h].line));
+      end
+      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 1);
     end
   endfunction
 
@@ -865,6 +884,15 @@ package vhn_ref_pkg;
 
   function automatic void htx_answered(int p, outst_t o, int h, logic [2:0] granted);
     if (!htx.exists(h) || htx[h].line != o.line) return;
+
+    // A later request to the line can reuse the htag without a memory read or a probe of its own, so
+    // the record still holds the earlier transaction's poisoned answer. That answer is dropped here.
+    if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
+      if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
+      htx[h].answered_cycle = -1;
+    end
+    if (htx[h].answered_cycle < 0) htx[h].answered_cycle = cycle;
+    htx[h].requester_rtag = int'(o.req.rtag);
     htx[h].requester = p;
     htx[h].granted = granted;
     htx[h].upgrade = o.req.opc == REQ_UPGRADE;
@@ -1027,6 +1055,11 @@ package vhn_ref_pkg;
       s.may_poison = late_answers(r) != 0;
       s.may_ok = 1;
       s.why = "dirty probe data";
+    end
+    if (have && r.poisoned_data && !r.dirty) begin
+      s.may_poison = 1;
+      s.may_ok = 0;
+      s.why = "poisoned probe data";
     end
     if (o.expect_poison) begin
       s.may_poison = 1;
@@ -1222,7 +1255,8 @@ package vhn_ref_pkg;
           bit was_free;
           was_free = home_poison_free.exists(longint'(o.line));
           write_loss(p, o, int'(m.htag), certain, possible);
-          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain)
+          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain ||
+              (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line && htx[int'(m.htag)].poisoned_data))
             set_home_poison(longint'(o.line), 1, picked);
           else if (was_free || possible) home_poison_free[longint'(o.line)] = 1;
           else set_home_poison(longint'(o.line), 0, picked);
