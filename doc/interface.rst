@@ -1557,6 +1557,9 @@ is undefined. Only a full-line ``NC_WRITE`` or a write-back of clean data
 writes the line unpoisoned. Every other poisoned line that is written back is
 written with ``m_axi_wuser`` high.
 
+A poisoned line whose data no socket and no memory read supplied, such as a
+line evicted by the removal sweep of a lost owner, is written with zero data.
+
 Loss of a socket
 ~~~~~~~~~~~~~~~~
 

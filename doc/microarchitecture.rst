@@ -786,9 +786,9 @@ An eviction whose lookup names a lost socket as owner gets that socket's
 probe answered by the loss (``prb_done_lost``) without data. The tracker
 then treats the completion as dirty and poisoned (see `Termination`_), so
 the eviction writes the slot to memory with ``m_axi_wuser`` high. This is
-how the removal sweep poisons the lines that a lost socket still owns. The
-slot holds no valid data at that point, and none is needed, because the
-poison makes every later reader discard it. After an uncorrectable error
+how the removal sweep poisons the lines that a lost socket still owns. No
+socket or memory read has written the slot at that point, so the data buffer
+reads it as zero and the W beat carries zeros (see `Data buffer`_). After an uncorrectable error
 has ended directed mode, the same eviction is looked up in broadcast mode
 and is poisoned because the lost socket is one of its broadcast targets
 (see `Reconfiguration controller`_).
@@ -890,6 +890,13 @@ socket data is written. Memory data for a slot whose landed bit is set is
 dropped and reported through ``dbuf_mem_wdropped``. This implements the rule
 that dirty data from a probe wins over the speculative read, in either
 arrival order.
+
+A second bit per slot, the filled bit, is cleared on allocation and set by
+either writer. A read of a slot whose filled bit is clear returns zeros,
+because the row still holds the line of an earlier transaction. The bit is
+sampled when the read is accepted and masks the read data as it enters the
+output register, so the banks keep one port and the read latency is
+unchanged.
 
 
 Atomics and I/O

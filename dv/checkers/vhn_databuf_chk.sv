@@ -159,9 +159,10 @@ module vhn_databuf_chk #(
       mem_w_acc |-> dbuf_mem_wdropped == (landed[mem_dw_slot]
                                           || (ing_dw_valid && (ing_dw_slot == mem_dw_slot))));
 
-  // contents: every read returns the last line stored in its slot
+  // contents: every read returns the last line stored in its slot since the slot was
+  // allocated, or zero if there is none
   logic [LINE_BITS-1:0] shadow[TRK_N];
-  logic [TRK_N-1:0] written;
+  logic [TRK_N-1:0] filled;
   logic [LINE_BITS-1:0] expect_egr[DBUF_RD_LAT];
   logic [LINE_BITS-1:0] expect_mem[DBUF_RD_LAT];
   logic [LINE_BITS-1:0] expect_aio[DBUF_RD_LAT];
@@ -169,25 +170,26 @@ module vhn_databuf_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written   <= '0;
+      filled    <= '0;
       known_egr <= '0;
       known_mem <= '0;
       known_aio <= '0;
     end else begin
       if (ing_acc) begin
         shadow[ing_dw_slot]  <= ing_dw_data;
-        written[ing_dw_slot] <= 1'b1;
+        filled[ing_dw_slot] <= 1'b1;
       end
       if (mem_w_store) begin
         shadow[mem_dw_slot]  <= mem_dw_data;
-        written[mem_dw_slot] <= 1'b1;
+        filled[mem_dw_slot] <= 1'b1;
       end
-      known_egr[0]  <= egr_acc && written[egr_dr_slot];
-      known_mem[0]  <= mem_r_acc && written[mem_dr_slot];
-      known_aio[0]  <= aio_acc && written[aio_dr_slot];
-      expect_egr[0] <= shadow[egr_dr_slot];
-      expect_mem[0] <= shadow[mem_dr_slot];
-      expect_aio[0] <= shadow[aio_dr_slot];
+      if (trk_alloc_valid) filled[trk_alloc_tid] <= 1'b0;
+      known_egr[0]  <= egr_acc;
+      known_mem[0]  <= mem_r_acc;
+      known_aio[0]  <= aio_acc;
+      expect_egr[0] <= filled[egr_dr_slot] ? shadow[egr_dr_slot] : '0;
+      expect_mem[0] <= filled[mem_dr_slot] ? shadow[mem_dr_slot] : '0;
+      expect_aio[0] <= filled[aio_dr_slot] ? shadow[aio_dr_slot] : '0;
       for (int i = 1; i < DBUF_RD_LAT; i++) begin
         known_egr[i]  <= known_egr[i-1];
         known_mem[i]  <= known_mem[i-1];
@@ -199,7 +201,7 @@ module vhn_databuf_chk #(
     end
   end
 
-  // A poisoned line written from a slot that was never filled carries X, so the compare is exact on X.
+  // exact compare, unknown bits included
   a_egr_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       dbuf_egr_rvalid && known_egr[DBUF_RD_LAT-1] |-> dbuf_egr_rdata === expect_egr[DBUF_RD_LAT-1]);

@@ -225,32 +225,44 @@ module vhn_databuf #(
   assign dbuf_mem_wready = req_grant[REQ_MEM_WR] || mem_drop;
   assign dbuf_mem_wdropped = mem_drop;
 
-  // landed bits
+  // landed and filled bits
   // a new allocation wins over a stray socket write to its slot in the same cycle
   reg [TRK_N-1:0] landed_next;
+  reg [TRK_N-1:0] filled_q;
+  reg [TRK_N-1:0] filled_next;
 
   always @(*) begin
     landed_next = landed_q;
+    filled_next = filled_q;
     if (req_grant[REQ_ING]) begin
       landed_next[ing_dw_slot[TID_W-1:0]] = 1'b1;
+      filled_next[ing_dw_slot[TID_W-1:0]] = 1'b1;
+    end
+    if (req_grant[REQ_MEM_WR]) begin
+      filled_next[mem_dw_slot[TID_W-1:0]] = 1'b1;
     end
     if (trk_alloc_valid) begin
       landed_next[trk_alloc_tid[TID_W-1:0]] = 1'b0;
+      filled_next[trk_alloc_tid[TID_W-1:0]] = 1'b0;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       landed_q <= {TRK_N{1'b0}};
+      filled_q <= {TRK_N{1'b0}};
     end else begin
       landed_q <= landed_next;
+      filled_q <= filled_next;
     end
   end
 
   // read pipeline
   wire [NUM_RD-1:0] rd_accept;
   wire [NUM_RD*BANK_SEL_W-1:0] rd_bank;
+  wire [NUM_RD-1:0] rd_filled;
   reg [NUM_RD-1:0] rd_s1_q;
+  reg [NUM_RD-1:0] rd_filled_s1_q;
   reg [NUM_RD*BANK_SEL_W-1:0] rd_bank_s1_q;
   reg [NUM_RD-1:0] rd_s2_q;
   reg [LINE_BITS-1:0] rd_data_s2_q[0:NUM_RD-1];
@@ -262,13 +274,22 @@ module vhn_databuf #(
   assign rd_bank[RD_MEM*BANK_SEL_W+:BANK_SEL_W] = req_bank[REQ_MEM_RD*BANK_SEL_W+:BANK_SEL_W];
   assign rd_bank[RD_AIO*BANK_SEL_W+:BANK_SEL_W] = req_bank[REQ_AIO*BANK_SEL_W+:BANK_SEL_W];
 
+  // A slot that nothing has written since its allocation reads as zero. A removal sweep
+  // writes such a slot to memory poisoned, and stale data of an earlier transaction must
+  // not leave the chip.
+  assign rd_filled[RD_EGR] = filled_q[egr_dr_slot[TID_W-1:0]];
+  assign rd_filled[RD_MEM] = filled_q[mem_dr_slot[TID_W-1:0]];
+  assign rd_filled[RD_AIO] = filled_q[aio_dr_slot[TID_W-1:0]];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_s1_q <= {NUM_RD{1'b0}};
+      rd_filled_s1_q <= {NUM_RD{1'b0}};
       rd_bank_s1_q <= {(NUM_RD * BANK_SEL_W) {1'b0}};
       rd_s2_q <= {NUM_RD{1'b0}};
     end else begin
       rd_s1_q <= rd_accept;
+      rd_filled_s1_q <= rd_filled;
       rd_bank_s1_q <= rd_bank;
       rd_s2_q <= rd_s1_q;
     end
@@ -291,7 +312,7 @@ module vhn_databuf #(
   always @(posedge clk) begin
     for (i = 0; i < NUM_RD; i = i + 1) begin
       if (rd_s1_q[i]) begin
-        rd_data_s2_q[i] <= rd_data_s1[i];
+        rd_data_s2_q[i] <= rd_data_s1[i] & {LINE_BITS{rd_filled_s1_q[i]}};
       end
     end
   end
