@@ -198,6 +198,8 @@ module vhn_top_port_chk (
   a_axi_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !$isunknown({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready}));
+  a_w_payload_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> !$isunknown({m_axi_wdata, m_axi_wuser}));
   a_port_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !$isunknown({prb_out_valid, rsp_out_valid, req_in_credit, rsp_in_credit, home_ready}));
