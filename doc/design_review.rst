@@ -738,7 +738,8 @@ sweep.
        slot last held. A later read of the line returns that data with
        ``STS_POISON``, and the data buffer's checker flags the read.
      - low
-     - Not fixed. The payload of a poisoned line is not used, but the
-       write should send a defined value (zeros, or the line read from
-       memory).
-     - ``way_disable_link_down``, known issue
+     - Each data-buffer slot has a filled bit, cleared on allocation and
+       set by a socket or memory write. A read of an unfilled slot returns
+       zeros, so the sweep's poisoned write carries zero data. The port
+       checker requires known W data and user while WVALID is high.
+     - ``way_disable_link_down`` (``a_w_payload_known``, ``a_mem_data``)
