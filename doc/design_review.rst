@@ -16,10 +16,10 @@ of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
-R59 on the sweep that R53 now continues after the error, rows R63 to R66
-by the random loss stress, row R68 by a proof of the probe-filter port
-schedulers, row R79 by a test of a socket lost during a way-disable
-sweep, and row R85 by the random loss stress.
+R56 on the sweep that R53 now continues after the error, rows R57 to R60
+and R63 by the random loss stress, row R61 by a proof of the probe-filter
+port schedulers, and row R62 by a test of a socket lost during a
+way-disable sweep.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +608,7 @@ sweep, and row R85 by the random loss stress.
        the line poisoned unless another socket gives dirty data. Only the
        entry with the error is left to the fatal error. Acceptance is held
        and the lost socket is a broadcast target until the removal ends
-       (R59).
+       (R56).
      - ``ras2_loss_sweep_uerr``, ``ras2_loss_uerr_before_sweep``
    * - R54
      - The invalidating probe of a full-line ``NC_WRITE`` takes the only,
@@ -640,7 +640,7 @@ sweep, and row R85 by the random loss stress.
        ``ras_lost_dirty_excl_response_timeout_broadcast``,
        ``ras_lost_dirty_upgrade_response_link_broadcast``,
        ``ras_lost_dirty_excl_response_link_owner_lost``
-   * - R59
+   * - R56
      - The removal sweep of R53 goes on in broadcast mode after the error.
        A read of a line that the lost socket owns in a set not yet swept is
        looked up in broadcast mode, leaves out the held socket, and returns
@@ -654,7 +654,7 @@ sweep, and row R85 by the random loss stress.
        held clean is not poisoned by the sweep.
      - ``ras2_loss_sweep_uerr``, ``ras2_loss_uerr_before_sweep``,
        reconfiguration checker ``a_rescue_hold``, ``a_rescue_sweep_whole``
-   * - R63
+   * - R57
      - In directed mode a socket sends ``RD_EXCL`` and its link falls after
        the request has left its REQ buffer. The read still completes behind
        an ``UPGRADE`` of another socket, takes that socket's dirty data and
@@ -668,7 +668,7 @@ sweep, and row R85 by the random loss stress.
        for every transaction picked before the loss, and settles it only with
        a read picked after the loss.
      - ``stress_ras_3``
-   * - R64
+   * - R58
      - In broadcast mode a socket that holds back its ``RSP_COMP_ACK`` times
        out while an ``NC_READ`` of another socket waits for its probe answer.
        The answer arrives in the cycle in which ``irq_error`` is first sampled
@@ -681,7 +681,7 @@ sweep, and row R85 by the random loss stress.
        ``irq_error`` was first sampled high, and until then leaves the status
        of a read that took such an answer free.
      - ``stress_ras_4``
-   * - R65
+   * - R59
      - A socket sends ``WRITEBACK`` or ``EVICT_CLEAN`` and is lost by a
        timeout before the home takes the request from its REQ buffer. The
        request is dropped and its credit returned, so the write-back writes
@@ -696,7 +696,7 @@ sweep, and row R85 by the random loss stress.
        unserved clean eviction of a socket lost in directed mode leaves the
        line's poison free too.
      - ``stress_ras_6``, ``stress_ras_7``
-   * - R66
+   * - R60
      - A socket's own ``NC_READ`` probes the socket, which times out in an
        acknowledgment wait just before it answers. No response shows the
        poison, because the requester is lost, and the model did not know
@@ -712,7 +712,7 @@ sweep, and row R85 by the random loss stress.
        could time out are left free. Dirty data collected for a lost
        socket's write leaves the line's poison free.
      - ``stress_ras_5``, ``stress_ras_7``
-   * - R68
+   * - R61
      - The lookup and update schedulers offer only ops whose filter bank
        has room, and a class pointer passes over an entry whose bank is
        without room in the cycle of its turn. With 4 entries and 2 banks,
@@ -729,7 +729,7 @@ sweep, and row R85 by the random loss stress.
      - ``pick-update`` proof (an update is taken within 2N(G + 1)
        cycles), ``pick-lookup`` (bounded to 50 cycles, induction open),
        ``hammer_bank``
-   * - R79
+   * - R62
      - A socket that owns lines is lost in directed mode, and its removal
        sweep evicts the entries that name it as owner. Each eviction writes
        its line with ``m_axi_wuser`` high, but the data it sends comes from
@@ -743,7 +743,7 @@ sweep, and row R85 by the random loss stress.
        zeros, so the sweep's poisoned write carries zero data. The port
        checker requires known W data and user while WVALID is high.
      - ``way_disable_link_down`` (``a_w_payload_known``, ``a_mem_data``)
-   * - R85
+   * - R63
      - In directed mode a socket times out on a pull while tracker entries
        hold its partial ``NC_WRITE`` or ``ATOMIC`` requests in the pull
        wait. Each of them leaves the wait only when the atomics unit takes
