@@ -240,6 +240,17 @@ module vhn_atomic_io_chk (
   assert property (@(posedge clk) disable iff (!rst_n) aio_mwr_valid |->
       aio_mwr_data == expect_q[aio_mwr_tid] && aio_mwr_lline == lline_q[aio_mwr_tid]);
 
+  // An old line with unknown bits makes the two sides of a_merged_line unknown as well, so it is
+  // reported here under its own name. A line that nothing supplied reads as zero.
+  a_old_line_known :
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_aio_rvalid |-> !$isunknown(
+      dbuf_aio_rdata
+  ));
+  a_merged_known :
+  assert property (@(posedge clk) disable iff (!rst_n) aio_mwr_valid |-> !$isunknown(
+      {aio_mwr_lline, aio_mwr_data, aio_mwr_poison}
+  ));
+
 endmodule
 
 bind vhn_atomic_io vhn_atomic_io_chk u_chk (.*);
