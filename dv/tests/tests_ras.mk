@@ -1,5 +1,6 @@
 # RAS: poison, unexpected responses, error log, timeouts, sync flood
 $(eval $(call add_test,ras_poison_merge,ras_poison_merge,1,,$(SMALL)))
+$(eval $(call add_test,ras_lost_owner_merge,ras_lost_owner_merge,1,,$(SMALL)))
 $(eval $(call add_test,ras_unexpected,ras_unexpected,1,,$(SMALL)))
 $(eval $(call add_test,ras_error_log,ras_error_log,1,,$(SMALL)))
 $(eval $(call add_test,ras_timeout_probe,ras_timeout_probe,1,,$(SMALL)))

@@ -552,10 +552,51 @@ task automatic t_ras_lost_dirty();
   idle_mask = '1;
 endtask
 
+// partial writes and atomics from the other sockets on the lines that a lost owner left
+// poisoned in directed mode; each merge reads the line that the removal wrote
+task automatic t_ras_lost_owner_merge();
+  lineaddr_t owned[$];
+  int count;
+  configure_map();
+  enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  for (int i = 0; i < 8; i++) step_store(7, L(880 + i), 880 + i);
+  wait_idle();
+  lose_link(7, 1, owned);
+  wait_cycles(300);
+  expect_error_log(ERR_LINK_DOWN, 0, "owner lost before the merges");
+  wait_cycles(2000);
+  quiesce();
+  expect_poisoned(owned, "owner lost before the merges");
+  if (owned.size() < 4) tb_error($sformatf("port 7 owned %0d lines when its link fell", owned.size()));
+
+  // one merge of each kind per line, from different ports, then the same again at once
+  count = (owned.size() < 4) ? owned.size() : 4;
+  for (int i = 0; i < count; i++) begin
+    case (i)
+      0: do_nc_write(1, owned[i], pattern(890), 64'h0000_0000_ffff_0000, 0, 0);
+      1: do_atomic(2, addr_of(owned[i]) + 8, AOP_ADD, 1, 64'd5);
+      2: do_atomic(3, addr_of(owned[i]) + 4, AOP_CAS, 0, 64'd0, 64'd12);
+      default: do_atomic(4, addr_of(owned[i]) + 16, AOP_SWAP, 1, 64'h1234_5678_9abc_def0);
+    endcase
+  end
+  wait_idle();
+  for (int i = 0; i < count; i++) do_atomic(5 + i % 2, addr_of(owned[i]) + 32, AOP_XOR, 1, 64'hff);
+  wait_idle();
+  drain_memory();
+  for (int i = 0; i < count; i++)
+    if (!mem_poison.exists(sys_to_local(owned[i])))
+      tb_error($sformatf("line %h of the lost owner lost its poison in a merge", owned[i]));
+  for (int i = 0; i < count; i++) step(i % 7, OP_NC_READ, owned[i]);
+  link_down[7] = 0;
+  idle_mask = '1;
+endtask
+
 task automatic run_ras_test(string name, output bit found);
   found = 1;
   case (name)
     "ras_poison_merge": t_ras_poison_merge();
+    "ras_lost_owner_merge": t_ras_lost_owner_merge();
     "ras_unexpected": t_ras_unexpected();
     "ras_error_log": t_ras_error_log();
     "ras_timeout_probe": t_ras_timeout_probe();
