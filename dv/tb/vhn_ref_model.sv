@@ -621,8 +621,11 @@ package vhn_ref_pkg;
     if (outst[p].exists(int'(m.rtag)) && !outst[p][int'(m.rtag)].sent) begin
       outst[p][int'(m.rtag)].sent = 1;
       outst[p][int'(m.rtag)].sent_at = cycle;
+      // a request taken in the cycle of the command may be picked on either side of it
       if (grants_refused_after[p] >= 0 && cycle > grants_refused_after[p] && cache_read(m.opc))
         outst[p][int'(m.rtag)].expect_error = 1;
+      else if (grants_refused_after[p] >= 0 && cycle == grants_refused_after[p] && cache_read(m.opc))
+        outst[p][int'(m.rtag)].maybe_error = 1;
     end
     arrival_of[p][int'(m.rtag)] = arrivals[p];
     stat_req_in++;

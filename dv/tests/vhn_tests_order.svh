@@ -933,14 +933,14 @@ task automatic t_removal_lost_directed();
   apb.read_ok(REG_ERR_INFO, v);
   if (v[3:0] != ERR_LINK_DOWN) tb_error($sformatf("error code %0d after a link fell, expected ERR_LINK_DOWN", v[3:0]));
 
-  // poisoned lines are written again by another socket, which writes them back unpoisoned
+  // a store keeps the poison of the line it was merged into, so the write-back stays poisoned
   for (int i = 0; i < 4; i++) store_wait(7, L(2600 + i), 7700 + i);
   for (int i = 0; i < 4; i++) do_op(7, OP_EVICT, L(2600 + i));
   wait_quiet(1 << 7);
   drain_memory();
   for (int i = 0; i < 4; i++)
-    if (mem_poison.exists(sys_to_local(L(2600 + i))))
-      tb_error($sformatf("line %h still poisoned after its write-back", L(2600 + i)));
+    if (!mem_poison.exists(sys_to_local(L(2600 + i))))
+      tb_error($sformatf("line %h written back unpoisoned after a store to its poisoned copy", L(2600 + i)));
   link_down[P] = 0;
   wait_cycles(50);
   removed_requests(P, 2700);
