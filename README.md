@@ -47,7 +47,9 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Probe filter of 8,192 sets by 16 ways in 4 banks, pipelined P0 to P3 with a
   lookup port and an update port, pending-allocation table, victim choice,
   eviction room given out in the order of refusal, and back-invalidation with
-  eviction entries, SECDED correction and detection.
+  eviction entries, SECDED correction and detection. The tracker's pickers
+  for the two filter ports keep each class pointer on its head until it is
+  taken, and a head whose bank has no room is owed that bank's next room.
 - Way disable in every mode: a sweep through the filter pipeline evicts the
   entries of the disabled ways in borrowed general tracker entries, with half
   of both filter ports while it has work, and requests are accepted
@@ -57,7 +59,8 @@ The tools behind each make target are listed in `tools/README.rst`.
   removal without flush of a socket whose link goes down or times out. The
   departing socket's cache requests are refused from the command on, so the
   flush covers every line granted to it, and broadcast probes leave it out
-  from the hold of its ports.
+  from the hold of its ports. The removal sweep of a socket lost in directed
+  mode runs to its end after an uncorrectable filter error.
 - Two response lanes from the tracker to the egress (data pulls beside all
   other responses), so a stream of write-backs moves one line per cycle.
 - Per-line chaining in allocation order, reserved write-back and eviction pools,
@@ -90,14 +93,35 @@ through `bash .ci/run`, which runs the targets in three chains side by side
 mutants in turn), reports each target with its time, and ends with a line
 `N passed, N failed` over them. `make test` runs the top-level and unit tests
 on fixed seeds, the longest first, and prints one line per test and its own
-`N passed, N failed` line. `make coverage` builds the top-level testbench at
-the reduced size in Verilator, runs on it every top-level test that is not a
-performance measurement, a run from random register values or a known issue,
-and merges the runs that pass. A test that asks for a smaller filter is told
-its set count (`+FILTER_SETS`), which a test whose length grows with the
-filter uses to keep its lines in that many sets. It fails when the line or branch figure is below 90% or
-cannot be read, and lists every cover property of the bound checkers as hit
-or missed (`build/coverage/covers.txt`). The exclusions, each with its
+`N passed, N failed` line. A test listed in `dv/tests/known_issues.txt` is
+reported as known and does not fail the target.
+
+Each top-level test is simulated once in a CI run. CI calls
+`make test SKIP_COVERED=1`, which leaves to `make coverage` every top-level
+test that the coverage build runs at the test's own size and seed, and
+`make coverage` fails on an unexpected test failure as `make test` does.
+`make test` alone still runs every test.
+
+| tests | run in CI by | size |
+| --- | --- | --- |
+| unit tests of the probe filter and the tracker | the event simulator (`make test`) | their own |
+| performance measurements, and `way_disable_full_load`, which runs the reconfiguration measurement at 512 sets | the event simulator (`make test`) | their own |
+| runs from random register values | the event simulator (`make test`) | reduced |
+| known issues | the event simulator (`make test`) | their own |
+| top-level tests that ask for another size (for example `way_disable_shipped`, `stress_3`, `perf_counters`) | the event simulator at their own size, and Verilator (`make coverage`) at the reduced size | both |
+| every other top-level test | Verilator (`make coverage`) | reduced |
+
+`make coverage` builds the top-level testbench at the reduced size in
+Verilator, runs on it every top-level test that is not a performance
+measurement (or the body of one at another size), a run from random register
+values or a known issue, and merges the runs that pass. The test bodies of
+each file run from an initial block of their own (`run_group_test` in
+`dv/tb/tb.sv`), so that Verilator compiles them as separate functions in
+parallel files. A test that asks for a smaller filter is told its set count
+(`+FILTER_SETS`), which a test whose length grows with the filter uses to
+keep its lines in that many sets. The target fails when the line or branch
+figure is below 90% or cannot be read, and lists every cover property of the
+bound checkers as hit or missed (`build/coverage/covers.txt`). The exclusions, each with its
 reason, are in `dv/tests/coverage.vlt`. Other targets: `make perf` (latency,
 throughput, write-back stream, probe-traffic and reconfiguration
 measurements), `make model` (outside CI), `make synth` (full-size synthesis
@@ -130,163 +154,146 @@ and simulated from its RTL model. The target runs outside CI.
 | --- | --- | --- |
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
-| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (279 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 148,214 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 10,240 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
+| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; at 512 sets 10,999 and 25 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 93.6% of line points (760 of 812) and 93.0% of branch points (1,403 of 1,509), reduced build, merged from the 107 passing top-level runs, on an earlier revision before the cover tests; 41 of 49 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 660,027 cells, 125,903 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 330,442 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 37 ps to spare beyond it, latest path from the ingress data lane's port register through the data-slot guard's decode and the data-buffer bank arbiter into a bank macro's chip enable; not laid out at full size. The run took 3.7 minutes of CPU and 2.2 GB, and 10 minutes of wall-clock time on the shared machine | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | met on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the last poison fixes and the file splits, and with constraints that held back no setup uncertainty (`make pnr` has not been run since): every net routed with 0 router DRC violations and 0 wiring faults (1,372,417 instances); worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC); worst hold slack +59.55 ps (WC) and +23.36 ps (BC); on the ports, worst hold +149.17 ps (WC) and +92.60 ps (BC) on outputs and +65.33 ps (WC) and +49.26 ps (BC) on inputs, worst setup +808.19 ps (WC) on outputs and +620.80 ps (WC) on inputs; hold repair added 170 buffers; the port figures come from port checks that were added after the run and then run by hand on its routed database and SPEF, and the wiring check was run by hand there too (both are now part of `syn/signoff.tcl`, which that run did not have) | `make pnr` |
-| routed netlist equal to the RTL | equal, on the same run, in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the top, 21 units and the three variants of the tracker entry, the longest 58 s for the ingress), and the routed netlist against the synthesized one, flat and register by register, in 46 s, with the RAM macros compared at their pins | `make pnr` |
-| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passes on the netlist and every control output is known on all 735 clock edges after reset, with the RAM wrapper simulated from its RTL model, on the same RTL and constraints as the reduced layout | `make gate` |
+| line and branch coverage of the RTL, at least 90% each | 93.9% of line points (769 of 819) and 94.2% of branch points (1,462 of 1,552), reduced build, merged from the 165 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 675,309 cells, 126,518 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,028 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 3 ps to spare beyond it, latest path from a tracker entry's phase register into another entry's chain release flag; on the RTL before the last two changes (the lost merge's owed cancel flop and the data buffer's filled bits); not laid out at full size | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | not run on this revision. The last layout was made on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the poison fixes, the file splits, the path cuts of the ingress, probe engine, egress and atomic unit, the filter port pickers and the data buffer's filled bits, and with constraints that held back no setup uncertainty: every net routed with 0 router DRC violations (1,372,417 instances), worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC), worst hold slack +59.55 ps (WC) and +23.36 ps (BC) | `make pnr` |
+| routed netlist equal to the RTL | not run on this revision; on the earlier layout above, equal in two steps with exit code 0 of the checker in all 26 checks (the synthesized reduced netlist against the RTL in 25 unit checks, and the routed netlist against the synthesized one, flat) | `make pnr` |
+| reduced netlist from X: control outputs known after reset, one top-level test | not run on this revision; on the RTL and constraints of the earlier layout, `smoke` passed on the netlist with every control output known on all 735 clock edges after reset | `make gate` |
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not yet built, with
-its reason. `dv/tests/known_issues.txt` holds the failing tests that
-`make test` reports as known.
+Each line is a failing test, a missed target, a feature not yet built or a
+weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
+tests and proofs that `make test`, `make coverage` and `make formal` report
+as known.
 
-- A socket lost in directed mode whose removal sweep is ended by an
-  uncorrectable probe-filter error leaves the lines it owned in the sets not
-  yet swept unpoisoned (design review R53). The error is fatal and requests
-  sync flood when it is enabled. No test covers it.
-- After a socket is lost, the reference model predicts the status of every
-  read from the probes, answers and memory reads seen at the ports. It
-  accepts either status where the interface specification leaves it free (no
-  probe to the lost socket seen before the loss, and the request picked
-  before `reconfig_busy` falls at the end of that socket's removal), and for
-  a read looked up while the testbench does not know the probe mode (between
-  a mode command or filter error and the test's read of the new mode). A
-  timeout is seen at the ports only through `irq_error`, so a test with
-  `CTRL.IRQ_EN` clear must report the lost socket to the model itself.
-- The model also accepts either status for a line that a socket lost in
-  directed mode was reading when it was lost, because the grant and the
-  entry naming it as owner are not seen at the ports. An answer taken from a
-  socket that a test has silenced, after `irq_error` rose and before the test
-  reports the loss, may have been dropped, so the status of that read is free
-  too. While the filter still lists a lost socket, a read of a line it held
-  may be granted S.
-- The random loss tests (`stress_ras_*`) fail. In `stress_ras_1` a cache
-  read of a socket lost in broadcast mode collects another socket's dirty
-  line after the loss, and the dirty data is not written to memory, so a
-  later read returns the stale line. In `stress_ras_3` and `stress_ras_4`
-  reads after a loss or timeout are poisoned where the model predicts OK,
-  and in `stress_ras_2` lines that a lost socket owned are returned
-  unpoisoned. These three are not yet traced to the design or the model.
-- Eviction lookups go ahead of request lookups, but eviction updates still
-  share one round-robin pointer with requests at the update port, and no
-  bound assertion limits how long an eviction waits for its lookup.
-- Structure: `vhn_trk_entry.v` is still about 1,000 lines (about 480 of
-  logic, 370 of them the phase machine), and `vhn_mem_wbuf.v` (669) and
-  `vhn_mem.v` (646) are not split. The shared one-hot encoder and select
-  (`rtl/common/vhn_onehot_enc.v`, `vhn_onehot_mux.v`) serve the pickers and
-  the reconfiguration controller, while `vhn_trk_rsp`, `vhn_trk_order` and
-  `vhn_mem_wbuf` keep their own loops and `vhn_trk_rsp` its literal widths.
-  The splits were proved equal to the RTL before them with a Yosys
-  equivalence script that is not in the repository.
-- Synthesis's layout estimate leaves four full-size paths with less than
-  60 ps beyond the 100 ps held back: the ingress data lane through the
-  data-slot guard's decode and the data-buffer bank arbiter into a bank
-  macro's chip enable (37 ps), the home-ready flag into the tracker's pull
-  pick (55 ps), a tracker entry's port into the tracker's completion pick
-  (58 ps), and a probe-filter queue level into a tracker entry's chain
-  release flag (59 ps). Synthesis spends spare time on area, so these figures
-  show only that the paths meet. In a run on the same RTL but for one gate
-  in the atomic unit, the closest path was the tracker's memory-read pick
-  (11 ps), followed by the back-invalidation engine into the address map's
-  reverse decode (14 ps).
-- The second response lane, the eviction-room order and the bank-room offers
-  of the probe-filter ports changed the architecture without a separate
-  design review of their own beyond the rows R11 and R45.
+- Three random loss tests fail (`dv/tests/known_issues.txt` gives each
+  first failure). In `stress_ras_1` the global checker finds a line cached
+  in a socket with no probe-filter entry listing it, after losses of other
+  sockets. In `stress_ras_4` and `stress_ras_6` a line that the model holds
+  poisoned (a lost owner's line, or a line after a pull timeout) is returned
+  with good status. None is traced yet, so each may be data corruption or a
+  coherence fault in the design, or a gap in the testbench's view of a loss.
+  The random loss campaign ran 20 further seeds (101 to 120, `+TEST=stress_ras`
+  with 8 to 12 commands, 24 to 96 lines, gaps of 600 to 1,500 cycles, sync
+  flood on and off, at the reduced size) twice outside CI, on two revisions
+  before the last fixes: 17 passed in the first round and 15 in the second.
+  The failures found four reference-model faults (design review R57 to R60),
+  one design fault (R63), and one read of wrong data with good status after
+  a sync-flood reset (seed 110, first round only), which was not traced and
+  not seen again. Seeds 103, 107, 110, 111, 112, 113, 119 and 120 are in the
+  suite as `stress_ras_5` to `stress_ras_12`, and these eight pass.
+- After a socket is lost, the reference model accepts either status where
+  the interface specification leaves it free (no probe to the lost socket
+  seen before the loss, a request picked before the end of its removal, a
+  read looked up while the testbench does not know the probe mode, a line
+  the lost socket was reading). After a loss many reads are therefore
+  checked only for their data (4,704 in one stress run). A timeout is seen
+  at the ports only through `irq_error`, so a test with `CTRL.IRQ_EN` clear
+  must report the lost socket to the model itself, and the model drops the
+  answers taken on the edge before `irq_error` rose, which is exact only
+  when the timeout enters an empty error log.
+- A read whose requester is lost before its data response leaves names the
+  lost socket as owner in directed mode, so the next read of the line is
+  poisoned although memory holds good data. The home cannot tell whether the
+  response reached the socket, so the line is treated as owned.
+- After an uncorrectable filter error ends directed mode while a lost
+  socket's removal sweep runs, no request is accepted until that sweep ends
+  (about 46,000 cycles at the shipped size, design review R56). Only a
+  double fault reaches this.
+- The probe-filter lookup picker's bound is checked 50 cycles deep from
+  reset (`pick-lookup`, known issue), not proved: cycles in which the filter
+  refuses a held offer are not counted, and k-induction does not close. The
+  update picker's bound is proved (`pick-update`). The harness lets a bank be
+  without room for at most 3 cycles in a row, which the filter's bank
+  queues are not shown to keep.
+- `way_disable_full_load` (the reconfiguration measurement at 512 sets) runs
+  only in the simulator at its own pools. At the coverage build's pools (32
+  entries, 4 eviction entries, sweep limit 8) its sweep was still running
+  after 400,000 cycles, against 10,240 cycles at the shipped pools. The
+  target binds only the shipped build, but the slowdown suggests that the
+  sweep is starved under load with small pools.
+- The tracker's retirement bound is derived from bounded checks of 12 to 16
+  cycles at 4 entries (`make formal`), not proved itself. Property-directed
+  reachability reached frame 9 in 13 minutes without converging. The
+  posted-write order is checked 8 cycles deep on the order unit alone, which
+  does not reach a whole fence and flush sequence of one source (10 cycles),
+  and the sweep engine is proved alone (`doc/formal.rst`). Per-line
+  serialization is a bounded check (T1 to T3). The limit of entries a sweep
+  borrows is proved on the tracker at 8 entries.
+- The tracker's formal harness ties the atomic unit's cancel-ready input
+  high, so the proofs never see a lost merge's cancel held back (design
+  review R63). No test reaches that case since the pickers changed the
+  timing of `stress_ras_12`.
+- Structure: `vhn_trk_entry.v` is about 1,000 lines (about 490 of logic,
+  370 of them the phase machine), and `vhn_mem_wbuf.v` (669) and
+  `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
+  `vhn_mem_wbuf` keep their own one-hot loops, and `vhn_trk_rsp` its literal
+  widths. `upd_owed` in `vhn_trk_entry.v` drives no logic and is read only by
+  the bound tracker checker (mutant M08).
+- Full-size synthesis meets 2,500 ps by its layout estimate with only 3 ps
+  beyond the 100 ps held back (`make synth`), on the path from a tracker
+  entry's phase register into another entry's chain release flag. The owed
+  heads of the filter port pickers added about 15,000 cells. Synthesis
+  spends spare time on area, so the figure shows only that the paths meet,
+  and untouched paths have moved by up to 75 ps between runs.
+- The second response lane, the eviction-room order, the bank-room offers
+  and the owed heads of the filter port pickers changed the architecture
+  without a separate design review beyond rows R11, R45 and R61.
 - The write-back stream runs each response lane at exactly one response per
   cycle, so it has no slack. With write responses much slower than 60 cycles
   the 64-line write buffer becomes the limit again.
-- Fairness of the bank-room offers at the probe-filter ports is argued in the
-  microarchitecture (deadlock freedom) but not proved. An operation for a bank
-  that is refilled whenever it has room could wait long, which only the
-  tracker checker's dwell bound would catch.
-- The ingress data-slot guard was the worst setup path after placement of
-  the reduced build (-307.85 ps at the slow corner), from an ingress
-  response-buffer pointer through the tracker's lanes, the data-buffer bank
-  arbiter and back into the probe engine's error capture. The data buffer
-  now tells the ingress whether its write would win the bank before the
-  ingress's own request is known, the response buffer presents its head
-  header from a register, the lane valid no longer waits for the guard's
-  decode, and the probe engine captures the headers on any acknowledgment.
-  The reduced layout in the results predates all four changes and the 100 ps
-  of setup uncertainty in the constraints.
 - The global checker's probe-filter inclusion check follows the filter
   through the words written to its entry RAMs, decoded by the SECDED decoder,
   and not through the RAM arrays, so a stored word that changes without a
-  write (an injected error) is not seen by it. A word last written before a
-  reset or an accepted warm-up is ignored, because the clear empties the
-  filter.
-- Mutants: of the 30 drawn faults (`make mutants`), M30 is waived with its
-  reason in the table, and the others are killed by their tests or proved
-  equivalent by `dv/mutants/equiv.sh`. M08 changes only a signal that the
-  bound tracker checker reads and is proved equivalent on the whole tracker
-  at 8 entries, not at the shipped size.
+  write (an injected error) is not seen by it. `ras_poison_merge` caches no
+  line in its directed phase, so it makes no inclusion check.
+- The `TRK_FULL` and `REQ_STALL` counters are checked against bounds, not
+  exact counts, because the specification gives no port-visible time for a
+  request's entry into the REQ buffer or its pick. The acceptance-gap figure
+  counts only cycles in which no port got a REQ credit, so one starved port
+  is not caught by it.
+- No test loses a socket during warm-up while its atomics are pending.
+- Mutants (`make mutants`): 19 killed, 10 proved equivalent, M30 waived.
+  Each equivalent's line was read and is live logic (reset values that are
+  reloaded before use, loop passes past the end of a vector, defaults that
+  every index overrides), except M08's line above. The rules R27 to R31 were
+  also taken out of a copy of the RTL one at a time
+  (`bash dv/mutants/run.sh dv/mutants/rules.tsv`, outside CI): 10 caught,
+  4 waived with their reasons.
 - The protocol model runs in six scopes, because the whole protocol at its
-  size does not finish in five minutes. What the scopes leave out is listed
-  in the protocol model check (`doc/model_check.rst`). The RTL has not been
-  reviewed against the rules that the models added to the specification
-  (design review R27 to R31); their step lists are top-level tests
-  (`model_*`), which pass.
-- The tracker's retirement bound is derived from bounded checks of 12 to 16
-  cycles at 4 entries (`make formal`), not proved itself. The posted-write
-  order is checked 8 cycles deep on the order unit alone, which does not
-  reach a whole fence and flush sequence of one source (10 cycles), and the
-  sweep engine is proved alone (`doc/formal.rst`). The limit of entries a
-  sweep borrows is proved on the tracker at 8 entries.
+  size does not finish in five minutes. What the scopes leave out, and where
+  the RTL implements each rule that the models added (R27 to R31), is in
+  the protocol model check (`doc/model_check.rst`). The wording of R29
+  (transactions allocated before the warm-up clear) differs from the RTL,
+  which decides by whether the lookup came before the clear; no port shows
+  the difference.
 - The order unit raises the hold of a performed posted write again after two
   epoch flips, because the write keeps its epoch bit until it retires. The
   tracker reads the hold only in the order wait, which the write has left
-  before it is performed, so the raised hold is never read. That the wait
-  comes first is a bounded check of 11 to 16 cycles (`make formal`) and a
-  simulator assertion.
-- The `cover_*` tests were written for the eight cover points of the bound
-  checkers that no passing top-level run hit before. The register checker's
-  back-to-back cover asked for a completed access in the cycle before a setup
-  phase, which no cycle can be, and now asks for an access completed two
-  cycles before the next one completes. A way-disable sweep ended by an
-  uncorrectable error issued one more set read after its stop, which the
-  sweep engine now holds back. Which cover points are hit is listed by
-  `make coverage` (`build/coverage/covers.txt`).
-- `bash .ci/run` runs three chains side by side: the tests and the
-  coverage target at a lower priority, and the tool check, proofs, lint,
-  elaboration and mutants at normal priority, because the proofs have
-  wall-clock limits. On a clean clone on 8 cores the last run took 1.1
-  minutes for lint, under a minute for elaboration, 5.0 for the proofs, 8.3
-  for the mutants and 25.8 for the tests. The coverage target's Verilator
-  build took 39 minutes at the lower priority, because its front end and the
-  compile of the one 54 MB function that holds the test bodies were starved
-  by the tests, and its longest run (`way_disable_full_load`) was still
-  going 20 minutes after the build, so the whole run takes over an hour
-  against the aim of half an hour. That run's mutant target failed on table
-  rows whose lines had moved and on two proofs that lacked the shared
-  one-hot modules; with both fixed, `make mutants` passes (19 killed, 10
-  proved equivalent, M30 waived). The coverage target also runs the
-  top-level tests a second time under Verilator.
-- The coverage runs use one Verilator build at the reduced size, so a test
-  that asks for a smaller filter runs with 512 sets. `order_evict_deadlock`
-  and `perf_counters` keep their lines in the sets they ask for, so they do
-  the same work as in their own runs, with the other sets of the filter
-  empty. `order_evict_deadlock` has passed on the coverage build. The
-  full-pool phase of `perf_counters` now sends two reads per tracker entry,
-  and with it the test has passed at the coverage build's sizes in the
-  simulator, but not yet on the coverage build. The SECDED encoder and decoder are continuous assignments, which carry no
-  line points, so line and branch coverage says nothing about them.
-- The routed netlist is proved in two steps (`tools/README.rst`): the
-  synthesized netlist against the RTL unit by unit, and the routed netlist
-  against the synthesized one, flat. The router adds ports to the units when
-  it removes or inserts buffers across their borders, so a routed unit cannot
-  be compared with its RTL alone.
-- `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
-  without the global checker's probe-filter inclusion check.
-- Port timing. The port delays are the budget that the interface
-  specification gives the neighbouring blocks (Port timing). They count from
-  the clock's arrival at one register of the tree, a flip-flop of the reset
-  synchronizer, so each corner times them with its own tree latency. With
-  this, no endpoint of the reduced layout missed hold after clock-tree
-  synthesis. A neighbour whose registers sit elsewhere in the tree sees its
-  margin change by up to the skew of the tree (103.56 ps at the slow corner
-  and 53.64 ps at the fast one in the routed reduced build).
+  before it is performed, so the raised hold is never read.
+- CI: a run of `bash .ci/run` on a clean clone, while the machine was
+  shared, took 32.2 minutes on 8 cores: 20.6 for the tests, 32.2 for the
+  coverage target (20.9 for its Verilator build at the lower priority, 11.3
+  for its 170 runs), and 15.8 for the third chain (4.4 for the proofs, 1.2
+  for lint, under a minute for elaboration, 9.8 for the mutants). That run
+  was on the revision before the last testbench fixes, and its coverage and
+  mutant targets failed on the four tests and the mutant row fixed since.
+  Four random loss and removal tests pass in the event simulator but fail
+  on the coverage build, and are listed as known issues, so CI runs them in
+  the event simulator only. The top-level tests that run only in Verilator lose the
+  event simulator's four-state checks there, so X faults in them are caught
+  only by the random-start runs and `make gate`. The SECDED encoder and
+  decoder are continuous assignments, which carry no line points.
+- Layout: `make pnr`, its equivalence check and `make gate` were not run on
+  this revision (see the results). The port delays are the budget that the
+  interface specification gives the neighbouring blocks (Port timing). They
+  count from the clock's arrival at a register of the reset synchronizer, so
+  each corner times them with its own tree latency, and a neighbour whose
+  registers sit elsewhere in the tree sees its margin change by up to the
+  skew of the tree (103.56 ps at the slow corner and 53.64 ps at the fast one
+  in the last routed reduced build). The routed netlist is proved in two
+  steps (`tools/README.rst`), because the router adds ports to the units.
