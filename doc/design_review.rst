@@ -742,7 +742,8 @@ way-disable sweep.
        set by a socket or memory write. A read of an unfilled slot returns
        zeros, so the sweep's poisoned write carries zero data. The port
        checker requires known W data and user while WVALID is high.
-     - ``way_disable_link_down`` (``a_w_payload_known``, ``a_mem_data``)
+     - ``way_disable_link_down`` (``a_w_payload_known``, ``a_mem_data``),
+       ``ras_lost_owner_merge`` (``a_old_line_known``)
    * - R63
      - In directed mode a socket times out on a pull while tracker entries
        hold its partial ``NC_WRITE`` or ``ATOMIC`` requests in the pull

@@ -297,3 +297,5 @@ as known.
   skew of the tree (103.56 ps at the slow corner and 53.64 ps at the fast one
   in the last routed reduced build). The routed netlist is proved in two
   steps (`tools/README.rst`), because the router adds ports to the units.
+  `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
+  without the global checker's probe-filter inclusion check.
