@@ -158,7 +158,7 @@ and simulated from its RTL model. The target runs outside CI.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; at 512 sets 10,999 and 25 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.9% of line points (769 of 819) and 94.2% of branch points (1,462 of 1,552), reduced build, merged from the 165 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 675,309 cells, 126,518 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,028 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 3 ps to spare beyond it, latest path from a tracker entry's phase register into another entry's chain release flag; on the RTL before the last two changes (the lost merge's owed cancel flop and the data buffer's filled bits); not laid out at full size | `make synth` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 681,068 cells, 126,756 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,653 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 41 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's chain release flag; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | not run on this revision. The last layout was made on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the poison fixes, the file splits, the path cuts of the ingress, probe engine, egress and atomic unit, the filter port pickers and the data buffer's filled bits, and with constraints that held back no setup uncertainty: every net routed with 0 router DRC violations (1,372,417 instances), worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC), worst hold slack +59.55 ps (WC) and +23.36 ps (BC) | `make pnr` |
 | routed netlist equal to the RTL | not run on this revision; on the earlier layout above, equal in two steps with exit code 0 of the checker in all 26 checks (the synthesized reduced netlist against the RTL in 25 unit checks, and the routed netlist against the synthesized one, flat) | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | not run on this revision; on the RTL and constraints of the earlier layout, `smoke` passed on the netlist with every control output known on all 735 clock edges after reset | `make gate` |
@@ -234,12 +234,14 @@ as known.
   `vhn_mem_wbuf` keep their own one-hot loops, and `vhn_trk_rsp` its literal
   widths. `upd_owed` in `vhn_trk_entry.v` drives no logic and is read only by
   the bound tracker checker (mutant M08).
-- Full-size synthesis meets 2,500 ps by its layout estimate with only 3 ps
-  beyond the 100 ps held back (`make synth`), on the path from a tracker
-  entry's phase register into another entry's chain release flag. The owed
-  heads of the filter port pickers added about 15,000 cells. Synthesis
-  spends spare time on area, so the figure shows only that the paths meet,
-  and untouched paths have moved by up to 75 ps between runs.
+- Full-size synthesis meets 2,500 ps by its layout estimate with 41 ps
+  beyond the 100 ps held back (`make synth`), on the path from the
+  reconfiguration controller's mode register into a tracker entry's chain
+  release flag. A run on the RTL before the lost merge's cancel flop and the
+  data buffer's filled bits had 3 ps to spare, on a path from an entry's
+  phase register into another entry's release flag. Synthesis spends spare
+  time on area, so the figure shows only that the paths meet, and untouched
+  paths have moved by tens of picoseconds between runs.
 - The second response lane, the eviction-room order, the bank-room offers
   and the owed heads of the filter port pickers changed the architecture
   without a separate design review beyond rows R11, R45 and R61.
