@@ -157,7 +157,7 @@ and simulated from its RTL model. The target runs outside CI.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; at 512 sets 10,999 and 25 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 93.9% of line points (769 of 819) and 94.3% of branch points (1,463 of 1,552), reduced build, merged from the 169 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, at least 90% each | 93.9% of line points (769 of 819) and 94.3% of branch points (1,463 of 1,552), reduced build, merged from the 170 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 681,068 cells, 126,756 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,653 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 41 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's chain release flag; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | not run on this revision. The last layout was made on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the poison fixes, the file splits, the path cuts of the ingress, probe engine, egress and atomic unit, the filter port pickers and the data buffer's filled bits, and with constraints that held back no setup uncertainty: every net routed with 0 router DRC violations (1,372,417 instances), worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC), worst hold slack +59.55 ps (WC) and +23.36 ps (BC) | `make pnr` |
 | routed netlist equal to the RTL | not run on this revision; on the earlier layout above, equal in two steps with exit code 0 of the checker in all 26 checks (the synthesized reduced netlist against the RTL in 25 unit checks, and the routed netlist against the synthesized one, flat) | `make pnr` |
@@ -277,11 +277,11 @@ as known.
   epoch flips, because the write keeps its epoch bit until it retires. The
   tracker reads the hold only in the order wait, which the write has left
   before it is performed, so the raised hold is never read.
-- CI: `bash .ci/run` on a clean clone took 26.8 minutes on 8 cores, with
-  the machine partly shared: 15.7 for the tests, 26.8 for the coverage
-  target (its Verilator build at the lower priority, then 169 runs), and
-  the third chain 12.9 (3.9 for the proofs, 1.0 for lint, 0.1 for
-  elaboration, 7.9 for the mutants). Three random loss tests
+- CI: `bash .ci/run` on a clean clone of this revision took 24.8 minutes
+  on 8 cores: 15.6 for the tests, 24.8 for the coverage target (its
+  Verilator build at the lower priority, then 170 runs), and 12.4 for the
+  third chain (4.5 for the proofs, 1.0 for lint, 0.1 for elaboration, 7.7
+  for the mutants). Three random loss tests
   (`stress_ras_3`, `stress_ras_7`, `stress_ras_8`) pass in the event
   simulator but fail on the coverage build, and are listed as known issues,
   so CI runs them in the event simulator only. The top-level tests that run only in Verilator lose the
