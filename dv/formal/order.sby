@@ -3,8 +3,8 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 8
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 24
 cover: vcd off

@@ -304,6 +304,205 @@ module vhn_order_formal #(
     end
   end
 
+  // Invariants for the induction. They tie the counts, tags, chain pointers and wait bits of the
+  // unit to what the harness has seen, and are proved with the order properties.
+  logic [TRK_N-1:0] in_stream;
+  logic [TRK_N-1:0] younger_in_stream;
+  logic [TRK_N-1:0] older_in_stream;
+  logic [TRK_N-1:0] d_posted;
+  logic [TRK_N-1:0] d_open;
+
+  always_comb begin
+    d_posted = dut.posted_q;
+    d_open   = dut.unperformed_q;
+    for (int i = 0; i < TRK_N; i++) in_stream[i] = live_q[i] && posted_q[i] && !relaxed_q[i];
+    for (int i = 0; i < TRK_N; i++) begin
+      younger_in_stream[i] = 1'b0;
+      older_in_stream[i]   = 1'b0;
+      for (int j = 0; j < TRK_N; j++) begin
+        if (in_stream[i] && in_stream[j] && port_q[j] == port_q[i] && stream_q[j] == stream_q[i]) begin
+          if (older_q[j][i]) younger_in_stream[i] = 1'b1;
+          if (older_q[i][j] && !performed_q[j]) older_in_stream[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic [TRK_N-1:0] of_port(logic [PORT_W-1:0] port);
+    for (int x = 0; x < TRK_N; x++) of_port[x] = port_q[x] == port;
+  endfunction
+
+  function automatic logic [TRK_N-1:0] owned_by(int owner, logic fence);
+    for (int x = 0; x < TRK_N; x++) begin
+      owned_by[x] = fence ? (int'(dut.fence_owner_q[x]) == owner) :
+          (int'(dut.flush_owner_q[x]) == owner);
+    end
+  endfunction
+
+  always_comb begin
+    if (check) begin
+      // allocation order is a total order of the live entries
+      for (int i = 0; i < TRK_N; i++) begin
+        assert (!older_q[i][i]);
+        for (int j = 0; j < TRK_N; j++) begin
+          if (live_q[i] && live_q[j] && i != j) assert (older_q[i][j] != older_q[j][i]);
+          for (int k = 0; k < TRK_N; k++) begin
+            if (live_q[i] && live_q[j] && live_q[k] && older_q[i][j] && older_q[j][k]) begin
+              assert (older_q[i][k]);
+            end
+          end
+        end
+      end
+
+      for (int i = 0; i < TRK_N; i++) begin
+        // harness history
+        if (live_q[i]) begin
+          assert (int'(port_q[i]) < SOURCES && int'(stream_q[i]) < STREAMS);
+          assert (!(posted_q[i] && barrier_q[i]));
+          assert (!fence_q[i] || barrier_q[i]);
+          assert (!responded_q[i] || performed_q[i]);
+          if (posted_q[i] && performed_q[i]) assert (released_q[i]);
+          if (released_q[i]) assert (!blocked[i]);
+        end
+
+        // entry state
+        assert (dut.posted_q[i] == (live_q[i] && posted_q[i]));
+        assert (dut.unperformed_q[i] == (live_q[i] && posted_q[i] && !performed_q[i]));
+        assert (dut.resp_due_q[i] == (live_q[i] && posted_q[i] && !responded_q[i]));
+        if (live_q[i] && posted_q[i]) begin
+          assert (dut.line_known_q[i] == performed_q[i]);
+          if (performed_q[i]) assert (int'(dut.buf_line_q[i]) == i);
+        end
+        if (dut.fence_open_q[i]) assert (live_q[i] && fence_q[i] && !released_q[i]);
+        if (dut.flush_open_q[i]) begin
+          assert (live_q[i] && barrier_q[i] && !fence_q[i] && !released_q[i]);
+        end
+
+        // stream chain
+        assert (dut.stream_last_q[i] == (in_stream[i] && !performed_q[i] && !younger_in_stream[i]));
+        if (in_stream[i] && !performed_q[i] && older_in_stream[i]) assert (dut.stream_wait_q[i]);
+        if (d_posted[i] && dut.stream_wait_q[i]) begin
+          assert (in_stream[i] && int'(dut.stream_pred_q[i]) < TRK_N);
+          assert (in_stream[dut.stream_pred_q[i]] && !performed_q[dut.stream_pred_q[i]]);
+          assert (port_q[dut.stream_pred_q[i]] == port_q[i]);
+          assert (stream_q[dut.stream_pred_q[i]] == stream_q[i]);
+          assert (older_q[i][dut.stream_pred_q[i]]);
+          for (int j = 0; j < TRK_N; j++) begin
+            if (in_stream[j] && port_q[j] == port_q[i] && stream_q[j] == stream_q[i]
+                && older_q[i][j]) begin
+              assert (int'(dut.stream_pred_q[i]) == j || older_q[dut.stream_pred_q[i]][j]);
+            end
+          end
+        end
+
+        // fence wait of a write
+        if (d_posted[i] && dut.fence_wait_q[i]) begin
+          assert (int'(dut.fence_pred_q[i]) < TRK_N);
+          assert (dut.fence_open_q[dut.fence_pred_q[i]]);
+          assert (port_q[dut.fence_pred_q[i]] == port_q[i] && older_q[i][dut.fence_pred_q[i]]);
+        end
+        for (int f = 0; f < TRK_N; f++) begin
+          if (d_posted[i] && dut.fence_open_q[f] && port_q[f] == port_q[i] && older_q[i][f]) begin
+            assert (dut.fence_wait_q[i]);
+            assert (int'(dut.fence_pred_q[i]) == f || older_q[dut.fence_pred_q[i]][f]);
+          end
+        end
+
+        // writes taken by a barrier
+        if (d_open[i] && dut.fence_tag_q[i]) begin
+          assert (int'(dut.fence_owner_q[i]) < TRK_N);
+          assert (dut.fence_open_q[dut.fence_owner_q[i]]);
+          assert (port_q[dut.fence_owner_q[i]] == port_q[i]);
+          assert (older_q[dut.fence_owner_q[i]][i]);
+        end
+        if (d_posted[i] && dut.flush_tag_q[i]) begin
+          assert (int'(dut.flush_owner_q[i]) < TRK_N);
+          assert (dut.flush_open_q[dut.flush_owner_q[i]]);
+          assert (port_q[dut.flush_owner_q[i]] == port_q[i]);
+          assert (older_q[dut.flush_owner_q[i]][i]);
+        end
+        if (dut.fence_open_q[i]) begin
+          assert (int'(dut.count_q[i]) == $countones(d_open & dut.fence_tag_q & owned_by(i, 1'b1)));
+          for (int x = 0; x < TRK_N; x++) begin
+            if (d_open[x] && port_q[x] == port_q[i] && older_q[i][x]) begin
+              assert (dut.fence_tag_q[x]);
+              assert (int'(dut.fence_owner_q[x]) == i || older_q[i][dut.fence_owner_q[x]]);
+            end
+          end
+        end
+        if (dut.flush_open_q[i]) begin
+          assert (int'(dut.count_q[i]) == $countones(d_posted & dut.flush_tag_q & owned_by(i, 1'b0)));
+          for (int x = 0; x < TRK_N; x++) begin
+            if (d_posted[x] && port_q[x] == port_q[i] && older_q[i][x]) begin
+              assert (dut.flush_tag_q[x]);
+              assert (int'(dut.flush_owner_q[x]) == i || older_q[i][dut.flush_owner_q[x]]);
+            end
+          end
+        end
+
+        // previous barrier of the same kind
+        if (dut.fence_open_q[i] && dut.barrier_wait_q[i]) begin
+          assert (int'(dut.barrier_pred_q[i]) < TRK_N);
+          assert (dut.fence_open_q[dut.barrier_pred_q[i]]);
+          assert (port_q[dut.barrier_pred_q[i]] == port_q[i]);
+          assert (older_q[i][dut.barrier_pred_q[i]]);
+        end
+        if (dut.flush_open_q[i] && dut.barrier_wait_q[i]) begin
+          assert (int'(dut.barrier_pred_q[i]) < TRK_N);
+          assert (dut.flush_open_q[dut.barrier_pred_q[i]]);
+          assert (port_q[dut.barrier_pred_q[i]] == port_q[i]);
+          assert (older_q[i][dut.barrier_pred_q[i]]);
+        end
+        for (int f = 0; f < TRK_N; f++) begin
+          if (port_q[f] == port_q[i] && older_q[i][f] && ((dut.fence_open_q[i] && dut.fence_open_q[f])
+              || (dut.flush_open_q[i] && dut.flush_open_q[f]))) begin
+            assert (dut.barrier_wait_q[i]);
+            assert (int'(dut.barrier_pred_q[i]) == f || older_q[dut.barrier_pred_q[i]][f]);
+          end
+        end
+        if (dut.fence_ready_q[i] && dut.fence_open_q[i]) begin
+          assert (dut.count_q[i] == '0 && !dut.barrier_wait_q[i]);
+        end
+        if (dut.flush_ready_q[i] && dut.flush_open_q[i]) begin
+          assert (dut.count_q[i] == '0 && !dut.barrier_wait_q[i]);
+        end
+
+        // last barrier of each kind of the source
+        if (dut.fence_open_q[i]) begin
+          assert (dut.last_fence_ok_q[port_q[i]]);
+          assert (int'(dut.last_fence_q[port_q[i]]) < TRK_N);
+          assert (dut.fence_open_q[dut.last_fence_q[port_q[i]]]);
+          assert (port_q[dut.last_fence_q[port_q[i]]] == port_q[i]);
+          assert (int'(dut.last_fence_q[port_q[i]]) == i || older_q[dut.last_fence_q[port_q[i]]][i]);
+        end
+        if (dut.flush_open_q[i]) begin
+          assert (dut.last_flush_ok_q[port_q[i]]);
+          assert (int'(dut.last_flush_q[port_q[i]]) < TRK_N);
+          assert (dut.flush_open_q[dut.last_flush_q[port_q[i]]]);
+          assert (port_q[dut.last_flush_q[port_q[i]]] == port_q[i]);
+          assert (int'(dut.last_flush_q[port_q[i]]) == i || older_q[dut.last_flush_q[port_q[i]]][i]);
+        end
+
+        // writes of the previous epoch are older than those of the current one
+        for (int j = 0; j < TRK_N; j++) begin
+          if (d_open[i] && d_open[j] && port_q[i] == port_q[j] && epoch_q[i] != rcfg_epoch
+              && epoch_q[j] == rcfg_epoch) begin
+            assert (older_q[j][i]);
+          end
+        end
+      end
+
+      // counts of each source
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        assert (int'(dut.fence_free_q[s]) == $countones(d_open & ~dut.fence_tag_q & of_port(s)));
+        assert (int'(dut.flush_free_q[s]) == $countones(d_posted & ~dut.flush_tag_q & of_port(s)));
+        assert (int'(dut.epoch_count_q[2*s]) == $countones(d_open & ~epoch_q & of_port(s)));
+        assert (int'(dut.epoch_count_q[2*s+1]) == $countones(d_open & epoch_q & of_port(s)));
+        if (dut.flip_ok_q) assert (dut.epoch_count_q[2*s+!epoch_q1] == '0);
+      end
+    end
+  end
+
   // an older write of the same source performed while the entry waits
   logic [TRK_N-1:0] write_ahead_q;
 
