@@ -6,7 +6,7 @@ updateroom
 [options]
 mode prove
 update: depth 34
-lookup: depth 50
+lookup: depth 6
 updateroom: depth 12
 timeout 420
 

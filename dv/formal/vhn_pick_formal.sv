@@ -18,10 +18,13 @@ module vhn_pick_formal #(
   localparam integer BANKS = 2;
   localparam integer COUNT_W = 8;
 
-  // An owed head is taken within ROOM_GAP + 1 cycles. Each entry ahead of an op in its class is
-  // served as head at most once before it, and the turns of the other classes come between.
+  // Each entry ahead of an op in its class is served as head at most once before it, and the
+  // turns of the other classes come between. An owed head is taken within ROOM_GAP + 1 cycles on
+  // the update port. On the lookup port a spare offer that the filter refused is held, and it can
+  // take the first room of the owed bank once, so an owed head there takes up to twice as long.
   localparam integer WAIT_TURNS = LOOKUP ? 4 * (TRK_N - TRK_EV_N) : 2 * TRK_N;
-  localparam integer WAIT_LIMIT = WAIT_TURNS * (ROOM_GAP + 1);
+  localparam integer HEAD_CYCLES = (LOOKUP ? 2 : 1) * (ROOM_GAP + 1);
+  localparam integer WAIT_LIMIT = WAIT_TURNS * HEAD_CYCLES;
 
   input logic clk;
   input logic rst_n;
@@ -201,6 +204,133 @@ module vhn_pick_formal #(
         assert (pending_q[e] || ((wait_q[e] == '0) && (free_wait_q[e] == '0)));
       end
       assert (LOOKUP || !refused);
+    end
+  end
+
+  // Lookup port invariants for the induction. The wait of an op is split into the heads taken
+  // since it started to wait and the cycles since the last head, because refused cycles are not
+  // counted and can stretch a wait past any induction window.
+  if (LOOKUP) begin : g_rank
+    localparam integer HEADS_MAX = WAIT_TURNS - 1;
+
+    wire head_take = take && dut.head_pick;
+    logic [COUNT_W-1:0] gap_q;
+    logic [COUNT_W-1:0] heads_q[TRK_N];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gap_q <= {COUNT_W{1'b0}};
+        for (int e = 0; e < TRK_N; e++) heads_q[e] <= {COUNT_W{1'b0}};
+      end else begin
+        gap_q <= (pending_q == '0 || head_take) ? {COUNT_W{1'b0}} : gap_q + !refused;
+        for (int e = 0; e < TRK_N; e++) begin
+          heads_q[e] <= (pending_q[e] && !(take && grant[e])) ? heads_q[e] + head_take :
+              {COUNT_W{1'b0}};
+        end
+      end
+    end
+
+    // owed entry and its bank
+    logic [ID_W-1:0] owed_id;
+    logic owed_bank;
+
+    always_comb begin
+      owed_id = '0;
+      for (int e = 0; e < TRK_N; e++) if (owed[e]) owed_id = ID_W'(e);
+      owed_bank = bank_q[owed_id];
+    end
+
+    wire [COUNT_W-1:0] owed_full = full_q[owed_bank];
+    wire held_head = dut.hold_q && dut.hold_head_q;
+    wire held_spare = dut.hold_q && !dut.hold_head_q;
+
+    // The committed head is the owed head, or else a held head offer. Classes are 0 sweep, 1
+    // first and 2 other.
+    wire committed = dut.owed_q || held_head;
+    wire [TRK_N-1:0] committed_vec = dut.owed_q ? owed : held;
+    wire committed_sweep = dut.owed_q ? dut.owed_sweep_q : dut.hold_sweep_q;
+    wire committed_first = dut.owed_q ? dut.owed_first_q : dut.hold_first_q;
+
+    function automatic int lowest(logic [TRK_N-1:0] mask);
+      lowest = 0;
+      for (int x = TRK_N - 1; x >= 0; x--) if (mask[x]) lowest = x;
+    endfunction
+
+    function automatic int class_of(int e);
+      return sweep_q[e] ? 0 : (first_vec[e] ? 1 : 2);
+    endfunction
+
+    // position of a class: its committed head, or else its pointer
+    function automatic int position(int cls);
+      int committed_cls;
+      committed_cls = committed_sweep ? 0 : (committed_first ? 1 : 2);
+      if (committed && committed_cls == cls) return lowest(committed_vec);
+      case (cls)
+        0: return lowest(dut.u_sweep_arb.mask_q);
+        1: return lowest(dut.u_first_arb.mask_q);
+        default: return lowest(dut.u_other_arb.mask_q);
+      endcase
+    endfunction
+
+    // heads of the other classes before the next head of class cls
+    function automatic int turns(int cls, logic rest_turn, logic other_turn);
+      case (cls)
+        0: return rest_turn ? 1 : 0;
+        1: return (rest_turn ? 0 : 1) + (other_turn ? 2 : 0);
+        default: return (rest_turn ? 0 : 1) + (other_turn ? 0 : 2);
+      endcase
+    endfunction
+
+    // Heads that can still come before entry e: the entries of its class between the position and
+    // e, each with the turns of the other classes, and the turns before the next head of its
+    // class. A committed head of another class was chosen before e may have arrived, so it comes
+    // first and the turns are counted from where its take leaves them.
+    function automatic int rank(int e);
+      int cls;
+      int from;
+      int ahead;
+      int committed_cls;
+      int lead;
+      cls = class_of(e);
+      from = position(cls);
+      ahead = 0;
+      for (int x = 0; x < TRK_N; x++) begin
+        if (((from <= e) ? (x >= from && x < e) : (x >= from || x < e))
+            && (first_vec[x] == (cls == 1))) begin
+          ahead++;
+        end
+      end
+      committed_cls = committed_sweep ? 0 : (committed_first ? 1 : 2);
+      if (committed && committed_cls != cls) begin
+        case (committed_cls)
+          0: lead = 1 + turns(cls, 1'b1, dut.other_turn_q);
+          1: lead = 1 + turns(cls, 1'b0, 1'b1);
+          default: lead = 1 + turns(cls, 1'b0, 1'b0);
+        endcase
+      end else begin
+        lead = turns(cls, dut.rest_turn_q, dut.other_turn_q);
+      end
+      return ((cls == 0) ? 2 : 4) * ahead + lead;
+    endfunction
+
+    always_comb begin
+      if (check) begin
+        assert ((sweep_q & ev_pool) == '0);
+        assert (!held_spare || dut.owed_q);
+        if (!dut.owed_q) assert (gap_q == '0);
+        if (dut.owed_q && !dut.spare_stop_q && !held_head) assert (gap_q <= owed_full);
+        if (dut.owed_q && dut.spare_stop_q && held_spare) assert (gap_q <= ROOM_GAP);
+        if (dut.owed_q && dut.spare_stop_q && !dut.hold_q) begin
+          assert (gap_q <= ROOM_GAP + 1 + owed_full);
+        end
+        assert (gap_q < HEAD_CYCLES);
+        for (int e = 0; e < TRK_N; e++) begin
+          if (pending_q[e]) begin
+            assert (int'(free_wait_q[e]) <= int'(heads_q[e]) * HEAD_CYCLES + int'(gap_q));
+            assert (int'(heads_q[e]) + rank(e) <= HEADS_MAX);
+          end
+        end
+      end
     end
   end
 
