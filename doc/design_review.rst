@@ -18,8 +18,9 @@ for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60
 and R63 by the random loss stress, row R61 by a proof of the probe-filter
-port schedulers, and row R62 by a test of a socket lost during a
-way-disable sweep.
+port schedulers, row R62 by a test of a socket lost during a
+way-disable sweep, and row R78 by the induction proof of the lookup
+scheduler.
 
 .. list-table::
    :header-rows: 1
@@ -727,8 +728,7 @@ way-disable sweep.
        its bank, and a spare pick that moves no pointer serves the entries
        with room meanwhile. The sweep and the rest alternate by head.
      - ``pick-update`` proof (an update is taken within 2N(G + 1)
-       cycles), ``pick-lookup`` (bounded to 50 cycles, induction open),
-       ``hammer_bank``
+       cycles), ``pick-lookup`` proof (see R78), ``hammer_bank``
    * - R62
      - A socket that owns lines is lost in directed mode, and its removal
        sweep evicts the entries that name it as owner. Each eviction writes
@@ -759,3 +759,18 @@ way-disable sweep.
      - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
        until the filter port pickers changed its timing. No test reaches
        it now.
+   * - R78
+     - With 4 entries and 2 banks, the head of the lookup scheduler is owed
+       the next room of its bank, and a spare offer made meanwhile is
+       refused for a sweep read and held. The owed bank has room for one
+       cycle, in which the held spare offer is taken, and then none for 3
+       cycles. The owed head waits 7 counted cycles instead of the G + 1 = 4
+       that the lookup limit assumed, and a request lookup waits past the
+       stated 4(N - E)(G + 1) = 48 counted cycles (step 51 of a bounded
+       check of 80 cycles).
+     - low
+     - None in the scheduler, because a refused offer must be held and the
+       spare pick keeps the port busy. A held spare offer can take the owed
+       bank's room once per owed head, so the lookup limit is
+       8(N - E)(G + 1) cycles, not counting refused cycles.
+     - ``pick-lookup`` proof (k-induction of depth 6 at the new limit)

@@ -112,39 +112,40 @@ cores. The proof took between 33 s and 116 s and the cover 328 s. In a full
 ``make formal`` at that load the ingress cover and the tracker progress job
 passed the 420-second timeout, and both passed when run again two at a time.
 
-The order, sweep and lost jobs were run beside other work under a load
+The sweep and lost jobs were run beside other work under a load
 average of 75 to 135 on the eight cores, so their times are far above those
 of an idle machine. The sweep proof took 56 s, the sweep bound 373 s, the
-sweep cover 22 s, the order cover 164 s and the tracker cover, which now
-loses ports, 1,088 s. The lost job took 835 s and the order proof 224 s. At
-that load the order proof did not finish 8 cycles deep within 20 minutes,
-and the progress job with T5 added did not finish within 50 minutes, so T5
-is checked in the lost job. A full ``make formal`` with all 15 jobs has not
+sweep cover 22 s and the tracker cover, which now loses ports, 1,088 s. The
+lost job took 835 s. At that load the progress job with T5 added did not
+finish within 50 minutes, so T5 is checked in the lost job. A full ``make formal`` with all 15 jobs has not
 been run at that load, and the 8-minute aim for it is not shown.
 
-The jobs changed last (the order proof and cover, the borrow proof and cover,
-and the tracker jobs with T6) were run on their own, each with the same
+The borrow proof and cover and the tracker jobs with T6 were run on their
+own, each with the same
 ``.sby`` task that ``make formal`` runs, under a load average of about 100 to
 120 on the eight cores. At that load their wall-clock times were five to ten
 times their process times, so the results give process times for them. The
-order proof took 87 s, the order cover 57 s, the borrow proof 28 s and the
-borrow cover 47 s. The tracker jobs took 100 s (``order8``), 151 s
+borrow proof took 28 s and the borrow cover 47 s. The tracker jobs took 100 s (``order8``), 151 s
 (``order4``) and 61 s (``lost``). The progress job passed its 1,200-second
 limit twice at that load, with no failed assertion in the first 15 of its 16
 cycles, so T6 is shown by the other three. A full ``make formal`` has not
 been run with them, so the 5-minute limit for it on an idle machine is not
 shown.
 
-The filter port jobs were added last and run in a full ``make formal`` of
+The filter port jobs were added later and run in a full ``make formal`` of
 all 20 jobs, under a load average of 80 to 135 on the eight cores. That run
 took about 23 minutes. Five jobs passed their timeouts at that load
 (ingress proof and cover, order cover, and the tracker jobs ``order4`` and
 ``progress``), so the 10-minute aim for ``make formal`` is not shown. Run
-again two at a time, the ingress proof passed in 65 s and the order cover
-in 132 s. The filter port jobs were run again alone after the change to the
-schedulers, two at a time under a load average of about 100. They took 21 s
-(update), 112 s (lookup) and 3 s (update with room kept) of wall-clock
-time.
+again two at a time, the ingress proof passed in 65 s.
+
+The order jobs and the filter port jobs were run last, after the invariants
+for their induction were added, each with ``make formal-<job>``, two or
+three at a time under a load average of 60 to 70 on the eight cores. The
+order proof took 108 s of wall-clock time (50 s of process time), the order
+cover 49 s (31 s), and the filter port jobs 45 s (update), 22 s (lookup)
+and 13 s (update with room kept). A full ``make formal`` has not been run
+with them.
 
 .. list-table::
    :header-rows: 1
@@ -242,8 +243,8 @@ time.
        source is performed, a flush until every one has retired, and both
        until the previous barrier of their kind has been released.
      - ``a_order_passed``
-     - bounded: 8 cycles from reset at ``TRK_N`` 4, 87 s of process
-       time
+     - proved, k-induction of depth 4 at ``TRK_N`` 4, 50 s of process
+       time (see `Order unit invariants`_)
    * - O2
      - Once nothing holds an entry by the rules of O1, its hold falls
        within 3 cycles, as long as its write has not been performed. The
@@ -274,15 +275,16 @@ time.
    * - P1
      - Every op that waits for a probe-filter port, an eviction's as well as
        a request's, is taken within (2N)(G + 1) = 32 cycles on the update
-       port and 4(N - E)(G + 1) = 48 cycles on the lookup port, with
+       port and 8(N - E)(G + 1) = 96 cycles on the lookup port, with
        ``TRK_N`` N 4, E 1 eviction-pool entry and banks without room for
        at most G 3 cycles in a row. On the lookup port the cycles in which
        the filter refuses an offer are not counted.
-     - ``a_filter_lookup_wait``, ``a_filter_update_wait``, counted the same
-       way with G 3
-     - update: proved, k-induction of depth 34, 23 s of process time.
-       Lookup: no failure in 50 cycles from reset, induction does not
-       close, 151 s (see `Filter port waits`_)
+     - ``a_filter_update_wait``, counted the same way with G 3, and
+       ``a_filter_lookup_wait``, which still uses the former lookup limit
+       of 4(N - E)(G + 1)
+     - update: proved, k-induction of depth 34, 24 s of process time.
+       Lookup: proved, k-induction of depth 6, 5 s (see `Filter port
+       waits`_)
    * - P2
      - While every bank has room, an update is taken within 2 x 4 = 8
        cycles, two heads for each entry.
@@ -344,9 +346,13 @@ head of its line (tracker order), a completion acknowledgment ignored
 unless a read is outstanding (tracker progress, caught at cycle 15), and a
 sweep that goes on reading after its last set (sweep proof, the induction
 step fails), a posted write that ignores an open fence (order proof,
-caught at cycle 3), and a borrow count that is not lowered when a held entry
-goes back (borrow proof, the induction step fails). The lost and sweep bound
-jobs have not been run against a planted fault.
+caught at cycle 3), a flush made ready while it still counts one write
+(order proof, the induction step fails), a borrow count that is not lowered
+when a held entry goes back (borrow proof, the induction step fails), a
+lookup scheduler that never stops its spare offers while a head is owed
+(caught at cycle 4), and one whose eviction-pool turn never passes to the
+request class (caught at cycle 5). The lost and sweep bound jobs have not
+been run against a planted fault.
 
 
 Bound on retirement
@@ -392,6 +398,46 @@ read, and the order properties are stated for the whole life of an entry
 except O2, which ends at the performance.
 
 
+Order unit invariants
+---------------------
+
+The order proof closes by k-induction of depth 4 with invariants that tie
+the state of the order unit to the history that the harness keeps. For each
+entry the harness records its allocation order, source, stream, epoch and
+kind, and whether it has been released, performed, answered and retired. The
+invariants state the following:
+
+* The allocation order is a total order of the live entries, and only the
+  two sources and two streams of the harness occur.
+* The posted, unperformed and response-due bits of the unit match the
+  history, and a performed write has the buffer line of its own index.
+* The stream-last bit marks exactly the youngest unperformed in-stream write
+  of its source and stream. A write with an older unperformed write of its
+  stream waits, and its pointer names the youngest such write.
+* A write waits on a fence exactly while an older fence of its source is
+  open, and its pointer names the youngest such fence.
+* An open fence counts exactly the unperformed writes that carry its tag,
+  and an open flush the unretired ones. Every older write of its source is
+  tagged by that barrier or by an older open barrier of its kind. The count
+  of untagged writes of each source, and of its unperformed writes in each
+  epoch, matches the history.
+* A barrier waits on the previous barrier of its kind of its source exactly
+  while that one is open, and the last-barrier pointer of each source names
+  the youngest open one. A ready bit is set only for a barrier with no
+  count and no wait left.
+* The unperformed writes of the previous epoch are older than those of the
+  current one, and while ``flip_ok`` is high no write of the epoch before
+  the last cycle's is unperformed.
+* A released entry stays free of the rules of O1, and a performed write has
+  been released.
+
+The invariants are lemmas of the harness and name its history, so they
+have no counterpart among the simulator's assertions. O1 to O3 are checked
+in simulation as before. Because the proof is by induction, it covers every
+sequence of a source, including the whole fence and flush sequence that the
+order cover reaches at step 10.
+
+
 Filter port waits
 -----------------
 
@@ -399,35 +445,66 @@ The lookup and update schedulers (``vhn_trk_pick_sweep``) offer only ops
 whose bank has room. The turn and each class pointer stay on the head of
 their class until it is taken, and a head whose bank has no room is owed
 the next room of its bank while a spare pick serves other entries (see the
-microarchitecture document, under schedulers). An owed head is therefore
-taken within G + 1 cycles, where G is the longest run of cycles without room
-in its bank. Each entry ahead of an op in its class is served as head at
-most once before it, because the pointer then moves past that entry. On
-the update port a sweep head can come before each of them and before the
-op itself, so the op is taken within 2N heads, (2N)(G + 1) cycles. On the
-lookup port the sweep, eviction-pool and other heads take turns, and an op
-is taken within 4(N - E) heads, with E entries in the eviction pool. With
-N 4, E 1 and G 3 the limits are 32 cycles for an update and 48 for a
-lookup. The count includes the sweep head that is being served when the op
-starts to wait, because that entry can wait again later as an entry ahead
-of the op in its class. A limit of 28 cycles on the update port fails at
-step 30 in this way.
+microarchitecture document, under schedulers). Each entry ahead of an op in
+its class is served as head at most once before it, because the pointer
+then moves past that entry. On the update port a sweep head can come before
+each of them and before the op itself, so the op is taken within 2N heads.
+On the lookup port the sweep, eviction-pool and other heads take turns, and
+an op is taken within 4(N - E) heads, with E entries in the eviction pool.
 
-On the lookup port the cycles in which the filter refuses an offer are not
-counted. An offer must be held until it is taken, and the harness lets a
-sweep read take the slot of a held lookup once in 4 cycles, in exactly the
-cycles in which its bank has room, also once in 4 cycles. No scheduler can
-bound that wait, and whether the bank queues and the sweep can produce the
-pattern is not shown. On the update port the filter never refuses an
-offer, and the harness asserts this.
+On the update port the filter never refuses an offer, which the harness
+asserts, so an owed head is taken within G + 1 cycles, where G is the
+longest run of cycles without room in its bank. The limit is
+(2N)(G + 1) = 32 cycles at N 4 and G 3. The count includes the sweep head
+that is being served when the op starts to wait, because that entry can
+wait again later as an entry ahead of the op in its class. A limit of 28
+cycles fails at step 30 in this way.
 
-The lookup job finds no failure in 50 cycles from reset, but its
-k-induction does not close. Because refused cycles are not counted, a wait
-can be longer than the induction window, and invariants that tie the count
-to the state of the scheduler have not been written. P2 holds only while
-every bank has room. When another bank refuses, an op whose own bank keeps
-room waits for the owed heads ahead of it, as P1 allows, and the former
-limit of 2N + 2 cycles for such an op fails at step 12.
+On the lookup port the filter refuses the offer in the slot of a sweep read,
+and a refused offer must be held until it is taken. The harness lets a
+sweep read take the slot at most once in 4 cycles. The cycles in which the
+filter refuses are not counted, because no scheduler can bound them. A spare
+offer refused in this way can stay held until the first cycle in which the
+owed bank has room and be taken there. The owed head then waits for the
+next room of its bank, so it is taken within 2(G + 1) counted cycles, and an
+op within 8(N - E)(G + 1) = 96. After one held spare offer no further spare
+offer is made until the owed head is taken, so this happens at most once
+per head. The former limit of 4(N - E)(G + 1) = 48 fails at step 51 of a
+bounded check of 80 cycles. There, an eviction-pool head loses its room
+cycle to a held spare offer, and a request lookup that started to wait at
+step 2 has waited 48 counted cycles (design review R78).
+
+Since refused cycles are not counted, a wait can be longer than any
+induction window. The lookup proof therefore splits each wait into the heads
+taken since the op started to wait and the counted cycles since the last
+head taken, and closes by k-induction of depth 6 with these invariants:
+
+* The heads taken plus a rank never exceed 4(N - E) - 1. The rank counts the
+  entries of the op's class from the class position up to the op, four
+  heads each (two for a sweep op), and the heads of the other classes before
+  the next turn of its class. The class position is its owed or held head,
+  or else its pointer. A committed head of another class counts first, with
+  the turns that its take leaves. Every head taken lowers the rank by at
+  least one.
+* The counted cycles since the last head are zero while no head is owed, at
+  most the no-room run of the owed bank until a held spare offer is taken,
+  and at most G + 1 more after it, so they stay below 2(G + 1).
+* The counted wait of an op is at most its heads taken times 2(G + 1) plus
+  the counted cycles since the last head.
+
+P2 holds only while every bank has room. When another bank refuses, an op
+whose own bank keeps room waits for the owed heads ahead of it, as P1
+allows, and the former limit of 2N + 2 cycles for such an op fails at
+step 12.
+
+The harness lets a bank be without room for at most G = 3 cycles in a row.
+This is an assumption about the filter that its RTL is not shown to keep.
+A bank queue holds 4 ops and has room while it holds at most 2, so a full
+bank regains room after one or two issues. Its head issues when the
+round-robin over the 4 banks of its port reaches it, and waits while a
+lookup of the same set is in P2 or P3, so a run can be longer than 3
+cycles. During a filter clear no queue issues at all. The limits of P1 grow
+with G, and the proofs have been run only at G 3.
 
 The ``hammer_bank`` test runs at ``TRK_N`` 32 with a filter of 16 sets. Four
 ports store to the lines of bank 0 that the others share, and three ports
@@ -435,18 +512,18 @@ miss on new lines of bank 0, whose evictions then wait for its room. With
 seed 1, evictions waited for bank room in 383 cycles, and the longest wait
 of any op for a filter port was 30 cycles, refused cycles included. The
 simulator's limits at that size are 256 cycles for an update and 448 for a
-lookup, counted as in the proof with G 3. The test fails when no eviction
-waits for bank room.
+lookup, counted as in the proof with G 3. The lookup limit is the former
+one, half of the proved limit of 896 at that size. The test fails when no
+eviction waits for bank room.
 
 
 What is not proved
 ------------------
 
 * The filter port waits of P1 are proved for banks that are never without
-  room for more than 3 cycles in a row. The bank queues at the shipped size
-  are not shown to keep to that, and on the lookup port the cycles in which
-  the filter refuses a held offer are not counted. The lookup bound is a
-  bounded check of 50 cycles, not a proof (see `Filter port waits`_).
+  room for more than 3 cycles in a row, which the bank queues are not shown
+  to keep, and on the lookup port the cycles in which the filter refuses a
+  held offer are not counted (see `Filter port waits`_).
 * The tracker properties are bounded checks, not proofs. Property-directed
   reachability (``abc pdr``) did not converge within five minutes at
   ``TRK_N`` 8, nor within 13 minutes at ``TRK_N`` 4 with the properties of
@@ -457,20 +534,9 @@ What is not proved
   A replay waits for reservations held by other lines, which the harness
   does not model. Depth 16 reaches only the states that an entry enters in
   its first few cycles.
-* The posted-write order (O1 to O3) is a bounded check of 8 cycles on the
-  order unit alone, with writes that never move to another write-buffer
-  line. Within 8 cycles a fence and a flush are each released after an older
-  write (order cover, step 6), but a whole fence and flush sequence of one
-  source, in which a fence is released after an older write has been
-  performed and a flush and a younger write are both released after the
-  fence, first appears at step 10 of the order cover. A check 11 cycles deep
-  does not fit the time of ``make formal``: the eighth cycle alone took about
-  90 s of process time, and a check 10 cycles deep passed its 20-minute
-  limit in the ninth cycle on the loaded machine. Property-directed
-  reachability on the order harness had reached its ninth frame after 13
-  minutes without a result. A proof by induction needs invariants that tie
-  the counts, tags and chain pointers of the unit to the harness, which have
-  not been written.
+* The posted-write order (O1 to O3) is proved on the order unit alone, at
+  ``TRK_N`` 4 with two sources and two streams, and with writes that never
+  move to another write-buffer line.
 * The order seen at the tracker's ports is checked in simulation by the
   bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter
   contents are not covered. The socket protocol is model-checked
