@@ -431,7 +431,9 @@ module vhn_order_formal #(
           end
         end
         if (dut.flush_open_q[i]) begin
-          assert (int'(dut.count_q[i]) == $countones(d_posted & dut.flush_tag_q & owned_by(i, 1'b0)));
+          assert (int'(dut.count_q[i]) == $countones(
+              d_posted & dut.flush_tag_q & owned_by(i, 1'b0)
+          ));
           for (int x = 0; x < TRK_N; x++) begin
             if (d_posted[x] && port_q[x] == port_q[i] && older_q[i][x]) begin
               assert (dut.flush_tag_q[x]);

@@ -119,7 +119,7 @@ module vhn_pick_formal #(
       sweep_recent_q <= 3'b000;
     end else begin
       sweep_recent_q <= {sweep_recent_q[1:0], sweep_first};
-      turn_filter_q <= !turn_filter_q;
+      turn_filter_q  <= !turn_filter_q;
       for (int e = 0; e < TRK_N; e++) begin
         if (take && grant[e]) begin
           pending_q[e] <= 1'b0;
@@ -291,8 +291,8 @@ module vhn_pick_formal #(
       int ahead;
       int committed_cls;
       int lead;
-      cls = class_of(e);
-      from = position(cls);
+      cls   = class_of(e);
+      from  = position(cls);
       ahead = 0;
       for (int x = 0; x < TRK_N; x++) begin
         if (((from <= e) ? (x >= from && x < e) : (x >= from || x < e))
