@@ -5,7 +5,7 @@ updateroom
 
 [options]
 mode prove
-update: depth 34
+update: depth 6
 lookup: depth 6
 updateroom: depth 12
 timeout 420

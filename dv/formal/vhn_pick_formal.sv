@@ -16,7 +16,6 @@ module vhn_pick_formal #(
 
   localparam integer ID_W = $clog2(TRK_N);
   localparam integer BANKS = 2;
-  localparam integer COUNT_W = 8;
 
   // Each entry ahead of an op in its class is served as head at most once before it, and the
   // turns of the other classes come between. An owed head is taken within ROOM_GAP + 1 cycles on
@@ -25,6 +24,7 @@ module vhn_pick_formal #(
   localparam integer WAIT_TURNS = LOOKUP ? 4 * (TRK_N - TRK_EV_N) : 2 * TRK_N;
   localparam integer HEAD_CYCLES = (LOOKUP ? 2 : 1) * (ROOM_GAP + 1);
   localparam integer WAIT_LIMIT = WAIT_TURNS * HEAD_CYCLES;
+  localparam integer COUNT_W = $clog2(WAIT_LIMIT + 1) + 1;
 
   input logic clk;
   input logic rst_n;
@@ -207,10 +207,11 @@ module vhn_pick_formal #(
     end
   end
 
-  // Lookup port invariants for the induction. The wait of an op is split into the heads taken
-  // since it started to wait and the cycles since the last head, because refused cycles are not
-  // counted and can stretch a wait past any induction window.
-  if (LOOKUP) begin : g_rank
+  // Invariants for the induction. The wait of an op is split into the heads taken since it
+  // started to wait and the cycles since the last head, because refused cycles are not counted
+  // and can stretch a wait past any induction window. The first class is empty on the update
+  // port, and no offer there is refused or held. The room-kept job needs none of them.
+  if (!ROOM_KEPT) begin : g_rank
     localparam integer HEADS_MAX = WAIT_TURNS - 1;
 
     wire head_take = take && dut.head_pick;
@@ -277,7 +278,7 @@ module vhn_pick_formal #(
       case (cls)
         0: return rest_turn ? 1 : 0;
         1: return (rest_turn ? 0 : 1) + (other_turn ? 2 : 0);
-        default: return (rest_turn ? 0 : 1) + (other_turn ? 0 : 2);
+        default: return (rest_turn ? 0 : 1) + ((other_turn || !LOOKUP) ? 0 : 2);
       endcase
     endfunction
 
@@ -310,13 +311,15 @@ module vhn_pick_formal #(
       end else begin
         lead = turns(cls, dut.rest_turn_q, dut.other_turn_q);
       end
-      return ((cls == 0) ? 2 : 4) * ahead + lead;
+      return ((cls == 0 || !LOOKUP) ? 2 : 4) * ahead + lead;
     endfunction
 
     always_comb begin
       if (check) begin
         assert ((sweep_q & ev_pool) == '0);
         assert (!held_spare || dut.owed_q);
+        assert (LOOKUP || (!dut.hold_q && !dut.spare_stop_q));
+        for (int e = 0; e < TRK_N; e++) assert (LOOKUP || wait_q[e] == free_wait_q[e]);
         if (!dut.owed_q) assert (gap_q == '0);
         if (dut.owed_q && !dut.spare_stop_q && !held_head) assert (gap_q <= owed_full);
         if (dut.owed_q && dut.spare_stop_q && held_spare) assert (gap_q <= ROOM_GAP);
