@@ -282,9 +282,8 @@ with them.
      - ``a_filter_update_wait``, counted the same way with G 3, and
        ``a_filter_lookup_wait``, which still uses the former lookup limit
        of 4(N - E)(G + 1)
-     - update: proved, k-induction of depth 34, 24 s of process time.
-       Lookup: proved, k-induction of depth 6, 5 s (see `Filter port
-       waits`_)
+     - proved, k-induction of depth 6, 6 s of process time for each
+       port (see `Filter port waits`_)
    * - P2
      - While every bank has room, an update is taken within 2 x 4 = 8
        cycles, two heads for each entry.
@@ -475,22 +474,30 @@ cycle to a held spare offer, and a request lookup that started to wait at
 step 2 has waited 48 counted cycles (design review R78).
 
 Since refused cycles are not counted, a wait can be longer than any
-induction window. The lookup proof therefore splits each wait into the heads
-taken since the op started to wait and the counted cycles since the last
-head taken, and closes by k-induction of depth 6 with these invariants:
+induction window. The proofs therefore split each wait into the heads taken
+since the op started to wait and the counted cycles since the last head
+taken, and close by k-induction of depth 6 with these invariants:
 
-* The heads taken plus a rank never exceed 4(N - E) - 1. The rank counts the
-  entries of the op's class from the class position up to the op, four
-  heads each (two for a sweep op), and the heads of the other classes before
-  the next turn of its class. The class position is its owed or held head,
+* The heads taken plus a rank never exceed 4(N - E) - 1 on the lookup port
+  and 2N - 1 on the update port. The rank counts the entries of the op's
+  class from the class position up to the op, four heads each on the lookup
+  port (two for a sweep op) and two on the update port, and the heads of
+  the other classes before the next turn of its class. The class position is its owed or held head,
   or else its pointer. A committed head of another class counts first, with
   the turns that its take leaves. Every head taken lowers the rank by at
   least one.
 * The counted cycles since the last head are zero while no head is owed, at
   most the no-room run of the owed bank until a held spare offer is taken,
-  and at most G + 1 more after it, so they stay below 2(G + 1).
-* The counted wait of an op is at most its heads taken times 2(G + 1) plus
-  the counted cycles since the last head.
+  and at most G + 1 more after it, so they stay below 2(G + 1). On the
+  update port no offer is held, so they stay below G + 1.
+* The counted wait of an op is at most its heads taken times 2(G + 1), or
+  G + 1 on the update port, plus the counted cycles since the last head.
+
+Without these invariants the update proof needed a depth above its limit,
+34 cycles, and the lookup proof did not close. With them the depth does not
+grow with G. Both ports were also proved at G 12 (104 cycles for an update
+and 312 for a lookup) in 5 s each, a run that ``make formal`` does not
+repeat.
 
 P2 holds only while every bank has room. When another bank refuses, an op
 whose own bank keeps room waits for the owed heads ahead of it, as P1
