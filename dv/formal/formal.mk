@@ -7,7 +7,7 @@ FORMAL_PAR ?= $(shell nproc)
 FORMAL_JOBS := ingress-prove ingress-cover egress-prove egress-cover order-prove order-cover \
   tracker-order8 tracker-order4 tracker-progress tracker-lost tracker-cover tracker-handoff \
   tracker-borrow tracker-borrowcover \
-  sweep-prove sweep-bound sweep-cover pick-update pick-lookup pick-updateroom
+  sweep-prove sweep-bound sweep-cover pick-update pick-lookup pick-updateroom bankroom-gap
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

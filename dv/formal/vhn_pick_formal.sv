@@ -3,7 +3,7 @@ module vhn_pick_formal #(
     parameter integer TRK_EV_N = 1,
     parameter integer LOOKUP = 0,
     parameter integer ROOM_KEPT = 0,
-    parameter integer ROOM_GAP = 3
+    parameter integer ROOM_GAP = 12
 ) (
     clk,
     rst_n,
@@ -132,8 +132,8 @@ module vhn_pick_formal #(
     end
   end
 
-  // A bank is without room for at most ROOM_GAP cycles in a row, because each bank queue issues
-  // its head within a few cycles and room returns with one free op.
+  // A bank is without room for at most ROOM_GAP cycles in a row. The bank-room job proves 12 for
+  // the filter's queues outside a filter clear.
   logic [COUNT_W-1:0] full_q[BANKS];
   logic [COUNT_W-1:0] wait_q[TRK_N];
   logic [COUNT_W-1:0] room_wait_q[TRK_N];
