@@ -71,11 +71,14 @@ harness                       unit       sizes                             envir
 ``vhn_pick_formal.sv``        filter     4 entries (the top one is the     An entry starts to wait for the port on a free bank
                               port       eviction pool), 2 banks           and keeps its bank and class until its op is taken.
                               pickers                                      Bank room is free, but a bank is never without room
-                                                                           for more than 3 cycles in a row. The port takes the
-                                                                           offer whenever the offered op's bank has room. In the
-                                                                           lookup job a sweep read takes the slot of a sweep
+                                                                           for more than 12 cycles in a row (F1). The port takes
+                                                                           the offer whenever the offered op's bank has room. In
+                                                                           the lookup job a sweep read takes the slot of a sweep
                                                                            turn at most once in 4 cycles, and an eviction starts
                                                                            to wait only against a request lookup taken before.
+``vhn_bankroom_formal.sv``    probe      16 sets, ``TRK_N`` 4, with the    Every input is free: lookups on the lookup port,
+                              filter     shipped bank queues (4 banks of   updates, sweep reads, clears and way enables. The
+                                         4 ops)                            answers of the filter are not used.
 ============================  =========  ================================  =====================================================
 
 In the tracker jobs ``order8``, ``order4``, ``progress`` and ``handoff`` no
@@ -140,12 +143,16 @@ took about 23 minutes. Five jobs passed their timeouts at that load
 again two at a time, the ingress proof passed in 65 s.
 
 The order jobs and the filter port jobs were run last, after the invariants
-for their induction were added, each with ``make formal-<job>``, two or
-three at a time under a load average of 60 to 70 on the eight cores. The
+for their induction were added, each with ``make formal-<job>``, two to
+four at a time under a load average of 55 to 70 on the eight cores. The
 order proof took 108 s of wall-clock time (50 s of process time), the order
-cover 49 s (31 s), and the filter port jobs 45 s (update), 22 s (lookup)
-and 13 s (update with room kept). A full ``make formal`` has not been run
-with them.
+cover 49 s (31 s), the filter port jobs 40 s (update, 6 s), 38 s (lookup,
+6 s) and 29 s (update with room kept, 4 s), and the bank-room job 53 s
+(10 s). A full ``make formal`` run four jobs at a time at a load average
+of about 60, with the filter port jobs at G 3 and without the bank-room
+job, took 1,068 s. All jobs passed except the ingress cover,
+which passed its 420-second timeout as before. There the order proof took
+325 s and the order cover 242 s.
 
 .. list-table::
    :header-rows: 1
@@ -274,14 +281,14 @@ with them.
        28 s of process time
    * - P1
      - Every op that waits for a probe-filter port, an eviction's as well as
-       a request's, is taken within (2N)(G + 1) = 32 cycles on the update
-       port and 8(N - E)(G + 1) = 96 cycles on the lookup port, with
+       a request's, is taken within (2N)(G + 1) = 104 cycles on the update
+       port and 8(N - E)(G + 1) = 312 cycles on the lookup port, with
        ``TRK_N`` N 4, E 1 eviction-pool entry and banks without room for
-       at most G 3 cycles in a row. On the lookup port the cycles in which
-       the filter refuses an offer are not counted.
-     - ``a_filter_update_wait``, counted the same way with G 3, and
-       ``a_filter_lookup_wait``, which still uses the former lookup limit
-       of 4(N - E)(G + 1)
+       at most G 12 cycles in a row (F1). On the lookup port the cycles in
+       which the filter refuses an offer are not counted.
+     - ``a_filter_update_wait`` and ``a_filter_lookup_wait``, counted the
+       same way but with G 3, and on the lookup port with the former
+       limit of 4(N - E)(G + 1)
      - proved, k-induction of depth 6, 6 s of process time for each
        port (see `Filter port waits`_)
    * - P2
@@ -290,6 +297,14 @@ with them.
      - ``a_filter_update_room``, with a limit of 2 x ``TRK_N`` cycles and
        the cycles in which the filter refuses the port not counted
      - proved, k-induction of depth 12, 4 s of process time
+   * - F1
+     - Outside a filter clear, a probe-filter bank is never without room
+       (``pf_bank_room``) for more than 12 cycles in a row. A bank without
+       room holds 3 or 4 ops and needs one or two issues. Each issue can
+       wait 2 cycles behind a lookup of its set in P2 and P3 and 3 cycles
+       behind the other banks in the issue round-robin.
+     - none
+     - proved, k-induction of depth 14 at 16 sets, 10 s of process time
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
@@ -453,11 +468,11 @@ an op is taken within 4(N - E) heads, with E entries in the eviction pool.
 
 On the update port the filter never refuses an offer, which the harness
 asserts, so an owed head is taken within G + 1 cycles, where G is the
-longest run of cycles without room in its bank. The limit is
-(2N)(G + 1) = 32 cycles at N 4 and G 3. The count includes the sweep head
-that is being served when the op starts to wait, because that entry can
-wait again later as an entry ahead of the op in its class. A limit of 28
-cycles fails at step 30 in this way.
+longest run of cycles without room in its bank. The limit is (2N)(G + 1).
+The count includes the sweep head that is being served when the op starts
+to wait, because that entry can wait again later as an entry ahead of the op
+in its class. At G 3, where the limit is 32 cycles, a limit of 28 cycles
+fails at step 30 in this way.
 
 On the lookup port the filter refuses the offer in the slot of a sweep read,
 and a refused offer must be held until it is taken. The harness lets a
@@ -466,9 +481,9 @@ filter refuses are not counted, because no scheduler can bound them. A spare
 offer refused in this way can stay held until the first cycle in which the
 owed bank has room and be taken there. The owed head then waits for the
 next room of its bank, so it is taken within 2(G + 1) counted cycles, and an
-op within 8(N - E)(G + 1) = 96. After one held spare offer no further spare
-offer is made until the owed head is taken, so this happens at most once
-per head. The former limit of 4(N - E)(G + 1) = 48 fails at step 51 of a
+op within 8(N - E)(G + 1). After one held spare offer no further spare offer
+is made until the owed head is taken, so this happens at most once per
+head. At G 3 the former limit of 4(N - E)(G + 1) = 48 fails at step 51 of a
 bounded check of 80 cycles. There, an eviction-pool head loses its room
 cycle to a held spare offer, and a request lookup that started to wait at
 step 2 has waited 48 counted cycles (design review R78).
@@ -482,10 +497,10 @@ taken, and close by k-induction of depth 6 with these invariants:
   and 2N - 1 on the update port. The rank counts the entries of the op's
   class from the class position up to the op, four heads each on the lookup
   port (two for a sweep op) and two on the update port, and the heads of
-  the other classes before the next turn of its class. The class position is its owed or held head,
-  or else its pointer. A committed head of another class counts first, with
-  the turns that its take leaves. Every head taken lowers the rank by at
-  least one.
+  the other classes before the next turn of its class. The class position
+  is its owed or held head, or else its pointer. A committed head of another
+  class counts first, with the turns that its take leaves. Every head taken
+  lowers the rank by at least one.
 * The counted cycles since the last head are zero while no head is owed, at
   most the no-room run of the owed bank until a held spare offer is taken,
   and at most G + 1 more after it, so they stay below 2(G + 1). On the
@@ -494,24 +509,29 @@ taken, and close by k-induction of depth 6 with these invariants:
   G + 1 on the update port, plus the counted cycles since the last head.
 
 Without these invariants the update proof needed a depth above its limit,
-34 cycles, and the lookup proof did not close. With them the depth does not
-grow with G. Both ports were also proved at G 12 (104 cycles for an update
-and 312 for a lookup) in 5 s each, a run that ``make formal`` does not
-repeat.
+and the lookup proof did not close. With them the depth does not grow with
+G. The jobs run at G 12, the gap that F1 proves, where the limits are 104
+cycles for an update and 312 for a lookup. They were also proved at G 3
+(32 and 96 cycles).
 
 P2 holds only while every bank has room. When another bank refuses, an op
 whose own bank keeps room waits for the owed heads ahead of it, as P1
 allows, and the former limit of 2N + 2 cycles for such an op fails at
 step 12.
 
-The harness lets a bank be without room for at most G = 3 cycles in a row.
-This is an assumption about the filter that its RTL is not shown to keep.
-A bank queue holds 4 ops and has room while it holds at most 2, so a full
-bank regains room after one or two issues. Its head issues when the
-round-robin over the 4 banks of its port reaches it, and waits while a
-lookup of the same set is in P2 or P3, so a run can be longer than 3
-cycles. During a filter clear no queue issues at all. The limits of P1 grow
-with G, and the proofs have been run only at G 3.
+The bank-room job (F1) proves the gap on the filter itself. A bank queue
+holds 4 ops and has room while it holds at most 2, so a bank without room
+regains it after one or two issues. Its head issues when the round-robin
+over the 4 banks of its port reaches it, at most 3 cycles after it asks,
+and waits while a lookup of the same set is in P2 or P3. The lookup
+pipeline never stalls, so these are the only waits. The job proves a limit
+of 12 cycles by k-induction of depth 14, with invariants that each queue
+holds as many ops as its pointers span and only ops of its own bank. On a
+copy of the filter whose issue round-robin never moves, its induction step
+fails. The queues do
+not depend on the filter size, so the limit holds at the shipped size.
+During a filter clear no queue issues at all, so the gap, and with it P1,
+holds only outside a clear. The simulator does not check F1.
 
 The ``hammer_bank`` test runs at ``TRK_N`` 32 with a filter of 16 sets. Four
 ports store to the lines of bank 0 that the others share, and three ports
@@ -519,18 +539,18 @@ miss on new lines of bank 0, whose evictions then wait for its room. With
 seed 1, evictions waited for bank room in 383 cycles, and the longest wait
 of any op for a filter port was 30 cycles, refused cycles included. The
 simulator's limits at that size are 256 cycles for an update and 448 for a
-lookup, counted as in the proof with G 3. The lookup limit is the former
-one, half of the proved limit of 896 at that size. The test fails when no
-eviction waits for bank room.
+lookup. They come from the former formulas with G 3, and are tighter than
+the proved limits of 832 and 2,912 at G 12. The test fails when no eviction
+waits for bank room.
 
 
 What is not proved
 ------------------
 
-* The filter port waits of P1 are proved for banks that are never without
-  room for more than 3 cycles in a row, which the bank queues are not shown
-  to keep, and on the lookup port the cycles in which the filter refuses a
-  held offer are not counted (see `Filter port waits`_).
+* The filter port waits of P1 hold outside a filter clear, and on the lookup
+  port the cycles in which the filter refuses a held offer are not counted.
+  The sweep is assumed to read at most once in 4 cycles, as S2 shows for the
+  sweep engine alone (see `Filter port waits`_).
 * The tracker properties are bounded checks, not proofs. Property-directed
   reachability (``abc pdr``) did not converge within five minutes at
   ``TRK_N`` 8, nor within 13 minutes at ``TRK_N`` 4 with the properties of
