@@ -3,8 +3,8 @@ Formal verification
 
 The credit loops of the ingress and egress, the line serialization and
 progress of the tracker, its posted-write order unit, the schedulers of its
-probe-filter ports and the way-disable sweep engine are checked with
-SymbiYosys on the unit RTL itself. Each unit is instantiated in a harness
+probe-filter ports, the bank queues of the probe filter and the way-disable
+sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is instantiated in a harness
 under ``dv/formal`` that leaves its inputs free, constrains them with
 assumptions that model its neighbours, and states the properties as
 immediate assertions, because the SystemVerilog front end of Yosys takes no
