@@ -440,8 +440,8 @@ invariants state the following:
   the youngest open one. A ready bit is set only for a barrier with no
   count and no wait left.
 * The unperformed writes of the previous epoch are older than those of the
-  current one, and while ``flip_ok`` is high no write of the epoch before
-  the last cycle's is unperformed.
+  current one. While ``flip_ok`` is high, no write is unperformed in the
+  epoch other than that of the previous cycle.
 * A released entry stays free of the rules of O1, and a performed write has
   been released.
 
