@@ -152,7 +152,14 @@ cover 49 s (31 s), the filter port jobs 40 s (update, 6 s), 38 s (lookup,
 of about 60, with the filter port jobs at G 3 and without the bank-room
 job, took 1,068 s. All jobs passed except the ingress cover,
 which passed its 420-second timeout as before. There the order proof took
-325 s and the order cover 242 s.
+325 s and the order cover 242 s. A second full run with all 21 jobs, eight
+at a time under a load average of 70 to 80, ended after 1,889 s with 10
+jobs passed. The egress, sweep, filter port and bank-room jobs passed. The
+ingress, order and tracker jobs passed their timeouts, the order proof after
+32 s of process time in 1,200 s, and three tracker jobs while their models
+were still being built. Run again two at a time afterwards, the order proof
+passed in 120 s (61 s of process time) and the order cover in 97 s (44 s).
+So the 10-minute aim for ``make formal`` is not shown at such loads.
 
 .. list-table::
    :header-rows: 1
