@@ -154,8 +154,9 @@ job, took 1,068 s. All jobs passed except the ingress cover,
 which passed its 420-second timeout as before. There the order proof took
 325 s and the order cover 242 s. A second full run with all 21 jobs, eight
 at a time under a load average of 70 to 80, ended after 1,889 s with 10
-jobs passed. The egress, sweep, filter port and bank-room jobs passed. The
-ingress, order and tracker jobs passed their timeouts, the order proof after
+jobs passed: the egress, sweep, filter port and bank-room jobs and the
+tracker borrow cover. The other ingress, order and tracker jobs passed their
+timeouts, the order proof after
 32 s of process time in 1,200 s, and three tracker jobs while their models
 were still being built. Run again two at a time afterwards, the order proof
 passed in 120 s (61 s of process time) and the order cover in 97 s (44 s).
