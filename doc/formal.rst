@@ -156,9 +156,8 @@ which passed its 420-second timeout as before. There the order proof took
 at a time under a load average of 70 to 80, ended after 1,889 s with 10
 jobs passed: the egress, sweep, filter port and bank-room jobs and the
 tracker borrow cover. The other ingress, order and tracker jobs passed their
-timeouts, the order proof after
-32 s of process time in 1,200 s, and three tracker jobs while their models
-were still being built. Run again two at a time afterwards, the order proof
+timeouts, the order proof after 32 s of process time in 1,200 s, and three
+tracker jobs while their models were still being built. Run again two at a time afterwards, the order proof
 passed in 120 s (61 s of process time) and the order cover in 97 s (44 s).
 So the 10-minute aim for ``make formal`` is not shown at such loads.
 
