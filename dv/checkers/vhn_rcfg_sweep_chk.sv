@@ -105,6 +105,9 @@ module vhn_rcfg_sweep_chk #(
   a_sweep_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> !sweep_busy)
   else $error("sweep started while one runs");
+  a_sweep_busy_started :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy |-> run_q)
+  else $error("sweep busy without a start");
   a_sweep_set_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue |-> run_q && !stopped_q && int'(reads_q) < PF_SETS && rcfg_sw_set == reads_q[SET_W-1:0])

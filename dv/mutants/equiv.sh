@@ -25,6 +25,7 @@ case $id in
   M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q files="$file $entry_parts" ;;
   M36) top=vhn_trk_entry params="" method=pdr state=dirty_q files="$file $entry_parts" ;;
   M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/common/vhn_onehot_enc.v rtl/common/vhn_onehot_mux.v rtl/reconfig/vhn_rcfg_cmd.v rtl/reconfig/vhn_rcfg_err.v rtl/reconfig/vhn_rcfg_socket.v rtl/reconfig/vhn_rcfg_sweep.v" ;;
+  M62) top=vhn_trk_pick_sweep params="N=8 ID_W=3" method=pdr state=owed_sweep_q files="$file rtl/common/vhn_rr_arb.v rtl/common/vhn_onehot_enc.v" ;;
   # upd_owed drives no logic of the tracker, so the entry is compared without it
   M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed files="$file $entry_parts" ;;
   # upd_owed is read only by the bound tracker checker, so the whole tracker is compared, at the
