@@ -36,7 +36,7 @@ synth:
 	cat $(SYNTH_DIR)/results.txt
 
 # pnr: reduced build through synthesis, the layout flow and the equivalence check, then the slack,
-# port, wiring and design-rule checks that syn/signoff.tcl wrote after extraction
+# port, reset release, wiring and design-rule checks that syn/signoff.tcl wrote after extraction
 # the units below keep their boundaries in synthesis, so that each is proved against its own RTL
 # and the top only wires them; the routed netlist is then proved against the synthesized one
 PNR_DIR := $(CURDIR)/$(BUILD)/pnr

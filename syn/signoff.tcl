@@ -60,6 +60,15 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# reset release
+# the clear pins are timed only once the hook before clock tree synthesis has taken their
+# exception off, so a corner without a recovery or removal path fails
+set clears [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  record_slack "recovery $corner" [worst_path_slack max $corner -to $clears]
+  record_slack "removal $corner" [worst_path_slack min $corner -to $clears]
+}
+
 # wiring: every signal net with two or more pins carries wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
