@@ -1350,6 +1350,56 @@ each is cut as given.
      - The data buffer tells the ingress whether its write would win the
        bank before the ingress request is known.
 
+Registers are cleared by the released reset of ``vhn_rst_sync`` through a
+tree that is built only during placement, because the floorplan removes the
+buffers of synthesis. The clear pins are therefore left out of timing until
+clock tree synthesis, and a hook of the layout flow (``syn/reset_timing.tcl``)
+restores their recovery and removal checks before the tree is built, so the
+tree, the repair steps, routing and the final report all time them.
+
+
+Layout
+------
+
+The layout flow takes the reduced build of the interface specification
+(Clock, reset and build parameters). Synthesis keeps the units listed in
+``PNR_UNITS`` of the Makefile as modules of their own, and the router keeps
+them too, so the netlist can be proved against the RTL unit by unit. The floorplan is square,
+40% of the core is filled with cells, and placement runs at a density of
+0.55. The RAM macros are placed with a halo of 2 um. Timing is signed off at
+two corners, WC (the slow libraries) and BC (the fast libraries), from the
+extracted routes.
+
+After extraction, ``syn/signoff.tcl`` writes one line per check to
+``6_signoff.rpt``, and ``make pnr`` fails unless every line passes. A check
+that finds no path fails, because it could not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - check, at each corner
+     - passes when
+   * - setup and hold
+     - the worst slack is not negative
+   * - setup and hold of the paths from the inputs and to the outputs
+     - the worst slack against the port budget of the interface
+       specification (Port timing) is not negative
+   * - recovery and removal of the clear pins
+     - the worst slack is not negative
+   * - unrouted nets
+     - every signal net with two or more pins carries wire
+   * - design rules
+     - the routed database has no violation when checked again apart from
+       the router's own report
+
+The routed netlist is then proved equal to the RTL in two steps. The
+synthesized netlist is proved against the RTL unit by unit, and the routed
+netlist against the synthesized one, flat and register by register, because
+the router adds ports to the units where it moves buffers across their
+borders. A check counts as passed only when the checker decides that the two
+are equal.
+
 
 RAMs
 ----
