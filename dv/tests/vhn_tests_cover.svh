@@ -472,11 +472,15 @@ task automatic t_hammer_bank();
   end
   wait_idle(bank_lines * 100);
 
+`ifdef VHN_NETLIST
+  tb_error("the bank-room count needs the tracker checker of the RTL");
+`else
   $display("%0d evictions waited for bank room in %0d cycles, longest filter port wait %0d cycles",
            cycle, dut.u_tracker.u_progress_chk.evict_bank_waits,
            dut.u_tracker.u_progress_chk.filter_wait_max);
   if (dut.u_tracker.u_progress_chk.evict_bank_waits == 0)
     tb_error("no eviction waited for bank room");
+`endif
 endtask
 
 task automatic run_cover_test(string name, output bit found);
