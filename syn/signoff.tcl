@@ -1,5 +1,7 @@
 # Runs after extraction in the final report step. Each check writes one line to 6_signoff.rpt,
 # and the pnr target fails on any line that is not marked ok.
+# the flow sources this file inside a procedure, so the summary is kept in global variables
+global summary failed
 set summary [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 set failed 0
 
