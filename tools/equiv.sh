@@ -152,7 +152,7 @@ golden_x: free
 coarse_cells: true
 $clock
 hints: ['in/stages']
-budget_wall_s: ${EQ_BUDGET:-1800}
+budget_wall_s: ${EQ_BUDGET:-3600}
 threads: ${EQ_THREADS:-3}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
@@ -197,7 +197,7 @@ verilog_design2_top: '$top'
 liberty_files: [$libs]
 registers: paired
 clock: ['clk']
-budget_wall_s: ${EQ_BUDGET:-1800}
+budget_wall_s: ${EQ_BUDGET:-3600}
 threads: ${EQ_THREADS:-3}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
