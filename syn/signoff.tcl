@@ -1,5 +1,7 @@
 # Runs after extraction in the final report step. Each check writes one line to 6_signoff.rpt,
 # and the pnr target fails on any line that is not marked ok.
+# the flow sources this file inside a procedure, so the summary is kept in global variables
+global summary failed
 set summary [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 set failed 0
 
@@ -58,6 +60,15 @@ foreach corner $::env(CORNERS) {
     record_slack "$check $corner inputs" [worst_path_slack $delay $corner -from $inputs]
     record_slack "$check $corner outputs" [worst_path_slack $delay $corner -to $outputs]
   }
+}
+
+# reset release
+# the clear pins are timed only once the hook before clock tree synthesis has taken their
+# exception off, so a corner without a recovery or removal path fails
+set clears [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  record_slack "recovery $corner" [worst_path_slack max $corner -to $clears]
+  record_slack "removal $corner" [worst_path_slack min $corner -to $clears]
 }
 
 # wiring: every signal net with two or more pins carries wire
