@@ -323,6 +323,26 @@ module vhn_pf_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
     (reserved_ways & way_en_d & ~rcfg_way_en) != '0);
 
+  // a bank is without room for at most ROOM_GAP cycles in a row outside a clear (bankroom-gap)
+  localparam int ROOM_GAP = 12;
+  int full_run_q[PF_BANKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < PF_BANKS; b++) full_run_q[b] <= 0;
+    end else begin
+      for (int b = 0; b < PF_BANKS; b++) begin
+        full_run_q[b] <= (queue_room[b] || pf_clear_busy || rcfg_pf_clear) ? 0 : full_run_q[b] + 1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < PF_BANKS; g++) begin : g_room_gap
+    a_bank_room_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) full_run_q[g] <= ROOM_GAP)
+    else $error("bank %0d without room for %0d cycles", g, full_run_q[g]);
+  end
+
   // clear sweep: one cycle per set of a bank
   a_clear_length :
   assert property (@(posedge clk) disable iff (!rst_n)
