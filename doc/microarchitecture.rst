@@ -352,14 +352,17 @@ until the owed head is taken, because repeated held offers could fill every
 cycle in which the owed bank has room. The port stays busy whenever an op
 with room waits, so the rule costs no throughput.
 
-An owed head is therefore taken within G + 1 cycles, where G is the longest
-run of cycles in which its bank has no room, not counting the cycles in
-which the filter refuses the offer on the port. An op waits at most for the
-heads of the entries ahead of it in its class and for the turns of the other
-classes between them: (2N - 1)(G + 1) cycles on the update port and
-(4(N - E - 1) + 2)(G + 1) cycles on the lookup port, with N entries of
-which E are in the eviction pool. The formal verification document, under
-filter port waits, gives the proof.
+An owed head on the update port is therefore taken within G + 1 cycles,
+where G is the longest run of cycles in which its bank has no room, not
+counting the cycles in which the filter refuses the offer on the port. On
+the lookup port a held spare offer can take the owed bank's first room once,
+so an owed head there is taken within 2(G + 1) cycles. An op waits at most
+for the heads of the entries ahead of it in its class and for the turns of
+the other classes between them: 2N(G + 1) cycles on the update port and
+8(N - E)(G + 1) cycles on the lookup port, with N entries of which E are in
+the eviction pool. Outside a filter clear G is at most 12. The formal
+verification document, under filter port waits, gives the proofs of both
+limits and of G.
 
 Response issue
 ~~~~~~~~~~~~~~
