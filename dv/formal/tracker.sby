@@ -7,6 +7,7 @@ cover
 handoff
 borrow
 borrowcover
+line
 
 [options]
 order8: mode bmc
@@ -25,6 +26,8 @@ borrow: mode prove
 borrow: depth 4
 borrowcover: mode cover
 borrowcover: depth 12
+line: mode prove
+line: depth 8
 vcd_sim on
 timeout 1200
 
@@ -40,6 +43,7 @@ lost: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.
 cover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G ENV_BOUND=1 -G LOSS=1
 borrow: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2 -G BORROW=1
 borrowcover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2 -G BORROW=1
+line: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1
 prep -top vhn_tracker_formal
 
 [files]

@@ -6,7 +6,9 @@ module vhn_tracker_formal #(
     parameter integer ENV_BOUND = 0,
     parameter integer LOSS = 0,
     // 1: the sweep port is free and only the borrow properties are asserted
-    parameter integer BORROW = 0
+    parameter integer BORROW = 0,
+    // 1: per-line serialization is proved by induction, with the invariants it needs
+    parameter integer LINE = 0
 ) (
     clk,
     rst_n,
@@ -58,6 +60,7 @@ module vhn_tracker_formal #(
     aio_query_tid,
     aio_done_valid,
     aio_done_tid,
+    aio_cancel_ready,
     egr_rsp_ready,
     rcfg_snap,
     rcfg_epoch,
@@ -133,6 +136,7 @@ module vhn_tracker_formal #(
   input logic [HTAG_W-1:0] aio_query_tid;
   input logic aio_done_valid;
   input logic [HTAG_W-1:0] aio_done_tid;
+  input logic aio_cancel_ready;
   input logic [NUM_PORTS-1:0] egr_rsp_ready;
   input logic rcfg_snap;
 
@@ -152,6 +156,8 @@ module vhn_tracker_formal #(
   input logic rcfg_sw_hold;
   logic trk_sw_ready;
   logic trk_sw_busy;
+  logic trk_mw_cancel_valid;
+  logic [HTAG_W-1:0] trk_mw_cancel_tid;
   logic trk_flip_ok;
   logic [TRK_N-1:0] trk_sock_wait;
   wire [NUM_PORTS-1:0] ras_port_lost = (LOSS > 0) ? port_lost : '0;
@@ -360,9 +366,9 @@ module vhn_tracker_formal #(
       .trk_ent_port        (),
       .trk_wr_open         (),
       .trk_aio_poison      (),
-      .trk_mw_cancel_valid (),
-      .trk_mw_cancel_tid   (),
-      .aio_cancel_ready    (1'b1),
+      .trk_mw_cancel_valid (trk_mw_cancel_valid),
+      .trk_mw_cancel_tid   (trk_mw_cancel_tid),
+      .aio_cancel_ready    (aio_cancel_ready),
       .bie_sw_valid        ((BORROW > 0) && bie_sw_valid),
       .bie_sw_lline        (bie_sw_lline),
       .bie_sw_sline        (bie_sw_sline),
@@ -380,6 +386,26 @@ module vhn_tracker_formal #(
       .trk_pull_port       (),
       .trk_pull_hdr        ()
   );
+
+  // entry state encodings
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_CHAIN = 5'd1;
+  localparam [4:0] S_ISSUE = 5'd2;
+  localparam [4:0] S_LOOK = 5'd3;
+  localparam [4:0] S_PRBW = 5'd5;
+  localparam [4:0] S_DATA = 5'd6;
+  localparam [4:0] S_RSV = 5'd7;
+  localparam [4:0] S_PULL = 5'd8;
+  localparam [4:0] S_PULLW = 5'd9;
+  localparam [4:0] S_MWRW = 5'd11;
+  localparam [4:0] S_RSP = 5'd12;
+  localparam [4:0] S_ACK = 5'd13;
+  localparam [4:0] S_UPD = 5'd15;
+  localparam [4:0] S_UPDW = 5'd16;
+  localparam [4:0] S_FIN = 5'd17;
+  localparam [4:0] S_DONE = 5'd18;
+  localparam [4:0] S_ORD = 5'd19;
+  localparam [4:0] S_LAST = 5'd19;
 
   // reset in the first cycle
   logic first_q = 1'b1;
@@ -472,6 +498,179 @@ module vhn_tracker_formal #(
     end
   end
 
+  // Invariants that make per-line serialization inductive: the chain links of waiting entries,
+  // the tail of each line and the allocation order.
+  function automatic logic announced(input logic [HTAG_W-1:0] tid);
+    announced = (dut.rel_valid_q[0] && dut.rel_tid_q[0+:HTAG_W] == tid)
+        || (dut.rel_valid_q[1] && dut.rel_tid_q[HTAG_W+:HTAG_W] == tid)
+        || (dut.rel_valid_q[2] && dut.rel_tid_q[2*HTAG_W+:HTAG_W] == tid)
+        || (dut.handoff_valid_q && dut.handoff_tid_q == tid)
+        || (dut.splice_valid_q && dut.splice_tid_q == tid);
+  endfunction
+
+  if (LINE > 0) begin : g_line_inv
+    // pool room: free entries less the picks on their way and the releases not yet counted
+    localparam integer GEN_N = TRK_N - TRK_WB_N - TRK_EV_N;
+    int gen_room;
+    int wb_room;
+
+    always_comb begin
+      gen_room = 0;
+      wb_room = 0;
+      for (int i = 0; i < GEN_N; i++) gen_room += !dut.ent_valid[i];
+      for (int i = GEN_N; i < EV_LO; i++) wb_room += !dut.ent_valid[i];
+      if (stage_valid_q[0]) begin
+        if (dut.u_alloc.s2_wb_pool_q) wb_room -= 1;
+        else gen_room -= 1;
+      end
+      if (stage_valid_q[1]) begin
+        if (dut.u_alloc.s3_wb_pool_q) wb_room -= 1;
+        else gen_room -= 1;
+      end
+      if (dut.u_alloc.s4_valid_q) begin
+        if (dut.u_alloc.s4_wb_pool_q) wb_room -= 1;
+        else gen_room -= 1;
+      end
+      gen_room -= int'(dut.u_alloc.rel_gen0) + int'(dut.u_alloc.rel_gen1);
+      wb_room -= int'(dut.u_alloc.rel_wb0) + int'(dut.u_alloc.rel_wb1);
+      if (check) begin
+        assert (int'(dut.u_alloc.gen_room_q) == gen_room);
+        assert (int'(dut.u_alloc.wb_room_q) == wb_room);
+        assert (dut.u_alloc.borrowed_q == '0);
+      end
+    end
+
+    // an offer that a picker holds belongs to one entry that still asks
+    function automatic logic held_ok(input logic hold, input logic [TRK_N-1:0] grant,
+                                     input logic [TRK_N-1:0] req);
+      held_ok = !hold || (grant != '0 && (grant & (grant - 1'b1)) == '0 && (grant & ~req) == '0);
+    endfunction
+
+    always_comb begin
+      if (check) begin
+        assert (held_ok(dut.u_mrd_pick.hold_q, dut.u_mrd_pick.hold_grant_q, dut.ent_mrd_ready));
+        assert (held_ok(dut.u_prb_pick.hold_q, dut.u_prb_pick.hold_grant_q, dut.ent_prb_ready));
+        assert (held_ok(dut.u_mwr_pick.hold_q, dut.u_mwr_pick.hold_grant_q, dut.ent_mwr_ready));
+        assert (held_ok(dut.u_rsv_pick.hold_q, dut.u_rsv_pick.hold_grant_q, dut.ent_rsv_ready));
+        assert (held_ok(dut.u_pf_pick.hold_q, dut.u_pf_pick.hold_grant_q, dut.ent_pf_ready));
+        assert (held_ok(dut.u_upd_pick.hold_q, dut.u_upd_pick.hold_grant_q, dut.ent_pf_update));
+
+        // every bank has room, so no head is owed
+        assert (!dut.u_pf_pick.owed_q && !dut.u_pf_pick.spare_stop_q);
+        assert (!dut.u_upd_pick.owed_q && !dut.u_upd_pick.spare_stop_q);
+      end
+    end
+
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_ent
+      wire [4:0] st = dut.g_ent[g].u_ent.st_q;
+      wire valid = dut.ent_valid[g];
+      wire linked = dut.ent_linked[g];
+      wire chained = dut.ent_chained[g];
+      wire ev = dut.g_ent[g].u_ent.ev;
+      wire err = dut.g_ent[g].u_ent.err_q;
+      wire no_line = dut.g_ent[g].u_ent.opc == REQ_FLUSH || dut.g_ent[g].u_ent.opc == REQ_FENCE;
+      wire posted_merge = dut.g_ent[g].u_ent.op_posted && dut.g_ent[g].u_ent.op_merge;
+      wire reads = dut.g_ent[g].u_ent.op_rd_shared || dut.g_ent[g].u_ent.op_rd_excl
+          || dut.g_ent[g].u_ent.op_nc_read || dut.g_ent[g].u_ent.op_atomic
+          || dut.g_ent[g].u_ent.op_merge || dut.g_ent[g].u_ent.op_upgrade;
+      wire read_req = dut.g_ent[g].u_ent.mrd_req_q;
+      wire read_busy = dut.g_ent[g].u_ent.mrd_busy_q;
+      wire read_got = dut.g_ent[g].u_ent.mrd_got_q;
+      wire ending = st == S_FIN || st == S_DONE;
+      wire [HTAG_W-1:0] prev = dut.ent_prev[g*HTAG_W+:HTAG_W];
+      wire [LOCAL_LINE_W-1:0] own_line = line[g*LOCAL_LINE_W+:LOCAL_LINE_W];
+      wire prev_ok = int'(prev) < TRK_N && int'(prev) != g && (announced(prev)
+          || (on_line[prev] && line[prev*LOCAL_LINE_W+:LOCAL_LINE_W] == own_line
+              && older_q[g][prev]));
+
+      // flags as the allocation left them while chained
+      wire chain_clean = !read_busy && !read_got && !dut.g_ent[g].u_ent.dirty_q
+          && !dut.g_ent[g].u_ent.pfon_q && !dut.g_ent[g].u_ent.has_way_q
+          && !dut.g_ent[g].u_ent.evict_q && !dut.g_ent[g].u_ent.upg_data
+          && !dut.g_ent[g].u_ent.wr_seen_q && !dut.g_ent[g].u_ent.merge_q
+          && !dut.g_ent[g].u_ent.cancel_due_q && !dut.g_ent[g].u_ent.mwr_due_q;
+
+      always_comb begin
+        if (check) begin
+          // links and hand-offs
+          assert (!linked || valid);
+          assert (!chained || (linked && prev_ok && chain_clean));
+          assert (!dut.g_ent[g].u_ent.handoff_q || (g < EV_LO && linked && ending));
+          assert (!(valid && had_line_q[g] && !on_line[g]) || ending);
+          if (valid && !ending) assert (linked == (ev || (!err && !no_line)));
+          if (valid) assert (!older_q[g][g]);
+
+          // states each kind of entry can be in
+          if (g < EV_LO) assert (!ev);
+          if (g >= EV_LO) begin
+            assert (!read_req && !read_busy);
+            assert (!valid || linked || ending);
+            assert (st != S_DATA && st != S_RSV && st != S_PULL && st != S_PULLW && st != S_RSP
+                    && st != S_ACK && st != S_ORD && st <= S_LAST);
+          end
+          if (valid && err) assert (!ev && (st == S_RSP || st == S_ACK || ending));
+          if (valid && !err && !ev && no_line) assert (st == S_RSP || st == S_ORD || ending);
+          if (valid && !linked && !ending) begin
+            assert (!dut.g_ent[g].u_ent.pfon_q && !dut.g_ent[g].u_ent.evict_q && !read_req
+                    && !read_busy);
+          end
+          assert (!dut.g_ent[g].u_ent.dirty_q || st == S_IDLE || st > S_PRBW);
+          assert (!dut.u_order.posted_q[g] || announced(g)
+                  || (g < EV_LO && valid && dut.g_ent[g].u_ent.op_posted));
+
+          // the memory read of an entry, before its data step
+          assert (!read_req || !(read_busy || read_got));
+          assert (!read_busy || !read_got);
+          assert (!(read_req || read_busy) || reads);
+          assert (!(dut.g_ent[g].u_ent.op_upgrade && (read_req || read_busy || read_got))
+                  || dut.g_ent[g].u_ent.upg_data);
+          assert (!read_req || (linked && ((st >= S_ISSUE && st <= S_DATA)
+                  || (posted_merge && (st == S_UPD || st == S_UPDW || st == S_ORD)))));
+        end
+      end
+
+      for (genvar h = 0; h < TRK_N; h = h + 1) begin : g_pair
+        wire same = own_line == line[h*LOCAL_LINE_W+:LOCAL_LINE_W];
+
+        if (h != g) begin : g_other
+          always_comb begin
+            if (check) begin
+              if (dut.ent_valid[g] && dut.ent_valid[h]) assert (older_q[g][h] != older_q[h][g]);
+              if (dut.ent_chained[g] && dut.ent_chained[h]) begin
+                assert (dut.ent_prev[g*HTAG_W+:HTAG_W] != dut.ent_prev[h*HTAG_W+:HTAG_W]);
+              end
+
+              // the tail is the youngest entry of its line
+              if (on_line[g] && on_line[h] && same && dut.u_alloc.tail_q[g]) begin
+                assert (!older_q[h][g]);
+              end
+
+              // a chained entry waits for the youngest entry older than itself
+              if (dut.ent_chained[g] && on_line[h] && same && older_q[g][h]
+                  && int'(prev) != h && on_line[prev]) begin
+                assert (older_q[prev][h]);
+              end
+            end
+          end
+        end
+      end
+
+      // every line in use has a tail
+      logic has_tail;
+
+      always_comb begin
+        has_tail = 1'b0;
+        for (int h = 0; h < TRK_N; h++) begin
+          if (on_line[h] && dut.u_alloc.tail_q[h]
+              && line[h*LOCAL_LINE_W+:LOCAL_LINE_W] == own_line) begin
+            has_tail = 1'b1;
+          end
+        end
+        if (check && on_line[g]) assert (has_tail);
+      end
+    end
+  end
+
   // a request waits behind another on its line
   always_comb begin
     if (check) begin
@@ -510,18 +709,7 @@ module vhn_tracker_formal #(
     end
   end
 
-  // the entry encodings of the states that wait for an answer
   localparam integer AGE_W = 6;
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_CHAIN = 5'd1;
-  localparam [4:0] S_LOOK = 5'd3;
-  localparam [4:0] S_PRBW = 5'd5;
-  localparam [4:0] S_PULLW = 5'd9;
-  localparam [4:0] S_MWRW = 5'd11;
-  localparam [4:0] S_ACK = 5'd13;
-  localparam [4:0] S_UPDW = 5'd16;
-  localparam [4:0] S_FIN = 5'd17;
-  localparam [4:0] S_ORD = 5'd19;
 
   logic [4:0] state[TRK_N];
   logic [4:0] state_q[TRK_N];
@@ -541,7 +729,8 @@ module vhn_tracker_formal #(
 
     assign state[g] = dut.g_ent[g].u_ent.st_q;
     assign read_busy[g] = dut.g_ent[g].u_ent.mrd_busy_q;
-    assign merge_wait[g] = (state[g] == S_PULLW) && dut.g_ent[g].u_ent.wr_seen_q;
+    assign merge_wait[g] = (state[g] == S_PULLW) && dut.g_ent[g].u_ent.wr_seen_q
+        && !dut.g_ent[g].u_ent.cancel_due_q;
     assign evict_wait[g] = dut.g_ent[g].u_ent.evict_q && !dut.g_ent[g].u_ent.released_q
         && (state[g] != S_IDLE);
     assign pull_open[g] = (state[g] == S_PULLW) && !dut.g_ent[g].u_ent.wr_seen_q;
@@ -582,7 +771,7 @@ module vhn_tracker_formal #(
 
   for (g = 0; g < TRK_N; g = g + 1) begin : g_performed
     always_comb begin
-      if (check && BORROW == 0 && state[g] == S_ORD) assert (!performed_q[g]);
+      if (check && BORROW == 0 && LINE == 0 && state[g] == S_ORD) assert (!performed_q[g]);
     end
   end
 
@@ -676,6 +865,7 @@ module vhn_tracker_formal #(
   // environment that answers within ENV_BOUND cycles, and the dwell bound it gives each state
   if (ENV_BOUND > 0) begin : g_bounded
     localparam integer DWELL_MAX = TRK_N * ENV_BOUND + ENV_BOUND + 3;
+    localparam integer CANCEL_WAIT = 3;
 
     logic [TRK_N-1:0] look_due;
     logic [TRK_N-1:0] prb_due;
@@ -710,6 +900,7 @@ module vhn_tracker_formal #(
     logic [AGE_W-1:0] mwr_stall_q;
     logic [AGE_W-1:0] rsv_stall_q;
     logic [AGE_W-1:0] upd_stall_q;
+    logic [AGE_W-1:0] cancel_stall_q;
     logic [AGE_W-1:0] egr_stall_q [NUM_PORTS];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -720,6 +911,7 @@ module vhn_tracker_formal #(
         mwr_stall_q <= '0;
         rsv_stall_q <= '0;
         upd_stall_q <= '0;
+        cancel_stall_q <= '0;
         for (int p = 0; p < NUM_PORTS; p++) egr_stall_q[p] <= '0;
       end else begin
         pf_stall_q  <= (trk_pf_valid && !pf_trk_ready) ? pf_stall_q + 1'b1 : '0;
@@ -728,6 +920,7 @@ module vhn_tracker_formal #(
         mwr_stall_q <= (trk_mwr_valid && !mem_mwr_ready) ? mwr_stall_q + 1'b1 : '0;
         rsv_stall_q <= (trk_rsv_valid && !mem_rsv_ready) ? rsv_stall_q + 1'b1 : '0;
         upd_stall_q <= (trk_pf_upd_valid && !pf_trk_upd_ready) ? upd_stall_q + 1'b1 : '0;
+        cancel_stall_q <= (trk_mw_cancel_valid && !aio_cancel_ready) ? cancel_stall_q + 1'b1 : '0;
         for (int p = 0; p < NUM_PORTS; p++) begin
           egr_stall_q[p] <= !egr_rsp_ready[p] ? egr_stall_q[p] + 1'b1 : '0;
         end
@@ -747,6 +940,11 @@ module vhn_tracker_formal #(
       if (int'(mwr_stall_q) + 1 >= ENV_BOUND && trk_mwr_valid) assume (mem_mwr_ready);
       if (int'(rsv_stall_q) + 1 >= ENV_BOUND && trk_rsv_valid) assume (mem_rsv_ready);
       if (int'(upd_stall_q) + 1 >= ENV_BOUND && trk_pf_upd_valid) assume (pf_trk_upd_ready);
+
+      // the atomics unit drains at its own rate, so it may hold a cancel back a few cycles
+      if (int'(cancel_stall_q) + 1 >= CANCEL_WAIT && trk_mw_cancel_valid) begin
+        assume (aio_cancel_ready);
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (int'(egr_stall_q[p]) + 1 >= ENV_BOUND) assume (egr_rsp_ready[p]);
       end
@@ -828,6 +1026,7 @@ module vhn_tracker_formal #(
         if (check) begin
           cover (g_entry[0].lost_wait_q != '0 && !trk_sock_wait[0] && state[0] != S_IDLE);
           cover (g_entry[1].lost_wait_q != '0 && !trk_sock_wait[1] && dut.retire_vec[1]);
+          cover (trk_mw_cancel_valid && !aio_cancel_ready);
         end
       end
     end
