@@ -537,6 +537,10 @@ module vhn_tracker_formal #(
         assert (int'(dut.u_alloc.gen_room_q) == gen_room);
         assert (int'(dut.u_alloc.wb_room_q) == wb_room);
         assert (dut.u_alloc.borrowed_q == '0);
+
+        // so an allocation never finds its pool empty
+        if (dut.u_alloc.s4_valid_q) assert (dut.req_vec != '0 && (dut.req_vec & dut.ent_valid) == '0);
+        if (dut.u_alloc.ev_valid) assert (dut.ev_vec != '0 && (dut.ev_vec & dut.ent_valid) == '0);
       end
     end
 
