@@ -706,6 +706,74 @@ module vhn_tracker_chk #(
   ) && ((splice_take & ~ent_chained) == '0))
   else $error("eviction left a chain it was not waiting in");
 
+  // allocation order; an eviction allocated beside a request had its handshake first
+  logic [TRK_N-1:0] older_q[TRK_N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < TRK_N; i++) older_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < TRK_N; i++) begin
+        if (req_vec[i] || ev_vec[i]) older_q[i] <= ent_valid | (req_vec[i] ? ev_vec : '0);
+        else older_q[i] <= older_q[i] & ~(req_vec | ev_vec);
+      end
+    end
+  end
+
+  // The chain of a line runs from its head to its tail in allocation order. Each chained entry
+  // waits for the youngest older entry of its line, no two wait for the same one, and the tail is
+  // the youngest entry of its line.
+  wire [TRK_N-1:0] on_line = ent_valid & ent_linked;
+  wire [TRK_N-1:0] tail = vhn_tracker.u_alloc.tail_q;
+  logic [TRK_N-1:0] link_bad;
+  logic [TRK_N-1:0] link_shared;
+  logic [TRK_N-1:0] link_skips;
+  logic [TRK_N-1:0] tail_missing;
+  logic [TRK_N-1:0] tail_older;
+
+  always_comb begin
+    for (int i = 0; i < TRK_N; i++) begin
+      automatic logic [HTAG_W-1:0] p = ent_prev[i*HTAG_W+:HTAG_W];
+      automatic logic [LOCAL_LINE_W-1:0] own = ent_lline[i*LOCAL_LINE_W+:LOCAL_LINE_W];
+      automatic logic pred_on = int'(p) < TRK_N && on_line[p[TID_W-1:0]];
+      automatic logic has_tail = 1'b0;
+      link_bad[i] = ent_chained[i] && (!ent_linked[i] || int'(p) == i || (!announced(p) &&
+          !(pred_on && ent_lline[int'(p)*LOCAL_LINE_W+:LOCAL_LINE_W] == own &&
+            older_q[i][p[TID_W-1:0]])));
+      link_shared[i] = 1'b0;
+      link_skips[i] = 1'b0;
+      tail_older[i] = 1'b0;
+      for (int j = 0; j < TRK_N; j++) begin
+        automatic logic same = ent_lline[j*LOCAL_LINE_W+:LOCAL_LINE_W] == own;
+        if (j != i) begin
+          if (ent_chained[i] && ent_chained[j] && ent_prev[j*HTAG_W+:HTAG_W] == p) begin
+            link_shared[i] = 1'b1;
+          end
+          if (ent_chained[i] && pred_on && on_line[j] && same && older_q[i][j] && j != int'(p) &&
+              !older_q[p[TID_W-1:0]][j]) begin
+            link_skips[i] = 1'b1;
+          end
+          if (on_line[i] && tail[i] && on_line[j] && same && older_q[j][i]) tail_older[i] = 1'b1;
+        end
+        if (on_line[j] && tail[j] && same) has_tail = 1'b1;
+      end
+      tail_missing[i] = on_line[i] && !has_tail;
+    end
+  end
+
+  a_chain_link :
+  assert property (@(posedge clk) disable iff (!rst_n) link_bad == '0)
+  else $error("chained entry waits for no older entry of its line");
+  a_chain_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) link_shared == '0)
+  else $error("two chained entries wait for the same entry");
+  a_chain_order :
+  assert property (@(posedge clk) disable iff (!rst_n) link_skips == '0)
+  else $error("chained entry waits past an older entry of its line");
+  a_line_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_missing == '0 && tail_older == '0)
+  else $error("line in use without its youngest entry as tail");
+
   a_merge_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (trk_merge_vec & ~ent_valid) == '0)
   else $error("merge routing for an idle entry");
