@@ -6,7 +6,10 @@ module vhn_trk_progress_chk #(
     // cycles an entry may keep waiting on a socket whose port is lost
     parameter integer LOSS_LIMIT = 3,
     // cycles a probe-filter bank may be without room in a row
-    parameter integer ROOM_GAP = 3
+    parameter integer ROOM_GAP = 3,
+    // cycles an entry may work outside its chain and order waits: 19 states, a lookup with its
+    // replays counted as one, and the memory write of a late loss twice, each within 4,096 cycles
+    parameter integer WORK_LIMIT = 21 * 4096
 ) (
     clk,
     rst_n
@@ -19,7 +22,30 @@ module vhn_trk_progress_chk #(
   input logic clk;
   input logic rst_n;
 
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_CHAIN = 5'd1;
+  localparam [4:0] S_ISSUE = 5'd2;
+  localparam [4:0] S_LOOK = 5'd3;
+  localparam [4:0] S_MWR = 5'd10;
+  localparam [4:0] S_ACK = 5'd13;
   localparam [4:0] S_ORD = 5'd19;
+  localparam [4:0] S_LAST = 5'd19;
+
+  // rank of each state, listed from S_ORD down to S_IDLE; a posted write writes its filter entry
+  // before its order wait, the other requests after their data steps
+  localparam [20*5-1:0] RANK_POSTED = {
+    5'd8, 5'd19, 5'd18, 5'd7, 5'd6, 5'd17, 5'd16, 5'd15, 5'd14, 5'd13,
+    5'd12, 5'd11, 5'd10, 5'd9, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1, 5'd0
+  };
+  localparam [20*5-1:0] RANK_OTHER = {
+    5'd12, 5'd19, 5'd18, 5'd17, 5'd16, 5'd15, 5'd14, 5'd13, 5'd11, 5'd10,
+    5'd9, 5'd8, 5'd7, 5'd6, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1, 5'd0
+  };
+
+  function automatic int rank(input logic [4:0] st, input bit posted);
+    if (st > S_LAST) return 0;
+    return posted ? int'(RANK_POSTED[st*5+:5]) : int'(RANK_OTHER[st*5+:5]);
+  endfunction
 
   // an entry retires only while it holds its entry, so once per allocation
   a_retire_valid :
@@ -228,6 +254,34 @@ module vhn_trk_progress_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       ent[g].live && fell_q && !ent[g].performed |-> !vhn_tracker.ord_hold[g])
     else $error("entry %0d held again by the posted-write order before its write", g);
+
+    // The states of an entry follow their rank, except a lookup replay and the memory write of a
+    // requester lost in its acknowledgment wait, and its own work outside the waits is bounded.
+    logic [4:0] state_was;
+    wire posted_op = vhn_tracker.g_ent[g].u_ent.op_posted;
+    wire moved = state != state_was && state_was != S_IDLE && state != S_IDLE;
+    wire walked_back = rank(state, posted_op) <= rank(state_was, posted_op);
+    wire excused = (state_was == S_LOOK && state == S_ISSUE)
+        || (state_was == S_ACK && state == S_MWR);
+    int work_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        work_q <= 0;
+        state_was <= S_IDLE;
+      end else begin
+        state_was <= state;
+        if (state == S_IDLE) work_q <= 0;
+        else if (state != S_CHAIN && state != S_ORD) work_q <= work_q + 1;
+      end
+    end
+
+    a_state_order :
+    assert property (@(posedge clk) disable iff (!rst_n) moved && !excused |-> !walked_back)
+    else $error("entry %0d went back from state %0d to %0d", g, state_was, state);
+    a_own_work :
+    assert property (@(posedge clk) disable iff (!rst_n) work_q < WORK_LIMIT)
+    else $error("entry %0d worked %0d cycles outside its waits", g, work_q);
 
     // filter port waits
     wire lookup_want = vhn_tracker.ent_pf_ready[g] &&
