@@ -52,7 +52,9 @@ harness                       unit       sizes                             envir
                                                                            enables, evictions and every ready are free. In the
                                                                            lost and cover jobs a port can be lost in any cycle
                                                                            and stays lost. A lost port sends no response, and
-                                                                           a probe completion names lost sockets freely.
+                                                                           a probe completion names lost sockets freely. The
+                                                                           merge unit's cancel ready is free, and merge done
+                                                                           comes only after the cancel was taken.
 ``vhn_order_formal.sv``       order      ``TRK_N`` 4, two sources and two  A request is allocated into a free index, in the
                               unit       streams, each write in the        current epoch, which flips only after ``flip_ok``
                                          buffer line of its own index      and with no allocation around the flip. A posted
@@ -78,17 +80,28 @@ harness                       unit       sizes                             envir
                                                                            to wait only against a request lookup taken before.
 ============================  =========  ================================  =====================================================
 
-In the tracker jobs ``order8``, ``order4``, ``progress`` and ``handoff`` no
-port is lost (``ras_port_lost`` is zero). Sync flood is low in every harness, every line
-that reaches the ingress data lane is expected, and the merge unit always
-takes a cancelled merge, so the data-slot guard is covered by simulation
-only.
+In the tracker jobs ``order8``, ``order4``, ``progress``, ``handoff``,
+``line`` and ``dwell`` no port is lost (``ras_port_lost`` is zero). Sync
+flood is low in every harness, and every line that reaches the ingress data
+lane is expected. The cancel ready of the merge unit (``aio_cancel_ready``)
+is a free input, so a merge whose requester was lost can owe its cancel for
+any number of cycles, as it can behind a busy merge unit (design review
+R63).
 
-For the progress, lost and cover jobs the tracker harness is built with
-``ENV_BOUND`` = 1. Each answer then comes at most one cycle after its entry
-starts to wait for it, every ready is high while its request is valid, every
-egress response queue has room, and no lookup returns ``PFR_REPLAY``. In the
-lost job the answers of a lost port are not given.
+For the progress, lost, cover and dwell jobs the tracker harness is built
+with ``ENV_BOUND`` = 1. Each answer then comes at most one cycle after its
+entry starts to wait for it, every ready is high while its request is valid,
+every egress response queue has room, and no lookup returns ``PFR_REPLAY``.
+The merge unit takes an offered cancel within 3 cycles. In the lost job the
+answers of a lost port are not given.
+
+The ``line``, ``dwell`` and ``work`` jobs build the harness with ``LINE`` =
+1 at ``TRK_N`` 4, ``line`` in the free environment and the other two in the
+bounded one. They state their properties for k-induction, of depth 8 for
+``line`` and 10 for the others, and assert the invariants that make the
+induction close (T7 and T8 in the table below). The ``work`` job adds the
+work bound W1 (``WORK`` = 1). The ``dwell`` and ``work`` jobs use the
+``smtbmc`` engine with Yices, the other tracker jobs Bitwuzla.
 
 The way-disable sweep port of the tracker is tied off in every tracker job
 except ``borrow`` and ``borrowcover``, which build the harness with
@@ -197,7 +210,8 @@ time.
    * - T1
      - At most one entry of a line is the head (linked and not chained).
      - ``a_one_head``
-     - bounded: 11 cycles from reset at ``TRK_N`` 8, 479 s, and
+     - proved, k-induction of depth 8 at ``TRK_N`` 4 (``line``), 80 s.
+       Bounded: 11 cycles from reset at ``TRK_N`` 8, 479 s, and
        16 cycles at ``TRK_N`` 4, 664 s
    * - T2
      - The head is the oldest linked entry of its line, so chained requests
@@ -205,23 +219,51 @@ time.
        cycle as a request on its line counts as the older one, because its
        handshake came first.
      - ``a_head_oldest``
-     - bounded with T1
+     - proved with T1
    * - T3
      - A chained entry, and an entry that has handed its line on, requests no
        lookup, update, probe, memory read or write, reservation or response.
      - ``a_chained_quiet``, ``a_handed_quiet``
-     - bounded with T1
+     - proved with T1
+   * - T7
+     - The chain of a line runs from its head to its tail in allocation
+       order. A chained entry waits for the youngest older entry of its
+       line, or for one whose release was announced in the previous cycle,
+       no two chained entries wait for the same entry, and every line in
+       use has a tail, which is its youngest entry.
+     - ``a_chain_link``, ``a_chain_unique``, ``a_chain_order``,
+       ``a_line_tail``
+     - proved with T1, as invariants of its induction
+   * - T8
+     - The room of the general and write-back pools equals their idle
+       entries less the picks on their way to allocation and the releases
+       not yet counted, so it is never negative, and an allocation always
+       finds an idle entry of its pool.
+     - ``a_alloc_idle``, ``a_ev_idle``. The room count itself is not checked
+       in simulation, where sweep borrows change it.
+     - proved with T1, as invariants of its induction
    * - T4
      - With the bounded environment, no entry stays more than
        ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
        the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
-     - bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s
+     - bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s. The ``dwell``
+       job, k-induction of depth 10 at ``TRK_N`` 4, is not decided (see
+       `What is not proved`_)
    * - T5
      - An entry leaves the order wait in the cycle after its order hold
        (``ord_hold``) falls.
      - ``a_order_exit``
-     - bounded with L1
+     - bounded with L1, and stated in the ``dwell`` job with T4
+   * - W1
+     - With the bounded environment, an entry spends less than
+       19 x (``TRK_N`` + 4) = 152 cycles of its life outside the chain and
+       order waits. Its states follow a fixed rank and each lasts less than
+       ``TRK_N`` + 4 cycles (T4).
+     - ``a_state_order``, which allows a lookup replay and the memory
+       write of a requester lost in its acknowledgment wait, and
+       ``a_own_work`` with a limit of 21 x 4,096 cycles
+     - not decided, ``work`` job with T4 (see `What is not proved`_)
    * - L1
      - With the bounded environment and ports lost at any time, an entry
        that waits on the pulled data or ``RSP_COMP_ACK`` of a lost port
@@ -345,29 +387,53 @@ unless a read is outstanding (tracker progress, caught at cycle 15), and a
 sweep that goes on reading after its last set (sweep proof, the induction
 step fails), a posted write that ignores an open fence (order proof,
 caught at cycle 3), and a borrow count that is not lowered when a held entry
-goes back (borrow proof, the induction step fails). The lost and sweep bound
-jobs have not been run against a planted fault.
+goes back (borrow proof, the induction step fails). The line job was run
+against the same fault as the tracker order job, every request allocated as
+the head of its line, and T1 and T2 fail at step 6 of its base case. The
+lost, dwell and sweep bound jobs have not been run against a planted fault.
 
 
 Bound on retirement
 -------------------
 
-An entry passes each of its 18 working states at most once, because only a
-lookup replay takes it back to an earlier state. T4 bounds 17 of them at 8
-cycles each. The order wait ends one cycle after the hold falls (T5), and
-the hold falls within 4 cycles once the older posted writes and barriers of
-its source that O1 names are performed, retired or released (O2). Every such
-entry is older, as is the entry ahead of an entry on its line, which hands
-the line on two cycles before it retires. A wait therefore never names an
-entry allocated later, and a chain of waits passes through at most
-``TRK_N`` - 1 other entries. With the bounded environment each entry adds at
-most 17 × 8 + 4 + 1 + 2 = 143 cycles, so every entry retires within
-``TRK_N`` × 143 = 572 cycles of its allocation at ``TRK_N`` 4, also when
-ports are lost (L1). This bound is derived from T4, T5, O2 and L1. It is not
-itself proved, and T4, T5 and L1 hold only to the depths given above. The
-bounded environment keeps every filter bank ready, so the filter port wait
-of P1 lies outside it. The rule at the shipped size is given in
-the interface specification under timeouts.
+The interface specification (Timeouts) bounds the retirement of an entry in
+two parts. An entry that is the head of its line retires within its own
+waits on the sockets, memory and schedulers once nothing holds it in the
+posted-write order, and an entry that k other entries are ahead of, on its
+line or in its order, retires within k + 1 such periods.
+
+The ``work`` job states the first part at ``TRK_N`` 4 with the bounded
+environment (W1). An entry works on its own in every state except the chain
+wait and the order wait. Each state of its own work lasts less than
+``TRK_N`` + 4 = 8 cycles (T4). The states of an entry follow a fixed rank, in
+which a posted write's filter update comes before its order wait and every
+other request's after its data steps, and an entry never enters a state of
+lower rank, so it passes at most 18 state changes. An entry therefore works
+on its own for less than 19 x 8 = 152 cycles in its whole life. The harness
+counts these cycles per entry, the work done before the current state and
+the state changes, and asserts them against each other so that the
+induction can close. Its base case passes 10 cycles from reset, but the
+induction has not been decided (see `What is not proved`_), so W1 is not
+yet a proof.
+
+The second part is argued from what an entry waits for. A chained entry
+waits for the youngest older entry of its line (T7), which hands the line
+on or retires at most 152 cycles of its own work after it became the head,
+and the waiting entry sees the release one cycle later. An entry in the
+order wait waits only for older posted writes and barriers of its source
+(O1), its hold falls within 4 cycles of the last of them (O2), and it leaves
+the wait in the next cycle (T5). Every entry that an entry waits for is
+older, so a chain of waits passes through at most ``TRK_N`` - 1 other
+entries, and each adds at most 152 + 4 + 1 = 157 cycles. Every entry
+therefore retires within ``TRK_N`` x 157 = 628 cycles of its allocation at
+``TRK_N`` 4. T1 to T3 and T7 are proved, W1 and T4 are not decided, and O1
+and O2 are bounded checks of the order unit alone, so the bound is still
+derived from unproved parts and is argued here rather than asserted in a
+harness. The bounded
+environment keeps every filter bank ready and gives no lookup replay and no
+lost port, so the filter port wait of P1, replays and losses (L1) lie
+outside W1. The rule at the shipped size is given in the interface
+specification under timeouts.
 
 
 Hold of a performed write
@@ -447,16 +513,22 @@ What is not proved
   are not shown to keep to that, and on the lookup port the cycles in which
   the filter refuses a held offer are not counted. The lookup bound is a
   bounded check of 50 cycles, not a proof (see `Filter port waits`_).
-* The tracker properties are bounded checks, not proofs. Property-directed
-  reachability (``abc pdr``) did not converge within five minutes at
-  ``TRK_N`` 8, nor within 13 minutes at ``TRK_N`` 4 with the properties of
-  ``order4``, where it had reached its ninth frame. Induction needs
-  invariants on the chain links and the tail vector that have not been
-  written. The retirement bound is therefore still derived, not proved.
-* The progress bound assumes answers within one cycle and no lookup replay.
-  A replay waits for reservations held by other lines, which the harness
-  does not model. Depth 16 reaches only the states that an entry enters in
-  its first few cycles.
+* Per-line serialization (T1 to T3, T7 and T8) is proved at ``TRK_N`` 4
+  only, and is a bounded check at ``TRK_N`` 8. T6 and L1 remain bounded
+  checks.
+* The ``dwell`` (T4, T5) and ``work`` (W1) jobs have not been decided. On a
+  machine under a load average of 40 to 70, the k-induction of depth 10 did
+  not finish within the 1,200-second limit, after earlier runs had found
+  induction counterexamples that led to the invariants now in the harness.
+  Both jobs are listed in the known issues and count as failed. Property-directed reachability (``abc pdr``) on the line properties
+  alone had reached its tenth frame after 20 minutes at ``TRK_N`` 4 with
+  two line values, and was stopped.
+* The retirement bound is argued from W1, T5 and T7 and the bounded order
+  checks O1 and O2 (see `Bound on retirement`_), not asserted as one
+  property, and W1 is not yet proved.
+* W1 and T4 assume answers within one cycle, banks that always have room,
+  no lookup replay and no lost port. A replay waits for reservations held
+  by other lines, which the harness does not model.
 * The posted-write order (O1 to O3) is a bounded check of 8 cycles on the
   order unit alone, with writes that never move to another write-buffer
   line. Within 8 cycles a fence and a flush are each released after an older

@@ -8,6 +8,8 @@ handoff
 borrow
 borrowcover
 line
+dwell
+work
 
 [options]
 order8: mode bmc
@@ -28,11 +30,25 @@ borrowcover: mode cover
 borrowcover: depth 12
 line: mode prove
 line: depth 8
+dwell: mode prove
+dwell: depth 10
+work: mode prove
+work: depth 10
 vcd_sim on
 timeout 1200
 
 [engines]
-smtbmc bitwuzla
+order8: smtbmc bitwuzla
+order4: smtbmc bitwuzla
+progress: smtbmc bitwuzla
+lost: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+handoff: smtbmc bitwuzla
+borrow: smtbmc bitwuzla
+borrowcover: smtbmc bitwuzla
+line: smtbmc bitwuzla
+dwell: smtbmc yices
+work: smtbmc yices
 
 [script]
 order8: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2
@@ -44,6 +60,8 @@ cover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux
 borrow: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2 -G BORROW=1
 borrowcover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2 -G BORROW=1
 line: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1
+dwell: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1 -G ENV_BOUND=1
+work: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1 -G ENV_BOUND=1 -G WORK=1
 prep -top vhn_tracker_formal
 
 [files]

@@ -8,7 +8,9 @@ module vhn_tracker_formal #(
     // 1: the sweep port is free and only the borrow properties are asserted
     parameter integer BORROW = 0,
     // 1: per-line serialization is proved by induction, with the invariants it needs
-    parameter integer LINE = 0
+    parameter integer LINE = 0,
+    // 1: with LINE and ENV_BOUND, the work bound of each entry is proved as well
+    parameter integer WORK = 0
 ) (
     clk,
     rst_n,
@@ -392,14 +394,17 @@ module vhn_tracker_formal #(
   localparam [4:0] S_CHAIN = 5'd1;
   localparam [4:0] S_ISSUE = 5'd2;
   localparam [4:0] S_LOOK = 5'd3;
+  localparam [4:0] S_PRB = 5'd4;
   localparam [4:0] S_PRBW = 5'd5;
   localparam [4:0] S_DATA = 5'd6;
   localparam [4:0] S_RSV = 5'd7;
   localparam [4:0] S_PULL = 5'd8;
   localparam [4:0] S_PULLW = 5'd9;
+  localparam [4:0] S_MWR = 5'd10;
   localparam [4:0] S_MWRW = 5'd11;
   localparam [4:0] S_RSP = 5'd12;
   localparam [4:0] S_ACK = 5'd13;
+  localparam [4:0] S_EVW = 5'd14;
   localparam [4:0] S_UPD = 5'd15;
   localparam [4:0] S_UPDW = 5'd16;
   localparam [4:0] S_FIN = 5'd17;
@@ -606,6 +611,7 @@ module vhn_tracker_formal #(
 
           // states each kind of entry can be in
           if (g < EV_LO) assert (!ev);
+          assert (!dut.g_ent[g].u_ent.gone_q || ev);
           if (g >= EV_LO) begin
             assert (!read_req && !read_busy);
             assert (!valid || linked || ending);
@@ -621,6 +627,21 @@ module vhn_tracker_formal #(
           assert (!dut.g_ent[g].u_ent.dirty_q || st == S_IDLE || st > S_PRBW);
           assert (!dut.u_order.posted_q[g] || announced(g)
                   || (g < EV_LO && valid && dut.g_ent[g].u_ent.op_posted));
+
+          // what the bounded environment's answers rely on: the write-buffer line of a write,
+          // the pulled data of a merge, the cancel a lost requester leaves, and a read for each
+          // entry whose data step needs one
+          if (ENV_BOUND > 0) begin
+            assert (!dut.u_order.line_known_q[g] || int'(dut.u_order.buf_line_q[g]) == g);
+            assert (!(dut.g_ent[g].u_ent.wr_seen_q || dut.g_ent[g].u_ent.merge_q)
+                    || dut.g_ent[g].u_ent.op_merge);
+            assert (!dut.g_ent[g].u_ent.cancel_due_q || (st == S_PULLW
+                    && dut.g_ent[g].u_ent.wr_seen_q && LOSS > 0));
+            if (valid && !err && !ev && st != S_CHAIN && (dut.g_ent[g].u_ent.op_upgrade
+                ? dut.g_ent[g].u_ent.upg_data : reads)) begin
+              assert (read_req || read_busy || read_got);
+            end
+          end
 
           // the memory read of an entry, before its data step
           assert (!read_req || !(read_busy || read_got));
@@ -1000,9 +1021,79 @@ module vhn_tracker_formal #(
           assert (int'(g_wait[g].dwell) < DWELL_MAX);
         end
 
-        // the order wait ends in the cycle after its hold falls, checked in the lost job
-        if (LOSS > 0 && check && state_q[g] == S_ORD && state[g] == S_ORD) begin
+        // the order wait ends in the cycle after its hold falls, checked in the lost and dwell jobs
+        if ((LOSS > 0 || LINE > 0) && check && state_q[g] == S_ORD && state[g] == S_ORD) begin
           assert (g_wait[g].hold_q);
+        end
+      end
+    end
+
+    // An entry works on its own in every state but the chain and order waits, in which it waits
+    // for older entries. Each state of its own work lasts less than DWELL_MAX cycles, and the
+    // states follow an order that is never walked back, so an entry works less than
+    // (STEP_MAX + 1) x DWELL_MAX cycles in all.
+    if (LINE > 0 && WORK > 0) begin : g_work
+      localparam integer STEP_MAX = 18;
+      localparam integer WORK_MAX = (STEP_MAX + 1) * DWELL_MAX;
+      localparam integer WORK_W = 9;
+
+      // rank of each state, listed from S_ORD down to S_IDLE; a posted write writes its filter
+      // entry before its order wait, the other requests after their data steps
+      localparam [20*5-1:0] RANK_POSTED = {
+        5'd8, 5'd19, 5'd18, 5'd7, 5'd6, 5'd17, 5'd16, 5'd15, 5'd14, 5'd13,
+        5'd12, 5'd11, 5'd10, 5'd9, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1, 5'd0
+      };
+      localparam [20*5-1:0] RANK_OTHER = {
+        5'd12, 5'd19, 5'd18, 5'd17, 5'd16, 5'd15, 5'd14, 5'd13, 5'd11, 5'd10,
+        5'd9, 5'd8, 5'd7, 5'd6, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1, 5'd0
+      };
+
+      function automatic int rank(input logic [4:0] st, input logic posted);
+        if (st > S_LAST) rank = 0;
+        else if (posted) rank = int'(RANK_POSTED[st*5+:5]);
+        else rank = int'(RANK_OTHER[st*5+:5]);
+      endfunction
+
+      for (g = 0; g < TRK_N; g = g + 1) begin : g_entry
+        wire posted = dut.g_ent[g].u_ent.op_posted;
+        wire waiting = state[g] == S_CHAIN || state[g] == S_ORD;
+        wire moved = state[g] != state_q[g];
+        logic [WORK_W-1:0] work_q;
+        logic [WORK_W-1:0] entry_q;
+        logic [4:0] steps_q;
+
+        // work done before the current state, and the states passed
+        wire [WORK_W-1:0] entry = moved ? work_q : entry_q;
+        wire [4:0] steps = steps_q + 5'(moved && state_q[g] != S_IDLE);
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            work_q <= '0;
+            entry_q <= '0;
+            steps_q <= '0;
+          end else if (state[g] == S_IDLE) begin
+            work_q <= '0;
+            entry_q <= '0;
+            steps_q <= '0;
+          end else begin
+            work_q <= work_q + WORK_W'(!waiting);
+            entry_q <= entry;
+            steps_q <= steps;
+          end
+        end
+
+        always_comb begin
+          if (check && state[g] != S_IDLE) begin
+            assert (int'(work_q) < WORK_MAX);
+            assert (int'(work_q) == int'(entry) + (waiting ? 0 : int'(g_wait[g].dwell)));
+            assert (int'(entry) <= int'(steps) * DWELL_MAX);
+            assert (int'(steps) < rank(state[g], posted));
+
+            // a posted write writes its filter entry once, before its order wait
+            if (posted && rank(state[g], 1'b1) > rank(S_UPDW, 1'b1)) begin
+              assert (!(dut.g_ent[g].u_ent.pfon_q && dut.g_ent[g].u_ent.has_way_q));
+            end
+          end
         end
       end
     end
