@@ -247,14 +247,13 @@ time.
        ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
        the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
-     - bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s. The ``dwell``
-       job, k-induction of depth 10 at ``TRK_N`` 4, is not decided (see
-       `What is not proved`_)
+     - proved, k-induction of depth 10 at ``TRK_N`` 4 (``dwell``), 254 s.
+       Bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s
    * - T5
      - An entry leaves the order wait in the cycle after its order hold
        (``ord_hold``) falls.
      - ``a_order_exit``
-     - bounded with L1, and stated in the ``dwell`` job with T4
+     - proved with T4, and bounded with L1
    * - W1
      - With the bounded environment, an entry spends less than
        19 x (``TRK_N`` + 4) = 152 cycles of its life outside the chain and
@@ -426,10 +425,9 @@ the wait in the next cycle (T5). Every entry that an entry waits for is
 older, so a chain of waits passes through at most ``TRK_N`` - 1 other
 entries, and each adds at most 152 + 4 + 1 = 157 cycles. Every entry
 therefore retires within ``TRK_N`` x 157 = 628 cycles of its allocation at
-``TRK_N`` 4. T1 to T3 and T7 are proved, W1 and T4 are not decided, and O1
-and O2 are bounded checks of the order unit alone, so the bound is still
-derived from unproved parts and is argued here rather than asserted in a
-harness. The bounded
+``TRK_N`` 4. T1 to T5 and T7 are proved, W1 is not decided, and O1 and O2
+are bounded checks of the order unit alone, so the bound is still derived
+from unproved parts and is argued here rather than asserted in a harness. The bounded
 environment keeps every filter bank ready and gives no lookup replay and no
 lost port, so the filter port wait of P1, replays and losses (L1) lie
 outside W1. The rule at the shipped size is given in the interface
@@ -516,11 +514,11 @@ What is not proved
 * Per-line serialization (T1 to T3, T7 and T8) is proved at ``TRK_N`` 4
   only, and is a bounded check at ``TRK_N`` 8. T6 and L1 remain bounded
   checks.
-* The ``dwell`` (T4, T5) and ``work`` (W1) jobs have not been decided. On a
-  machine under a load average of 40 to 70, the k-induction of depth 10 did
-  not finish within the 1,200-second limit, after earlier runs had found
-  induction counterexamples that led to the invariants now in the harness.
-  Both jobs are listed in the known issues and count as failed. Property-directed reachability (``abc pdr``) on the line properties
+* Per-state dwell (T4) and the order exit (T5) are proved at ``TRK_N`` 4
+  only. The ``work`` job (W1) has not been decided. It is listed in the
+  known issues and counts as failed. Earlier versions of the ``dwell``
+  job run with Bitwuzla passed the 1,200-second limit under a load average
+  of 40 to 70, and with Yices the job passed in 254 s. Property-directed reachability (``abc pdr``) on the line properties
   alone had reached its tenth frame after 20 minutes at ``TRK_N`` 4 with
   two line values, and was stopped.
 * The retirement bound is argued from W1, T5 and T7 and the bounded order
