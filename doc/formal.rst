@@ -159,6 +159,14 @@ schedulers, two at a time under a load average of about 100. They took 21 s
 (update), 112 s (lookup) and 3 s (update with room kept) of wall-clock
 time.
 
+After the cancel ready of the merge unit was made a free input and the
+``line``, ``dwell`` and ``work`` jobs were added, the tracker jobs were run
+again one or two at a time under a load average of about 15 to 60 on the
+eight cores. Their wall-clock times were 94 s (``order8``), 105 s
+(``order4``), 38 s (``lost``), 79 s (``cover``), 71 s (``handoff``), 26 s
+(``borrow``), 44 s (``borrowcover``), 23 s (``line``) and 254 s
+(``dwell``). A full ``make formal`` has not been run with them.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 44 26 24
@@ -210,7 +218,7 @@ time.
    * - T1
      - At most one entry of a line is the head (linked and not chained).
      - ``a_one_head``
-     - proved, k-induction of depth 8 at ``TRK_N`` 4 (``line``), 80 s.
+     - proved, k-induction of depth 8 at ``TRK_N`` 4 (``line``), 23 s.
        Bounded: 11 cycles from reset at ``TRK_N`` 8, 479 s, and
        16 cycles at ``TRK_N`` 4, 664 s
    * - T2
@@ -366,8 +374,9 @@ reachable. They reach a full REQ buffer, a full RSP buffer with four lines in
 the line buffer, a full link buffer and a send on the last credit, a request
 and an eviction chained behind another entry, a line hand-off to a chained
 entry, a probe answer, an exit from the order wait, the termination and
-retirement of an entry of a lost port and a retirement under the bounded
-environment. In the order unit they reach a posted write, a fence and a flush
+retirement of an entry of a lost port, a cancel that the merge unit holds
+back (step 11) and a retirement under the bounded environment. In the order
+unit they reach a posted write, a fence and a flush
 released after an older entry of their source (step 6), a whole fence and
 flush sequence of one source (step 10) and a performed write whose hold rises
 again (step 6), and in the sweep engine a
