@@ -164,8 +164,9 @@ After the cancel ready of the merge unit was made a free input and the
 again one or two at a time under a load average of about 15 to 60 on the
 eight cores. Their wall-clock times were 94 s (``order8``), 105 s
 (``order4``), 38 s (``lost``), 79 s (``cover``), 71 s (``handoff``), 26 s
-(``borrow``), 44 s (``borrowcover``), 23 s (``line``) and 254 s
-(``dwell``). A full ``make formal`` has not been run with them.
+(``borrow``), 44 s (``borrowcover``), 23 s (``line``), 254 s
+(``dwell``) and 515 s (``work``). A full ``make formal`` has not been run
+with them, so its time on eight cores with these jobs is not shown.
 
 .. list-table::
    :header-rows: 1
@@ -270,7 +271,7 @@ eight cores. Their wall-clock times were 94 s (``order8``), 105 s
      - ``a_state_order``, which allows a lookup replay and the memory
        write of a requester lost in its acknowledgment wait, and
        ``a_own_work`` with a limit of 21 x 4,096 cycles
-     - not decided, ``work`` job with T4 (see `What is not proved`_)
+     - proved, k-induction of depth 10 at ``TRK_N`` 4 (``work``), 515 s
    * - L1
      - With the bounded environment and ports lost at any time, an entry
        that waits on the pulled data or ``RSP_COMP_ACK`` of a lost port
@@ -410,7 +411,7 @@ waits on the sockets, memory and schedulers once nothing holds it in the
 posted-write order, and an entry that k other entries are ahead of, on its
 line or in its order, retires within k + 1 such periods.
 
-The ``work`` job states the first part at ``TRK_N`` 4 with the bounded
+The ``work`` job proves the first part at ``TRK_N`` 4 with the bounded
 environment (W1). An entry works on its own in every state except the chain
 wait and the order wait. Each state of its own work lasts less than
 ``TRK_N`` + 4 = 8 cycles (T4). The states of an entry follow a fixed rank, in
@@ -420,9 +421,7 @@ lower rank, so it passes at most 18 state changes. An entry therefore works
 on its own for less than 19 x 8 = 152 cycles in its whole life. The harness
 counts these cycles per entry, the work done before the current state and
 the state changes, and asserts them against each other so that the
-induction can close. Its base case passes 10 cycles from reset, but the
-induction has not been decided (see `What is not proved`_), so W1 is not
-yet a proof.
+induction closes.
 
 The second part is argued from what an entry waits for. A chained entry
 waits for the youngest older entry of its line (T7), which hands the line
@@ -434,9 +433,9 @@ the wait in the next cycle (T5). Every entry that an entry waits for is
 older, so a chain of waits passes through at most ``TRK_N`` - 1 other
 entries, and each adds at most 152 + 4 + 1 = 157 cycles. Every entry
 therefore retires within ``TRK_N`` x 157 = 628 cycles of its allocation at
-``TRK_N`` 4. T1 to T5 and T7 are proved, W1 is not decided, and O1 and O2
-are bounded checks of the order unit alone, so the bound is still derived
-from unproved parts and is argued here rather than asserted in a harness. The bounded
+``TRK_N`` 4. T1 to T5, T7 and W1 are proved, and O1 and O2 are bounded
+checks of the order unit alone, so the composition rests on those bounded
+checks and is argued here rather than asserted in a harness. The bounded
 environment keeps every filter bank ready and gives no lookup replay and no
 lost port, so the filter port wait of P1, replays and losses (L1) lie
 outside W1. The rule at the shipped size is given in the interface
@@ -523,16 +522,15 @@ What is not proved
 * Per-line serialization (T1 to T3, T7 and T8) is proved at ``TRK_N`` 4
   only, and is a bounded check at ``TRK_N`` 8. T6 and L1 remain bounded
   checks.
-* Per-state dwell (T4) and the order exit (T5) are proved at ``TRK_N`` 4
-  only. The ``work`` job (W1) has not been decided. It is listed in the
-  known issues and counts as failed. Earlier versions of the ``dwell``
-  job run with Bitwuzla passed the 1,200-second limit under a load average
-  of 40 to 70, and with Yices the job passed in 254 s. Property-directed reachability (``abc pdr``) on the line properties
+* Per-state dwell (T4), the order exit (T5) and the work bound (W1) are
+  proved at ``TRK_N`` 4 only. Earlier versions of the ``dwell`` job run
+  with Bitwuzla passed the 1,200-second limit under a load average of 40 to
+  70, so the ``dwell`` and ``work`` jobs use Yices. Property-directed reachability (``abc pdr``) on the line properties
   alone had reached its tenth frame after 20 minutes at ``TRK_N`` 4 with
   two line values, and was stopped.
-* The retirement bound is argued from W1, T5 and T7 and the bounded order
-  checks O1 and O2 (see `Bound on retirement`_), not asserted as one
-  property, and W1 is not yet proved.
+* The retirement bound of an entry that other entries are ahead of is
+  argued from W1, T5 and T7 and the bounded order checks O1 and O2 (see
+  `Bound on retirement`_), not asserted as one property.
 * W1 and T4 assume answers within one cycle, banks that always have room,
   no lookup replay and no lost port. A replay waits for reservations held
   by other lines, which the harness does not model.
