@@ -163,7 +163,7 @@ After the cancel ready of the merge unit was made a free input and the
 ``line``, ``dwell`` and ``work`` jobs were added, the tracker jobs were run
 again one or two at a time under a load average of about 15 to 60 on the
 eight cores. Their wall-clock times were 94 s (``order8``), 105 s
-(``order4``), 38 s (``lost``), 79 s (``cover``), 71 s (``handoff``), 26 s
+(``order4``), 128 s (``progress``), 38 s (``lost``), 79 s (``cover``), 71 s (``handoff``), 26 s
 (``borrow``), 44 s (``borrowcover``), 23 s (``line``), 254 s
 (``dwell``) and 515 s (``work``). A full ``make formal`` has not been run
 with them, so its time on eight cores with these jobs is not shown.
