@@ -521,13 +521,13 @@ What is not proved
   bounded check of 50 cycles, not a proof (see `Filter port waits`_).
 * Per-line serialization (T1 to T3, T7 and T8) is proved at ``TRK_N`` 4
   only, and is a bounded check at ``TRK_N`` 8. T6 and L1 remain bounded
-  checks.
+  checks. Property-directed reachability (``abc pdr``) on the line
+  properties alone had reached its tenth frame after about 20 minutes at
+  ``TRK_N`` 4 with two line values, and was stopped.
 * Per-state dwell (T4), the order exit (T5) and the work bound (W1) are
   proved at ``TRK_N`` 4 only. Earlier versions of the ``dwell`` job run
   with Bitwuzla passed the 1,200-second limit under a load average of 40 to
-  70, so the ``dwell`` and ``work`` jobs use Yices. Property-directed reachability (``abc pdr``) on the line properties
-  alone had reached its tenth frame after 20 minutes at ``TRK_N`` 4 with
-  two line values, and was stopped.
+  70, so the ``dwell`` and ``work`` jobs use Yices.
 * The retirement bound of an entry that other entries are ahead of is
   argued from W1, T5 and T7 and the bounded order checks O1 and O2 (see
   `Bound on retirement`_), not asserted as one property.
