@@ -18,8 +18,9 @@ when a job fails, stays undecided or passes its timeout. The timeout is
 1,200 seconds for the tracker jobs, the order proof and the sweep bound, and
 420 seconds for the others. A job is one task of a ``.sby`` file and is named
 ``<file>-<task>``, so that ``make formal-tracker-order8`` runs a single job. The sweep bound uses
-property-directed reachability (``abc pdr``), and all other jobs use the
-``smtbmc`` engine with Bitwuzla.
+property-directed reachability (``abc pdr``), the tracker jobs ``dwell``
+and ``work`` use the ``smtbmc`` engine with Yices, and all other jobs use it
+with Bitwuzla.
 
 
 Harnesses
