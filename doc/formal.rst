@@ -345,8 +345,8 @@ with them, so its time on eight cores with these jobs is not shown.
        at most G 12 cycles in a row (F1). On the lookup port the cycles in
        which the filter refuses an offer are not counted.
      - ``a_filter_update_wait`` and ``a_filter_lookup_wait``, counted the
-       same way but with G 3, and on the lookup port with the former
-       limit of 4(N - E)(G + 1)
+       same way with G 12, and ``a_bank_room_gap`` in the filter checker
+       for F1
      - proved, k-induction of depth 6, 6 s of process time for each
        port (see `Filter port waits`_)
    * - P2

@@ -5,8 +5,8 @@ module vhn_trk_progress_chk #(
     parameter integer HOLD_LIMIT = 4096,
     // cycles an entry may keep waiting on a socket whose port is lost
     parameter integer LOSS_LIMIT = 3,
-    // cycles a probe-filter bank may be without room in a row
-    parameter integer ROOM_GAP = 3,
+    // cycles a probe-filter bank may be without room in a row outside a clear (bankroom-gap)
+    parameter integer ROOM_GAP = 12,
     // cycles an entry may work outside its chain and order waits: 19 states, a lookup with its
     // replays counted as one, and the memory write of a late loss twice, each within 4,096 cycles
     parameter integer WORK_LIMIT = 21 * 4096
@@ -76,10 +76,12 @@ module vhn_trk_progress_chk #(
   // longest filter port wait seen, and cycles in which evictions waited for bank room
   int filter_wait_max = 0;
 
-  // An owed head is taken within ROOM_GAP + 1 cycles. Each entry ahead of an op in its class is
-  // served as head at most once before it, and the turns of the other classes come between.
+  // An owed head is taken within ROOM_GAP + 1 cycles on the update port and 2(ROOM_GAP + 1) on the
+  // lookup port, where a held spare offer can take the owed bank's first room once. Each entry
+  // ahead of an op in its class is served as head at most once before it, and the turns of the
+  // other classes come between.
   localparam integer UPDATE_WAIT_LIMIT = 2 * TRK_N * (ROOM_GAP + 1);
-  localparam integer LOOKUP_WAIT_LIMIT = 4 * (TRK_N - TRK_EV_N) * (ROOM_GAP + 1);
+  localparam integer LOOKUP_WAIT_LIMIT = 8 * (TRK_N - TRK_EV_N) * (ROOM_GAP + 1);
   longint evict_bank_waits = 0;
 
   wire [TRK_N-1:0] evict_blocked = vhn_tracker.ent_ev & ~vhn_tracker.bank_ok &
