@@ -119,7 +119,6 @@ module vhn_tracker_chk #(
     ent_done,
     ent_lline,
     ent_mrd_ready,
-    ent_upd_owed,
     req_vec,
     ev_vec,
     retire_vec,
@@ -274,7 +273,6 @@ module vhn_tracker_chk #(
   input logic [TRK_N-1:0] ent_done;
   input logic [TRK_N*LOCAL_LINE_W-1:0] ent_lline;
   input logic [TRK_N-1:0] ent_mrd_ready;
-  input logic [TRK_N-1:0] ent_upd_owed;
   input logic [TRK_N-1:0] req_vec;
   input logic [TRK_N-1:0] ev_vec;
   input logic [TRK_N-1:0] retire_vec;
@@ -357,13 +355,25 @@ module vhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !line_shared)
   else $error("two transactions active on one line");
 
+  // entries that will write their way, from the lookup that found it until the write is taken
+  localparam logic [4:0] S_IDLE = 5'd0;
+  localparam logic [4:0] S_FIN = 5'd17;
+  localparam logic [4:0] S_DONE = 5'd18;
+  logic [TRK_N-1:0] update_owed;
+
+  for (genvar g = 0; g < TRK_N; g++) begin : g_update_owed
+    wire [4:0] state = vhn_tracker.g_ent[g].u_ent.st_q;
+    wire way_held = vhn_tracker.g_ent[g].u_ent.pfon_q && vhn_tracker.g_ent[g].u_ent.has_way_q;
+    assign update_owed[g] = way_held && (state != S_IDLE) && (state != S_FIN) && (state != S_DONE);
+  end
+
   // a lookup sees every update of its line by an earlier transaction
   logic update_behind;
 
   always_comb begin
     update_behind = 1'b0;
     for (int j = 0; j < TRK_N; j++) begin
-      if ((j != int'(trk_pf_tid)) && ent_valid[j] && (ent_upd_owed[j] || update_open[j]) &&
+      if ((j != int'(trk_pf_tid)) && ent_valid[j] && (update_owed[j] || update_open[j]) &&
           (ent_lline[j*LOCAL_LINE_W+:LOCAL_LINE_W] == trk_pf_lline)) begin
         update_behind = 1'b1;
       end
@@ -376,7 +386,7 @@ module vhn_tracker_chk #(
 
   a_handoff_after_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (handoff_take & (ent_upd_owed | update_open | ~ent_linked)) == '0)
+    (handoff_take & (update_owed | update_open | ~ent_linked)) == '0)
   else $error("line handed on before its update passed P1");
 
   // the memory read leaves before the answer, the hand-off and the retirement

@@ -25,14 +25,7 @@ case $id in
   M32) top=vhn_trk_entry params="" method=pdr state=mwr_due_q files="$file $entry_parts" ;;
   M36) top=vhn_trk_entry params="" method=pdr state=dirty_q files="$file $entry_parts" ;;
   M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/common/vhn_onehot_enc.v rtl/common/vhn_onehot_mux.v rtl/reconfig/vhn_rcfg_cmd.v rtl/reconfig/vhn_rcfg_err.v rtl/reconfig/vhn_rcfg_socket.v rtl/reconfig/vhn_rcfg_sweep.v" ;;
-  # upd_owed drives no logic of the tracker, so the entry is compared without it
-  M12) top=vhn_trk_entry params="" method=pdr state=has_way_q ignore=upd_owed files="$file $entry_parts" ;;
-  # upd_owed is read only by the bound tracker checker, so the whole tracker is compared, at the
-  # pool sizes of the tracker proofs
-  M08)
-    top=vhn_tracker params="TRK_N=8 TRK_WB_N=2 TRK_EV_N=2 WB_LINES=16 TRK_SWEEP_N=2" method=equiv
-    files="$file $(ls rtl/common/vhn_rr_arb.v rtl/common/vhn_onehot_enc.v rtl/common/vhn_onehot_mux.v rtl/tracker/*.v | grep -v -x -F "$file" | tr '\n' ' ')"
-    ;;
+  M12) top=vhn_trk_entry params="" method=pdr state=has_way_q files="$file $entry_parts" ;;
   *) echo "no proof set up for $id"; exit 2 ;;
 esac
 

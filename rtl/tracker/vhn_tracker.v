@@ -414,11 +414,6 @@ module vhn_tracker #(
   wire [TRK_N-1:0] ent_handoff;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // observed by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TRK_N-1:0] ent_upd_owed;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // the order unit keeps its own posted and relaxed bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_N-1:0] ent_posted;
@@ -1164,7 +1159,6 @@ module vhn_tracker #(
           .splice(ent_splice[g]),
           .prev(ent_prev[g*HTAG_W+:HTAG_W]),
           .handoff(ent_handoff[g]),
-          .upd_owed(ent_upd_owed[g]),
           .done(ent_done[g]),
           .lost(ras_port_lost[ent_port[g*PORT_W+:PORT_W]]),
           .q_poison(q_poison),

@@ -117,7 +117,6 @@ module vhn_trk_entry #(
     splice,
     prev,
     handoff,
-    upd_owed,
     done,
     lost,
     q_poison,
@@ -267,7 +266,6 @@ module vhn_trk_entry #(
   output wire splice;
   output wire [HTAG_W-1:0] prev;
   output wire handoff;
-  output wire upd_owed;
   output wire done;
 
   // loss of the requester's socket, poison of a lost owner's line, merges cancelled for a loss
@@ -1010,7 +1008,6 @@ module vhn_trk_entry #(
   assign chained = (st_q == S_CHAIN);
   assign splice = ev && (st_q == S_CHAIN) && gone_q && !pred_gone && !prev_spliced;
   assign handoff = handoff_q;
-  assign upd_owed = pfon_q && has_way_q && (st_q != S_IDLE) && (st_q != S_FIN) && (st_q != S_DONE);
   assign done = (st_q == S_DONE) && !handoff_q;
   assign data_poison = (dirty_q ? sock_poison_q : mem_poison_q) || merge_poison_q;
   assign cancel_req = (st_q == S_PULLW) && cancel_due_q;
