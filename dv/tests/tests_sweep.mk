@@ -36,3 +36,6 @@ $(eval $(call add_test,perf_counters_mix,perf_counters_mix,1,,$(SMALL)))
 
 # the measured sweep on a smaller filter, with the general pool and eviction pool at their shipped sizes
 $(eval $(call add_test,way_disable_full_load,perf_reconfig,1,+WATCHDOG=600000,-GPF_SETS=512))
+
+# the same sweep at the reduced pools, where the ingress takes nearly every freed general entry
+$(eval $(call add_test,way_disable_small_pools,perf_reconfig,1,+WATCHDOG=600000,$(SMALL)))
