@@ -777,6 +777,131 @@ task automatic t_link_down_warmup();
   idle_mask = '1;
 endtask
 
+// statuses of the data responses sent to each port while a test watches them
+bit data_watch;
+logic [1:0] data_status[NUM_PORTS][$];
+always @(posedge clk)
+  if (data_watch)
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (rsp_out_valid[p] && unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]).opc == RSP_DATA)
+        data_status[p].push_back(unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]).status);
+
+task automatic watch_data();
+  for (int p = 0; p < NUM_PORTS; p++) data_status[p].delete();
+  data_watch = 1;
+endtask
+
+// one data response on port p while watched, with the given status
+task automatic expect_one_data(int p, logic [1:0] status, string where);
+  if (data_status[p].size() != 1) tb_error($sformatf("%s: %0d data responses to port %0d, expected 1", where, data_status[p].size(), p));
+  else if (data_status[p][0] != status)
+    tb_error($sformatf("%s: port %0d answered with status %0d, expected %0d", where, p, data_status[p][0], status));
+endtask
+
+// Socket 6 loses its link in warm-up while atomics of its own and of other sockets wait on its
+// answers. Each other socket's atomic probed it and got no answer, so it is answered poisoned.
+// Socket 6's own atomics never sent their operands, so they are not performed and get no answer.
+task automatic t_link_down_warmup_atomics();
+  lineaddr_t owned[$];
+  lineaddr_t dirty;
+  lineaddr_t shared;
+  lineaddr_t fresh;
+  lineaddr_t own_alone;
+  lineaddr_t own_chained;
+  lineaddr_t later;
+  logic [1:0] mode;
+  bit ok;
+  dirty = L(900);
+  shared = L(901);
+  fresh = L(902);
+  own_alone = L(903);
+  own_chained = L(904);
+  later = L(905);
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  do_nc_write(0, fresh, pattern(3102), '1, 0, 1);
+  do_nc_write(0, own_alone, pattern(3103), '1, 0, 1);
+  do_nc_write(0, own_chained, pattern(3104), '1, 0, 1);
+  do_nc_write(0, later, pattern(3105), '1, 0, 1);
+  wait_ports(8'h01);
+
+  // warm-up waits for the flush of socket 6, which then takes a line dirty and shares another
+  sock_cfg[6].flush_hold = 1;
+  sock_cfg[6].flush_issue = 1;
+  sock_cfg[6].flush_keep_late = 1;
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+  wait_cycles(300);
+  if (!sock_flushing[6]) tb_error("socket 6 got no flush-cache probe in warm-up");
+  do_store(6, dirty, pattern(3100));
+  do_op(6, OP_LOAD, shared);
+  for (int i = 0; i < 2000 && (cache_state(6, dirty) != CST_M || cache_state(6, shared) == CST_I); i++) @(posedge clk);
+  if (cache_state(6, dirty) != CST_M || cache_state(6, shared) == CST_I) tb_error("socket 6 got no lines in warm-up");
+  step(2, OP_LOAD, shared);
+  read_mode(mode);
+  if (mode != MODE_WARMUP) tb_error($sformatf("mode %0d before the atomics, expected warm-up", mode));
+
+  // socket 6 answers nothing from here on
+  link_cfg[6].rsp_hold = 1;
+  watch_data();
+  do_atomic(6, addr_of(own_alone) + 8, AOP_ADD, 1, 64'd7);
+  do_atomic(6, addr_of(own_chained), AOP_SWAP, 0, 64'h1234);
+  wait_cycles(100);
+  do_atomic(1, addr_of(dirty) + 16, AOP_ADD, 1, 64'd3);
+  do_atomic(2, addr_of(shared) + 4, AOP_XOR, 0, 64'hff);
+  do_atomic(3, addr_of(fresh) + 32, AOP_ADD, 0, 64'd9);
+  do_atomic(4, addr_of(own_chained) + 8, AOP_ADD, 1, 64'd11);
+  wait_cycles(300);
+  for (int p = 1; p <= 4; p++) if (!sock_busy[p]) tb_error($sformatf("the atomic of port %0d finished before the link fell", p));
+  if (!sock_busy[6]) tb_error("the atomics of port 6 finished before its link fell");
+
+  lose_link(6, 0, owned);
+  sock_cfg[6].flush_hold = 0;
+  link_cfg[6].rsp_hold = 0;
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  if (!ok) tb_error("warm-up and removal still busy after the link fell");
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after a link fell in warm-up, expected broadcast", mode));
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+  expect_error_log(ERR_LINK_DOWN, 1, "link down in warm-up with atomics pending");
+  expect_socket_en(8'hbf, "link down in warm-up with atomics pending");
+  wait_ports(8'hbf);
+  data_watch = 0;
+
+  // the chained atomic of port 4 may have chosen its targets before or after the removal
+  if (data_status[6].size() != 0) tb_error($sformatf("%0d data responses sent to the lost port 6", data_status[6].size()));
+  expect_one_data(1, STS_POISON, "atomic on a line that socket 6 held dirty");
+  expect_one_data(2, STS_POISON, "atomic on a line that socket 6 shared");
+  expect_one_data(3, STS_POISON, "atomic on an uncached line");
+  if (data_status[4].size() != 1) tb_error($sformatf("%0d data responses to port 4's chained atomic, expected 1", data_status[4].size()));
+
+  // socket 6's atomic alone on its line was not performed
+  quiesce();
+  watch_data();
+  step(0, OP_NC_READ, own_alone);
+  data_watch = 0;
+  if (data_status[0].size() != 1) tb_error("no answer to the read of the line of port 6's atomic");
+  else if (data_status[0][0] == STS_OK && read_value[0][longint'(own_alone)] !== pattern(3103))
+    tb_error("the atomic of the lost port 6 was performed");
+
+  // once the removal is over, an atomic on a line that the loss poisoned stays poisoned, and one on
+  // a clean line is not
+  watch_data();
+  do_atomic(5, addr_of(dirty) + 24, AOP_ADD, 1, 64'd1);
+  do_atomic(7, addr_of(later) + 8, AOP_ADD, 1, 64'd2);
+  wait_ports(8'ha0);
+  data_watch = 0;
+  expect_one_data(5, STS_POISON, "atomic after the removal on a line poisoned by the loss");
+  expect_one_data(7, STS_OK, "atomic after the removal on a clean line");
+  for (int p = 0; p < NUM_PORTS; p++) if (p != 6) step(p, OP_NC_READ, L(900 + p % 6));
+  link_down[6] = 0;
+  idle_mask = '1;
+endtask
+
 // a socket that owns lines in the ways being swept loses its link in the middle of the sweep: the
 // sweep finishes, the removal without flush follows, and every line it still owned is poisoned
 task automatic t_way_disable_link_down();
@@ -1652,6 +1777,7 @@ task automatic run_sweep_test(string name, output bit found);
     "link_down_broadcast": t_link_down_broadcast();
     "link_down_directed": t_link_down_directed();
     "link_down_warmup": t_link_down_warmup();
+    "link_down_warmup_atomics": t_link_down_warmup_atomics();
     "way_disable_link_down": t_way_disable_link_down();
     "link_down_pending": t_link_down_pending();
     "sync_flood": t_sync_flood();
