@@ -18,8 +18,9 @@ for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60
 and R63 by the random loss stress, row R61 by a proof of the probe-filter
-port schedulers, and row R62 by a test of a socket lost during a
-way-disable sweep.
+port schedulers, row R62 by a test of a socket lost during a
+way-disable sweep, and row R82 by a test of a socket lost in warm-up with
+atomics pending.
 
 .. list-table::
    :header-rows: 1
@@ -759,3 +760,17 @@ way-disable sweep.
      - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
        until the filter port pickers changed its timing. No test reaches
        it now.
+   * - R82
+     - A socket's link falls in warm-up while its own ``ATOMIC`` waits for
+       its pull. The broadcast probes of the atomic include the requester,
+       whose answer never came. The interface specification (Loss of a
+       socket) poisons the line of a transaction whose lost probe target did
+       not answer, and also says that a lost socket's ``ATOMIC`` is not
+       performed and leaves the line in memory with its value. The design
+       writes the line poisoned, and the reference model expects it clean.
+     - medium
+     - None yet. The specification must say which rule applies, and the
+       design or the model is then changed to follow it. Poisoning is the
+       safe reading, because the home cannot tell whether the lost requester
+       held the line dirty.
+     - ``link_down_warmup_atomics`` (known issue)
