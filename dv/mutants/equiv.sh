@@ -14,6 +14,7 @@ IFS=$'\t' read -r _ file line _ old new _ source <<<"$row"
 # module, parameters, the files it needs and any outputs left out of the comparison
 ignore=""
 state=""
+lower=""
 blackbox=""
 files=$file
 entry_parts="rtl/tracker/vhn_trk_chain.v rtl/tracker/vhn_trk_fields.v"
@@ -26,6 +27,7 @@ case $id in
   M36) top=vhn_trk_entry params="" method=pdr state=dirty_q files="$file $entry_parts" ;;
   M33) top=vhn_reconfig params="" method=pdr state=aborting_q files="$file rtl/common/vhn_onehot_enc.v rtl/common/vhn_onehot_mux.v rtl/reconfig/vhn_rcfg_cmd.v rtl/reconfig/vhn_rcfg_err.v rtl/reconfig/vhn_rcfg_socket.v rtl/reconfig/vhn_rcfg_sweep.v" ;;
   M12) top=vhn_trk_entry params="" method=pdr state=has_way_q files="$file $entry_parts" ;;
+  M41) top=vhn_trk_alloc params="TRK_N=8 TRK_WB_N=2 TRK_EV_N=2 TRK_SWEEP_N=2" method=pdr state=ev_valid lower=1 ;;
   *) echo "no proof set up for $id"; exit 2 ;;
 esac
 
@@ -138,6 +140,10 @@ drop="flatten; memory_map; opt_clean; expose -dff w:*"
 # x constants become zero alike in both copies, since the model checker takes no x
 drop="$drop; setundef -zero"
 [ -z "$ignore" ] || drop="$drop; delete -port w:$ignore"
+# the model checker takes no x bits, and some are left by the gate mapping that it does itself
+# unless the design is mapped first
+lower_cmd=""
+[ -z "$lower" ] || lower_cmd="techmap; opt -fast; setundef -zero"
 cat >"$work/top.sv" <<'SV'
 module top (
     input wire clk,
@@ -190,6 +196,7 @@ hierarchy -top top
 flatten
 prep -top top
 setundef -zero
+$lower_cmd
 
 [files]
 top.sv
