@@ -105,7 +105,7 @@ test that the coverage build runs at the test's own size and seed, and
 | tests | run in CI by | size |
 | --- | --- | --- |
 | unit tests of the probe filter and the tracker | the event simulator (`make test`) | their own |
-| performance measurements, and `way_disable_full_load`, which runs the reconfiguration measurement at 512 sets | the event simulator (`make test`) | their own |
+| performance measurements, and `way_disable_full_load` and `way_disable_small_pools`, which run the reconfiguration measurement at 512 sets | the event simulator (`make test`) | their own |
 | runs from random register values | the event simulator (`make test`) | reduced |
 | known issues | the event simulator (`make test`) | their own |
 | top-level tests that ask for another size (for example `way_disable_shipped`, `stress_3`, `perf_counters`) | the event simulator at their own size, and Verilator (`make coverage`) at the reduced size | both |
@@ -155,7 +155,7 @@ and simulated from its RTL model. The target runs outside CI.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; at 512 sets 10,999 and 25 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load` |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; at 512 sets 10,999 and 25 cycles, and at 512 sets with the reduced pools 16,156 and 28 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 93.9% of line points (769 of 819) and 94.3% of branch points (1,463 of 1,552), reduced build, merged from the 170 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 681,068 cells, 126,756 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,653 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 41 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's chain release flag; not laid out at full size | `make synth` |
@@ -210,12 +210,15 @@ as known.
   update picker's bound is proved (`pick-update`). The harness lets a bank be
   without room for at most 3 cycles in a row, which the filter's bank
   queues are not shown to keep.
-- `way_disable_full_load` (the reconfiguration measurement at 512 sets) runs
-  only in the simulator at its own pools. At the coverage build's pools (32
-  entries, 4 eviction entries, sweep limit 8) its sweep was still running
-  after 400,000 cycles, against 10,240 cycles at the shipped pools. The
-  target binds only the shipped build, but the slowdown suggests that the
-  sweep is starved under load with small pools.
+- The reconfiguration measurement at the reduced pools
+  (`way_disable_small_pools`) runs only in the event simulator. On the
+  coverage build of an earlier revision its sweep was still running after
+  400,000 cycles, and the cause was not found. On this revision it finishes
+  in 16,156 cycles in the event simulator and in 16,455 cycles on the
+  coverage build. A new sweep borrow still needs two free general entries
+  at once, because the lowest free one is left to the ingress. Runs with
+  four or eight ports loaded and with 200-cycle reads did not show the
+  sweep starved by it.
 - The tracker's retirement bound is derived from bounded checks of 12 to 16
   cycles at 4 entries (`make formal`), not proved itself. Property-directed
   reachability reached frame 9 in 13 minutes without converging. The
@@ -232,8 +235,7 @@ as known.
   370 of them the phase machine), and `vhn_mem_wbuf.v` (669) and
   `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
   `vhn_mem_wbuf` keep their own one-hot loops, and `vhn_trk_rsp` its literal
-  widths. `upd_owed` in `vhn_trk_entry.v` drives no logic and is read only by
-  the bound tracker checker (mutant M08).
+  widths.
 - Full-size synthesis meets 2,500 ps by its layout estimate with 41 ps
   beyond the 100 ps held back (`make synth`), on the path from the
   reconfiguration controller's mode register into a tracker entry's chain
@@ -258,11 +260,23 @@ as known.
   request's entry into the REQ buffer or its pick. The acceptance-gap figure
   counts only cycles in which no port got a REQ credit, so one starved port
   is not caught by it.
-- No test loses a socket during warm-up while its atomics are pending.
+- `link_down_warmup_atomics` fails. A socket's link falls in warm-up while
+  atomics of its own and of four other sockets wait on its answers. The
+  other sockets' atomics are answered poisoned, and the lost socket's own
+  atomics are not performed and get no response, as the interface
+  specification requires. The line of the lost socket's own atomic, whose
+  probe to its requester went unanswered, is written poisoned by the
+  design, where the reference model expects it to keep its value. The
+  specification's section on the loss of a socket supports both readings.
 - Mutants (`make mutants`): 19 killed, 10 proved equivalent, M30 waived.
   Each equivalent's line was read and is live logic (reset values that are
-  reloaded before use, loop passes past the end of a vector, defaults that
-  every index overrides), except M08's line above. The rules R27 to R31 were
+  reloaded or masked before use, loop passes past the end of a vector,
+  defaults that every index overrides). M08 left the table with its line,
+  the unused `upd_owed` of the tracker entry, and M41 was drawn in its
+  place and proved equivalent. The full `make mutants` was not rerun after
+  that change. The proofs of the five equivalent mutants of the tracker
+  (M03, M12, M32, M36 and M41) were rerun and pass, and every row's line is
+  found at its recorded number. The rules R27 to R31 were
   also taken out of a copy of the RTL one at a time
   (`bash dv/mutants/run.sh dv/mutants/rules.tsv`, outside CI): 10 caught,
   4 waived with their reasons.
