@@ -273,10 +273,10 @@ as known.
   reloaded or masked before use, loop passes past the end of a vector,
   defaults that every index overrides). M08 left the table with its line,
   the unused `upd_owed` of the tracker entry, and M41 was drawn in its
-  place and proved equivalent. The full `make mutants` was not rerun after
-  that change. The proofs of the five equivalent mutants of the tracker
-  (M03, M12, M32, M36 and M41) were rerun and pass, and every row's line is
-  found at its recorded number. The rules R27 to R31 were
+  place and proved equivalent. After that change every row was rerun with
+  this result, by `dv/mutants/run.sh` on two parts of the table and by
+  `dv/mutants/equiv.sh` for M03, M12, M32, M36 and M41, not by one
+  `make mutants`. The rules R27 to R31 were
   also taken out of a copy of the RTL one at a time
   (`bash dv/mutants/run.sh dv/mutants/rules.tsv`, outside CI): 10 caught,
   4 waived with their reasons.
