@@ -311,10 +311,6 @@ package vhn_ref_pkg;
     return ref_mode == MODE_DIRECTED && !mode_uncertain && map_valid;
   endfunction
 
-  function automatic bit inclusion_port(int p);
-    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p] && !link_discard[p];
-  endfunction
-
   function automatic void grants_forget();
     for (int p = 0; p < NUM_PORTS; p++) grant_window[p].delete();
     grant_port.delete();
@@ -726,6 +722,14 @@ package vhn_ref_pkg;
   longint irq_rose_at = -1;
   localparam int TRK_N_MAX = 1 << HTAG_W;
 
+  // A socket whose wait is timing out may be given up, and its entries dropped, before the test
+  // reports the loss. From the rise of irq_error, or at once when the log already held an error, its
+  // cache is no longer checked.
+  function automatic bit inclusion_port(int p);
+    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p] && !link_discard[p] &&
+        !(timeout_suspect[p] && irq_rose_at >= 0);
+  endfunction
+
   // outcomes of one read that the model accepts
   typedef struct {
     bit may_ok;
@@ -889,9 +893,13 @@ package vhn_ref_pkg;
     if (!htx.exists(h) || htx[h].line != o.line) return;
 
     // A later request to the line can reuse the htag without a memory read or a probe of its own, so
-    // the record still holds the earlier transaction's poisoned answer. That answer is dropped here.
+    // the record still holds the earlier transaction's poisoned or dirty answers. They are dropped here.
     if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
       if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (htx[h].dirty_from[q] && htx[h].answered_at[q] <= htx[h].answered_cycle) htx[h].dirty_from[q] = 1'b0;
+      htx[h].dirty = htx[h].dirty_from != 0;
+      htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
       htx[h].answered_cycle = -1;
     end
     if (htx[h].answered_cycle < 0) htx[h].answered_cycle = cycle;
