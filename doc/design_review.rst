@@ -16,8 +16,8 @@ of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
-R56 on the sweep that R53 now continues after the error, rows R57 to R60
-and R63 by the random loss stress, row R61 by a proof of the probe-filter
+R56 on the sweep that R53 now continues after the error, rows R57 to R60,
+R63, R64 and R65 by the random loss stress, row R61 by a proof of the probe-filter
 port schedulers, and row R62 by a test of a socket lost during a
 way-disable sweep.
 
@@ -759,3 +759,30 @@ way-disable sweep.
      - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
        until the filter port pickers changed its timing. No test reaches
        it now.
+   * - R64
+     - In directed mode a socket that holds a line in S stops answering
+       probes and its probe wait times out. The home gives it up one cycle
+       before ``irq_error`` rises and drops it from the line's entry, but the
+       test reports the loss only after it has read the error log. In
+       between, the global checker found the socket's copy with no entry
+       listing it (``stress_ras_1``, seed 11, cycle 7,576, line 0x10003a).
+     - low
+     - The inclusion check leaves out a socket that a test is silencing
+       until its wait times out, from the rise of ``irq_error``, or at once
+       when the log already held an error.
+     - ``stress_ras_1``
+   * - R65
+     - In directed mode socket 6's ``RD_EXCL`` takes socket 3's dirty copy,
+       and socket 6's link falls before the response. The read completes
+       and names socket 6 as owner, so an ``NC_READ`` of port 1 ordered
+       after it is returned with ``STS_POISON``, as the interface
+       specification requires. The ``NC_READ`` reused the htag of an
+       earlier ``RD_EXCL`` of the same line that had collected dirty data,
+       and made no memory read or probe of its own, so the reference model
+       took that earlier dirty answer as the read's own and predicted OK
+       (``stress_ras_1``, seed 11, cycle 106,684, line 0x100037).
+     - low
+     - When a request other than the one it answered takes over an htag's
+       record in the model, the dirty answers taken before that answer are
+       dropped, as poisoned answers already were.
+     - ``stress_ras_1``

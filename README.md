@@ -170,13 +170,13 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- Three random loss tests fail (`dv/tests/known_issues.txt` gives each
-  first failure). In `stress_ras_1` the global checker finds a line cached
-  in a socket with no probe-filter entry listing it, after losses of other
-  sockets. In `stress_ras_4` and `stress_ras_6` a line that the model holds
-  poisoned (a lost owner's line, or a line after a pull timeout) is returned
-  with good status. None is traced yet, so each may be data corruption or a
-  coherence fault in the design, or a gap in the testbench's view of a loss.
+- Two random loss tests fail (`dv/tests/known_issues.txt` gives each
+  first failure). In `stress_ras_4` and `stress_ras_6` a line that the model
+  holds poisoned (a lost owner's line, or a line after a pull timeout) is
+  returned with good status. Neither is traced yet, so each may be data
+  corruption or a coherence fault in the design, or a gap in the testbench's
+  view of a loss. The two failures of `stress_ras_1` were testbench faults
+  (design review R64 and R65), and it now passes.
   The random loss campaign ran 20 further seeds (101 to 120, `+TEST=stress_ras`
   with 8 to 12 commands, 24 to 96 lines, gaps of 600 to 1,500 cycles, sync
   flood on and off, at the reduced size) twice outside CI, on two revisions
