@@ -713,9 +713,10 @@ module vhn_trk_entry #(
           );
         end else if (lost) begin
           // A lost write-back's line is written poisoned, because its data went with the socket.
-          // A lost writer's probe may have taken the only copy of the line, which is written back.
-          mwr_due_d = op_writeback || dirty_q;
-          sock_poison_d = op_writeback || (dirty_q && sock_poison_q);
+          // A lost writer's probe may have taken the only copy of the line, which is written back,
+          // and a line poisoned for a lost target or owner is written poisoned.
+          mwr_due_d = op_writeback || dirty_q || sock_poison_q;
+          sock_poison_d = op_writeback || sock_poison_q;
           st_d = step_state(
             STEP_MWR,
             mwr_due_d,
