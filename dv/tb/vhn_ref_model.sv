@@ -1427,19 +1427,38 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // a non-coherent write or atomic of the lost socket on the line that was not performed, sent by the
+  // transaction's lookup
+  function automatic bit write_pending(int p, lineaddr_t line, longint looked_up_at);
+    int keys[$];
+    outst_keys(p, keys);
+    foreach (keys[k])
+      if (outst[p][keys[k]].line == line && outst[p][keys[k]].sent && !outst[p][keys[k]].wrote &&
+          outst[p][keys[k]].req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && outst[p][keys[k]].sent_at <= looked_up_at)
+        return 1;
+    return 0;
+  endfunction
+
   // A transaction outside directed mode that a lost socket owed an answer poisons its line even when its
   // own requester is lost too, because the owing socket may have held the line dirty. With the requester
-  // gone no answer will show it, so the home's copy is marked here.
+  // gone no answer will show it, so the home's copy is marked here. A lost socket's own write probes the
+  // socket as well, and that probe may still wait for a credit at the loss, so with none seen and no
+  // answer from the socket the line's poison is left free.
   function automatic void owed_without_requester(int h, int p);
     htx_t r;
     bit owed;
+    bit writer;
     r = htx[h];
     if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
-    if (r.requester < 0 ? !read_pending(p, r.line) : !(r.requester == p || lost_at[r.requester] >= 0)) return;
+    writer = r.requester < 0 && write_pending(p, r.line, r.looked_up_at);
+    if (r.requester < 0 ? !(read_pending(p, r.line) || writer) : !(r.requester == p || lost_at[r.requester] >= 0))
+      return;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
     if (owed) set_home_poison(longint'(r.line), 1);
+    else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
+      home_poison_free[longint'(r.line)] = 1;
   endfunction
 
   function automatic void poison_forget();
@@ -1468,7 +1487,8 @@ package vhn_ref_pkg;
   // may have been dropped, 0 when it was dropped. Credits of dropped requests also come back.
   function automatic int picked_before_loss(int p, int rtag, longint sure);
     int index;
-    if (!arrival_of[p].exists(rtag)) return 0;
+    // an rtag's arrival record is left from an earlier request until the request reaches the home
+    if (!outst[p].exists(rtag) || !outst[p][rtag].sent || !arrival_of[p].exists(rtag)) return 0;
     index = arrival_of[p][rtag];
     if (!pick_cycle[p].exists(index)) return 0;
     if (pick_cycle[p][index] <= sure) return 2;
