@@ -8,3 +8,7 @@ $(eval $(call add_test,ras2_removal_grant_uerr,ras2_removal_grant_uerr,1,,$(SMAL
 $(eval $(call add_test,ras2_loss_sweep_uerr,ras2_loss_sweep_uerr,1,,$(SMALL) $(call SIM_RANDOM_INIT,8)))
 $(eval $(call add_test,ras2_loss_uerr_before_sweep,ras2_loss_uerr_before_sweep,1,,$(SMALL) \
   $(call SIM_RANDOM_INIT,9)))
+# a lost writer that owed the answer to its own write's probe
+$(eval $(call add_test,ras2_lost_writer_owed_full_broadcast,ras2_lost_writer_owed,1,+FULL=1 +MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,ras2_lost_writer_owed_partial_broadcast,ras2_lost_writer_owed,1,+FULL=0 +MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,ras2_lost_writer_owed_full_directed,ras2_lost_writer_owed,1,+FULL=1 +MODE=directed,$(SMALL)))

@@ -407,6 +407,60 @@ task automatic t_ras2_loss_uerr_before_sweep();
   idle_mask = 8'h3f;
 endtask
 
+// A socket's non-coherent write probes the socket itself, which holds the line dirty and is lost
+// before it answers. The write is not performed, and the line is written poisoned, because its only
+// current copy went with the socket.
+task automatic t_ras2_lost_writer_owed();
+  localparam int P = 7;
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  string mode;
+  int full;
+  bit directed;
+  bit probed;
+  longint start;
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  if (!$value$plusargs("FULL=%d", full)) full = 1;
+  configure_map();
+  directed = mode == "directed";
+  if (directed) enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1240);
+  step_store(P, line, 40);
+  if (cache_state(P, line) != CST_M) tb_error("socket 7 does not hold its line in M");
+
+  // the write's own probe reaches socket 7, which does not answer it
+  sock_cfg[P].mute_probes = 1;
+  do_nc_write(P, line, pattern(41), full != 0 ? '1 : 64'h0000_ffff_0000_ffff, 0, full != 0);
+  start = cycle;
+  probed = 0;
+  while (!probed && cycle - start < 3000) begin
+    @(posedge clk);
+    if (prb_out_valid[P] && unpack_prb(prb_out_flit[P*PRB_W+:PRB_W]).line == line) probed = 1;
+  end
+  if (!probed) tb_error("the write's probe did not reach socket 7");
+  wait_cycles(100);
+
+  lose_link(P, directed, owned);
+  sock_cfg[P].mute_probes = 0;
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, !directed, "writer lost with its own probe unanswered");
+  wait_busy_clear("removal of socket 7");
+  expect_socket_en(8'h7f, "writer lost");
+  drain_memory();
+  expect_memory_poison(line, 1, "write of a lost socket that owed its own probe answer");
+
+  do_op(5, OP_NC_READ, line);
+  wait_req_flit(5);
+  expect_poison_for(5, line);
+  do_op(6, OP_RD_SHARED, line);
+  wait_req_flit(6);
+  expect_poison_for(6, line);
+  wait_ports(8'h60);
+  link_down[P] = 0;
+  idle_mask = 8'h7f;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -416,6 +470,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_removal_grant_uerr": t_ras2_removal_grant_uerr();
     "ras2_loss_sweep_uerr": t_ras2_loss_sweep_uerr();
     "ras2_loss_uerr_before_sweep": t_ras2_loss_uerr_before_sweep();
+    "ras2_lost_writer_owed": t_ras2_lost_writer_owed();
     default: found = 0;
   endcase
 endtask
