@@ -16,8 +16,8 @@ of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
-R56 on the sweep that R53 now continues after the error, rows R57 to R60,
-R63, R64 and R65 by the random loss stress, row R61 by a proof of the probe-filter
+R56 on the sweep that R53 now continues after the error, rows R57 to R60
+and R63 to R66 by the random loss stress, row R61 by a proof of the probe-filter
 port schedulers, and row R62 by a test of a socket lost during a
 way-disable sweep.
 
@@ -781,8 +781,41 @@ way-disable sweep.
        and made no memory read or probe of its own, so the reference model
        took that earlier dirty answer as the read's own and predicted OK
        (``stress_ras_1``, seed 11, cycle 106,684, line 0x100037).
+       In ``stress_ras_7`` (seed 113, cycle 18,354, line 0x100013), whose
+       run took another course after the fix of R66, a ``WRITEBACK`` of
+       socket 1 was still on the link when the link fell,
+       and the model took the arrival record that an earlier request with
+       the same rtag had left as proof that the home had picked it, and
+       expected the line poisoned.
      - low
      - When a request other than the one it answered takes over an htag's
        record in the model, the dirty answers taken before that answer are
-       dropped, as poisoned answers already were.
-     - ``stress_ras_1``
+       dropped, as poisoned answers already were. A request counts as
+       picked before a loss only if it reached the home.
+     - ``stress_ras_1``, ``stress_ras_7``
+   * - R66
+     - In broadcast mode a socket holds a line in M and sends an
+       ``NC_WRITE`` of it, which probes the socket itself. The socket's link
+       falls before it answers, so the transaction is poisoned for a lost
+       target and the write is not performed. A full-line write left its
+       pull wait without a memory write, because only dirty data collected
+       by its probes was written back, and a later read returned the stale
+       line with ``STS_OK``. Directed mode, with the lost socket as listed
+       owner, did the same. The event simulator's ``stress_ras_8`` (seed
+       103) passed this case at cycle 5,009 on line 0x100037, because the
+       reference model did not expect the poison either. On the coverage
+       build the same test lost a partial writer, whose cancelled merge
+       wrote the line poisoned, and the model, which did not know whose
+       transaction it was, predicted OK for a later ``UPGRADE`` (cycle 10,081,
+       line 0x10002f).
+     - high
+     - A full-line write whose requester is lost in the pull wait writes its
+       line poisoned when the transaction is poisoned for a lost target or
+       owner. The interface specification states it (Loss of a socket). The
+       model takes a transaction outside directed mode that probes the line
+       of a lost socket's unperformed write as that write, poisons the line
+       when the socket's probe was seen unanswered, and leaves the poison
+       free when no probe was seen.
+     - ``ras2_lost_writer_owed_full_broadcast``,
+       ``ras2_lost_writer_owed_full_directed``,
+       ``ras2_lost_writer_owed_partial_broadcast``, ``stress_ras_8``

@@ -176,7 +176,10 @@ as known.
   returned with good status. Neither is traced yet, so each may be data
   corruption or a coherence fault in the design, or a gap in the testbench's
   view of a loss. The two failures of `stress_ras_1` were testbench faults
-  (design review R64 and R65), and it now passes.
+  (design review R64 and R65), and it now passes. Tracing `stress_ras_8`
+  found a design fault (R66): a lost socket's full-line `NC_WRITE` that
+  owed the answer to its own probe left the stale line in memory
+  unpoisoned. It is fixed and covered by `ras2_lost_writer_owed_*`.
   The random loss campaign ran 20 further seeds (101 to 120, `+TEST=stress_ras`
   with 8 to 12 commands, 24 to 96 lines, gaps of 600 to 1,500 cycles, sync
   flood on and off, at the reduced size) twice outside CI, on two revisions
@@ -281,10 +284,14 @@ as known.
   on 8 cores: 15.6 for the tests, 24.8 for the coverage target (its
   Verilator build at the lower priority, then 170 runs), and 12.4 for the
   third chain (4.5 for the proofs, 1.0 for lint, 0.1 for elaboration, 7.7
-  for the mutants). Three random loss tests
-  (`stress_ras_3`, `stress_ras_7`, `stress_ras_8`) pass in the event
-  simulator but fail on the coverage build, and are listed as known issues,
-  so CI runs them in the event simulator only. The top-level tests that run only in Verilator lose the
+  for the mutants). The testbench draws its random stimulus from the
+  simulator's own generator, so a test on the coverage build is another
+  random run than the event simulator's with the same seed. `stress_ras_3`
+  passes in the event simulator but fails on the coverage build, and is
+  listed as a known issue, so CI runs it in the event simulator only.
+  `stress_ras_7` and `stress_ras_8` passed on the coverage build after the
+  fix of R66, in a build made before the last model change of R65, which
+  `stress_ras_7` passes in the event simulator. The top-level tests that run only in Verilator lose the
   event simulator's four-state checks there, so X faults in them are caught
   only by the random-start runs and `make gate`. The SECDED encoder and
   decoder are continuous assignments, which carry no line points.
