@@ -19,7 +19,8 @@ row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60
 and R63 by the random loss stress, row R61 by a proof of the probe-filter
 port schedulers, and row R62 by a test of a socket lost during a
-way-disable sweep.
+way-disable sweep. Row R70 was found by the random loss stress on the
+coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -759,3 +760,20 @@ way-disable sweep.
      - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
        until the filter port pickers changed its timing. No test reaches
        it now.
+   * - R70
+     - In directed mode a socket holding a line in O answers the probe of
+       another socket's ``UPGRADE`` with dirty data, the upgrader is granted
+       M, stores, and then times out before its ``RSP_COMP_ACK``. The
+       collected dirty data is written to memory, and the entry names the
+       lost upgrader as owner. A ``RD_EXCL`` that waited on the line takes
+       the same tracker entry, finds the lost owner and gets
+       ``STS_POISON``, which is correct because the store went with the
+       socket. The reference model kept the dirty answer of the earlier
+       transaction in its record of the reused htag and predicted
+       ``STS_OK`` (``stress_ras_7``, seed 113, on the coverage build at
+       cycle 47,986).
+     - low
+     - When a data response shows that a record belongs to a new
+       requester, the model drops the dirty answers that arrived before the
+       earlier transaction's response, as it already did for poisoned ones.
+     - ``stress_ras_7`` on the coverage build

@@ -889,9 +889,13 @@ package vhn_ref_pkg;
     if (!htx.exists(h) || htx[h].line != o.line) return;
 
     // A later request to the line can reuse the htag without a memory read or a probe of its own, so
-    // the record still holds the earlier transaction's poisoned answer. That answer is dropped here.
+    // the record still holds the earlier transaction's poisoned or dirty answers. They are dropped here.
     if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
       if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (htx[h].dirty_from[q] && htx[h].answered_at[q] <= htx[h].answered_cycle) htx[h].dirty_from[q] = 1'b0;
+      htx[h].dirty = htx[h].dirty_from != 0;
+      htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
       htx[h].answered_cycle = -1;
     end
     if (htx[h].answered_cycle < 0) htx[h].answered_cycle = cycle;
