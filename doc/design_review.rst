@@ -19,8 +19,8 @@ row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60
 and R63 by the random loss stress, row R61 by a proof of the probe-filter
 port schedulers, and row R62 by a test of a socket lost during a
-way-disable sweep. Row R70 was found by the random loss stress on the
-coverage build.
+way-disable sweep. Rows R70 and R71 were found by the random loss stress
+on the coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -777,3 +777,19 @@ coverage build.
        requester, the model drops the dirty answers that arrived before the
        earlier transaction's response, as it already did for poisoned ones.
      - ``stress_ras_7`` on the coverage build
+   * - R71
+     - In directed mode a socket that holds a line in M answers a
+       downgrade probe with dirty data and keeps the line in O, and its link
+       falls a few cycles later, before the home has sent the data response
+       to the reader. The reader gets the owner's data with ``STS_OK``,
+       because its transaction was no longer waiting on the socket. The
+       loss test's watch of the lines that the lost socket owned took this
+       response as the first read after the loss and required
+       ``STS_POISON`` (``stress_ras_3``, seed 13, on the coverage build at
+       cycle 11,379).
+     - low
+     - The interface specification (Loss of a socket) now states the case.
+       The watch passes over a response whose transaction took the lost
+       socket's dirty answer before the loss, and keeps the line watched for
+       the next read, which the entry still naming the socket poisons.
+     - ``stress_ras_3`` on the coverage build
