@@ -281,10 +281,12 @@ as known.
   on 8 cores: 15.6 for the tests, 24.8 for the coverage target (its
   Verilator build at the lower priority, then 170 runs), and 12.4 for the
   third chain (4.5 for the proofs, 1.0 for lint, 0.1 for elaboration, 7.7
-  for the mutants). Three random loss tests
-  (`stress_ras_3`, `stress_ras_7`, `stress_ras_8`) pass in the event
-  simulator but fail on the coverage build, and are listed as known issues,
-  so CI runs them in the event simulator only. The top-level tests that run only in Verilator lose the
+  for the mutants). The two simulators draw different random numbers from
+  the same seed, so a random test on the coverage build is a further random
+  run, not a repeat of the event simulator's. Two random loss tests
+  (`stress_ras_3`, `stress_ras_8`) pass in the event simulator but fail on
+  the coverage build, where their runs meet reference-model gaps, and are
+  listed as known issues, so CI runs them in the event simulator only. The top-level tests that run only in Verilator lose the
   event simulator's four-state checks there, so X faults in them are caught
   only by the random-start runs and `make gate`. The SECDED encoder and
   decoder are continuous assignments, which carry no line points.
