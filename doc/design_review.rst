@@ -849,3 +849,36 @@ atomics pending.
      - ``ras2_lost_writer_owed_full_broadcast``,
        ``ras2_lost_writer_owed_full_directed``,
        ``ras2_lost_writer_owed_partial_broadcast``, ``stress_ras_8``
+   * - R70
+     - In directed mode a socket holding a line in O answers the probe of
+       another socket's ``UPGRADE`` with dirty data, the upgrader is granted
+       M, stores, and then times out before its ``RSP_COMP_ACK``. The
+       collected dirty data is written to memory, and the entry names the
+       lost upgrader as owner. A ``RD_EXCL`` that waited on the line takes
+       the same tracker entry, finds the lost owner and gets
+       ``STS_POISON``, which is correct because the store went with the
+       socket. The reference model kept the dirty answer of the earlier
+       transaction in its record of the reused htag and predicted
+       ``STS_OK`` (``stress_ras_7``, seed 113, on the coverage build at
+       cycle 47,986).
+     - low
+     - When a data response shows that a record belongs to a new
+       requester, the model drops the dirty answers that arrived before the
+       earlier transaction's response, as it already did for poisoned ones.
+     - ``stress_ras_7`` on the coverage build
+   * - R71
+     - In directed mode a socket that holds a line in M answers a
+       downgrade probe with dirty data and keeps the line in O, and its link
+       falls a few cycles later, before the home has sent the data response
+       to the reader. The reader gets the owner's data with ``STS_OK``,
+       because its transaction was no longer waiting on the socket. The
+       loss test's watch of the lines that the lost socket owned took this
+       response as the first read after the loss and required
+       ``STS_POISON`` (``stress_ras_3``, seed 13, on the coverage build at
+       cycle 11,379).
+     - low
+     - The interface specification (Loss of a socket) now states the case.
+       The watch passes over a response whose transaction took the lost
+       socket's dirty answer before the loss, and keeps the line watched for
+       the next read, which the entry still naming the socket poisons.
+     - ``stress_ras_3`` on the coverage build
