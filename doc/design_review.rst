@@ -16,8 +16,8 @@ of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
-R56 on the sweep that R53 now continues after the error, rows R57 to R60
-and R63 by the random loss stress, row R61 by a proof of the probe-filter
+R56 on the sweep that R53 now continues after the error, rows R57 to R60,
+R63 and R67 by the random loss stress, row R61 by a proof of the probe-filter
 port schedulers, and row R62 by a test of a socket lost during a
 way-disable sweep.
 
@@ -759,3 +759,21 @@ way-disable sweep.
      - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
        until the filter port pickers changed its timing. No test reaches
        it now.
+   * - R67
+     - In directed mode a socket is granted a line in E, holds back its
+       ``RSP_COMP_ACK``, sends ``EVICT_CLEAN`` for the line and then times
+       out. The owed acknowledgment counts as received, so the read's
+       update names the socket as owner, and the clean eviction, taken from
+       the REQ buffer before the loss and ordered behind the read, then
+       clears the entry. A later ``RD_EXCL`` of another socket reads the
+       line from memory with ``STS_OK``, which is correct because the
+       socket held the line clean. The reference model poisoned the line
+       outright from the unacknowledged E grant (``stress_ras_6``, seed 112,
+       cycle 7,959).
+     - low
+     - The interface specification (Loss of a socket) now states that such
+       an eviction is performed. The model leaves the line's poison free
+       when the lost socket has a clean eviction of the line that the home
+       took before the loss, and poisons it only when the eviction was
+       dropped.
+     - ``stress_ras_6``

@@ -1606,6 +1606,10 @@ transactions waiting on the lost socket complete at once:
   transaction that looks it up, or by the removal sweep. A transaction on the
   line that was allocated before the loss may be ordered ahead of that read,
   and is then not affected by it,
+* an ``EVICT_CLEAN`` of its own that left its REQ buffer before the loss is
+  performed. It is ordered behind any read of the socket on the line, so it
+  removes the socket from the entry that such a read left, and a
+  transaction ordered after it finds the line unpoisoned,
 * an ``RSP_COMP_ACK`` it owes counts as received,
 * responses and probes to it are dropped without a credit, and
 * the requests in its REQ buffer are dropped and their credits returned, as

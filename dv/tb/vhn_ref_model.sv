@@ -1473,6 +1473,7 @@ package vhn_ref_pkg;
   // (directed mode) the home's copy of every line that the filter lists it as owner of is poisoned.
   // A write-back that the home has picked from its REQ buffer is written poisoned in every mode.
   function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
+    bit evicted_clean[longint];
     longint lines[$];
     int keys[$];
     longint sure;
@@ -1535,6 +1536,7 @@ package vhn_ref_pkg;
       if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN &&
           !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
         home_poison_free[longint'(o.line)] = 1;
+      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 0) evicted_clean[longint'(o.line)] = 1;
 
       // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
       // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned.
@@ -1553,9 +1555,14 @@ package vhn_ref_pkg;
     end
     for (int h = 0; h < TRK_N_MAX; h++) begin
       if (!htx.exists(h)) continue;
-      // E or M sent to it but not yet installed: the entry names it as owner once its acknowledgment counts
-      if (owned_poisoned && htx[h].requester == p && htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen)
-        set_home_poison(longint'(htx[h].line), 1);
+      // E or M sent to it but not yet acknowledged: the entry names it as owner once its acknowledgment
+      // counts. A clean eviction of the line that the home took from it before the loss is ordered after
+      // that read and clears the entry, so only a lookup ordered between the two is poisoned.
+      if (owned_poisoned && htx[h].requester == p && htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen) begin
+        if (!evicted_clean.exists(longint'(htx[h].line))) set_home_poison(longint'(htx[h].line), 1);
+        else if (!(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
+          home_poison_free[longint'(htx[h].line)] = 1;
+      end
       if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
       owed_without_requester(h, p);
       if (htx[h].partial_write && htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] && !htx[h].answered[p] &&
