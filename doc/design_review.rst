@@ -17,7 +17,7 @@ refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60,
-R63 and R67 by the random loss stress, row R61 by a proof of the probe-filter
+R63 and R67 to R69 by the random loss stress, row R61 by a proof of the probe-filter
 port schedulers, and row R62 by a test of a socket lost during a
 way-disable sweep.
 
@@ -777,3 +777,41 @@ way-disable sweep.
        took before the loss, and poisons it only when the eviction was
        dropped.
      - ``stress_ras_6``
+   * - R68
+     - The loss stress cleared the error log and took the next error as its
+       own. A partial write of a line that a lost socket left poisoned read
+       memory with ``m_axi_ruser`` high between the clear and a refused
+       ``CMD_DIRECTED``, so the log kept ``ERR_POISON`` (``stress_ras_4``,
+       seed 14, cycle 6,759). In a later ack timeout a poisoned read raised
+       ``irq_error`` just before the timeout was logged, and the reference model
+       took that edge as the loss and dropped the socket's probe answers that
+       the home still took (cycle 40,290). The global checker also held a
+       silenced socket to probe-filter inclusion until the test reported its
+       timeout, while the home had already removed its entries (cycle
+       61,880).
+     - low
+     - The test accepts a poisoned read logged ahead of the refusal when a
+       poisoned beat came after the clear and ``ERR_STATUS.OVERFLOW`` is set.
+       It tells the model when a poisoned read came before the rise of
+       ``irq_error``, and the model then leaves the status of answers in the
+       last tick period free. Inclusion is not checked for a silenced
+       socket once ``irq_error`` has risen.
+     - ``stress_ras_4``
+   * - R69
+     - In directed mode a socket holding a line in E takes an invalidating
+       probe of another socket's partial ``NC_WRITE`` and loses its link
+       before its answer is sent. The home merges onto the line of the lost
+       owner and writes it with ``m_axi_wuser`` high, as the interface
+       specification requires, and the next reads return ``STS_POISON``.
+       The reference model judged a partial write's poison only outside
+       directed mode and predicted OK (``stress_ras_3`` on the coverage
+       build, cycle 11,544). In the same run a read that took the lost
+       owner's dirty answer before the loss returned it with ``STS_OK``,
+       which is correct, and the loss stress flagged it as a lost owner's
+       line returned unpoisoned (cycle 11,379).
+     - low
+     - The model poisons the line when a partial write's probe of the
+       line's owner in directed mode is left unanswered by the loss. The
+       loss stress skips a response whose transaction took dirty probe data
+       and keeps the line watched.
+     - ``stress_ras_3``

@@ -311,10 +311,6 @@ package vhn_ref_pkg;
     return ref_mode == MODE_DIRECTED && !mode_uncertain && map_valid;
   endfunction
 
-  function automatic bit inclusion_port(int p);
-    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p] && !link_discard[p];
-  endfunction
-
   function automatic void grants_forget();
     for (int p = 0; p < NUM_PORTS; p++) grant_window[p].delete();
     grant_port.delete();
@@ -724,6 +720,17 @@ package vhn_ref_pkg;
   bit warmup_running = 0;
   int uerr_epoch = -1;
   longint irq_rose_at = -1;
+  // set by a test that saw a poisoned read raise irq_error before a timeout it reports, so that the
+  // rise does not date the loss
+  bit irq_rise_other = 0;
+
+  // a silenced socket whose timeout may have been logged can already be given up and swept from the
+  // filter before the test reports the loss
+  function automatic bit inclusion_port(int p);
+    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p] && !link_discard[p] &&
+        !(timeout_suspect[p] && irq_rose_at >= 0);
+  endfunction
+
   localparam int TRK_N_MAX = 1 << HTAG_W;
 
   // outcomes of one read that the model accepts
@@ -859,12 +866,19 @@ package vhn_ref_pkg;
   endfunction
 
   // a partial write on a line that a lost target may have held dirty: certain once the target is lost
-  // with the write's probe unanswered, free when no probe to it was seen
+  // with the write's probe unanswered, free when no probe to it was seen. In directed mode only a probe
+  // of the line's owner counts, as for a read.
   function automatic void write_loss(int p, outst_t o, int h, output bit certain, output bit possible);
     bit all_certain;
     certain = 0;
     possible = 0;
-    if (!htx.exists(h) || htx[h].line != o.line || htx[h].lookup == LOOKUP_DIRECTED || htx[h].dirty) return;
+    if (!htx.exists(h) || htx[h].line != o.line || htx[h].dirty) return;
+    if (htx[h].lookup == LOOKUP_DIRECTED) begin
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (htx[h].probed[q] && htx[h].owner_probed[q] && !htx[h].answered[q] && lost_at[q] >= 0 && cycle >= lost_at[q])
+          certain = 1;
+      return;
+    end
     lost_targets(p, o, htx[h], picked_at(p, int'(o.req.rtag), o.sent_at), all_certain, possible);
     for (int q = 0; q < NUM_PORTS; q++)
       if (htx[h].probed[q] && !htx[h].answered[q] && lost_at[q] >= 0 && cycle >= lost_at[q]) certain = 1;
@@ -1443,6 +1457,7 @@ package vhn_ref_pkg;
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
+    irq_rise_other = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
@@ -1482,7 +1497,7 @@ package vhn_ref_pkg;
     // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
       if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
-      else if (irq_rose_at >= timeout_from[p]) begin
+      else if (irq_rose_at >= timeout_from[p] && !irq_rise_other) begin
         lost_at[p] = irq_rose_at - 2;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
       end else begin
@@ -1491,7 +1506,9 @@ package vhn_ref_pkg;
       end
     end
     sure = lost_at[p];
-    if (!link_down[p] && timeout_from[p] >= 0 && irq_rose_at < timeout_from[p]) sure = timeout_from[p] - 1;
+    if (!link_down[p] && timeout_from[p] >= 0 && (irq_rose_at < timeout_from[p] || irq_rise_other))
+      sure = timeout_from[p] - 1;
+    irq_rise_other = 0;
     timeout_from[p] = -1;
     lost_held[p].delete();
     cache_keys(p, lines);

@@ -15,6 +15,16 @@ longint stress_added_checks;
 longint added_checks_from[NUM_PORTS];
 bit added_in_directed[NUM_PORTS];
 
+// error accounting: poisoned read beats since the last clear, which the log may count as ERR_POISON
+longint ruser_beats;
+longint ruser_first = -1;
+
+always @(posedge clk)
+  if (m_axi_rvalid && m_axi_rready && (m_axi_ruser || m_axi_rresp[1])) begin
+    if (ruser_beats == 0) ruser_first = cycle;
+    ruser_beats++;
+  end
+
 // reconfig_busy in the access phase of the last write to CMD and in the cycle before it
 bit cmd_busy_now;
 bit cmd_busy_before;
@@ -102,13 +112,17 @@ task automatic stress_issue(logic [3:0] op, logic [15:0] arg, output bit accepte
   logic [31:0] word;
   bit expect_refused;
   bit either;
+  bit poisoned_reads;
+  longint beats;
   int count;
   word = {arg, 12'd0, op};
+  beats = ruser_beats;
   apb.write_ok(REG_ERR_CLEAR, 32'h1);
   apb.read_ok(REG_CMD_STATUS, prior);
   if (op == CMD_EPOCH_SWITCH) order_epoch_begin();
   apb.write_ok(REG_CMD, word);
   apb.read_ok(REG_CMD_STATUS, st);
+  poisoned_reads = ruser_beats != beats;
   accepted = !st[CMDST_REFUSED_BIT];
   $display("%0d CMD %s %h %s in mode %0d", cycle, cmd_name(op), arg,
            op == CMD_NOP ? "written" : accepted ? "accepted" : "refused", stress_mode);
@@ -148,10 +162,20 @@ task automatic stress_issue(logic [3:0] op, logic [15:0] arg, output bit accepte
     if (st[CMDST_OP_LSB+:4] != prior[CMDST_OP_LSB+:4])
       tb_error($sformatf("CMD_STATUS.OP changed from %0d to %0d by a refused %s", prior[7:4], st[7:4], cmd_name(op)));
     if (count != 1) tb_error($sformatf("ERR_REFUSED counted %0d times for one refused %s", count, cmd_name(op)));
+
+    // a poisoned memory read between the clear and the command is logged first and keeps its place
     apb.read_ok(REG_ERR_INFO, v);
-    if (v[3:0] != ERR_REFUSED) tb_error($sformatf("error code %0d after a refused %s", v[3:0], cmd_name(op)));
-    apb.read_ok(REG_ERR_ADDR_LO, v);
-    if (v != word) tb_error($sformatf("refused command logged as %h, expected %h", v, word));
+    if (v[3:0] == ERR_POISON && poisoned_reads) begin
+      read_class(ERR_POISON, count);
+      apb.read_ok(REG_ERR_STATUS, v);
+      if (count == 0 || !v[TB_ERR_OVERFLOW_BIT])
+        tb_error($sformatf("ERR_POISON logged ahead of a refused %s, counted %0d times, ERR_STATUS %h", cmd_name(op),
+                           count, v));
+    end else begin
+      if (v[3:0] != ERR_REFUSED) tb_error($sformatf("error code %0d after a refused %s", v[3:0], cmd_name(op)));
+      apb.read_ok(REG_ERR_ADDR_LO, v);
+      if (v != word) tb_error($sformatf("refused command logged as %h, expected %h", v, word));
+    end
   end
 endtask
 
@@ -776,16 +800,6 @@ endtask
 
 bit sync_flood_en;
 
-// error accounting: poisoned read beats since the last clear, which the log may count as ERR_POISON
-longint ruser_beats;
-longint ruser_first = -1;
-
-always @(posedge clk)
-  if (m_axi_rvalid && m_axi_rready && (m_axi_ruser || m_axi_rresp[1])) begin
-    if (ruser_beats == 0) ruser_first = cycle;
-    ruser_beats++;
-  end
-
 longint errors_cleared_at;
 
 task automatic errors_begin();
@@ -866,10 +880,13 @@ always @(posedge clk)
     if (rsp_out_valid[p]) begin
       rsp_msg_t m;
       longint line;
+      bit dirty;
       m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
       if (outst[p].exists(int'(m.rtag)) && m.status != STS_ERROR) begin
         line = longint'(outst[p][int'(m.rtag)].line);
-        if (owned_watch.exists(line) && m.opc == RSP_DATA) begin
+        // a transaction that took dirty probe data returns it good, and the line stays watched
+        dirty = htx.exists(int'(m.htag)) && longint'(htx[int'(m.htag)].line) == line && htx[int'(m.htag)].dirty;
+        if (owned_watch.exists(line) && m.opc == RSP_DATA && !dirty) begin
           if (m.status != STS_POISON)
             tb_error($sformatf("line %h of a lost owner returned to port %0d with status %0d", line, p, m.status));
           else owned_poison_seen++;
@@ -1302,6 +1319,7 @@ task automatic stress_timeout(int p);
   // The wait cannot have timed out before its last tick period began. It may have begun a little
   // before the socket went silent, with a grant or pull still on the link, so 64 cycles are allowed.
   timeout_from[p] = muted + span - (kind == "flush" ? 256 : 1) * tick - 64;
+  irq_rise_other = ruser_first >= 0 && irq_rose_at >= 0 && ruser_first <= irq_rose_at;
   given_writebacks(p, given);
   loss_window(p, fired - 24);
   give_up_socket_owned(p, directed, owned);
