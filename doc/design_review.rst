@@ -788,7 +788,7 @@ way-disable sweep.
        the home still took (cycle 40,290). The global checker also held a
        silenced socket to probe-filter inclusion until the test reported its
        timeout, while the home had already removed its entries (cycle
-       61,880).
+       61,880, and ``stress_ras_1``, seed 11, cycle 7,576).
      - low
      - The test accepts a poisoned read logged ahead of the refusal when a
        poisoned beat came after the clear and ``ERR_STATUS.OVERFLOW`` is set.
@@ -796,7 +796,7 @@ way-disable sweep.
        ``irq_error``, and the model then leaves the status of answers in the
        last tick period free. Inclusion is not checked for a silenced
        socket once ``irq_error`` has risen.
-     - ``stress_ras_4``
+     - ``stress_ras_4``, ``stress_ras_1`` (now past cycle 7,576)
    * - R69
      - In directed mode a socket holding a line in E takes an invalidating
        probe of another socket's partial ``NC_WRITE`` and loses its link

@@ -170,13 +170,16 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- Three random loss tests fail (`dv/tests/known_issues.txt` gives each
-  first failure). In `stress_ras_1` the global checker finds a line cached
-  in a socket with no probe-filter entry listing it, after losses of other
-  sockets. In `stress_ras_4` and `stress_ras_6` a line that the model holds
-  poisoned (a lost owner's line, or a line after a pull timeout) is returned
-  with good status. None is traced yet, so each may be data corruption or a
-  coherence fault in the design, or a gap in the testbench's view of a loss.
+- One random loss test fails in the event simulator (`dv/tests/known_issues.txt`
+  gives its first failure). In `stress_ras_1` a non-coherent read after a
+  link loss in directed mode gets `STS_POISON` where the model predicts good
+  dirty data. It is not traced yet, so it may be a fault of the design or of
+  the testbench's view of a loss. Its earlier failure, a lost socket's line
+  cached with no probe-filter entry, was the global checker's (design review
+  R68). The good status that
+  `stress_ras_4` and `stress_ras_6` saw where poison was predicted was traced
+  to the reference model and the loss stress, not to the design (design
+  review R67 and R68), and both tests pass.
   The random loss campaign ran 20 further seeds (101 to 120, `+TEST=stress_ras`
   with 8 to 12 commands, 24 to 96 lines, gaps of 600 to 1,500 cycles, sync
   flood on and off, at the reduced size) twice outside CI, on two revisions
@@ -284,7 +287,12 @@ as known.
   for the mutants). Three random loss tests
   (`stress_ras_3`, `stress_ras_7`, `stress_ras_8`) pass in the event
   simulator but fail on the coverage build, and are listed as known issues,
-  so CI runs them in the event simulator only. The top-level tests that run only in Verilator lose the
+  so CI runs them in the event simulator only. The testbench draws its
+  stimulus from the simulator's own random generator, so the coverage build
+  runs another random sequence of each random test than the event simulator
+  does. The first two failures of `stress_ras_3` there were traced to the
+  reference model and the loss stress (design review R69), and the coverage
+  build has not been rerun since. The top-level tests that run only in Verilator lose the
   event simulator's four-state checks there, so X faults in them are caught
   only by the random-start runs and `make gate`. The SECDED encoder and
   decoder are continuous assignments, which carry no line points.
