@@ -769,14 +769,21 @@ way-disable sweep.
        line from memory with ``STS_OK``, which is correct because the
        socket held the line clean. The reference model poisoned the line
        outright from the unacknowledged E grant (``stress_ras_6``, seed 112,
-       cycle 7,959).
+       cycle 7,959). In another run a socket's ``RD_EXCL`` took dirty data
+       and its link fell, so the line names the lost socket as owner, and the
+       ``NC_READ`` of another socket ordered behind it was answered with
+       ``STS_POISON``, as the specification requires. That read reused an
+       htag without a memory read or probe of its own, and the model
+       predicted it from the earlier transaction's dirty answer on that htag
+       (``stress_ras_1``, seed 11, cycle 106,684).
      - low
      - The interface specification (Loss of a socket) now states that such
        an eviction is performed. The model leaves the line's poison free
        when the lost socket has a clean eviction of the line that the home
        took before the loss, and poisons it only when the eviction was
-       dropped.
-     - ``stress_ras_6``
+       dropped. It predicts a read only from the record of memory reads and
+       probes begun after the read's request arrived.
+     - ``stress_ras_6``, ``stress_ras_1``
    * - R68
      - The loss stress cleared the error log and took the next error as its
        own. A partial write of a line that a lost socket left poisoned read

@@ -1029,7 +1029,9 @@ package vhn_ref_pkg;
     certain = 0;
     possible = 0;
     owner_lost = 0;
-    have = htx.exists(h) && htx[h].line == o.line;
+    // a record begun before the request was sent is an earlier transaction's, left on an htag that this
+    // one took without a memory read or a probe of its own
+    have = htx.exists(h) && htx[h].line == o.line && htx[h].looked_up_at >= o.sent_at;
     if (have) begin
       r = htx[h];
       lost_targets(p, o, r, picked_at(p, int'(o.req.rtag), o.sent_at), certain, possible);

@@ -170,16 +170,10 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- One random loss test fails in the event simulator (`dv/tests/known_issues.txt`
-  gives its first failure). In `stress_ras_1` a non-coherent read after a
-  link loss in directed mode gets `STS_POISON` where the model predicts good
-  dirty data. It is not traced yet, so it may be a fault of the design or of
-  the testbench's view of a loss. Its earlier failure, a lost socket's line
-  cached with no probe-filter entry, was the global checker's (design review
-  R68). The good status that
-  `stress_ras_4` and `stress_ras_6` saw where poison was predicted was traced
-  to the reference model and the loss stress, not to the design (design
-  review R67 and R68), and both tests pass.
+- The random loss tests pass in the event simulator. Their last failures
+  there (`stress_ras_1`, `stress_ras_4`, `stress_ras_6`) were traced to the
+  reference model and the loss stress, not to the design (design review R67
+  and R68).
   The random loss campaign ran 20 further seeds (101 to 120, `+TEST=stress_ras`
   with 8 to 12 commands, 24 to 96 lines, gaps of 600 to 1,500 cycles, sync
   flood on and off, at the reduced size) twice outside CI, on two revisions
