@@ -278,15 +278,14 @@ as known.
   on 8 cores: 15.6 for the tests, 24.8 for the coverage target (its
   Verilator build at the lower priority, then 170 runs), and 12.4 for the
   third chain (4.5 for the proofs, 1.0 for lint, 0.1 for elaboration, 7.7
-  for the mutants). Three random loss tests
-  (`stress_ras_3`, `stress_ras_7`, `stress_ras_8`) pass in the event
-  simulator but fail on the coverage build, and are listed as known issues,
-  so CI runs them in the event simulator only. The testbench draws its
+  for the mutants). The random loss test `stress_ras_8` passes in the
+  event simulator but fails on the coverage build, and is listed as a known
+  issue, so CI runs it in the event simulator only. The testbench draws its
   stimulus from the simulator's own random generator, so the coverage build
   runs another random sequence of each random test than the event simulator
-  does. The first two failures of `stress_ras_3` there were traced to the
-  reference model and the loss stress (design review R69), and the coverage
-  build has not been rerun since. The top-level tests that run only in Verilator lose the
+  does. The failures of `stress_ras_3` there were traced to the reference
+  model and the loss stress (design review R69), and `stress_ras_3` and
+  `stress_ras_7` now pass on the coverage build. The top-level tests that run only in Verilator lose the
   event simulator's four-state checks there, so X faults in them are caught
   only by the random-start runs and `make gate`. The SECDED encoder and
   decoder are continuous assignments, which carry no line points.
