@@ -882,3 +882,66 @@ atomics pending.
        socket's dirty answer before the loss, and keeps the line watched for
        the next read, which the entry still naming the socket poisons.
      - ``stress_ras_3`` on the coverage build
+   * - R67
+     - In directed mode a socket is granted a line in E, holds back its
+       ``RSP_COMP_ACK``, sends ``EVICT_CLEAN`` for the line and then times
+       out. The owed acknowledgment counts as received, so the read's
+       update names the socket as owner, and the clean eviction, taken from
+       the REQ buffer before the loss and ordered behind the read, then
+       clears the entry. A later ``RD_EXCL`` of another socket reads the
+       line from memory with ``STS_OK``, which is correct because the
+       socket held the line clean. The reference model poisoned the line
+       outright from the unacknowledged E grant (``stress_ras_6``, seed 112,
+       cycle 7,959). In another run a socket's ``RD_EXCL`` took dirty data
+       and its link fell, so the line names the lost socket as owner, and the
+       ``NC_READ`` of another socket ordered behind it was answered with
+       ``STS_POISON``, as the specification requires. That read reused an
+       htag without a memory read or probe of its own, and the model
+       predicted it from the earlier transaction's dirty answer on that htag
+       (``stress_ras_1``, seed 11, cycle 106,684).
+     - low
+     - The interface specification (Loss of a socket) now states that such
+       an eviction is performed. The model leaves the line's poison free
+       when the lost socket has a clean eviction of the line that the home
+       took before the loss, and poisons it only when the eviction was
+       dropped. It predicts a read only from the record of memory reads and
+       probes begun after the read's request arrived.
+     - ``stress_ras_6``, ``stress_ras_1``
+   * - R68
+     - The loss stress cleared the error log and took the next error as its
+       own. A partial write of a line that a lost socket left poisoned read
+       memory with ``m_axi_ruser`` high between the clear and a refused
+       ``CMD_DIRECTED``, so the log kept ``ERR_POISON`` (``stress_ras_4``,
+       seed 14, cycle 6,759). In a later ack timeout a poisoned read raised
+       ``irq_error`` just before the timeout was logged, and the reference model
+       took that edge as the loss and dropped the socket's probe answers that
+       the home still took (cycle 40,290). The global checker also held a
+       silenced socket to probe-filter inclusion until the test reported its
+       timeout, while the home had already removed its entries (cycle
+       61,880, and ``stress_ras_1``, seed 11, cycle 7,576).
+     - low
+     - The test accepts a poisoned read logged ahead of the refusal when a
+       poisoned beat came after the clear and ``ERR_STATUS.OVERFLOW`` is set.
+       It tells the model when a poisoned read came before the rise of
+       ``irq_error``, and the model then leaves the status of answers in the
+       last tick period free. Inclusion is not checked for a silenced
+       socket once ``irq_error`` has risen.
+     - ``stress_ras_4``, ``stress_ras_1`` (now past cycle 7,576)
+   * - R69
+     - In directed mode a socket holding a line in E takes an invalidating
+       probe of another socket's partial ``NC_WRITE`` and loses its link
+       before its answer is sent. The home merges onto the line of the lost
+       owner and writes it with ``m_axi_wuser`` high, as the interface
+       specification requires, and the next reads return ``STS_POISON``.
+       The reference model judged a partial write's poison only outside
+       directed mode and predicted OK (``stress_ras_3`` on the coverage
+       build, cycle 11,544). In the same run a read that took the lost
+       owner's dirty answer before the loss returned it with ``STS_OK``,
+       which is correct, and the loss stress flagged it as a lost owner's
+       line returned unpoisoned (cycle 11,379).
+     - low
+     - The model poisons the line when a partial write's probe of the
+       line's owner in directed mode is left unanswered by the loss. The
+       loss stress skips a response whose transaction took dirty probe data
+       and keeps the line watched.
+     - ``stress_ras_3``

@@ -720,6 +720,17 @@ package vhn_ref_pkg;
   bit warmup_running = 0;
   int uerr_epoch = -1;
   longint irq_rose_at = -1;
+  // set by a test that saw a poisoned read raise irq_error before a timeout it reports, so that the
+  // rise does not date the loss
+  bit irq_rise_other = 0;
+
+  // a silenced socket whose timeout may have been logged can already be given up and swept from the
+  // filter before the test reports the loss
+  function automatic bit inclusion_port(int p);
+    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p] && !link_discard[p] &&
+        !(timeout_suspect[p] && irq_rose_at >= 0);
+  endfunction
+
   localparam int TRK_N_MAX = 1 << HTAG_W;
 
   // A socket whose wait is timing out may be given up, and its entries dropped, before the test
@@ -863,12 +874,19 @@ package vhn_ref_pkg;
   endfunction
 
   // a partial write on a line that a lost target may have held dirty: certain once the target is lost
-  // with the write's probe unanswered, free when no probe to it was seen
+  // with the write's probe unanswered, free when no probe to it was seen. In directed mode only a probe
+  // of the line's owner counts, as for a read.
   function automatic void write_loss(int p, outst_t o, int h, output bit certain, output bit possible);
     bit all_certain;
     certain = 0;
     possible = 0;
-    if (!htx.exists(h) || htx[h].line != o.line || htx[h].lookup == LOOKUP_DIRECTED || htx[h].dirty) return;
+    if (!htx.exists(h) || htx[h].line != o.line || htx[h].dirty) return;
+    if (htx[h].lookup == LOOKUP_DIRECTED) begin
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (htx[h].probed[q] && htx[h].owner_probed[q] && !htx[h].answered[q] && lost_at[q] >= 0 && cycle >= lost_at[q])
+          certain = 1;
+      return;
+    end
     lost_targets(p, o, htx[h], picked_at(p, int'(o.req.rtag), o.sent_at), all_certain, possible);
     for (int q = 0; q < NUM_PORTS; q++)
       if (htx[h].probed[q] && !htx[h].answered[q] && lost_at[q] >= 0 && cycle >= lost_at[q]) certain = 1;
@@ -1024,7 +1042,9 @@ package vhn_ref_pkg;
     certain = 0;
     possible = 0;
     owner_lost = 0;
-    have = htx.exists(h) && htx[h].line == o.line;
+    // a record begun before the request was sent is an earlier transaction's, left on an htag that this
+    // one took without a memory read or a probe of its own
+    have = htx.exists(h) && htx[h].line == o.line && htx[h].looked_up_at >= o.sent_at;
     if (have) begin
       r = htx[h];
       lost_targets(p, o, r, picked_at(p, int'(o.req.rtag), o.sent_at), certain, possible);
@@ -1471,6 +1491,7 @@ package vhn_ref_pkg;
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
+    irq_rise_other = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
@@ -1502,6 +1523,7 @@ package vhn_ref_pkg;
   // (directed mode) the home's copy of every line that the filter lists it as owner of is poisoned.
   // A write-back that the home has picked from its REQ buffer is written poisoned in every mode.
   function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
+    bit evicted_clean[longint];
     longint lines[$];
     int keys[$];
     longint sure;
@@ -1510,7 +1532,7 @@ package vhn_ref_pkg;
     // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
       if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
-      else if (irq_rose_at >= timeout_from[p]) begin
+      else if (irq_rose_at >= timeout_from[p] && !irq_rise_other) begin
         lost_at[p] = irq_rose_at - 2;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
       end else begin
@@ -1519,7 +1541,9 @@ package vhn_ref_pkg;
       end
     end
     sure = lost_at[p];
-    if (!link_down[p] && timeout_from[p] >= 0 && irq_rose_at < timeout_from[p]) sure = timeout_from[p] - 1;
+    if (!link_down[p] && timeout_from[p] >= 0 && (irq_rose_at < timeout_from[p] || irq_rise_other))
+      sure = timeout_from[p] - 1;
+    irq_rise_other = 0;
     timeout_from[p] = -1;
     lost_held[p].delete();
     cache_keys(p, lines);
@@ -1564,6 +1588,7 @@ package vhn_ref_pkg;
       if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN &&
           !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
         home_poison_free[longint'(o.line)] = 1;
+      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 0) evicted_clean[longint'(o.line)] = 1;
 
       // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
       // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned.
@@ -1582,9 +1607,14 @@ package vhn_ref_pkg;
     end
     for (int h = 0; h < TRK_N_MAX; h++) begin
       if (!htx.exists(h)) continue;
-      // E or M sent to it but not yet installed: the entry names it as owner once its acknowledgment counts
-      if (owned_poisoned && htx[h].requester == p && htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen)
-        set_home_poison(longint'(htx[h].line), 1);
+      // E or M sent to it but not yet acknowledged: the entry names it as owner once its acknowledgment
+      // counts. A clean eviction of the line that the home took from it before the loss is ordered after
+      // that read and clears the entry, so only a lookup ordered between the two is poisoned.
+      if (owned_poisoned && htx[h].requester == p && htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen) begin
+        if (!evicted_clean.exists(longint'(htx[h].line))) set_home_poison(longint'(htx[h].line), 1);
+        else if (!(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
+          home_poison_free[longint'(htx[h].line)] = 1;
+      end
       if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
       owed_without_requester(h, p);
       if (htx[h].partial_write && htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] && !htx[h].answered[p] &&
