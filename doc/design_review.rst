@@ -16,10 +16,10 @@ of socket removal, rows R48 and R49 on the flush-cache answer and on the
 refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
-R56 on the sweep that R53 now continues after the error, rows R57 to R60
-and R63 by the random loss stress, row R61 by a proof of the probe-filter
-port schedulers, and row R62 by a test of a socket lost during a
-way-disable sweep.
+R56 on the sweep that R53 now continues after the error, rows R57 to R60,
+R63, R73 and R74 by the random loss stress, row R61 by a proof of the
+probe-filter port schedulers, and row R62 by a test of a socket lost during
+a way-disable sweep.
 
 .. list-table::
    :header-rows: 1
@@ -759,3 +759,31 @@ way-disable sweep.
      - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
        until the filter port pickers changed its timing. No test reaches
        it now.
+   * - R73
+     - In broadcast mode a socket sends a partial ``NC_WRITE`` and its link
+       falls after the home has picked the request but before it has chosen
+       the probe targets. The write probes its own socket, which is now
+       lost, so the home writes the line poisoned, and a later
+       ``RD_EXCL`` of another socket gets ``STS_POISON``. The reference
+       model treated the lost socket's unperformed write as leaving memory
+       unchanged and predicted OK.
+     - low
+     - When a socket is lost outside directed mode, the model takes each of
+       its picked writes and atomics that had no answer from the socket
+       itself as poisoning the line. The poison is certain when the probe to
+       the socket was seen and free when it was not, because the
+       transaction may choose its targets after the removal holds the
+       socket's ports.
+     - ``stress_ras_13``
+   * - R74
+     - In directed mode a socket that owns a line answers the probe of
+       another socket's partial ``NC_WRITE`` with dirty data, and its link
+       falls before the answer leaves it. The home merges the write onto
+       the line poisoned and writes it with ``m_axi_wuser`` high. The
+       reference model had marked the write as one that should see poison,
+       but a write has no data response, so the mark was never used and
+       the model kept the line clean.
+     - low
+     - A partial ``NC_WRITE`` whose probe of a lost owner went unanswered
+       leaves the home's copy poisoned in the model.
+     - ``stress_ras_14``

@@ -41,3 +41,7 @@ $(eval $(call add_test,stress_ras_9,stress_ras,110,+COMMANDS=10 +LINES=32 +GAP=1
 $(eval $(call add_test,stress_ras_10,stress_ras,107,+COMMANDS=10 +LINES=48 +GAP=700,$(SMALL)))
 $(eval $(call add_test,stress_ras_11,stress_ras,119,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
 $(eval $(call add_test,stress_ras_12,stress_ras,120,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))
+
+# further seeds of the loss stress that found model faults
+$(eval $(call add_test,stress_ras_13,stress_ras,121,+COMMANDS=8 +LINES=24 +GAP=600,$(SMALL)))
+$(eval $(call add_test,stress_ras_14,stress_ras,127,+COMMANDS=8 +LINES=32 +GAP=700,$(SMALL)))
