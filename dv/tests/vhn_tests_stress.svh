@@ -1067,6 +1067,67 @@ function automatic void loss_owned(lineaddr_t owned[$], bit given[longint]);
   foreach (owned[i]) if (!given.exists(longint'(owned[i]))) owned_watch[longint'(owned[i])] = 1;
 endfunction
 
+// With +LOSS_FLOW=1 a loss waits until the lost socket is in the middle of a transaction of a chosen
+// kind, with that kind made more frequent on its port while it waits. The wait gives up after 3,000
+// cycles and the loss goes ahead.
+bit loss_flow_en;
+
+function automatic string loss_flow_name(int kind);
+  case (kind)
+    0: return "a cache read";
+    1: return "a pulled write-back";
+    2: return "an atomic";
+    3: return "a flush";
+    4: return "a non-coherent write";
+    default: return "an owed probe answer";
+  endcase
+endfunction
+
+function automatic bit loss_flow_open(int p, int kind);
+  int keys[$];
+  if (kind == 5) return probe_out_at[p].size() > 0;
+  outst_keys(p, keys);
+  foreach (keys[k]) begin
+    if (!outst[p][keys[k]].sent) continue;
+    case (kind)
+      0: if (cache_read(outst[p][keys[k]].req.opc)) return 1;
+      1: if (outst[p][keys[k]].req.opc == REQ_WRITEBACK && outst[p][keys[k]].pulled) return 1;
+      2: if (outst[p][keys[k]].req.opc == REQ_ATOMIC) return 1;
+      3: if (outst[p][keys[k]].req.opc == REQ_FLUSH) return 1;
+      4: if (outst[p][keys[k]].req.opc == REQ_NC_WRITE) return 1;
+      default: ;
+    endcase
+  end
+  return 0;
+endfunction
+
+task automatic loss_flow_wait(int p, int kind, ref string where);
+  sock_cfg_t saved;
+  longint start;
+  bit found;
+  saved = sock_cfg[p];
+  case (kind)
+    1: sock_cfg[p].w_evict = 40;
+    2: sock_cfg[p].w_atomic = 40;
+    3: sock_cfg[p].w_flush = 30;
+    4: sock_cfg[p].w_nc_write = 40;
+    default: ;
+  endcase
+  start = cycle;
+  found = loss_flow_open(p, kind);
+  while (!found && cycle - start < 3000) begin
+    @(posedge clk);
+    found = loss_flow_open(p, kind);
+  end
+  sock_cfg[p].w_evict = saved.w_evict;
+  sock_cfg[p].w_atomic = saved.w_atomic;
+  sock_cfg[p].w_flush = saved.w_flush;
+  sock_cfg[p].w_nc_write = saved.w_nc_write;
+  loss_tally($sformatf("losses aimed at %s: %s", loss_flow_name(kind), found ? "met" : "not met"));
+  where = $sformatf("%s, %s %s", where, found ? "in the middle of" : "waited in vain for", loss_flow_name(kind));
+  $display("%0d %s", cycle, where);
+endtask
+
 // link_up of a random socket falls under traffic, alone or in the middle of a flow
 task automatic stress_link_loss(int p);
   lineaddr_t owned[$];
@@ -1137,7 +1198,8 @@ task automatic stress_link_loss(int p);
     default: accepted = 1;
   endcase
   if (!accepted) tb_error($sformatf("%s: the flow was refused", where));
-  wait_cycles(pick == 5 ? urange(0, 4) : urange(1, 300));
+  if (loss_flow_en && pick != 5) loss_flow_wait(p, urange(0, 5), where);
+  else wait_cycles(pick == 5 ? urange(0, 4) : urange(1, 300));
 
   // the loss
   errors_begin();
@@ -1210,7 +1272,7 @@ task automatic stress_timeout(int p);
     3: kind = "credit";
     default: kind = "flush";
   endcase
-  warmup = kind == "flush" && stress_mode == MODE_BROADCAST && stress_ways != 0 && $urandom % 2;
+  warmup = (kind == "flush" || loss_flow_en) && stress_mode == MODE_BROADCAST && stress_ways != 0 && $urandom % 2;
   directed = stress_mode == MODE_DIRECTED;
   where = $sformatf("%s timeout of port %0d in mode %0d%s", kind, p, stress_mode, warmup ? " during warm-up" :
                     kind == "flush" ? " during its removal" : "");
@@ -1235,7 +1297,18 @@ task automatic stress_timeout(int p);
   apb.write_ok(TB_REG_TIMEOUT, 32'(prescale) << TB_TIMEOUT_PRESCALE_LSB | 32'(limit) << field);
   probe_answer_max = 0;
   for (int q = 0; q < NUM_PORTS; q++) answer_watch[q] = q != p;
-  wait_cycles(urange(50, 400));
+
+  // a warm-up that waits on the socket's flush done, so that the timeout ends it
+  if (warmup && kind != "flush") begin
+    sock_cfg[p].flush_hold = 1;
+    mode_uncertain = 1;
+    mode_epoch++;
+    stress_issue(CMD_DIRECTED, 16'd0, accepted);
+    if (!accepted) tb_error($sformatf("%s: the warm-up was refused", where));
+    directed = 0;
+  end
+  if (loss_flow_en && kind != "flush") loss_flow_wait(p, urange(0, 5), where);
+  else wait_cycles(urange(50, 400));
 
   // the socket goes silent under traffic
   errors_begin();
@@ -1310,6 +1383,7 @@ task automatic stress_timeout(int p);
   sock_cfg[p].mute_pulls = 0;
   sock_cfg[p].mute_acks = 0;
   sock_cfg[p].flush_ignore = 0;
+  sock_cfg[p].flush_hold = 0;
   stress_restore_links();
   for (int q = 0; q < NUM_PORTS; q++) begin
     sock_cfg[q].probe_delay_max = saved_delay[q];
@@ -1420,12 +1494,15 @@ task automatic t_stress_ras();
   int lines;
   int gap;
   int flood;
+  int loss_flow;
   configure_map();
   if (!$value$plusargs("COMMANDS=%d", commands)) commands = 30;
   if (!$value$plusargs("LINES=%d", lines)) lines = 64;
   if (!$value$plusargs("GAP=%d", gap)) gap = 1500;
   if (!$value$plusargs("FLOOD=%d", flood)) flood = 0;
   sync_flood_en = flood != 0;
+  if (!$value$plusargs("LOSS_FLOW=%d", loss_flow)) loss_flow = 0;
+  loss_flow_en = loss_flow != 0;
   stress_knobs(lines);
   for (int p = 0; p < NUM_PORTS; p++) begin
     saved_prb_depth[p] = link_cfg[p].prb_depth;
