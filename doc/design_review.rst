@@ -17,7 +17,7 @@ refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60,
-R63, R73 and R74 by the random loss stress, row R61 by a proof of the
+R63 and R73 to R75 by the random loss stress, row R61 by a proof of the
 probe-filter port schedulers, and row R62 by a test of a socket lost during
 a way-disable sweep.
 
@@ -763,27 +763,45 @@ a way-disable sweep.
      - In broadcast mode a socket sends a partial ``NC_WRITE`` and its link
        falls after the home has picked the request but before it has chosen
        the probe targets. The write probes its own socket, which is now
-       lost, so the home writes the line poisoned, and a later
-       ``RD_EXCL`` of another socket gets ``STS_POISON``. The reference
-       model treated the lost socket's unperformed write as leaving memory
-       unchanged and predicted OK.
+       lost, so the home writes the line poisoned, and a later ``RD_EXCL``
+       of another socket gets ``STS_POISON``. The reference model took the
+       lost socket's unperformed write as leaving memory unchanged and
+       predicted OK. In a second case, in directed mode, the owner of a line
+       answers the probe of another socket's partial ``NC_WRITE`` with dirty
+       data and its link falls before the answer leaves it. The home merges
+       the write onto the line poisoned, but the model had marked only the
+       write's response as poisoned, and a write has no data response.
      - low
      - When a socket is lost outside directed mode, the model takes each of
        its picked writes and atomics that had no answer from the socket
-       itself as poisoning the line. The poison is certain when the probe to
-       the socket was seen and free when it was not, because the
-       transaction may choose its targets after the removal holds the
-       socket's ports.
-     - ``stress_ras_13``
-   * - R74
-     - In directed mode a socket that owns a line answers the probe of
-       another socket's partial ``NC_WRITE`` with dirty data, and its link
-       falls before the answer leaves it. The home merges the write onto
-       the line poisoned and writes it with ``m_axi_wuser`` high. The
-       reference model had marked the write as one that should see poison,
-       but a write has no data response, so the mark was never used and
-       the model kept the line clean.
-     - low
-     - A partial ``NC_WRITE`` whose probe of a lost owner went unanswered
+       itself as poisoning the line, certain when the probe to the socket
+       was seen and free when it was not, because the transaction may
+       choose its targets after the removal holds the socket's ports. A
+       partial ``NC_WRITE`` whose probe of a lost owner went unanswered
        leaves the home's copy poisoned in the model.
-     - ``stress_ras_14``
+     - ``stress_ras_13``, ``stress_ras_14``
+   * - R74
+     - A socket is muted until one of its waits times out, and a read beat
+       with ``m_axi_ruser`` high enters the cleared error log a few cycles
+       before the timeout. ``irq_error`` rises for the poisoned read, so the
+       loss is not seen at the ports. The reference model took the rise of
+       ``irq_error`` as the loss and dropped the socket's later answers, and
+       it kept an answer taken in the cycle in which the test reported the
+       timeout, although the home had already given the socket up.
+     - low
+     - The model records the last poisoned or failed read beat. A rise of
+       ``irq_error`` within 8 cycles of such a beat no longer dates the
+       loss, so the socket's answers from the earliest cycle at which the
+       wait could time out, up to and including the cycle of the report,
+       leave the status free.
+     - ``stress_ras_15``, ``stress_ras_16``
+   * - R75
+     - After a reset of the home some bytes of a line are unknown, and a
+       partial ``NC_WRITE`` makes the others known again. An 8-byte
+       ``AOP_ADD`` on the line then carries from an unknown byte into a
+       known one, and the reference model compared that byte as known when
+       the line was read, reporting wrong data.
+     - low
+     - An add or compare-and-swap whose operand covers an unknown byte
+       leaves every byte of the operand unknown in the model.
+     - ``stress_ras_15``

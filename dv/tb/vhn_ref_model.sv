@@ -400,6 +400,20 @@ package vhn_ref_pkg;
   line_t read_value[NUM_PORTS][longint];
 
   // atomics on aligned 4 or 8 bytes
+  // The carry of an add and the compare of a compare-and-swap reach every byte of the operand, so one
+  // unknown byte of the old value leaves all of them unknown.
+  function automatic void atomic_unknown(lineaddr_t line, sysaddr_t addr, logic [2:0] aop, bit asize);
+    int nbytes;
+    int off;
+    mask_t range;
+    if (!(aop inside {AOP_ADD, AOP_CAS})) return;
+    nbytes = asize ? 8 : 4;
+    off = int'(addr[LINE_OFF_W-1:0]) & ~(nbytes - 1);
+    range = '0;
+    for (int b = 0; b < nbytes; b++) range[off+b] = 1'b1;
+    if ((unknown_of(line) & range) != '0) unknown_bytes[longint'(line)] = unknown_of(line) | range;
+  endfunction
+
   function automatic line_t atomic_apply(line_t old, line_t operand, sysaddr_t addr,
                                          logic [2:0] aop, bit asize);
     int off;
@@ -724,6 +738,13 @@ package vhn_ref_pkg;
   bit warmup_running = 0;
   int uerr_epoch = -1;
   longint irq_rose_at = -1;
+
+  // last read beat with m_axi_ruser high or an error response, which the error log takes as well
+  longint poison_beat_at = -1;
+
+  // a timeout whose loss the ports did not show, so that an answer taken in the cycle it was reported
+  // may have been dropped as well
+  bit loss_blurred[NUM_PORTS];
   localparam int TRK_N_MAX = 1 << HTAG_W;
 
   // outcomes of one read that the model accepts
@@ -798,6 +819,7 @@ package vhn_ref_pkg;
     htx[h].answered[p] = 1'b1;
     htx[h].answered_at[p] = cycle;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
+    if (loss_blurred[p] && cycle == lost_at[p]) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
     // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
     // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
@@ -835,6 +857,7 @@ package vhn_ref_pkg;
   endfunction
 
   function automatic void port_mem_data(int h, bit poisoned);
+    if (poisoned) poison_beat_at = cycle;
     if (!htx.exists(h) || !htx[h].read_seen) return;
     htx[h].read_poisoned = poisoned;
   endfunction
@@ -1271,6 +1294,7 @@ package vhn_ref_pkg;
         outst[p][r].old_line = golden_get(o.line);
         outst[p][r].old_valid = !is_unknown(o.line);
         golden_set(o.line, atomic_apply(golden_get(o.line), data, o.req.addr, o.req.aop, o.req.asize), '0);
+        atomic_unknown(o.line, o.req.addr, o.req.aop, o.req.asize);
       end
       default: ;
     endcase
@@ -1457,6 +1481,7 @@ package vhn_ref_pkg;
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
+    poison_beat_at = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
@@ -1490,21 +1515,30 @@ package vhn_ref_pkg;
     longint lines[$];
     int keys[$];
     longint sure;
+    bit by_timeout;
     owned.delete();
     timeout_suspect[p] = 0;
+
+    // An irq_error rise just after a poisoned read beat may come from that read, and the timeout then
+    // entered a log that already held an error, which hides the loss.
+    by_timeout = irq_rose_at > 1 && irq_rose_at >= timeout_from[p] &&
+        !(poison_beat_at >= irq_rose_at - 8 && poison_beat_at <= irq_rose_at);
+
     // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
+      loss_blurred[p] = 0;
       if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
-      else if (irq_rose_at >= timeout_from[p]) begin
+      else if (by_timeout) begin
         lost_at[p] = irq_rose_at - 2;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
       end else begin
         lost_at[p] = cycle;
+        loss_blurred[p] = 1;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_maybe_dropped(h, p);
       end
     end
     sure = lost_at[p];
-    if (!link_down[p] && timeout_from[p] >= 0 && irq_rose_at < timeout_from[p]) sure = timeout_from[p] - 1;
+    if (!link_down[p] && timeout_from[p] >= 0 && !by_timeout) sure = timeout_from[p] - 1;
     timeout_from[p] = -1;
     lost_held[p].delete();
     cache_keys(p, lines);

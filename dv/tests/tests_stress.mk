@@ -45,3 +45,5 @@ $(eval $(call add_test,stress_ras_12,stress_ras,120,+COMMANDS=10 +LINES=32 +GAP=
 # further seeds of the loss stress that found model faults
 $(eval $(call add_test,stress_ras_13,stress_ras,121,+COMMANDS=8 +LINES=24 +GAP=600,$(SMALL)))
 $(eval $(call add_test,stress_ras_14,stress_ras,127,+COMMANDS=8 +LINES=32 +GAP=700,$(SMALL)))
+$(eval $(call add_test,stress_ras_15,stress_ras,134,+COMMANDS=11 +LINES=64 +GAP=1400 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_16,stress_ras,138,+COMMANDS=10 +LINES=80 +GAP=1000 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
