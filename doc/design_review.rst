@@ -760,9 +760,9 @@ a way-disable sweep.
        until the filter port pickers changed its timing. No test reaches
        it now.
    * - R73
-     - In broadcast mode a socket sends a partial ``NC_WRITE`` and its link
-       falls after the home has picked the request but before it has chosen
-       the probe targets. The write probes its own socket, which is now
+     - In broadcast mode a socket sends an ``NC_WRITE`` and its link falls
+       after the home has picked the request but before it has chosen the
+       probe targets. The write probes its own socket, which is now
        lost, so the home writes the line poisoned, and a later ``RD_EXCL``
        of another socket gets ``STS_POISON``. The reference model took the
        lost socket's unperformed write as leaving memory unchanged and
@@ -772,11 +772,13 @@ a way-disable sweep.
        the write onto the line poisoned, but the model had marked only the
        write's response as poisoned, and a write has no data response.
      - low
-     - When a socket is lost outside directed mode, the model takes each of
-       its picked writes and atomics that had no answer from the socket
-       itself as poisoning the line, certain when the probe to the socket
-       was seen and free when it was not, because the transaction may
-       choose its targets after the removal holds the socket's ports. A
+     - When a socket is lost outside directed mode, the model leaves the
+       poison free for each of its picked writes and atomics that had no
+       answer from the socket itself. The interface specification (Loss of
+       a socket) poisons a line whose lost probe target did not answer, but
+       keeps the value of a line that a lost socket's own write did not
+       perform. The home poisoned such a line in ``stress_ras_13`` and left
+       the full-line write of ``link_down_pending_broadcast`` unpoisoned. A
        partial ``NC_WRITE`` whose probe of a lost owner went unanswered
        leaves the home's copy poisoned in the model.
      - ``stress_ras_13``, ``stress_ras_14``

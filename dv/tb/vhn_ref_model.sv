@@ -1458,18 +1458,16 @@ package vhn_ref_pkg;
     if (owed) set_home_poison(longint'(r.line), 1);
   endfunction
 
-  // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well, so once the socket
-  // is lost its unperformed write leaves the line poisoned, unless the socket answered first or another
-  // socket gave dirty data. Certain when the probe to it was seen unanswered, and free when no probe was
-  // seen, because the transaction may choose its targets after the removal held the socket's ports.
-  function automatic int own_write_owed(int p, outst_t o);
+  // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well. Once the socket is
+  // lost, the rule for a lost probe target poisons the line, while the rule for a lost writer keeps its
+  // value, and the home poisons a cancelled merge but not a full-line write. The model leaves the poison
+  // free unless the socket answered first or another socket gave dirty data.
+  function automatic bit own_write_owed(int p, outst_t o);
     int h;
     h = htx_of_line(o.line);
-    if (h >= 0 && htx[h].looked_up_at >= o.sent_at && htx[h].requester < 0) begin
-      if (htx[h].lookup == LOOKUP_DIRECTED || htx[h].answered[p] || htx[h].dirty) return 0;
-      return htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] ? 2 : 1;
-    end
-    return lookup_now() == LOOKUP_DIRECTED ? 0 : 1;
+    if (h >= 0 && htx[h].looked_up_at >= o.sent_at && htx[h].requester < 0)
+      return !(htx[h].lookup == LOOKUP_DIRECTED || htx[h].answered[p] || htx[h].dirty);
+    return lookup_now() != LOOKUP_DIRECTED;
   endfunction
 
   function automatic void poison_forget();
@@ -1577,15 +1575,10 @@ package vhn_ref_pkg;
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
-      if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote && o.sent && !o.expect_error) begin
-        int pick;
-        int owed;
-        pick = picked_before_loss(p, keys[k], sure);
-        owed = pick == 0 ? 0 : own_write_owed(p, o);
-        if (owed == 2 && pick == 2) set_home_poison(longint'(o.line), 1);
-        else if (owed != 0 && !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
-          home_poison_free[longint'(o.line)] = 1;
-      end
+      if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote && o.sent && !o.expect_error &&
+          picked_before_loss(p, keys[k], sure) != 0 && own_write_owed(p, o) &&
+          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+        home_poison_free[longint'(o.line)] = 1;
 
       // A clean eviction not yet served leaves the entry naming the socket as owner if it held the
       // line in E, and a lookup ordered before the eviction poisons the line.
