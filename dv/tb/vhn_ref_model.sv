@@ -399,7 +399,6 @@ package vhn_ref_pkg;
   // last line each port read, for tests that observe the order of other ports' writes
   line_t read_value[NUM_PORTS][longint];
 
-  // atomics on aligned 4 or 8 bytes
   // The carry of an add and the compare of a compare-and-swap reach every byte of the operand, so one
   // unknown byte of the old value leaves all of them unknown.
   function automatic void atomic_unknown(lineaddr_t line, sysaddr_t addr, logic [2:0] aop, bit asize);
@@ -414,6 +413,7 @@ package vhn_ref_pkg;
     if ((unknown_of(line) & range) != '0) unknown_bytes[longint'(line)] = unknown_of(line) | range;
   endfunction
 
+  // atomics on aligned 4 or 8 bytes
   function automatic line_t atomic_apply(line_t old, line_t operand, sysaddr_t addr,
                                          logic [2:0] aop, bit asize);
     int off;
@@ -1459,9 +1459,9 @@ package vhn_ref_pkg;
   endfunction
 
   // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well. Once the socket is
-  // lost, the rule for a lost probe target poisons the line, while the rule for a lost writer keeps its
-  // value, and the home poisons a cancelled merge but not a full-line write. The model leaves the poison
-  // free unless the socket answered first or another socket gave dirty data.
+  // lost, the rule for a lost probe target poisons the line while the rule for a lost writer keeps its
+  // value, and the home has been seen doing either. The model leaves the poison free unless the socket
+  // answered first or another socket gave dirty data.
   function automatic bit own_write_owed(int p, outst_t o);
     int h;
     h = htx_of_line(o.line);
