@@ -5,8 +5,8 @@ updateroom
 
 [options]
 mode prove
-update: depth 34
-lookup: depth 50
+update: depth 6
+lookup: depth 6
 updateroom: depth 12
 timeout 420
 
