@@ -19,8 +19,9 @@ row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 and R73 to R75 by the random loss stress, row R61 by a proof of the
 probe-filter port schedulers, row R62 by a test of a socket lost during a
-way-disable sweep, and row R78 by the induction proof of the lookup
-scheduler.
+way-disable sweep, row R78 by the induction proof of the lookup
+scheduler, and row R82 by a test of a socket lost in warm-up with
+atomics pending.
 
 .. list-table::
    :header-rows: 1
@@ -822,3 +823,110 @@ scheduler.
        bank's room once per owed head, so the lookup limit is
        8(N - E)(G + 1) cycles, not counting refused cycles.
      - ``pick-lookup`` proof (k-induction of depth 6 at the new limit)
+   * - R82
+     - A socket's link falls in warm-up while its own ``ATOMIC`` waits for
+       its pull. The broadcast probes of the atomic include the requester,
+       whose answer never came. The interface specification (Loss of a
+       socket) poisons the line of a transaction whose lost probe target did
+       not answer, and also says that a lost socket's ``ATOMIC`` is not
+       performed and leaves the line in memory with its value. The design
+       writes the line poisoned, and the reference model expects it clean.
+     - medium
+     - None yet. The specification must say which rule applies, and the
+       design or the model is then changed to follow it. Poisoning is the
+       safe reading, because the home cannot tell whether the lost requester
+       held the line dirty.
+     - ``link_down_warmup_atomics`` (known issue)
+   * - R64
+     - In directed mode a socket that holds a line in S stops answering
+       probes and its probe wait times out. The home gives it up one cycle
+       before ``irq_error`` rises and drops it from the line's entry, but the
+       test reports the loss only after it has read the error log. In
+       between, the global checker found the socket's copy with no entry
+       listing it (``stress_ras_1``, seed 11, cycle 7,576, line 0x10003a).
+     - low
+     - The inclusion check leaves out a socket that a test is silencing
+       until its wait times out, from the rise of ``irq_error``, or at once
+       when the log already held an error.
+     - ``stress_ras_1``
+   * - R65
+     - In directed mode socket 6's ``RD_EXCL`` takes socket 3's dirty copy,
+       and socket 6's link falls before the response. The read completes
+       and names socket 6 as owner, so an ``NC_READ`` of port 1 ordered
+       after it is returned with ``STS_POISON``, as the interface
+       specification requires. The ``NC_READ`` reused the htag of an
+       earlier ``RD_EXCL`` of the same line that had collected dirty data,
+       and made no memory read or probe of its own, so the reference model
+       took that earlier dirty answer as the read's own and predicted OK
+       (``stress_ras_1``, seed 11, cycle 106,684, line 0x100037).
+       In ``stress_ras_7`` (seed 113, cycle 18,354, line 0x100013), whose
+       run took another course after the fix of R66, a ``WRITEBACK`` of
+       socket 1 was still on the link when the link fell,
+       and the model took the arrival record that an earlier request with
+       the same rtag had left as proof that the home had picked it, and
+       expected the line poisoned.
+     - low
+     - When a request other than the one it answered takes over an htag's
+       record in the model, the dirty answers taken before that answer are
+       dropped, as poisoned answers already were. A request counts as
+       picked before a loss only if it reached the home.
+     - ``stress_ras_1``, ``stress_ras_7``
+   * - R66
+     - In broadcast mode a socket holds a line in M and sends an
+       ``NC_WRITE`` of it, which probes the socket itself. The socket's link
+       falls before it answers, so the transaction is poisoned for a lost
+       target and the write is not performed. A full-line write left its
+       pull wait without a memory write, because only dirty data collected
+       by its probes was written back, and a later read returned the stale
+       line with ``STS_OK``. Directed mode, with the lost socket as listed
+       owner, did the same. The event simulator's ``stress_ras_8`` (seed
+       103) passed this case at cycle 5,009 on line 0x100037, because the
+       reference model did not expect the poison either. On the coverage
+       build the same test lost a partial writer, whose cancelled merge
+       wrote the line poisoned, and the model, which did not know whose
+       transaction it was, predicted OK for a later ``UPGRADE`` (cycle 10,081,
+       line 0x10002f).
+     - high
+     - A full-line write whose requester is lost in the pull wait writes its
+       line poisoned when the transaction is poisoned for a lost target or
+       owner. The interface specification states it (Loss of a socket). The
+       model takes a transaction outside directed mode that probes the line
+       of a lost socket's unperformed write as that write, poisons the line
+       when the socket's probe was seen unanswered, and leaves the poison
+       free when no probe was seen.
+     - ``ras2_lost_writer_owed_full_broadcast``,
+       ``ras2_lost_writer_owed_full_directed``,
+       ``ras2_lost_writer_owed_partial_broadcast``, ``stress_ras_8``
+   * - R70
+     - In directed mode a socket holding a line in O answers the probe of
+       another socket's ``UPGRADE`` with dirty data, the upgrader is granted
+       M, stores, and then times out before its ``RSP_COMP_ACK``. The
+       collected dirty data is written to memory, and the entry names the
+       lost upgrader as owner. A ``RD_EXCL`` that waited on the line takes
+       the same tracker entry, finds the lost owner and gets
+       ``STS_POISON``, which is correct because the store went with the
+       socket. The reference model kept the dirty answer of the earlier
+       transaction in its record of the reused htag and predicted
+       ``STS_OK`` (``stress_ras_7``, seed 113, on the coverage build at
+       cycle 47,986).
+     - low
+     - When a data response shows that a record belongs to a new
+       requester, the model drops the dirty answers that arrived before the
+       earlier transaction's response, as it already did for poisoned ones.
+     - ``stress_ras_7`` on the coverage build
+   * - R71
+     - In directed mode a socket that holds a line in M answers a
+       downgrade probe with dirty data and keeps the line in O, and its link
+       falls a few cycles later, before the home has sent the data response
+       to the reader. The reader gets the owner's data with ``STS_OK``,
+       because its transaction was no longer waiting on the socket. The
+       loss test's watch of the lines that the lost socket owned took this
+       response as the first read after the loss and required
+       ``STS_POISON`` (``stress_ras_3``, seed 13, on the coverage build at
+       cycle 11,379).
+     - low
+     - The interface specification (Loss of a socket) now states the case.
+       The watch passes over a response whose transaction took the lost
+       socket's dirty answer before the loss, and keeps the line watched for
+       the next read, which the entry still naming the socket poisons.
+     - ``stress_ras_3`` on the coverage build

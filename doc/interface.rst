@@ -1576,7 +1576,11 @@ transactions waiting on the lost socket complete at once:
   poisoned and returns it with ``STS_POISON``, or passes it poisoned to a
   requester granted M. An eviction, of a victim or by the removal sweep,
   writes the line to memory poisoned. The filter does not tell E from M, so
-  a line that the lost socket held clean in E is poisoned too,
+  a line that the lost socket held clean in E is poisoned too. A read whose
+  probe the lost socket answered with dirty data before the loss was no
+  longer waiting on it, and returns that data with ``STS_OK``. If the socket
+  kept the line in O, the entry still names it as owner, so a later
+  transaction on the line is poisoned,
 * a transaction that was looked up in broadcast or warm-up mode, or whose
   lookup reported an uncorrectable error, has no owner to go by, because
   broadcast mode keeps no entries, warm-up cleared them and the error left
@@ -1596,7 +1600,10 @@ transactions waiting on the lost socket complete at once:
   its line poisoned, because the dirty data went with the socket. A full-line
   or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed. The line
   in memory keeps its value, unless the transaction's probes collected dirty
-  data, which is then written to memory,
+  data, which is then written to memory. A transaction that is poisoned as
+  above writes the line poisoned instead. Outside directed mode this includes
+  a write whose probe to the lost socket itself was not answered before the
+  loss,
 * a transaction of its own that collected dirty data and has not yet
   answered it writes that data to memory,
 * a cache read of its own that left its REQ buffer before the loss completes

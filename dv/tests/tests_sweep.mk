@@ -18,6 +18,7 @@ $(eval $(call add_test,link_down_broadcast,link_down_broadcast,1,,$(SMALL)))
 $(eval $(call add_test,link_down_directed,link_down_directed,1,,$(SMALL)))
 $(eval $(call add_test,link_down_directed_2,link_down_directed,3,,$(SMALL)))
 $(eval $(call add_test,link_down_warmup,link_down_warmup,1,,$(SMALL)))
+$(eval $(call add_test,link_down_warmup_atomics,link_down_warmup_atomics,1,,$(SMALL)))
 $(eval $(call add_test,link_down_pending_broadcast,link_down_pending,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,link_down_pending_directed,link_down_pending,1,+MODE=directed,$(SMALL)))
 $(eval $(call add_test,sync_flood_on,sync_flood,1,+FLOOD=1,$(SMALL)))
@@ -36,3 +37,6 @@ $(eval $(call add_test,perf_counters_mix,perf_counters_mix,1,,$(SMALL)))
 
 # the measured sweep on a smaller filter, with the general pool and eviction pool at their shipped sizes
 $(eval $(call add_test,way_disable_full_load,perf_reconfig,1,+WATCHDOG=600000,-GPF_SETS=512))
+
+# the same sweep at the reduced pools, where the ingress takes nearly every freed general entry
+$(eval $(call add_test,way_disable_small_pools,perf_reconfig,1,+WATCHDOG=600000,$(SMALL)))
