@@ -47,3 +47,9 @@ $(eval $(call add_test,stress_ras_13,stress_ras,121,+COMMANDS=8 +LINES=24 +GAP=6
 $(eval $(call add_test,stress_ras_14,stress_ras,127,+COMMANDS=8 +LINES=32 +GAP=700,$(SMALL)))
 $(eval $(call add_test,stress_ras_15,stress_ras,134,+COMMANDS=11 +LINES=64 +GAP=1400 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_16,stress_ras,138,+COMMANDS=10 +LINES=80 +GAP=1000 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+
+# seeds of the loss stress that fail after the tracker changes, with their reasons in the known issues
+$(eval $(call add_test,stress_ras_17,stress_ras,122,+COMMANDS=10 +LINES=32 +GAP=800 +FLOOD=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_18,stress_ras,123,+COMMANDS=12 +LINES=48 +GAP=1000,$(SMALL)))
+$(eval $(call add_test,stress_ras_19,stress_ras,132,+COMMANDS=12 +LINES=48 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_20,stress_ras,135,+COMMANDS=9 +LINES=96 +GAP=800 +LOSS_FLOW=1,-GPF_SETS=16))
