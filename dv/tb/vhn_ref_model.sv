@@ -395,6 +395,20 @@ package vhn_ref_pkg;
   // last line each port read, for tests that observe the order of other ports' writes
   line_t read_value[NUM_PORTS][longint];
 
+  // The carry of an add and the compare of a compare-and-swap reach every byte of the operand, so one
+  // unknown byte of the old value leaves all of them unknown.
+  function automatic void atomic_unknown(lineaddr_t line, sysaddr_t addr, logic [2:0] aop, bit asize);
+    int nbytes;
+    int off;
+    mask_t range;
+    if (!(aop inside {AOP_ADD, AOP_CAS})) return;
+    nbytes = asize ? 8 : 4;
+    off = int'(addr[LINE_OFF_W-1:0]) & ~(nbytes - 1);
+    range = '0;
+    for (int b = 0; b < nbytes; b++) range[off+b] = 1'b1;
+    if ((unknown_of(line) & range) != '0) unknown_bytes[longint'(line)] = unknown_of(line) | range;
+  endfunction
+
   // atomics on aligned 4 or 8 bytes
   function automatic line_t atomic_apply(line_t old, line_t operand, sysaddr_t addr,
                                          logic [2:0] aop, bit asize);
@@ -731,15 +745,13 @@ package vhn_ref_pkg;
         !(timeout_suspect[p] && irq_rose_at >= 0);
   endfunction
 
-  localparam int TRK_N_MAX = 1 << HTAG_W;
+  // last read beat with m_axi_ruser high or an error response, which the error log takes as well
+  longint poison_beat_at = -1;
 
-  // A socket whose wait is timing out may be given up, and its entries dropped, before the test
-  // reports the loss. From the rise of irq_error, or at once when the log already held an error, its
-  // cache is no longer checked.
-  function automatic bit inclusion_port(int p);
-    return port_active[p] && socket_enabled[p] && !socket_leaving[p] && !link_down[p] && !link_discard[p] &&
-        !(timeout_suspect[p] && irq_rose_at >= 0);
-  endfunction
+  // a timeout whose loss the ports did not show, so that an answer taken in the cycle it was reported
+  // may have been dropped as well
+  bit loss_blurred[NUM_PORTS];
+  localparam int TRK_N_MAX = 1 << HTAG_W;
 
   // outcomes of one read that the model accepts
   typedef struct {
@@ -813,6 +825,7 @@ package vhn_ref_pkg;
     htx[h].answered[p] = 1'b1;
     htx[h].answered_at[p] = cycle;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
+    if (loss_blurred[p] && cycle == lost_at[p]) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
     // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
     // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
@@ -850,6 +863,7 @@ package vhn_ref_pkg;
   endfunction
 
   function automatic void port_mem_data(int h, bit poisoned);
+    if (poisoned) poison_beat_at = cycle;
     if (!htx.exists(h) || !htx[h].read_seen) return;
     htx[h].read_poisoned = poisoned;
   endfunction
@@ -1287,7 +1301,7 @@ package vhn_ref_pkg;
           bit was_free;
           was_free = home_poison_free.exists(longint'(o.line));
           write_loss(p, o, int'(m.htag), certain, possible);
-          if (m.status == STS_POISON || home_copy_poisoned(o.line, -1) || certain ||
+          if (m.status == STS_POISON || o.expect_poison || home_copy_poisoned(o.line, -1) || certain ||
               (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line && htx[int'(m.htag)].poisoned_data))
             set_home_poison(longint'(o.line), 1, picked);
           else if (was_free || possible) home_poison_free[longint'(o.line)] = 1;
@@ -1300,6 +1314,7 @@ package vhn_ref_pkg;
         outst[p][r].old_line = golden_get(o.line);
         outst[p][r].old_valid = !is_unknown(o.line);
         golden_set(o.line, atomic_apply(golden_get(o.line), data, o.req.addr, o.req.aop, o.req.asize), '0);
+        atomic_unknown(o.line, o.req.addr, o.req.aop, o.req.asize);
       end
       default: ;
     endcase
@@ -1482,6 +1497,18 @@ package vhn_ref_pkg;
       home_poison_free[longint'(r.line)] = 1;
   endfunction
 
+  // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well. Once the socket is
+  // lost, the rule for a lost probe target poisons the line while the rule for a lost writer keeps its
+  // value, and the home has been seen doing either. The model leaves the poison free unless the socket
+  // answered first or another socket gave dirty data.
+  function automatic bit own_write_owed(int p, outst_t o);
+    int h;
+    h = htx_of_line(o.line);
+    if (h >= 0 && htx[h].looked_up_at >= o.sent_at && htx[h].requester < 0)
+      return !(htx[h].lookup == LOOKUP_DIRECTED || htx[h].answered[p] || htx[h].dirty);
+    return lookup_now() != LOOKUP_DIRECTED;
+  endfunction
+
   function automatic void poison_forget();
     htx.delete();
     home_poison.delete();
@@ -1492,6 +1519,7 @@ package vhn_ref_pkg;
     uerr_epoch = -1;
     irq_rose_at = -1;
     irq_rise_other = 0;
+    poison_beat_at = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
@@ -1527,22 +1555,30 @@ package vhn_ref_pkg;
     longint lines[$];
     int keys[$];
     longint sure;
+    bit by_timeout;
     owned.delete();
     timeout_suspect[p] = 0;
+
+    // An irq_error rise just after a poisoned read beat may come from that read, and the timeout then
+    // entered a log that already held an error, which hides the loss.
+    by_timeout = irq_rose_at > 1 && irq_rose_at >= timeout_from[p] && !irq_rise_other &&
+        !(poison_beat_at >= irq_rose_at - 8 && poison_beat_at <= irq_rose_at);
+
     // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
+      loss_blurred[p] = 0;
       if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
-      else if (irq_rose_at >= timeout_from[p] && !irq_rise_other) begin
+      else if (by_timeout) begin
         lost_at[p] = irq_rose_at - 2;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
       end else begin
         lost_at[p] = cycle;
+        loss_blurred[p] = 1;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_maybe_dropped(h, p);
       end
     end
     sure = lost_at[p];
-    if (!link_down[p] && timeout_from[p] >= 0 && (irq_rose_at < timeout_from[p] || irq_rise_other))
-      sure = timeout_from[p] - 1;
+    if (!link_down[p] && timeout_from[p] >= 0 && !by_timeout) sure = timeout_from[p] - 1;
     irq_rise_other = 0;
     timeout_from[p] = -1;
     lost_held[p].delete();
@@ -1582,6 +1618,10 @@ package vhn_ref_pkg;
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
+      if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote && o.sent && !o.expect_error &&
+          picked_before_loss(p, keys[k], sure) != 0 && own_write_owed(p, o) &&
+          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+        home_poison_free[longint'(o.line)] = 1;
 
       // A clean eviction not yet served leaves the entry naming the socket as owner if it held the
       // line in E, and a lookup ordered before the eviction poisons the line.
