@@ -17,11 +17,11 @@ refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60,
-R63 and R73 to R75 by the random loss stress, row R61 by a proof of the
-probe-filter port schedulers, row R62 by a test of a socket lost during a
-way-disable sweep, row R78 by the induction proof of the lookup
-scheduler, and row R82 by a test of a socket lost in warm-up with
-atomics pending.
+R63 to R74 by the random loss stress and its tests, row R61 by a proof of
+the probe-filter port schedulers, row R62 by a test of a socket lost during
+a way-disable sweep, row R75 by the induction proof of the lookup
+scheduler, and row R76 by a test of a socket lost in warm-up with atomics
+pending.
 
 .. list-table::
    :header-rows: 1
@@ -729,7 +729,7 @@ atomics pending.
        its bank, and a spare pick that moves no pointer serves the entries
        with room meanwhile. The sweep and the rest alternate by head.
      - ``pick-update`` proof (an update is taken within 2N(G + 1)
-       cycles), ``pick-lookup`` proof (see R78), ``hammer_bank``
+       cycles), ``pick-lookup`` proof (see R75), ``hammer_bank``
    * - R62
      - A socket that owns lines is lost in directed mode, and its removal
        sweep evicts the entries that name it as owner. Each eviction writes
@@ -760,83 +760,6 @@ atomics pending.
      - ``a_lost_terminated`` in ``stress_ras_12``, which reached the case
        until the filter port pickers changed its timing. No test reaches
        it now.
-   * - R73
-     - In broadcast mode a socket sends an ``NC_WRITE`` and its link falls
-       after the home has picked the request but before it has chosen the
-       probe targets. The write probes its own socket, which is now
-       lost, so the home writes the line poisoned, and a later ``RD_EXCL``
-       of another socket gets ``STS_POISON``. The reference model took the
-       lost socket's unperformed write as leaving memory unchanged and
-       predicted OK. In a second case, in directed mode, the owner of a line
-       answers the probe of another socket's partial ``NC_WRITE`` with dirty
-       data and its link falls before the answer leaves it. The home merges
-       the write onto the line poisoned, but the model had marked only the
-       write's response as poisoned, and a write has no data response.
-     - low
-     - When a socket is lost outside directed mode, the model leaves the
-       poison free for each of its picked writes and atomics that had no
-       answer from the socket itself. The interface specification (Loss of
-       a socket) poisons a line whose lost probe target did not answer, but
-       keeps the value of a line that a lost socket's own write did not
-       perform. The home poisoned such a line in ``stress_ras_13`` and left
-       the full-line write of ``link_down_pending_broadcast`` unpoisoned. A
-       partial ``NC_WRITE`` whose probe of a lost owner went unanswered
-       leaves the home's copy poisoned in the model.
-     - ``stress_ras_13``, ``stress_ras_14``
-   * - R74
-     - A socket is muted until one of its waits times out, and a read beat
-       with ``m_axi_ruser`` high enters the cleared error log a few cycles
-       before the timeout. ``irq_error`` rises for the poisoned read, so the
-       loss is not seen at the ports. The reference model took the rise of
-       ``irq_error`` as the loss and dropped the socket's later answers, and
-       it kept an answer taken in the cycle in which the test reported the
-       timeout, although the home had already given the socket up.
-     - low
-     - The model records the last poisoned or failed read beat. A rise of
-       ``irq_error`` within 8 cycles of such a beat no longer dates the
-       loss, so the socket's answers from the earliest cycle at which the
-       wait could time out, up to and including the cycle of the report,
-       leave the status free.
-     - ``stress_ras_15``, ``stress_ras_16``
-   * - R75
-     - After a reset of the home some bytes of a line are unknown, and a
-       partial ``NC_WRITE`` makes the others known again. An 8-byte
-       ``AOP_ADD`` on the line then carries from an unknown byte into a
-       known one, and the reference model compared that byte as known when
-       the line was read, reporting wrong data.
-     - low
-     - An add or compare-and-swap whose operand covers an unknown byte
-       leaves every byte of the operand unknown in the model.
-     - ``stress_ras_15``
-   * - R78
-     - With 4 entries and 2 banks, the head of the lookup scheduler is owed
-       the next room of its bank, and a spare offer made meanwhile is
-       refused for a sweep read and held. The owed bank has room for one
-       cycle, in which the held spare offer is taken, and then none for 3
-       cycles. The owed head waits 7 counted cycles instead of the G + 1 = 4
-       that the lookup limit assumed, and a request lookup waits past the
-       stated 4(N - E)(G + 1) = 48 counted cycles (step 51 of a bounded
-       check of 80 cycles).
-     - low
-     - None in the scheduler, because a refused offer must be held and the
-       spare pick keeps the port busy. A held spare offer can take the owed
-       bank's room once per owed head, so the lookup limit is
-       8(N - E)(G + 1) cycles, not counting refused cycles.
-     - ``pick-lookup`` proof (k-induction of depth 6 at the new limit)
-   * - R82
-     - A socket's link falls in warm-up while its own ``ATOMIC`` waits for
-       its pull. The broadcast probes of the atomic include the requester,
-       whose answer never came. The interface specification (Loss of a
-       socket) poisons the line of a transaction whose lost probe target did
-       not answer, and also says that a lost socket's ``ATOMIC`` is not
-       performed and leaves the line in memory with its value. The design
-       writes the line poisoned, and the reference model expects it clean.
-     - medium
-     - None yet. The specification must say which rule applies, and the
-       design or the model is then changed to follow it. Poisoning is the
-       safe reading, because the home cannot tell whether the lost requester
-       held the line dirty.
-     - ``link_down_warmup_atomics`` (known issue)
    * - R64
      - In directed mode a socket that holds a line in S stops answering
        probes and its probe wait times out. The home gives it up one cycle
@@ -897,39 +820,6 @@ atomics pending.
      - ``ras2_lost_writer_owed_full_broadcast``,
        ``ras2_lost_writer_owed_full_directed``,
        ``ras2_lost_writer_owed_partial_broadcast``, ``stress_ras_8``
-   * - R70
-     - In directed mode a socket holding a line in O answers the probe of
-       another socket's ``UPGRADE`` with dirty data, the upgrader is granted
-       M, stores, and then times out before its ``RSP_COMP_ACK``. The
-       collected dirty data is written to memory, and the entry names the
-       lost upgrader as owner. A ``RD_EXCL`` that waited on the line takes
-       the same tracker entry, finds the lost owner and gets
-       ``STS_POISON``, which is correct because the store went with the
-       socket. The reference model kept the dirty answer of the earlier
-       transaction in its record of the reused htag and predicted
-       ``STS_OK`` (``stress_ras_7``, seed 113, on the coverage build at
-       cycle 47,986).
-     - low
-     - When a data response shows that a record belongs to a new
-       requester, the model drops the dirty answers that arrived before the
-       earlier transaction's response, as it already did for poisoned ones.
-     - ``stress_ras_7`` on the coverage build
-   * - R71
-     - In directed mode a socket that holds a line in M answers a
-       downgrade probe with dirty data and keeps the line in O, and its link
-       falls a few cycles later, before the home has sent the data response
-       to the reader. The reader gets the owner's data with ``STS_OK``,
-       because its transaction was no longer waiting on the socket. The
-       loss test's watch of the lines that the lost socket owned took this
-       response as the first read after the loss and required
-       ``STS_POISON`` (``stress_ras_3``, seed 13, on the coverage build at
-       cycle 11,379).
-     - low
-     - The interface specification (Loss of a socket) now states the case.
-       The watch passes over a response whose transaction took the lost
-       socket's dirty answer before the loss, and keeps the line watched for
-       the next read, which the entry still naming the socket poisons.
-     - ``stress_ras_3`` on the coverage build
    * - R67
      - In directed mode a socket is granted a line in E, holds back its
        ``RSP_COMP_ACK``, sends ``EVICT_CLEAN`` for the line and then times
@@ -993,3 +883,116 @@ atomics pending.
        loss stress skips a response whose transaction took dirty probe data
        and keeps the line watched.
      - ``stress_ras_3``
+   * - R70
+     - In directed mode a socket holding a line in O answers the probe of
+       another socket's ``UPGRADE`` with dirty data, the upgrader is granted
+       M, stores, and then times out before its ``RSP_COMP_ACK``. The
+       collected dirty data is written to memory, and the entry names the
+       lost upgrader as owner. A ``RD_EXCL`` that waited on the line takes
+       the same tracker entry, finds the lost owner and gets
+       ``STS_POISON``, which is correct because the store went with the
+       socket. The reference model kept the dirty answer of the earlier
+       transaction in its record of the reused htag and predicted
+       ``STS_OK`` (``stress_ras_7``, seed 113, on the coverage build at
+       cycle 47,986).
+     - low
+     - When a data response shows that a record belongs to a new
+       requester, the model drops the dirty answers that arrived before the
+       earlier transaction's response, as it already did for poisoned ones.
+     - ``stress_ras_7`` on the coverage build
+   * - R71
+     - In directed mode a socket that holds a line in M answers a
+       downgrade probe with dirty data and keeps the line in O, and its link
+       falls a few cycles later, before the home has sent the data response
+       to the reader. The reader gets the owner's data with ``STS_OK``,
+       because its transaction was no longer waiting on the socket. The
+       loss test's watch of the lines that the lost socket owned took this
+       response as the first read after the loss and required
+       ``STS_POISON`` (``stress_ras_3``, seed 13, on the coverage build at
+       cycle 11,379).
+     - low
+     - The interface specification (Loss of a socket) now states the case.
+       The watch passes over a response whose transaction took the lost
+       socket's dirty answer before the loss, and keeps the line watched for
+       the next read, which the entry still naming the socket poisons.
+     - ``stress_ras_3`` on the coverage build
+   * - R72
+     - In broadcast mode a socket sends an ``NC_WRITE`` and its link falls
+       after the home has picked the request but before it has chosen the
+       probe targets. The write probes its own socket, which is now
+       lost, so the home writes the line poisoned, and a later ``RD_EXCL``
+       of another socket gets ``STS_POISON``. The reference model took the
+       lost socket's unperformed write as leaving memory unchanged and
+       predicted OK. In a second case, in directed mode, the owner of a line
+       answers the probe of another socket's partial ``NC_WRITE`` with dirty
+       data and its link falls before the answer leaves it. The home merges
+       the write onto the line poisoned, but the model had marked only the
+       write's response as poisoned, and a write has no data response.
+     - low
+     - When a socket is lost outside directed mode, the model leaves the
+       poison free for each of its picked writes and atomics that had no
+       answer from the socket itself. The interface specification (Loss of
+       a socket) poisons a line whose lost probe target did not answer, but
+       keeps the value of a line that a lost socket's own write did not
+       perform. The home poisoned such a line in ``stress_ras_13`` and left
+       the full-line write of ``link_down_pending_broadcast`` unpoisoned. A
+       partial ``NC_WRITE`` whose probe of a lost owner went unanswered
+       leaves the home's copy poisoned in the model.
+     - ``stress_ras_13``, ``stress_ras_14``
+   * - R72
+     - A socket is muted until one of its waits times out, and a read beat
+       with ``m_axi_ruser`` high enters the cleared error log a few cycles
+       before the timeout. ``irq_error`` rises for the poisoned read, so the
+       loss is not seen at the ports. The reference model took the rise of
+       ``irq_error`` as the loss and dropped the socket's later answers, and
+       it kept an answer taken in the cycle in which the test reported the
+       timeout, although the home had already given the socket up.
+     - low
+     - The model records the last poisoned or failed read beat. A rise of
+       ``irq_error`` within 8 cycles of such a beat no longer dates the
+       loss, so the socket's answers from the earliest cycle at which the
+       wait could time out, up to and including the cycle of the report,
+       leave the status free.
+     - ``stress_ras_15``, ``stress_ras_16``
+   * - R73
+     - After a reset of the home some bytes of a line are unknown, and a
+       partial ``NC_WRITE`` makes the others known again. An 8-byte
+       ``AOP_ADD`` on the line then carries from an unknown byte into a
+       known one, and the reference model compared that byte as known when
+       the line was read, reporting wrong data.
+     - low
+     - An add or compare-and-swap whose operand covers an unknown byte
+       leaves every byte of the operand unknown in the model.
+     - ``stress_ras_15``
+   * - R74
+     - With 4 entries and 2 banks, the head of the lookup scheduler is owed
+       the next room of its bank, and a spare offer made meanwhile is
+       refused for a sweep read and held. The owed bank has room for one
+       cycle, in which the held spare offer is taken, and then none for 3
+       cycles. The owed head waits 7 counted cycles instead of the G + 1 = 4
+       that the lookup limit assumed, and a request lookup waits past the
+       stated 4(N - E)(G + 1) = 48 counted cycles (step 51 of a bounded
+       check of 80 cycles).
+     - low
+     - None in the scheduler, because a refused offer must be held and the
+       spare pick keeps the port busy. A held spare offer can take the owed
+       bank's room once per owed head, so the lookup limit is
+       8(N - E)(G + 1) cycles, not counting refused cycles.
+     - ``pick-lookup`` proof (k-induction of depth 6 at the new limit)
+   * - R76
+     - A socket's link falls in warm-up while its own ``ATOMIC`` waits for
+       its pull. The broadcast probes of the atomic include the requester,
+       whose answer never came. The interface specification (Loss of a
+       socket) poisons the line of a transaction whose lost probe target did
+       not answer, and also says that a lost socket's ``ATOMIC`` is not
+       performed and leaves the line in memory with its value. The design
+       writes the line poisoned, and the reference model expects it clean.
+     - medium
+     - The interface specification (Loss of a socket) now says that a
+       transaction poisoned by an unanswered lost probe target writes its
+       line poisoned, and that outside directed mode this includes a write
+       or atomic whose probe to the lost socket itself was not answered
+       (R66). The design already did so, and the reference model poisons
+       the line when it saw that probe unanswered and leaves the status
+       free when it saw no probe.
+     - ``link_down_warmup_atomics``

@@ -566,7 +566,7 @@ is made until the owed head is taken, so this happens at most once per
 head. At G 3 the former limit of 4(N - E)(G + 1) = 48 fails at step 51 of a
 bounded check of 80 cycles. There, an eviction-pool head loses its room
 cycle to a held spare offer, and a request lookup that started to wait at
-step 2 has waited 48 counted cycles (design review R78).
+step 2 has waited 48 counted cycles (design review R75).
 
 Since refused cycles are not counted, a wait can be longer than any
 induction window. The proofs therefore split each wait into the heads taken

@@ -1602,8 +1602,8 @@ transactions waiting on the lost socket complete at once:
   in memory keeps its value, unless the transaction's probes collected dirty
   data, which is then written to memory. A transaction that is poisoned as
   above writes the line poisoned instead. Outside directed mode this includes
-  a write whose probe to the lost socket itself was not answered before the
-  loss,
+  a write or atomic whose probe to the lost socket itself was not answered
+  before the loss,
 * a transaction of its own that collected dirty data and has not yet
   answered it writes that data to memory,
 * a cache read of its own that left its REQ buffer before the loss completes
