@@ -1574,7 +1574,9 @@ transactions waiting on the lost socket complete at once:
   owner (``PFS_EM`` or ``PFS_O``), and that got no dirty data from another
   socket, treats its line as poisoned. A read writes the line to memory
   poisoned and returns it with ``STS_POISON``, or passes it poisoned to a
-  requester granted M. An eviction, of a victim or by the removal sweep,
+  requester granted M. A read whose probe another socket answered keeping
+  the line in E, M or O writes nothing, because that socket still holds
+  the line. An eviction, of a victim or by the removal sweep,
   writes the line to memory poisoned. The filter does not tell E from M, so
   a line that the lost socket held clean in E is poisoned too. A read whose
   probe the lost socket answered with dirty data before the loss was no

@@ -1451,13 +1451,13 @@ package vhn_ref_pkg;
     if (h >= 0) htx[h].lookup = LOOKUP_OUTSIDE;
   endfunction
 
-  // a read of the lost socket on the line that the home has not answered, so the transaction seen
-  // probing the line may be its own
-  function automatic bit read_pending(int p, lineaddr_t line);
+  // a read of the lost socket on the line that the home has not answered, sent by the lookup of the
+  // transaction seen probing the line, which may then be its own
+  function automatic bit read_pending(int p, lineaddr_t line, longint looked_up_at);
     int keys[$];
     outst_keys(p, keys);
     foreach (keys[k])
-      if (outst[p][keys[k]].line == line && outst[p][keys[k]].sent &&
+      if (outst[p][keys[k]].line == line && outst[p][keys[k]].sent && outst[p][keys[k]].sent_at <= looked_up_at &&
           outst[p][keys[k]].req.opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_READ})
         return 1;
     return 0;
@@ -1487,7 +1487,8 @@ package vhn_ref_pkg;
     r = htx[h];
     if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
     writer = r.requester < 0 && write_pending(p, r.line, r.looked_up_at);
-    if (r.requester < 0 ? !(read_pending(p, r.line) || writer) : !(r.requester == p || lost_at[r.requester] >= 0))
+    if (r.requester < 0 ? !(read_pending(p, r.line, r.looked_up_at) || writer) :
+                          !(r.requester == p || lost_at[r.requester] >= 0))
       return;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
