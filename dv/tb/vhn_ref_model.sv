@@ -1608,14 +1608,20 @@ package vhn_ref_pkg;
       o = outst[p][keys[k]];
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
-        // a write-back whose data a probe took is cancelled and writes nothing
-        if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
-          case (picked_before_loss(p, keys[k], sure))
-            2: set_home_poison(longint'(o.line), 1);
-            1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
-              home_poison_free[longint'(o.line)] = 1;
-            default: ;
-          endcase
+        // The home writes the line poisoned even when a probe answer already carried the data, because
+        // the cancel that a live socket would send in its place never comes.
+        case (picked_before_loss(p, keys[k], sure))
+          2: set_home_poison(longint'(o.line), 1);
+          1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+            home_poison_free[longint'(o.line)] = 1;
+          default: ;
+        endcase
+
+        // a transaction that took the data from the socket is ordered ahead of the write-back, so its
+        // write of that data does not outlast the poisoned one
+        if (picked_before_loss(p, keys[k], sure) != 0)
+          for (h = 0; h < TRK_N_MAX; h++)
+            if (htx.exists(h) && htx[h].line == o.line && htx[h].dirty_from[p]) htx[h].dirty_released = 0;
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
@@ -1644,6 +1650,19 @@ package vhn_ref_pkg;
         h = htx_of_line(o.line);
         if (h >= 0 && htx[h].requester < 0 && o.sent && htx[h].looked_up_at >= o.sent_at && !htx[h].probed[p])
           upgrade_requester_lost(h);
+      end
+
+      // The home drops the response of a cache read picked before the loss, so the record of the latest
+      // lookup on its line gets no requester, and a later request that takes over its htag without a
+      // memory read would be predicted from the dirty answers the lost read took. The record is given
+      // the lost read as requester, so that those answers are dropped as for any other takeover.
+      if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 2) begin
+        h = htx_of_line(o.line);
+        if (h >= 0 && htx[h].requester < 0 && htx[h].looked_up_at >= o.sent_at && !htx[h].probed[p]) begin
+          htx[h].requester = p;
+          htx[h].requester_rtag = keys[k];
+          htx[h].answered_cycle = cycle;
+        end
       end
     end
     for (int h = 0; h < TRK_N_MAX; h++) begin
