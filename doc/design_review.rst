@@ -996,3 +996,48 @@ pending.
        the line when it saw that probe unanswered and leaves the status
        free when it saw no probe.
      - ``link_down_warmup_atomics``
+   * - R77
+     - In broadcast mode port 3's ``NC_READ`` is looked up and probes
+       socket 1, whose link falls before it answers, so the read is
+       returned with ``STS_POISON``. Socket 5 answers the probe keeping the
+       line in E, so the home writes nothing, and later reads return
+       ``STS_OK``. Socket 1 had sent a ``RD_SHARED`` of the line after that
+       lookup, and the reference model took the ``NC_READ``'s transaction
+       for the lost socket's own read (R60), saw its probe of socket 1
+       unanswered and poisoned the home's copy (``stress_ras_10``, seed 107,
+       cycle 3,369, line 0x100019). The test passed before the loss stress
+       changes were merged only because the merged stress draws other
+       stimulus from the seed, and the earlier run met no such case. The
+       model rule dates from R60.
+     - low
+     - The model takes a transaction for a lost socket's read only when the
+       read was sent no later than the transaction's lookup, as it already
+       did for a lost writer. The interface specification (Loss of a
+       socket) now states that a read whose probe another socket answered
+       keeping the line in E, M or O writes nothing.
+     - ``stress_ras_10``
+   * - R78
+     - In directed mode socket 4's ``RD_EXCL`` takes socket 0's dirty data
+       and socket 4 times out on its acknowledgment, so the home drops the
+       response and writes the data (R55). Socket 2's ``RD_EXCL`` then finds
+       the lost owner and is granted M with ``STS_POISON``, and port 1's
+       ``RD_EXCL`` takes socket 4's htag over, probes socket 2 alone and
+       gets its poisoned data with ``STS_POISON``, which is correct. The
+       first transaction's response never showed at the ports, so the
+       reference model knew no requester for the record and kept socket 0's
+       dirty answer as port 1's, predicting OK (``stress_ras_1``, seed 11,
+       cycle 32,698, line 0x10000c). Later in the run socket 3 gave its
+       pending ``WRITEBACK``'s data to a probe of socket 1's ``RD_SHARED`` and
+       its link fell. The read wrote the dirty data, and the write-back
+       behind it wrote the line poisoned, but the model took the write-back
+       as cancelled, as it is for a live socket, and expected a later read
+       clean (cycle 38,628, line 0x100034).
+     - low
+     - At the loss, the model makes a lost socket's cache read that was
+       picked before the loss the requester of the latest lookup record on
+       its line, so a later request that takes the htag over drops the
+       answers that the lost read took. A picked write-back of a lost socket poisons its line
+       even when a probe took its data, and the dirty write of the
+       transaction ahead of it no longer clears that poison. The interface
+       specification (Loss of a socket) now states the write-back case.
+     - ``stress_ras_1``
