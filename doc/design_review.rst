@@ -1031,7 +1031,9 @@ pending.
        its link fell. The read wrote the dirty data, and the write-back
        behind it wrote the line poisoned, but the model took the write-back
        as cancelled, as it is for a live socket, and expected a later read
-       clean (cycle 38,628, line 0x100034).
+       clean (cycle 38,628, line 0x100034). The same case, with socket 7
+       lost by a credit timeout, failed ``stress_ras_19`` (seed 132, cycle 6,983, line
+       0x100025).
      - low
      - At the loss, the model makes a lost socket's cache read that was
        picked before the loss the requester of the latest lookup record on
@@ -1040,4 +1042,4 @@ pending.
        even when a probe took its data, and the dirty write of the
        transaction ahead of it no longer clears that poison. The interface
        specification (Loss of a socket) now states the write-back case.
-     - ``stress_ras_1``
+     - ``stress_ras_1``, ``stress_ras_19``
