@@ -1032,8 +1032,8 @@ pending.
        behind it wrote the line poisoned, but the model took the write-back
        as cancelled, as it is for a live socket, and expected a later read
        clean (cycle 38,628, line 0x100034). The same case, with socket 7
-       lost by a credit timeout, failed ``stress_ras_19`` (seed 132, cycle 6,983, line
-       0x100025).
+       lost by a credit timeout, failed ``stress_ras_19`` (seed 132, cycle
+       6,983, line 0x100025).
      - low
      - At the loss, the model makes a lost socket's cache read that was
        picked before the loss the requester of the latest lookup record on
