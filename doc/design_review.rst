@@ -1038,8 +1038,9 @@ pending.
      - At the loss, the model makes a lost socket's cache read that was
        picked before the loss the requester of the latest lookup record on
        its line, so a later request that takes the htag over drops the
-       answers that the lost read took. A picked write-back of a lost socket poisons its line
-       even when a probe took its data, and the dirty write of the
-       transaction ahead of it no longer clears that poison. The interface
+       answers that the lost read took. A picked write-back of a lost
+       socket poisons its line even when a probe took its data, and the
+       dirty write of the transaction ahead of it no longer clears that
+       poison. The interface
        specification (Loss of a socket) now states the write-back case.
      - ``stress_ras_1``, ``stress_ras_19``
