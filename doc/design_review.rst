@@ -20,8 +20,8 @@ R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 to R74 by the random loss stress and its tests, row R61 by a proof of
 the probe-filter port schedulers, row R62 by a test of a socket lost during
 a way-disable sweep, row R75 by the induction proof of the lookup
-scheduler, and row R76 by a test of a socket lost in warm-up with atomics
-pending.
+scheduler, row R76 by a test of a socket lost in warm-up with atomics
+pending, and row R79 by the random loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -996,3 +996,23 @@ pending.
        the line when it saw that probe unanswered and leaves the status
        free when it saw no probe.
      - ``link_down_warmup_atomics``
+   * - R79
+     - In directed mode a socket holds a line in E and answers the
+       non-invalidating probe of another socket's ``NC_READ`` with
+       ``RSP_PRB_ACK``, keeping the line. Its link falls 16 cycles later,
+       before the home has sent the read's data response. The read returns
+       the line from memory with ``STS_OK``, which is correct because it no
+       longer waited on the socket. The reference model poisoned the home's
+       copy at the loss and expected ``STS_POISON``, and the loss stress's
+       watch of the lost socket's lines took the response as the first read
+       after the loss (``stress_ras_17``, seed 122, cycle 10,251, line
+       0x100018). The specification spoke only of a dirty answer taken
+       before the loss.
+     - low
+     - The interface specification (Loss of a socket) now states that a
+       read whose probe the lost socket answered before the loss returns
+       the line without the poison of the loss. The model predicts such a
+       directed read from its own memory read, and the watch passes over
+       its response and keeps the line watched for the next read, which
+       the home poisons.
+     - ``stress_ras_17``

@@ -1577,9 +1577,10 @@ transactions waiting on the lost socket complete at once:
   requester granted M. An eviction, of a victim or by the removal sweep,
   writes the line to memory poisoned. The filter does not tell E from M, so
   a line that the lost socket held clean in E is poisoned too. A read whose
-  probe the lost socket answered with dirty data before the loss was no
-  longer waiting on it, and returns that data with ``STS_OK``. If the socket
-  kept the line in O, the entry still names it as owner, so a later
+  probe the lost socket answered before the loss was no longer waiting on
+  it, and returns the dirty data of that answer, or else the line as it
+  read it from memory, without the poison of the loss. If the socket kept
+  the line in E or O, the entry still names it as owner, so a later
   transaction on the line is poisoned,
 * a transaction that was looked up in broadcast or warm-up mode, or whose
   lookup reported an uncorrectable error, has no owner to go by, because

@@ -1040,6 +1040,12 @@ package vhn_ref_pkg;
     end
   endfunction
 
+  function automatic bit owner_answered_before_loss(htx_t r);
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (r.owner_probed[q] && r.answered[q] && lost_at[q] >= 0 && r.answered_at[q] <= lost_at[q]) return 1;
+    return 0;
+  endfunction
+
   // Outside directed mode (broadcast, warm-up, or a lookup that found an uncorrectable error) a read is
   // poisoned when a lost socket among its targets had not answered it before the loss. In directed mode
   // it is poisoned when its probe to the line's owner went unanswered, and the home's copy of a line that
@@ -1065,6 +1071,11 @@ package vhn_ref_pkg;
       for (int q = 0; q < NUM_PORTS; q++) if (r.probed[q] && !r.answered[q] && r.owner_probed[q]) owner_lost = 1;
     end
     copy_poisoned = home_copy_poisoned(o.line, h);
+
+    // A directed read that took the answer of the line's owner before the owner was lost returns what
+    // its own memory read gave, because the loss poisons the home's copy only for later transactions.
+    if (copy_poisoned && have && r.lookup == LOOKUP_DIRECTED && r.read_seen && owner_answered_before_loss(r))
+      copy_poisoned = r.read_poisoned;
 
     s.may_poison = 0;
     s.may_ok = 1;

@@ -876,12 +876,15 @@ int owned_poison_seen;
 int owned_overwritten;
 int owned_answered_before;
 
-// A read whose probe the lost owner answered with dirty data before the loss was no longer waiting
-// on it, and returns the owner's value unpoisoned. The line stays watched for the next read.
-function automatic bit dirty_before_loss(int h, lineaddr_t line);
+// A read whose probe the lost owner answered before the loss was no longer waiting on it, and returns
+// the owner's dirty data, or the line from memory, unpoisoned. The line stays watched for the next read.
+function automatic bit answered_before_loss(int h, lineaddr_t line, longint sent_at);
   if (!htx.exists(h) || htx[h].line != line) return 0;
-  for (int q = 0; q < NUM_PORTS; q++)
-    if (htx[h].dirty_from[q] && lost_at[q] >= 0 && htx[h].answered_at[q] <= lost_at[q]) return 1;
+  for (int q = 0; q < NUM_PORTS; q++) begin
+    if (lost_at[q] < 0 || !htx[h].answered[q] || htx[h].answered_at[q] > lost_at[q]) continue;
+    if (htx[h].dirty_from[q]) return 1;
+    if (htx[h].owner_probed[q] && htx[h].looked_up_at >= sent_at) return 1;
+  end
   return 0;
 endfunction
 
@@ -894,7 +897,9 @@ always @(posedge clk)
       if (outst[p].exists(int'(m.rtag)) && m.status != STS_ERROR) begin
         line = longint'(outst[p][int'(m.rtag)].line);
         if (owned_watch.exists(line) && m.opc == RSP_DATA) begin
-          if (m.status != STS_POISON && dirty_before_loss(int'(m.htag), lineaddr_t'(line))) owned_answered_before++;
+          if (m.status != STS_POISON &&
+              answered_before_loss(int'(m.htag), lineaddr_t'(line), outst[p][int'(m.rtag)].sent_at))
+            owned_answered_before++;
           else begin
             if (m.status != STS_POISON)
               tb_error($sformatf("line %h of a lost owner returned to port %0d with status %0d", line, p, m.status));
@@ -1578,7 +1583,7 @@ task automatic t_stress_ras();
   foreach (loss_count[what]) $display("  %s: %0d", what, loss_count[what]);
   $display("%0d lines of lost owners seen poisoned, %0d replaced by a full-line write", owned_poison_seen,
            owned_overwritten);
-  $display("%0d reads of such lines answered from the owner's dirty data before the loss", owned_answered_before);
+  $display("%0d reads of such lines answered by the owner before the loss", owned_answered_before);
   $display("%0d answers to departing sockets served, %0d error responses", depart_normal_rsp, depart_error_rsp);
   $display("%0d flows completed, %0d commands refused while a flow ran", stress_flows, stress_busy_refused);
 endtask
