@@ -21,7 +21,7 @@ R63 to R74 by the random loss stress and its tests, row R61 by a proof of
 the probe-filter port schedulers, row R62 by a test of a socket lost during
 a way-disable sweep, row R75 by the induction proof of the lookup
 scheduler, row R76 by a test of a socket lost in warm-up with atomics
-pending, and row R79 by the random loss stress.
+pending, and rows R79 and R80 by the random loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1016,3 +1016,18 @@ pending, and row R79 by the random loss stress.
        its response and keeps the line watched for the next read, which
        the home poisons.
      - ``stress_ras_17``
+   * - R80
+     - In broadcast mode a socket's ``NC_WRITE`` takes the only, dirty copy
+       of its line from another socket, and the writer times out on the
+       pull. The home writes the collected data to memory unpoisoned, as
+       the interface specification requires (Loss of a socket), and a
+       later ``RD_EXCL`` that reads memory gets ``STS_OK``. The reference
+       model took a dirty answer for a lost writer's transaction only when
+       it arrived after the loss. It kept the poison that an earlier loss
+       had left on the line and expected ``STS_POISON`` (``stress_ras_18``,
+       seed 123, cycle 12,104, line 0x10001a).
+     - low
+     - At the loss the model finds the transaction of each unperformed
+       write of the socket by its pull, and marks the line unpoisoned when
+       that transaction's probes collected dirty data that no socket kept.
+     - ``stress_ras_18``
