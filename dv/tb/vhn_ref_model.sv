@@ -1636,6 +1636,7 @@ package vhn_ref_pkg;
           if (pull_map[p][pulled] == keys[k] && htx.exists(pulled) && htx[pulled].line == o.line &&
               htx[pulled].looked_up_at >= o.sent_at && htx[pulled].dirty_released && !htx[pulled].poisoned_data)
             set_home_poison(longint'(o.line), 0);
+
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote && o.sent && !o.expect_error &&
           picked_before_loss(p, keys[k], sure) != 0 && own_write_owed(p, o) &&
           !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
