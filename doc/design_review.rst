@@ -20,8 +20,8 @@ R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 to R74 by the random loss stress and its tests, row R61 by a proof of
 the probe-filter port schedulers, row R62 by a test of a socket lost during
 a way-disable sweep, row R75 by the induction proof of the lookup
-scheduler, and row R76 by a test of a socket lost in warm-up with atomics
-pending.
+scheduler, row R76 by a test of a socket lost in warm-up with atomics
+pending, and rows R79 and R80 by the random loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1044,3 +1044,38 @@ pending.
        poison. The interface
        specification (Loss of a socket) now states the write-back case.
      - ``stress_ras_1``, ``stress_ras_19``
+   * - R79
+     - In directed mode a socket holds a line in E and answers the
+       non-invalidating probe of another socket's ``NC_READ`` with
+       ``RSP_PRB_ACK``, keeping the line. Its link falls 16 cycles later,
+       before the home has sent the read's data response. The read returns
+       the line from memory with ``STS_OK``, which is correct because it no
+       longer waited on the socket. The reference model poisoned the home's
+       copy at the loss and expected ``STS_POISON``, and the loss stress's
+       watch of the lost socket's lines took the response as the first read
+       after the loss (``stress_ras_17``, seed 122, cycle 10,251, line
+       0x100018). The specification spoke only of a dirty answer taken
+       before the loss.
+     - low
+     - The interface specification (Loss of a socket) now states that a
+       read whose probe the lost socket answered before the loss returns
+       the line without the poison of the loss. The model predicts such a
+       directed read from its own memory read, and the watch passes over
+       its response and keeps the line watched for the next read, which
+       the home poisons.
+     - ``stress_ras_17``
+   * - R80
+     - In broadcast mode a socket's ``NC_WRITE`` takes the only, dirty copy
+       of its line from another socket, and the writer times out on the
+       pull. The home writes the collected data to memory unpoisoned, as
+       the interface specification requires (Loss of a socket), and a
+       later ``RD_EXCL`` that reads memory gets ``STS_OK``. The reference
+       model took a dirty answer for a lost writer's transaction only when
+       it arrived after the loss. It kept the poison that an earlier loss
+       had left on the line and expected ``STS_POISON`` (``stress_ras_18``,
+       seed 123, cycle 12,104, line 0x10001a).
+     - low
+     - At the loss the model finds the transaction of each unperformed
+       write of the socket by its pull, and marks the line unpoisoned when
+       that transaction's probes collected dirty data that no socket kept.
+     - ``stress_ras_18``

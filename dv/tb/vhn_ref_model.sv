@@ -1040,6 +1040,12 @@ package vhn_ref_pkg;
     end
   endfunction
 
+  function automatic bit owner_answered_before_loss(htx_t r);
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (r.owner_probed[q] && r.answered[q] && lost_at[q] >= 0 && r.answered_at[q] <= lost_at[q]) return 1;
+    return 0;
+  endfunction
+
   // Outside directed mode (broadcast, warm-up, or a lookup that found an uncorrectable error) a read is
   // poisoned when a lost socket among its targets had not answered it before the loss. In directed mode
   // it is poisoned when its probe to the line's owner went unanswered, and the home's copy of a line that
@@ -1065,6 +1071,11 @@ package vhn_ref_pkg;
       for (int q = 0; q < NUM_PORTS; q++) if (r.probed[q] && !r.answered[q] && r.owner_probed[q]) owner_lost = 1;
     end
     copy_poisoned = home_copy_poisoned(o.line, h);
+
+    // A directed read that took the answer of the line's owner before the owner was lost returns what
+    // its own memory read gave, because the loss poisons the home's copy only for later transactions.
+    if (copy_poisoned && have && r.lookup == LOOKUP_DIRECTED && r.read_seen && owner_answered_before_loss(r))
+      copy_poisoned = r.read_poisoned;
 
     s.may_poison = 0;
     s.may_ok = 1;
@@ -1625,6 +1636,14 @@ package vhn_ref_pkg;
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
+
+      // a write whose pull is cancelled writes the dirty data that its probes took before the loss
+      if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote)
+        foreach (pull_map[p][pulled])
+          if (pull_map[p][pulled] == keys[k] && htx.exists(pulled) && htx[pulled].line == o.line &&
+              htx[pulled].looked_up_at >= o.sent_at && htx[pulled].dirty_released && !htx[pulled].poisoned_data)
+            set_home_poison(longint'(o.line), 0);
+
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote && o.sent && !o.expect_error &&
           picked_before_loss(p, keys[k], sure) != 0 && own_write_owed(p, o) &&
           !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))

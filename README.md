@@ -207,12 +207,16 @@ as known.
   socket's removal sweep runs, no request is accepted until that sweep ends
   (about 46,000 cycles at the shipped size, design review R56). Only a
   double fault reaches this.
-- The probe-filter lookup picker's bound is checked 50 cycles deep from
-  reset (`pick-lookup`, known issue), not proved: cycles in which the filter
-  refuses a held offer are not counted, and k-induction does not close. The
-  update picker's bound is proved (`pick-update`). The harness lets a bank be
-  without room for at most 3 cycles in a row, which the filter's bank
-  queues are not shown to keep.
+- The probe-filter port pickers' bounds are proved by k-induction at 4
+  entries (`pick-update`, `pick-lookup`): an op is taken within 2N(G + 1)
+  cycles on the update port and 8(N - E)(G + 1) on the lookup port, where G
+  is the longest run of cycles in which a bank is without room, and on the
+  lookup port the cycles in which the filter refuses a held offer are not
+  counted. `bankroom-gap` proves G at most 12 on the filter outside a
+  clear, so the waits hold only outside a clear. 12 is not shown to be the
+  smallest such bound. The picker harness assumes that an entry keeps asking
+  until it is taken, while the tracker can withdraw a request through
+  `pf_room_wait`.
 - The reconfiguration measurement at the reduced pools
   (`way_disable_small_pools`) runs only in the event simulator. On the
   coverage build of an earlier revision its sweep was still running after
@@ -222,18 +226,16 @@ as known.
   at once, because the lowest free one is left to the ingress. Runs with
   four or eight ports loaded and with 200-cycle reads did not show the
   sweep starved by it.
-- The tracker's retirement bound is derived from bounded checks of 12 to 16
-  cycles at 4 entries (`make formal`), not proved itself. Property-directed
-  reachability reached frame 9 in 13 minutes without converging. The
-  posted-write order is checked 8 cycles deep on the order unit alone, which
-  does not reach a whole fence and flush sequence of one source (10 cycles),
-  and the sweep engine is proved alone (`doc/formal.rst`). Per-line
-  serialization is a bounded check (T1 to T3). The limit of entries a sweep
-  borrows is proved on the tracker at 8 entries.
-- The tracker's formal harness ties the atomic unit's cancel-ready input
-  high, so the proofs never see a lost merge's cancel held back (design
-  review R63). No test reaches that case since the pickers changed the
-  timing of `stress_ras_12`.
+- The tracker's retirement bound is argued, not asserted as one property:
+  per-line serialization (T1 to T3, T7, T8), the dwell of each state (T4),
+  the exit from the order wait (T5) and the work bound of an entry (W1) are
+  proved by k-induction at 4 entries, the posted-write order (O1 to O3) by
+  k-induction on the order unit alone, and `doc/formal.rst` (Bound on
+  retirement) composes them. W1 and T4 assume answers within one cycle,
+  banks that always have room, no lookup replay and no lost port. The
+  tracker harness lets the atomic unit hold a lost merge's cancel for at
+  most 3 cycles, which is an assumption of the harness, not a proof of the
+  atomic unit's drain rate. T6 and L1 remain bounded checks.
 - Structure: `vhn_trk_entry.v` is about 1,000 lines (about 490 of logic,
   370 of them the phase machine), and `vhn_mem_wbuf.v` (669) and
   `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
@@ -263,14 +265,11 @@ as known.
   request's entry into the REQ buffer or its pick. The acceptance-gap figure
   counts only cycles in which no port got a REQ credit, so one starved port
   is not caught by it.
-- `link_down_warmup_atomics` fails. A socket's link falls in warm-up while
-  atomics of its own and of four other sockets wait on its answers. The
-  other sockets' atomics are answered poisoned, and the lost socket's own
-  atomics are not performed and get no response, as the interface
-  specification requires. The line of the lost socket's own atomic, whose
-  probe to its requester went unanswered, is written poisoned by the
-  design, where the reference model expects it to keep its value. The
-  specification's section on the loss of a socket supports both readings.
+- After a loss the reference model keeps a record per tracker index
+  (htag) and per request tag, and each record reused across transactions
+  has been a source of wrong predictions (design review R64, R65, R67, R70).
+  The model now predicts a read only from memory reads and probes begun
+  after its request arrived.
 - Mutants (`make mutants`): 19 killed, 10 proved equivalent, M30 waived.
   Each equivalent's line was read and is live logic (reset values that are
   reloaded or masked before use, loop passes past the end of a vector,
