@@ -996,3 +996,18 @@ pending.
        the line when it saw that probe unanswered and leaves the status
        free when it saw no probe.
      - ``link_down_warmup_atomics``
+   * - R81
+     - In directed mode socket 6 holds line 0x10001a in S, sends
+       ``EVICT_CLEAN`` and goes to I, and its link falls before the home
+       has surely taken the request from its REQ buffer. The request is
+       dropped, the entry still lists socket 6 as a sharer until the removal
+       sweep, and a ``RD_SHARED`` of port 1 is granted S. The reference model
+       took the lost socket as listed only for lines it held or was reading,
+       and expected E (``stress_ras_3``, seed 13, cycle 38,145).
+     - low
+     - The interface specification (Loss of a socket) now states that such
+       an eviction is dropped and that a ``RD_SHARED`` of the line may be
+       granted S until the sweep. The model counts the line of a clean
+       eviction not surely picked before the loss as still listing the
+       socket.
+     - ``stress_ras_3``

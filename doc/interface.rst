@@ -1616,7 +1616,10 @@ transactions waiting on the lost socket complete at once:
 * an ``EVICT_CLEAN`` of its own that left its REQ buffer before the loss is
   performed. It is ordered behind any read of the socket on the line, so it
   removes the socket from the entry that such a read left, and a
-  transaction ordered after it finds the line unpoisoned,
+  transaction ordered after it finds the line unpoisoned. One still in the
+  REQ buffer is dropped, so in directed mode the entry lists the socket
+  until the removal sweep, and a ``RD_SHARED`` of the line may be granted S
+  meanwhile,
 * an ``RSP_COMP_ACK`` it owes counts as received,
 * responses and probes to it are dropped without a credit, and
 * the requests in its REQ buffer are dropped and their credits returned, as

@@ -1617,6 +1617,10 @@ package vhn_ref_pkg;
           endcase
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
+
+      // a clean eviction dropped from the REQ buffer leaves the socket listed until the removal sweep
+      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 2)
+        lost_held[p][longint'(o.line)] = 1;
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote && o.sent && !o.expect_error &&
           picked_before_loss(p, keys[k], sure) != 0 && own_write_owed(p, o) &&
