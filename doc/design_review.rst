@@ -1011,3 +1011,21 @@ pending.
        eviction not surely picked before the loss as still listing the
        socket.
      - ``stress_ras_3``
+   * - R82
+     - In directed mode socket 7 holds line 0x100025 in M and sends
+       ``WRITEBACK``. A ``RD_SHARED`` of port 2 ordered ahead of it probes
+       socket 7, which answers I with the data, and the read writes the data
+       to memory and removes socket 7 from the entry. An ``ATOMIC`` of port
+       0 then writes the line. Socket 7 is lost by a credit timeout before
+       its pull is delivered, and the write-back, whose lookup found the
+       line uncached, wrote the line poisoned over the atomic's result. A
+       ``RD_EXCL`` of port 4 got ``STS_POISON`` (``stress_ras_19``, seed 132,
+       cycle 6,983).
+     - medium
+     - In directed mode a lost write-back writes its line poisoned only
+       when its lookup named the socket as owner. Otherwise its data was
+       given to a probe, and it writes nothing, as a cancelled write-back
+       does. Outside directed mode the home cannot tell, and the line is
+       still written poisoned, which the interface specification (Loss of a
+       socket) now states and the reference model expects.
+     - ``stress_ras_19``

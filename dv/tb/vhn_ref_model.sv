@@ -1607,8 +1607,9 @@ package vhn_ref_pkg;
       o = outst[p][keys[k]];
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
-        // a write-back whose data a probe took is cancelled and writes nothing
-        if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given))
+        // A write-back whose data a probe took writes nothing in directed mode, where its lookup does
+        // not find the socket as owner. No other mode can tell, so the line is written poisoned.
+        if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given) || !owned_poisoned)
           case (picked_before_loss(p, keys[k], sure))
             2: set_home_poison(longint'(o.line), 1);
             1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))

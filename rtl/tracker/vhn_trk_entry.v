@@ -461,6 +461,10 @@ module vhn_trk_entry #(
   // probed by broadcast, by the mode or after an uncorrectable lookup
   wire look_bcast = bcast || (pfon_q && look_uerr);
 
+  // a write-back whose data may still be held by its socket
+  wire wb_owned = op_writeback &&
+      (look_bcast || (((lst_state == PFS_EM) || (lst_state == PFS_O)) && (lst_owner == socket)));
+
   // an upgrade that read memory, whose requester is lost while its acknowledgment is owed
   wire upg_late_loss = lost && !ack_in && look_bcast && op_upgrade && upg_data && !mwr_due_q &&
       !late_mwr_q;
@@ -711,10 +715,12 @@ module vhn_trk_entry #(
           );
         end else if (lost) begin
           // A lost write-back's line is written poisoned, because its data went with the socket.
-          // A lost writer's probe may have taken the only copy of the line, which is written back,
-          // and a line poisoned for a lost target or owner is written poisoned.
-          mwr_due_d = op_writeback || dirty_q || sock_poison_q;
-          sock_poison_d = op_writeback || sock_poison_q;
+          // In directed mode a write-back that the lookup did not find as owner had already given
+          // its data to a probe, so it writes nothing. A lost writer's probe may have taken the
+          // only copy of the line, which is written back, and a line poisoned for a lost target or
+          // owner is written poisoned.
+          mwr_due_d = wb_owned || dirty_q || sock_poison_q;
+          sock_poison_d = wb_owned || sock_poison_q;
           st_d = step_state(
             STEP_MWR,
             mwr_due_d,
