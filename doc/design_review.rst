@@ -1028,4 +1028,5 @@ pending.
        does. Outside directed mode the home cannot tell, and the line is
        still written poisoned, which the interface specification (Loss of a
        socket) now states and the reference model expects.
-     - ``stress_ras_19``
+     - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
+       the design before the fix), ``ras_lost_given_writeback_broadcast``

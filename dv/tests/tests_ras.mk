@@ -33,3 +33,5 @@ $(eval $(call add_test,ras_lost_dirty_atomic_probe_timeout_directed,ras_lost_dir
 $(eval $(call add_test,ras_lost_dirty_full_probe_timeout_warmup,ras_lost_dirty,1,+OP=full +AT=probe +KIND=timeout +MODE=warmup,$(SMALL)))
 $(eval $(call add_test,ras_lost_dirty_evict_probe_link_directed,ras_lost_dirty,1,+OP=evict +AT=probe +KIND=link +MODE=directed,$(SMALL)))
 $(eval $(call add_test,ras_lost_dirty_evict_probe_timeout_directed,ras_lost_dirty,1,+OP=evict +AT=probe +KIND=timeout +MODE=directed,$(SMALL)))
+$(eval $(call add_test,ras_lost_given_writeback_directed,ras_lost_given_writeback,1,+MODE=directed,$(SMALL)))
+$(eval $(call add_test,ras_lost_given_writeback_broadcast,ras_lost_given_writeback,1,+MODE=broadcast,$(SMALL)))

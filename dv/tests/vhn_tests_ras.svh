@@ -552,6 +552,58 @@ task automatic t_ras_lost_dirty();
   idle_mask = '1;
 endtask
 
+// A write-back gives its data to a read's probe, an atomic then writes the line, and the writer's
+// link falls while the write-back waits for its pull. Only outside directed mode is the line poisoned.
+task automatic t_ras_lost_given_writeback();
+  localparam int WRITER = 2;
+  localparam int READER = 4;
+  localparam int ATOMIC_PORT = 0;
+  localparam int CHECKER = 5;
+  string mode;
+  lineaddr_t x;
+  lineaddr_t owned[$];
+  line_t value;
+  bit directed;
+  if (!$value$plusargs("MODE=%s", mode)) mode = "directed";
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  directed = mode == "directed";
+  if (directed) enter_directed();
+
+  // the write-back is held on the link while a read probes the writer
+  x = L(1600);
+  step_store(WRITER, x, 9300);
+  link_cfg[WRITER].req_hold = 1;
+  sock_cfg[WRITER].mute_pulls = 1;
+  do_op(WRITER, OP_EVICT, x);
+  wait_cycles(20);
+  step(READER, OP_LOAD, x);
+  do_atomic(ATOMIC_PORT, addr_of(x) + 8, AOP_ADD, 1, 64'd7);
+  wait_ports(1 << ATOMIC_PORT);
+  value = golden_get(x);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // the write-back reaches the home and waits for its pull
+  link_cfg[WRITER].req_hold = 0;
+  wait_cycles(200);
+  lose_link(WRITER, directed, owned);
+  wait_cycles(20);
+  expect_error_log(ERR_LINK_DOWN, !directed, "writer lost with its write-back given to a probe");
+  sock_cfg[WRITER].mute_pulls = 0;
+  expect_socket_en(8'hfb, "writer lost with its write-back given to a probe");
+  wait_busy_clear("removal of the lost writer");
+  wait_ports(8'hfb);
+  drain_memory();
+
+  // the atomic's result stays in memory in directed mode
+  expect_memory_poison(x, !directed, "line of a lost write-back whose data a probe took");
+  if (directed && mem_read(sys_to_local(x)) !== value)
+    tb_error("memory does not hold the atomic's result after the lost write-back");
+  step(CHECKER, OP_NC_READ, x);
+  link_down[WRITER] = 0;
+  idle_mask = '1;
+endtask
+
 // partial writes and atomics from the other sockets on the lines that a lost owner left
 // poisoned in directed mode; each merge reads the line that the removal wrote
 task automatic t_ras_lost_owner_merge();
@@ -606,6 +658,7 @@ task automatic run_ras_test(string name, output bit found);
     "ras_flush_timeout": t_ras_flush_timeout();
     "ras_upgrade_lost": t_ras_upgrade_lost();
     "ras_lost_dirty": t_ras_lost_dirty();
+    "ras_lost_given_writeback": t_ras_lost_given_writeback();
     default: found = 0;
   endcase
 endtask
