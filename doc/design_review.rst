@@ -1079,3 +1079,37 @@ pending, and rows R79 and R80 by the random loss stress.
        write of the socket by its pull, and marks the line unpoisoned when
        that transaction's probes collected dirty data that no socket kept.
      - ``stress_ras_18``
+   * - R81
+     - In directed mode socket 6 holds line 0x10001a in S, sends
+       ``EVICT_CLEAN`` and goes to I, and its link falls before the home
+       has surely taken the request from its REQ buffer. The request is
+       dropped, the entry still lists socket 6 as a sharer until the removal
+       sweep, and a ``RD_SHARED`` of port 1 is granted S. The reference model
+       took the lost socket as listed only for lines it held or was reading,
+       and expected E (``stress_ras_3``, seed 13, cycle 38,145).
+     - low
+     - The interface specification (Loss of a socket) now states that such
+       an eviction is dropped and that a ``RD_SHARED`` of the line may be
+       granted S until the sweep. The model counts the line of a clean
+       eviction not surely picked before the loss as still listing the
+       socket.
+     - ``stress_ras_3``
+   * - R82
+     - In directed mode socket 7 holds line 0x100025 in M and sends
+       ``WRITEBACK``. A ``RD_SHARED`` of port 2 ordered ahead of it probes
+       socket 7, which answers I with the data, and the read writes the data
+       to memory and removes socket 7 from the entry. An ``ATOMIC`` of port
+       0 then writes the line. Socket 7 is lost by a credit timeout before
+       its pull is delivered, and the write-back, whose lookup found the
+       line uncached, wrote the line poisoned over the atomic's result. A
+       ``RD_EXCL`` of port 4 got ``STS_POISON`` (``stress_ras_19``, seed 132,
+       cycle 6,983).
+     - medium
+     - In directed mode a lost write-back writes its line poisoned only
+       when its lookup named the socket as owner. Otherwise its data was
+       given to a probe, and it writes nothing, as a cancelled write-back
+       does. Outside directed mode the home cannot tell, and the line is
+       still written poisoned, which the interface specification (Loss of a
+       socket) now states and the reference model expects.
+     - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
+       the design before the fix), ``ras_lost_given_writeback_broadcast``

@@ -1600,9 +1600,10 @@ transactions waiting on the lost socket complete at once:
   completes, so every later read of the line returns ``STS_POISON`` until
   the line is written again,
 * a data pull it owes cancels its transaction. A write-back from it writes
-  its line poisoned, because the dirty data went with the socket. This
-  holds also when the socket gave the write-back's data in a probe answer
-  before the loss, because the cancel that it would send is never received. A full-line
+  its line poisoned, because the dirty data went with the socket. In
+  directed mode a write-back whose lookup does not name the socket as owner
+  has already given its data to a probe, and writes nothing. Other modes
+  cannot tell, and write the line poisoned in both cases. A full-line
   or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed. The line
   in memory keeps its value, unless the transaction's probes collected dirty
   data, which is then written to memory. A transaction that is poisoned as
@@ -1621,7 +1622,10 @@ transactions waiting on the lost socket complete at once:
 * an ``EVICT_CLEAN`` of its own that left its REQ buffer before the loss is
   performed. It is ordered behind any read of the socket on the line, so it
   removes the socket from the entry that such a read left, and a
-  transaction ordered after it finds the line unpoisoned,
+  transaction ordered after it finds the line unpoisoned. One still in the
+  REQ buffer is dropped, so in directed mode the entry lists the socket
+  until the removal sweep, and a ``RD_SHARED`` of the line may be granted S
+  meanwhile,
 * an ``RSP_COMP_ACK`` it owes counts as received,
 * responses and probes to it are dropped without a credit, and
 * the requests in its REQ buffer are dropped and their credits returned, as

@@ -1619,22 +1619,30 @@ package vhn_ref_pkg;
       o = outst[p][keys[k]];
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
-        // The home writes the line poisoned even when a probe answer already carried the data, because
-        // the cancel that a live socket would send in its place never comes.
-        case (picked_before_loss(p, keys[k], sure))
-          2: set_home_poison(longint'(o.line), 1);
-          1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
-            home_poison_free[longint'(o.line)] = 1;
-          default: ;
-        endcase
+        // A write-back whose data a probe took writes nothing in directed mode, where its lookup does
+        // not find the socket as owner. No other mode can tell, so the line is written poisoned even
+        // when a probe answer already carried the data, because the cancel that a live socket would
+        // send in its place never comes.
+        if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given) || !owned_poisoned) begin
+          case (picked_before_loss(p, keys[k], sure))
+            2: set_home_poison(longint'(o.line), 1);
+            1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+              home_poison_free[longint'(o.line)] = 1;
+            default: ;
+          endcase
 
-        // a transaction that took the data from the socket is ordered ahead of the write-back, so its
-        // write of that data does not outlast the poisoned one
-        if (picked_before_loss(p, keys[k], sure) != 0)
-          for (h = 0; h < TRK_N_MAX; h++)
-            if (htx.exists(h) && htx[h].line == o.line && htx[h].dirty_from[p]) htx[h].dirty_released = 0;
+          // a transaction that took the data from the socket is ordered ahead of the write-back, so its
+          // write of that data does not outlast the poisoned one
+          if (picked_before_loss(p, keys[k], sure) != 0)
+            for (h = 0; h < TRK_N_MAX; h++)
+              if (htx.exists(h) && htx[h].line == o.line && htx[h].dirty_from[p]) htx[h].dirty_released = 0;
+        end
       end
       if (cache_read(o.req.opc)) lost_held[p][longint'(o.line)] = 1;
+
+      // a clean eviction dropped from the REQ buffer leaves the socket listed until the removal sweep
+      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 2)
+        lost_held[p][longint'(o.line)] = 1;
       if (o.req.opc inside {REQ_NC_WRITE, REQ_ATOMIC} && !o.wrote) lost_writes[longint'(o.line)] = 1;
 
       // a write whose pull is cancelled writes the dirty data that its probes took before the loss
