@@ -17,11 +17,11 @@ refusal of a departing socket's cache requests, rows R50 to R53 on poison
 for a socket lost outside directed mode or beside an uncorrectable error,
 row R54 by a test of a lost writer, row R55 by the random loss test, row
 R56 on the sweep that R53 now continues after the error, rows R57 to R60,
-R63 to R74 by the random loss stress and its tests, row R61 by a proof of
-the probe-filter port schedulers, row R62 by a test of a socket lost during
-a way-disable sweep, row R75 by the induction proof of the lookup
-scheduler, row R76 by a test of a socket lost in warm-up with atomics
-pending, and rows R79 and R80 by the random loss stress.
+R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
+by a proof of the probe-filter port schedulers, row R62 by a test of a
+socket lost during a way-disable sweep, row R75 by the induction proof of
+the lookup scheduler, and row R76 by a test of a socket lost in warm-up
+with atomics pending.
 
 .. list-table::
    :header-rows: 1
