@@ -137,8 +137,9 @@ proves each unit against its own RTL and the top only wires them. The
 routed netlist is then proved against the synthesized one, flat, because
 the router adds ports to the units. After extraction, `syn/signoff.tcl`
 writes the worst setup and hold slack at both corners, the same on the input
-and output ports, the count of unrouted signal nets and the design-rule count
-of the routed database to `6_signoff.rpt`, and `make pnr` fails on any miss.
+and output ports, the recovery and removal slack on the registers' reset
+pins, the count of unrouted signal nets and the design-rule count of the
+routed database to `6_signoff.rpt`, and `make pnr` fails on any miss.
 
 `make gate` synthesizes the same reduced build and runs the netlist in the
 simulator from unknown register values, through reset and the `smoke` test,
@@ -157,11 +158,11 @@ and simulated from its RTL model. The target runs outside CI.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; at 512 sets 10,999 and 25 cycles, and at 512 sets with the reduced pools 16,156 and 28 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 93.9% of line points (769 of 819) and 94.3% of branch points (1,463 of 1,552), reduced build, merged from the 170 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 681,068 cells, 126,756 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,653 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 41 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's chain release flag; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | not run on this revision. The last layout was made on an earlier revision of the RTL, before the response buffer's head register, the eviction-lookup order, the poison fixes, the file splits, the path cuts of the ingress, probe engine, egress and atomic unit, the filter port pickers and the data buffer's filled bits, and with constraints that held back no setup uncertainty: every net routed with 0 router DRC violations (1,372,417 instances), worst setup slack +330.87 ps (WC) and +1,307.43 ps (BC), worst hold slack +59.55 ps (WC) and +23.36 ps (BC) | `make pnr` |
-| routed netlist equal to the RTL | not run on this revision; on the earlier layout above, equal in two steps with exit code 0 of the checker in all 26 checks (the synthesized reduced netlist against the RTL in 25 unit checks, and the routed netlist against the synthesized one, flat) | `make pnr` |
-| reduced netlist from X: control outputs known after reset, one top-level test | not run on this revision; on the RTL and constraints of the earlier layout, `smoke` passed on the netlist with every control output known on all 735 clock edges after reset | `make gate` |
+| line and branch coverage of the RTL, at least 90% each | 94.0% of line points (770 of 819) and 94.3% of branch points (1,464 of 1,552), reduced build, merged from the 189 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | on the RTL of revision e09112b (see the layout row): 681,068 cells, 126,756 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,653 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 41 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's chain release flag; not laid out at full size | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | met on the RTL of revision e09112b, which differs from this revision's only in the tracker entry (the unused `upd_owed` removed, and the lost-writer and lost write-back rules of design review R66 and R82): every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,389,525 instances (828,157 of them fill), 116,748 registers, 64 RAM macros, 98,913 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +242.55 ps (WC) and +1,169.29 ps (BC), worst hold slack +49.99 ps (WC) and +24.05 ps (BC), on the ports setup +385.81 ps (inputs) and +674.90 ps (outputs) at WC, hold +58.44 ps and +162.55 ps at WC and +49.48 ps and +95.75 ps at BC, reset recovery +1,147.94 ps (WC) and removal +151.07 ps (BC); worst setup path from the reconfiguration controller's `mode_q` into a tracker entry's `handoff_q`. The report step was run again on its own after the machine ran out of memory in it | `make pnr` |
+| routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_mem_wbuf`, 165 s) and the routed netlist against the synthesized one, flat (1,731 s). The check was started with the Makefile's own command while the report step was being rerun | `make pnr` |
+| reduced netlist from X: control outputs known after reset, one top-level test | on the RTL of revision e09112b, `smoke` passed on the netlist with every control output known on all 736 clock edges after reset | `make gate` |
 
 ## Known issues
 
@@ -170,25 +171,33 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- Two random loss tests fail (`dv/tests/known_issues.txt` gives each
-  first failure). In `stress_ras_4` and `stress_ras_6` a line that the model
-  holds poisoned (a lost owner's line, or a line after a pull timeout) is
-  returned with good status. Neither is traced yet, so each may be data
-  corruption or a coherence fault in the design, or a gap in the testbench's
-  view of a loss. The two failures of `stress_ras_1` were testbench faults
-  (design review R64 and R65), and it now passes. Tracing `stress_ras_8`
-  found a design fault (R66): a lost socket's full-line `NC_WRITE` that
-  owed the answer to its own probe left the stale line in memory
-  unpoisoned. It is fixed and covered by `ras2_lost_writer_owed_*`.
-  The random loss campaign ran 20 further seeds (101 to 120, `+TEST=stress_ras`
-  with 8 to 12 commands, 24 to 96 lines, gaps of 600 to 1,500 cycles, sync
-  flood on and off, at the reduced size) twice outside CI, on two revisions
-  before the last fixes: 17 passed in the first round and 15 in the second.
-  The failures found four reference-model faults (design review R57 to R60),
-  one design fault (R63), and one read of wrong data with good status after
-  a sync-flood reset (seed 110, first round only), which was not traced and
-  not seen again. Seeds 103, 107, 110, 111, 112, 113, 119 and 120 are in the
-  suite as `stress_ras_5` to `stress_ras_12`, and these eight pass.
+- Random loss stress (`stress_ras`, 20 seeds in the suite). Tracing its
+  failures found four design faults, all fixed and covered by directed
+  tests: R55 and R63 earlier, R66 (a lost socket's full-line `NC_WRITE`
+  that owed the answer to its own probe left the stale line in memory
+  unpoisoned, `ras2_lost_writer_owed_*`) and R82 (a lost write-back that
+  had already given its data to a probe in directed mode wrote its line
+  poisoned over a later atomic's result, `ras_lost_given_writeback_*`). The
+  other failures were faults of the reference model or the loss stress
+  (R57 to R60, R64, R65, R67 to R74, R77 to R81). Seeds 101 to 120 were run
+  outside CI before. Seeds 121 to 140 were then run outside CI in the event
+  simulator at the reduced size (8 to 12 commands, 24 to 96 lines, gaps of
+  600 to 1,500 cycles, sync flood on 10 of them, 16 sets on seeds 126 and
+  135, and losses aimed at the middle of a transaction with `+LOSS_FLOW=1`
+  on seeds 131 to 140): 16 of 20 passed in the first round, 20 of 20 after
+  the model faults R72 to R74 were fixed, and 16 of 20 again on the tree
+  that combined every fix of the loss stress, where the four failures were
+  traced to R77 to R82. The eight seeds that found a fault are in the suite
+  as `stress_ras_13` to `stress_ras_20`, and every `stress_ras` test passes
+  in the event simulator on this revision. One read of wrong data with good
+  status after a sync-flood reset (seed 110, in an early round) was not
+  traced and was not seen again.
+- `sync_flood_off` fails on the coverage build and passes in the event
+  simulator. The coverage build draws other random numbers from the same
+  seed, and in its run the memory check at the end finds a stale value in
+  line 0x1003f5, after a fatal error with sync flood disabled. It is not yet
+  traced, so it may be data corruption in the design. It is listed as a
+  known issue, so CI runs it in the event simulator only.
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
@@ -270,16 +279,19 @@ as known.
   has been a source of wrong predictions (design review R64, R65, R67, R70).
   The model now predicts a read only from memory reads and probes begun
   after its request arrived.
-- Mutants (`make mutants`): 19 killed, 10 proved equivalent, M30 waived.
-  Each equivalent's line was read and is live logic (reset values that are
-  reloaded or masked before use, loop passes past the end of a vector,
-  defaults that every index overrides). M08 left the table with its line,
-  the unused `upd_owed` of the tracker entry, and M41 was drawn in its
-  place and proved equivalent. After that change every row was rerun with
-  this result, by `dv/mutants/run.sh` on two parts of the table and by
-  `dv/mutants/equiv.sh` for M03, M12, M32, M36 and M41, not by one
-  `make mutants`. The rules R27 to R31 were
-  also taken out of a copy of the RTL one at a time
+- Mutants (`make mutants`, deliberate test bugs applied to copies of the
+  RTL): 55 rows, one drawn line at least in every unit file. 41 are killed,
+  11 proved equivalent, M30 waived, and M55 and M64 survive and are listed
+  as known issues: no test reads the ingress response buffer's idle flag
+  while it holds a response without data (M55), and none runs a port's
+  egress down to one free entry while a pull waits (M64). Each equivalent's
+  line was read and is live logic (reset values that are reloaded or masked
+  before use, loop passes past the end of a vector, defaults that every
+  index overrides). M08 left the table with its line, the unused `upd_owed`
+  of the tracker entry. Two checker rules were added for drawn mutants that
+  no test caught: the tracker's pickers hold an offer until it is taken
+  (`vhn_trk_pick_chk`), and the sweep is busy only after a start. The rules
+  R27 to R31 were also taken out of a copy of the RTL one at a time
   (`bash dv/mutants/run.sh dv/mutants/rules.tsv`, outside CI): 10 caught,
   4 waived with their reasons.
 - The protocol model runs in six scopes, because the whole protocol at its
@@ -293,29 +305,34 @@ as known.
   epoch flips, because the write keeps its epoch bit until it retires. The
   tracker reads the hold only in the order wait, which the write has left
   before it is performed, so the raised hold is never read.
-- CI: `bash .ci/run` on a clean clone of this revision took 24.8 minutes
-  on 8 cores: 15.6 for the tests, 24.8 for the coverage target (its
-  Verilator build at the lower priority, then 170 runs), and 12.4 for the
-  third chain (4.5 for the proofs, 1.0 for lint, 0.1 for elaboration, 7.7
-  for the mutants). The testbench draws its random stimulus from the
+- CI: `bash .ci/run` on a clean clone of this revision (before
+  `sync_flood_off` was listed as a known issue) took 35.5 minutes on 8
+  cores: 30.2 for the tests, 35.5 for the coverage target (its Verilator
+  build at the lower priority, then 190 runs, of which `sync_flood_off`
+  failed), and 19.1 for the third chain (8.8 for the proofs, 1.0 for lint,
+  0.1 for elaboration, 8.7 for the mutants). The aim of the requirements is
+  half an hour. The testbench draws its random stimulus from the
   simulator's own generator, so a test on the coverage build is another
-  random run than the event simulator's with the same seed. `stress_ras_3`
-  passes in the event simulator but fails on the coverage build, and is
-  listed as a known issue, so CI runs it in the event simulator only.
-  `stress_ras_7` and `stress_ras_8` passed on the coverage build after the
-  fix of R66, in a build made before the last model change of R65, which
-  `stress_ras_7` passes in the event simulator. The top-level tests that run only in Verilator lose the
+  random run than the event simulator's with the same seed. The top-level tests that run only in Verilator lose the
   event simulator's four-state checks there, so X faults in them are caught
   only by the random-start runs and `make gate`. The SECDED encoder and
   decoder are continuous assignments, which carry no line points.
-- Layout: `make pnr`, its equivalence check and `make gate` were not run on
-  this revision (see the results). The port delays are the budget that the
-  interface specification gives the neighbouring blocks (Port timing). They
-  count from the clock's arrival at a register of the reset synchronizer, so
-  each corner times them with its own tree latency, and a neighbour whose
-  registers sit elsewhere in the tree sees its margin change by up to the
-  skew of the tree (103.56 ps at the slow corner and 53.64 ps at the fast one
-  in the last routed reduced build). The routed netlist is proved in two
-  steps (`tools/README.rst`), because the router adds ports to the units.
-  `make gate` runs only `smoke`, with the RAM wrapper from its RTL model and
-  without the global checker's probe-filter inclusion check.
+- Layout: `make pnr`, its equivalence check and `make gate` were run on
+  the RTL of revision e09112b, not on this revision's (see the results).
+  Synthesis's own estimate of the reduced build misses by 124 ps on tracker
+  entry-to-entry paths that cross kept module borders, while the routed
+  result meets with 242.55 ps to spare, so the estimate is not a sign-off
+  figure. Hold at the fast corner has +24.05 ps. Synthesis keeps 98 register
+  bits that are constant and not reset (the zero upper bits of the probe
+  engine's `done_tid_q`, for example) at that value. The port delays are the
+  budget that the interface specification gives the neighbouring blocks
+  (Port timing). They count from the clock's arrival at a register of the
+  reset synchronizer, so each corner times them with its own tree latency,
+  and a neighbour whose registers sit elsewhere in the tree sees its margin
+  change by up to the skew of the tree (103.56 ps at the slow corner and
+  53.64 ps at the fast one in an earlier routed reduced build). The routed
+  netlist is proved in two steps (`tools/README.rst`), because the router
+  adds ports to the units. `make gate` runs only `smoke`, with the RAM
+  wrapper from its RTL model and without the global checker's probe-filter
+  inclusion check. The layout's report step needs about 5.4 GB, and was
+  killed twice for lack of memory while simulator builds ran beside it.
