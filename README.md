@@ -196,8 +196,9 @@ as known.
   simulator. The coverage build draws other random numbers from the same
   seed, and in its run the memory check at the end finds a stale value in
   line 0x1003f5, after a fatal error with sync flood disabled. It is not yet
-  traced, so it may be data corruption in the design. It is listed as a
-  known issue, so CI runs it in the event simulator only.
+  traced, so it may be data corruption in the design. Seeds 2 to 9 of the
+  same test passed in the event simulator. It is listed as a known issue,
+  so CI runs it in the event simulator only.
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
