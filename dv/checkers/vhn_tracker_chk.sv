@@ -146,6 +146,7 @@ module vhn_tracker_chk #(
   `include "vhn_msg.vh"
   `include "vhn_pf.vh"
   `include "vhn_regs.vh"
+  `include "vhn_trk_state.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int EV_LO = TRK_N - TRK_EV_N;
@@ -356,9 +357,6 @@ module vhn_tracker_chk #(
   else $error("two transactions active on one line");
 
   // entries that will write their way, from the lookup that found it until the write is taken
-  localparam logic [4:0] S_IDLE = 5'd0;
-  localparam logic [4:0] S_FIN = 5'd17;
-  localparam logic [4:0] S_DONE = 5'd18;
   logic [TRK_N-1:0] update_owed;
 
   for (genvar g = 0; g < TRK_N; g++) begin : g_update_owed

@@ -10,16 +10,13 @@ module vhn_tracker_order_chk #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
+  `include "vhn_trk_state.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
   input logic rst_n;
 
   localparam integer EV_LO = TRK_N - TRK_EV_N;
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_CHAIN = 5'd1;
-  localparam [4:0] S_ISSUE = 5'd2;
-  localparam [4:0] S_LOOK = 5'd3;
 
   // entry view
   logic [TRK_N-1:0] on_line;

@@ -17,19 +17,13 @@ module vhn_trk_progress_chk #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "vhn_msg.vh"
+  `include "vhn_trk_state.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
   input logic rst_n;
 
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_CHAIN = 5'd1;
-  localparam [4:0] S_ISSUE = 5'd2;
-  localparam [4:0] S_LOOK = 5'd3;
-  localparam [4:0] S_MWR = 5'd10;
-  localparam [4:0] S_ACK = 5'd13;
-  localparam [4:0] S_ORD = 5'd19;
-  localparam [4:0] S_LAST = 5'd19;
+  localparam [4:0] S_LAST = S_ORD;
 
   // rank of each state, listed from S_ORD down to S_IDLE; a posted write writes its filter entry
   // before its order wait, the other requests after their data steps

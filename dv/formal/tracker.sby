@@ -68,6 +68,7 @@ prep -top vhn_tracker_formal
 rtl/include/vhn_msg.vh
 rtl/include/vhn_pf.vh
 rtl/include/vhn_regs.vh
+rtl/include/vhn_trk_state.vh
 rtl/common/vhn_rr_arb.v
 rtl/common/vhn_onehot_enc.v
 rtl/common/vhn_onehot_mux.v
