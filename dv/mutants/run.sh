@@ -28,11 +28,15 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv tools Makefile "$dir/"
 
-  # the drawn line is found by its text, since edits above it move its number; of several lines
-  # with that text the one nearest the recorded number is taken
+  # the drawn line is found by its text, since edits above it move its number; a moved line
+  # whose text stands more than once in the file gives no result, because the nearest copy may
+  # not be the drawn one: the table's number is then brought up to date by hand
   if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')" != "$source" ]; then
-    line=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$dir/$file") | cut -d: -f1 |
-      awk -v l="$line" '{ d = $1 - l; if (d < 0) d = -d; if (NR == 1 || d < best) { best = d; n = $1 } } END { print n }')
+    line=$(grep -n -F -x -- "$source" <(sed 's/^ *//' "$dir/$file") | cut -d: -f1)
+    if [ "$(printf '%s\n' "$line" | grep -c .)" -gt 1 ]; then
+      echo "$id NO-RESULT line moved and its text is not unique ($file)"
+      return
+    fi
   fi
   if [ -z "$line" ] || ! sed -n "${line}p" "$dir/$file" | grep -q -F -- "$old"; then
     echo "$id NO-RESULT line gone ($file)"
