@@ -90,8 +90,9 @@ Port timing
 The port delays below are the timing budget of the home at its borders. A
 neighbouring block must meet them, and the home is closed against them at the
 slow and the fast corner. Times count from the rising edge of ``clk`` as it
-reaches the registers of the home, so any skew between the neighbour's
-registers and the home's comes out of the neighbour's share.
+reaches the home's registers (the reset synchronizer's output register stands
+for them), so any skew between the neighbour's registers and the home's comes
+out of the neighbour's share.
 
 ==========  ==========================================  ==========================================
 ports       latest (setup)                              earliest (hold)
@@ -103,11 +104,11 @@ outputs     the neighbour may take up to 500 ps from    the neighbour's shortest
                                                         register's hold time by at least 50 ps
 ==========  ==========================================  ==========================================
 
-Every input except ``clk`` and ``rst_n`` is assumed driven no more weakly
-than by a ``BUFx2_ASAP7_75t_R``, and every output drives at most 2 fF of
-wire and pins. ``rst_n`` is not timed, because its release is synchronized
-inside the home. The home keeps 100 ps of every setup check for clock jitter,
-and this margin is not part of the budget at the ports.
+Every input except ``clk`` is assumed driven no more weakly than by a
+``BUFx2_ASAP7_75t_R``, and every output drives at most 2 fF of wire and pins.
+Paths from ``rst_n`` are not timed, because its release is synchronized inside
+the home. The home holds back 100 ps of every setup check for clock jitter and
+layout margin, and this margin is not part of the budget at the ports.
 
 
 Ports
@@ -1000,7 +1001,7 @@ access is refused with PSLVERR, no effect and PRDATA zero in these cases:
   ``STATUS``,
 * a write to a read-only register,
 * a write to the address-map copy selected by the current epoch,
-* an access to an address not in the map.
+* an access to an address not in the map, or whose bits 1:0 are not zero.
 
 A read of a write-only register returns zero without error.
 
@@ -1031,6 +1032,10 @@ address      register              access  reset          use
 0x200-0x24C  address map copy 1    RW      0              see `Address map registers`_
 0x300-0x3A4  performance counters  RO      0              see `Performance counters`_
 ===========  ====================  ======  =============  ==============================
+
+Addresses that the table does not list are not in the map: 0x00C, 0x040,
+0x048, 0x04C, 0x064 to 0x0FC, 0x150 to 0x1FC, 0x250 to 0x2FC and 0x3A8 to
+0xFFC.
 
 Fields
 ~~~~~~
@@ -1100,11 +1105,11 @@ Fields
    * -
      - 1
      - ``REFUSED``
-     - the last command written was refused
+     - the last command written, other than ``CMD_NOP``, was refused
    * -
      - 7:4
      - ``OP``
-     - opcode of the last command written (other than ``CMD_NOP``)
+     - opcode of the last command accepted
    * - ``ERR_STATUS``
      - 0
      - ``VALID``
@@ -1216,8 +1221,6 @@ write:
 * ``CLEAR`` zeroes the counters so that they hold exactly the events of
   cycle A + 1 and later. Events of cycle A are lost. A clear while ``FREEZE``
   is set zeroes the counters as well.
-
-Addresses from 0x3A8 to 0x3FC and from 0x080 to 0x0FC are not in the map.
 
 ===  =====================  ==============================================================
 n    counter                counts
