@@ -504,8 +504,8 @@ with atomics pending.
        granted to it, so waiting requests take no lookup slots. Sweep and
        other entries keep separate round-robin pointers. Each filter port
        needs room only in its own op's bank, and the tracker offers only
-       ops whose bank has room. Eviction-pool lookups go ahead of request
-       lookups, with a round-robin pointer of their own.
+       ops whose bank has room. Eviction-pool lookups take turns with
+       request lookups, with a round-robin pointer of their own.
      - ``pf_room``, ``way_disable_full_load``, ``perf_reconfig`` (longest
        acceptance gap 41 cycles at the shipped size)
    * - R46
@@ -939,7 +939,7 @@ with atomics pending.
        partial ``NC_WRITE`` whose probe of a lost owner went unanswered
        leaves the home's copy poisoned in the model.
      - ``stress_ras_13``, ``stress_ras_14``
-   * - R72
+   * - R73
      - A socket is muted until one of its waits times out, and a read beat
        with ``m_axi_ruser`` high enters the cleared error log a few cycles
        before the timeout. ``irq_error`` rises for the poisoned read, so the
@@ -954,7 +954,7 @@ with atomics pending.
        wait could time out, up to and including the cycle of the report,
        leave the status free.
      - ``stress_ras_15``, ``stress_ras_16``
-   * - R73
+   * - R74
      - After a reset of the home some bytes of a line are unknown, and a
        partial ``NC_WRITE`` makes the others known again. An 8-byte
        ``AOP_ADD`` on the line then carries from an unknown byte into a
@@ -964,7 +964,7 @@ with atomics pending.
      - An add or compare-and-swap whose operand covers an unknown byte
        leaves every byte of the operand unknown in the model.
      - ``stress_ras_15``
-   * - R74
+   * - R75
      - With 4 entries and 2 banks, the head of the lookup scheduler is owed
        the next room of its bank, and a spare offer made meanwhile is
        refused for a sweep read and held. The owed bank has room for one

@@ -44,7 +44,8 @@ requester. Both OR the selected inputs together, which gives the intended
 result only for a select vector with at most one bit set.
 
 Signals carry their unit's prefix, registered signals end in ``_q``, and
-pipeline stages end in ``_s1`` to ``_s7`` (request pipeline) or ``_p0`` to
+pipeline stages end in ``_s1`` to ``_s8`` (request pipeline, loaded at the
+end of that cycle of the table below) or ``_p0`` to
 ``_p3`` (probe-filter pipeline).
 
 
@@ -54,38 +55,43 @@ Request pipeline
 ==========  =====================  ==========================================================
 cycle       unit                   work
 ==========  =====================  ==========================================================
-0           ingress                flit written into the port's REQ buffer
+0           ingress                flit presented on ``req_in_valid`` and written into the
+                                   port's REQ buffer
 1           ingress                round-robin pick among ports whose head fits its pool
 2           address map            range compare of both copies, MMIO compare
 3           address map            interleave check and local address under the epoch's copy
-4           tracker                entry allocation, line match against the valid entries
-5           tracker                chain decision, and a line head issues its memory read and
-                                   its probe-filter lookup
-6           memory path            write-buffer match
-7           memory path            ``m_axi_arvalid``
+4           tracker                line match against the valid entries
+5           tracker                entry allocation and chain decision
+6           tracker                a line head issues its memory read and its probe-filter
+                                   lookup
+7           memory path            write-buffer match, AR queue written
+8           memory path            ``m_axi_arvalid``
 ==========  =====================  ==========================================================
 
-AR is valid 7 cycles after the flit arrives, against a budget of 8. A stage
-added anywhere must be paid for elsewhere.
+Each cycle's work is registered at its end. AR is therefore valid 8 cycles
+after the cycle in which the flit was presented, which meets the budget of 8
+with no slack. A stage added anywhere must be paid for elsewhere.
 
 The line match in cycle 4 compares the request's local line with all valid
-entries and with the entry allocated in the previous cycle, which is bypassed
-because it is not yet in the match array. A request that matches becomes the
-tail of that line's chain and issues nothing until it becomes the head.
+entries and with the request one stage ahead, whose entry is allocated in
+that cycle and is not yet in the match array, so it is bypassed. An eviction
+taken in the same cycle is bypassed in the same way. A request that matches
+becomes the tail of that line's chain and issues nothing until it becomes the
+head.
 
-The memory read is issued in cycle 5, before the lookup result, for each
+The memory read is issued in cycle 6, before the lookup result, for each
 request that may need memory data: ``RD_SHARED``, ``RD_EXCL``, ``NC_READ``,
 partial ``NC_WRITE`` and ``ATOMIC``. A full-line write, a write-back and a
 clean eviction notice issue none. An upgrade issues none in directed mode
 and reads memory only if the lookup finds the requester no longer listed. In
-broadcast and warm-up modes an upgrade reads memory in cycle 5 like a read
+broadcast and warm-up modes an upgrade reads memory in cycle 6 like a read
 exclusive.
 
-The address map has no back-pressure and the ingress pulse in cycle 1 has no
-ready, so the tracker must take each request that reaches cycle 4. The
-ingress picks a request only when ``trk_gen_ok`` (or ``trk_wb_ok`` for a
-write-back) says that the pool has room for it after the requests already in
-cycles 1 to 3.
+The address map has no back-pressure and the ingress pick has no ready, so
+the tracker must take each request that reaches cycle 5. The ingress picks a
+request only when ``trk_gen_ok`` (or ``trk_wb_ok`` for a write-back) says that
+the pool has room for it after the requests already picked and not yet
+allocated. The pool's room is taken at the pick.
 
 
 Ingress
@@ -284,8 +290,8 @@ An entry passes through the phases its request needs, in this order:
 4. order wait (``S_ORD``), for a posted write held by the posted-write
    order, and for a ``FENCE`` or ``FLUSH`` until it may be answered,
 5. memory data, until the read has landed or been dropped,
-6. write-buffer reservation and data pull, then the merged or pulled line is
-   written,
+6. write-buffer reservation and data pull for a write, then the memory write
+   of the pulled or merged line, or of dirty probe data that nobody keeps,
 7. response to the requester,
 8. ``RSP_COMP_ACK`` wait,
 9. probe-filter update, written with the state that the probe answers
@@ -297,6 +303,43 @@ A posted write takes phase 9 between phases 3 and 4, so it has written the
 probe-filter entry of its line before it waits for its order. Once its write
 is performed it hands its line on and waits in phase 10 for the write
 response of the buffer line that carries it.
+
+The phases are the states of ``vhn_trk_entry``, whose encoding is kept in
+``rtl/include/vhn_trk_state.vh`` and read by the entry, its bound checkers
+and the tracker's formal harness. After the data step an entry takes the
+memory write, response, acknowledgment, eviction wait and update states in
+that order, and skips each one whose work is not due.
+
+==============  ===============================================================
+state           the entry
+==============  ===============================================================
+``S_IDLE``      is free
+``S_CHAIN``     waits for its predecessor on the line
+``S_ISSUE``     is the head of its line and asks for a lookup, or in broadcast
+                mode takes the broadcast targets at once
+``S_LOOK``      waits for its lookup result, and returns to ``S_ISSUE`` on a
+                replay
+``S_PRB``       offers its probe job to the probe engine
+``S_PRBW``      waits for the probe answers
+``S_DATA``      waits for memory data, or for dirty probe data once its read has
+                been issued
+``S_RSV``       waits for a write-buffer line for a merge
+``S_PULL``      offers its ``RSP_PULL`` to the pull lane
+``S_PULLW``     waits for the pulled data, and for a merge until the atomics
+                unit is done
+``S_MWR``       offers its memory write
+``S_MWRW``      waits until the write has entered the write buffer
+``S_RSP``       offers its final response to the completion lane
+``S_ACK``       waits for ``RSP_COMP_ACK``
+``S_EVW``       waits for the victim's eviction to release its reserved way
+``S_UPD``       offers its probe-filter update
+``S_UPDW``      waits until the update has passed P1
+``S_ORD``       waits for its turn in the posted-write order, or as a
+                ``FENCE`` or ``FLUSH`` until it may be answered
+``S_FIN``       has handed its line on and waits for its speculative read or,
+                for a posted write, its write response
+``S_DONE``      has finished and is freed by the tracker
+==============  ===============================================================
 
 Phases 3 and 5 overlap, and phase 2 runs beside phases 3 to 8. The
 response may therefore reach the requester before the victim's holders are
@@ -733,8 +776,8 @@ queued victim or a running eviction, from which the filter grants room to
 waiting transactions.
 
 The eviction entry is chained on the victim line like any request. At its turn
-it looks the victim up, ahead of waiting requests (see `Schedulers`_), with a
-tag match that covers the reserved way. It then invalidates
+it looks the victim up, taking turns with request lookups (see
+`Schedulers`_), with a tag match that covers the reserved way. It then invalidates
 the holders, writes dirty data to memory, writes the way invalid and
 retires. ``trk_ev_retire`` is pulsed in the cycle after the entry is freed,
 and on it the engine pulses ``bie_release`` for the
@@ -1132,10 +1175,22 @@ Termination
 
 The tracker gives each entry the loss state of its requester's port. An
 entry in the acknowledgment wait takes the loss as its ``RSP_COMP_ACK``. An
-entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``: a write-back
-writes its line poisoned, a full-line write writes back the dirty data its
-probes collected or else skips its memory write, and a merge asks for a
-cancelled merge. The pull wait of a merge closes in the cycle after the loss,
+entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``, as follows.
+
+* A write-back writes its line poisoned, because the dirty data went with
+  the socket, when its socket may still have held the data. That is when it
+  was looked up outside directed mode or after an uncorrectable error, or
+  when its directed lookup named the socket as owner (``wb_owned``). A
+  write-back whose directed lookup did not name it had already given its
+  data to a probe, which wrote it, so it writes nothing (design review R82).
+* A full-line write writes back the dirty data that its probes collected.
+  Without such data it writes the line poisoned when its probe completion
+  was poisoned for a lost owner or an unanswered lost target, because its own
+  probe of the lost socket may have been the only copy (R66), and otherwise
+  skips its memory write.
+* A merge asks for a cancelled merge.
+
+The pull wait of a merge closes in the cycle after the loss,
 and the entry keeps the cancel it owes in ``cancel_due_q`` until the atomics
 unit takes it. That unit takes one cancel per cycle, and only while it has a
 free entry and no pulled data. Several merges of one lost port can
@@ -1303,11 +1358,11 @@ entries are never held back by ``pf_room_wait``.
 
 The filter schedulers offer only ops whose bank has room. A bank queue
 drains at least one op in three cycles (the same-set wait), so every bank
-has room again within a few cycles, and the sweep class has priority only in
-every other cycle. Eviction-pool lookups go ahead of request lookups, but
-there are never more of them than request lookups that took a victim. This is not a proved bound: an op for a bank that other
-ops refill whenever it has room can be passed over for a long time, which
-the tracker checker's dwell bound would report.
+has room again within a few cycles. The sweep and the other entries take
+turns, and so do eviction-pool lookups and request lookups. A class head
+whose bank has no room is owed that bank's next room, so an op that other
+ops would refill its bank ahead of is not passed over, and it is taken
+within the limits given under `Schedulers`_.
 
 The way-disable sweep borrows general entries only as they free, up to 32,
 and returns them when it ends. Normal evictions keep all 20
@@ -1430,7 +1485,7 @@ Budgets
    * - target
      - how it is met
    * - idle miss in 8 cycles
-     - the request pipeline above reaches AR in cycle 7
+     - the request pipeline above raises ``m_axi_arvalid`` in cycle 8
    * - 0.9 requests per cycle, directed, 4 sockets, uncached reads, 60-cycle
        memory
      - one allocation, one lookup and one AXI read per cycle. An entry lives
@@ -1464,7 +1519,8 @@ Budgets
        taking ops while the sweep keeps one bank full, so completions are
        spread out and not bunched. While the sweep builds up its 32 entries
        it takes freed general room only in every other cycle, so the ingress
-       keeps picking. Eviction lookups go ahead of request lookups in the
-       requests' half, so completions follow the requests' own lookups
-       rather than the turns of a round-robin pointer. The measured gaps
+       keeps picking. Eviction lookups take every other turn of the
+       requests' half, more than the one in three that they need, so an
+       eviction does not wait for a turn of the pointer over all waiting
+       requests. The measured gaps
        are given with the results in the README.
