@@ -11,27 +11,36 @@ in SRAM macros, serves the on-die mesh port and seven socket links, and moves
 one 64-byte line per cycle to and from memory over AXI4.
 
 ```
- ports 0..7                                                              AXI4
- REQ, RSP in ──► ingress ──► address map ──► tracker ◄──────────► memory path ◄──► DDR5
-                  │  │        (2 stages)     128 entries           write buffer
-                  │  │ data                  │  │  │  ▲
-                  │  └──► data buffer ◄──────┘  │  │  │ victims
-                  │ acks      │   ▲             │  │  │
-                  └──► probe  │   └ atomics/IO ◄┘  │  BIE ◄── probe filter
-                       engine │                    └──────────► 8,192 x 16
- PRB, RSP out ◄── egress ◄────┘◄─ probes                        (lookup, update)
+                           ┌─────────────── reverse decode ────────────────────────────────────────┐
+                           ▼                                                                       │
+ ports ──► ingress ──► address map ─────────────► tracker ◄── lookups, updates ──► probe filter    │
+ 0..7       │ │ │      (2 stages)                 │ │ ▲ 128 entries                8,192 x 16      │
+            │ │ │                                 │ │ │                              │ victims     │
+            │ │ │                                 │ │ │                              ▼             │
+            │ │ │                                 │ │ └─── evictions ────────────── BIE ───────────┘
+            │ │ │                                 │ │
+            │ │ └─ acks ───► probe engine ◄─ jobs ┘ │
+            │ │                                     └── reads, writes ─────────┐
+            │ │                                                                ▼
+            │ └─ data ─────► data buffer ◄─────────────────────────────────► memory path ◄──► AXI4 to DDR5
+            │                   │                                            write buffer
+            │                   ▼                                               ▲
+            └─ merge data ─► atomics/IO ────────────────────────────────────────┘
 
- APB ──► registers ──► reconfiguration, RAS
+ ports ◄── egress ◄── probes (probe engine), responses (tracker), line data (data buffer)
+
+ APB ──► registers, counters ──► reconfiguration, RAS
 ```
 
 The design is specified in `doc/` (reStructuredText): `doc/interface.rst`
 gives everything seen at the ports and registers, `doc/microarchitecture.rst`
 the units, pipelines and flows, `doc/design_review.rst` the review cases that
-shaped the design, and `doc/formal.rst` the proofs. The protocol
-and probe-filter pipeline models are in `dv/model/`. Software sees the registers through `sw/vhn_regs.h`.
+shaped the design, `doc/formal.rst` the proofs and `doc/model_check.rst` the
+protocol model check. The protocol and probe-filter pipeline models are in
+`dv/model/`. Software sees the registers through `sw/vhn_regs.h`.
 The tools behind each make target are listed in `tools/README.rst`.
 
-## Features that work now
+## Features
 
 - Coherent reads (shared, exclusive, upgrade), write-backs with data pull and
   cancel, clean eviction notices, non-coherent reads and writes (full line and
@@ -48,12 +57,14 @@ The tools behind each make target are listed in `tools/README.rst`.
   lookup port and an update port, pending-allocation table, victim choice,
   eviction room given out in the order of refusal, and back-invalidation with
   eviction entries, SECDED correction and detection. The tracker's pickers
-  for the two filter ports keep each class pointer on its head until it is
-  taken, and a head whose bank has no room is owed that bank's next room.
-- Way disable in every mode: a sweep through the filter pipeline evicts the
-  entries of the disabled ways in borrowed general tracker entries, with half
-  of both filter ports while it has work, and requests are accepted
-  throughout.
+  for the two filter ports alternate sweep ops with the others and eviction
+  lookups with request lookups, keep each class pointer on its head until it
+  is taken, and owe a head whose bank has no room that bank's next room.
+- Way disable by command. In directed mode a sweep through the filter
+  pipeline evicts the entries of the disabled ways in borrowed general
+  tracker entries, with half of both filter ports while it has work, and
+  requests are accepted throughout. In broadcast mode only the enabled ways
+  change, because warm-up clears the filter.
 - Socket removal and addition: flush of the departing socket, hold of its
   ports, a removal sweep in directed mode, error responses afterwards, and a
   removal without flush of a socket whose link goes down or times out. The
@@ -67,8 +78,9 @@ The tools behind each make target are listed in `tools/README.rst`.
   speculative memory reads discarded when an owner supplies dirty data, a
   64-line write buffer with forwarding, at most one write per line on AXI, and
   a write-response report for flushes.
-- Address map with two copies switched by epoch, interleave of 1, 2, 4 or 8
-  homes, MMIO and error decode, reverse decode for back-invalidation.
+- Address map with two copies switched by epoch, each of four DRAM ranges
+  with an interleave of 1, 2, 4 or 8 homes and two MMIO ranges, error
+  decode, and reverse decode for back-invalidation.
 - RAS: timeouts on probe answers, flush-cache answers, pulls, acknowledgments
   and link credits on a programmable prescaled tick, termination of a lost
   socket's transactions, poison of lines owned or owed by a lost socket,
@@ -79,6 +91,28 @@ The tools behind each make target are listed in `tools/README.rst`.
 - APB registers, command interface with refusals, interrupt, and 21
   performance counters of 48 bits with freeze, clear and a tear-free read of
   both halves.
+
+## Ports
+
+The ports of `vhn_top` are listed bit by bit in `doc/interface.rst`. Each
+socket-port signal is a vector of eight lanes, one per port, with port 0 the
+on-die mesh and ports 1 to 7 the socket links.
+
+| group | ports | width | direction |
+| --- | --- | --- | --- |
+| clock and reset | `clk`, `rst_n` (active low, asynchronous) | 1 | in |
+| requests | `req_in_valid`, `req_in_flit` | 1, 69 per lane | in |
+| | `req_in_credit` | 1 per lane | out |
+| responses to the home | `rsp_in_valid`, `rsp_in_hdr`, `rsp_in_data`, `rsp_in_mask` | 1, 26, 512, 64 per lane | in |
+| | `rsp_in_credit` | 1 per lane | out |
+| probes | `prb_out_valid`, `prb_out_flit` | 1, 50 per lane | out |
+| | `prb_out_credit` | 1 per lane | in |
+| responses from the home | `rsp_out_valid`, `rsp_out_hdr`, `rsp_out_data` | 1, 26, 512 per lane | out |
+| | `rsp_out_credit` | 1 per lane | in |
+| link state | `link_up` | 1 per lane | in |
+| memory, AXI4 manager | `m_axi_ar*`, `m_axi_r*`, `m_axi_aw*`, `m_axi_w*`, `m_axi_b*` | 36-bit address, 8-bit IDs, 512-bit data, 1-bit RUSER and WUSER poison | both |
+| registers, APB | `psel`, `penable`, `pwrite`, `paddr`, `pwdata`, `prdata`, `pready`, `pslverr` | 12-bit address, 32-bit data | both |
+| status | `home_ready`, `irq_error`, `sync_flood_req`, `reconfig_busy` | 1 | out |
 
 ## Building and testing
 
