@@ -1535,7 +1535,7 @@ which stays high until reset.
    * - ``ERR_REFUSED`` (9)
      - no
      - A refused command.
-     - the command word
+     - the command word, with bits 15:4 zero
 
 ``ERR_INFO.PORT`` and ``ERR_INFO.TID`` hold the port and htag of a logged
 ``ERR_UNEXPECTED``, and the port of a logged ``ERR_PROBE_TIMEOUT``. They are

@@ -168,12 +168,14 @@ The model leaves out:
 * mode changes, host bridges and link down in a run with two requests
   outstanding, and so a non-coherent read crossing a dirty write-back (the
   home handles it as it handles a read shared crossing one, which is
-  checked),
+  checked) and a write-back whose socket is lost after a probe took its data
+  (design review R82),
 * host bridges in broadcast and warm-up modes, where their requests probe
   every socket (in directed mode they probe the listed holders, the
   requester included, which is checked),
 * a link down beside a host-bridge request, so the cancelled pull of a lost
-  requester's non-coherent write is not checked,
+  requester's non-coherent write is not checked, nor the poisoned write of
+  one whose probe of its own socket went unanswered (R66),
 * atomics, which follow the non-coherent write, and posted writes, fences
   and flushes, which the pipeline model covers for ordering,
 * requests issued during warm-up, lookups in broadcast mode between a
@@ -446,7 +448,8 @@ gives, and each top-level test named reaches the logic of its rule.
    * - R30
      - In ``vhn_trk_result`` ``q_poison`` is set for a target lost after a
        broadcast or uncorrectable lookup. In ``vhn_trk_entry`` a lost
-       write-back requester is poisoned in ``S_PULLW``, and a lost upgrader
+       write-back requester looked up by broadcast is poisoned in ``S_PULLW``
+       (``wb_owned``), and a lost upgrader
        at its data step in ``S_DATA`` or at its acknowledgment
        (``upg_late_loss``).
      - ``model_link_down_warmup``, ``ras_upgrade_lost``,
