@@ -20,8 +20,9 @@ R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
-the lookup scheduler, and row R76 by a test of a socket lost in warm-up
-with atomics pending.
+the lookup scheduler, row R76 by a test of a socket lost in warm-up
+with atomics pending, and row R97 by a reading of the interface
+specification against the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1113,3 +1114,20 @@ with atomics pending.
        socket) now states and the reference model expects.
      - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
        the design before the fix), ``ras_lost_given_writeback_broadcast``
+   * - R97
+     - The interface specification (Reconfiguration commands, and Limits and
+       targets) holds the request arbiter for at most 3 cycles in an epoch
+       switch. A request picked in the cycle in which the controller raises
+       ``rcfg_arb_hold`` sits in the ingress s1 register, which
+       ``amap_busy`` does not cover, so the controller skips the first hold
+       cycle and then waits for the two decode stages. The hold lasts 4
+       cycles, and no REQ credit is returned for a pick in that time.
+     - low
+     - Open. No requirement is missed, since acceptance may stop for 64
+       cycles. Either the specification states 4 cycles, or the flip waits
+       only for the s1 and s2 stages, because the epoch is taken at s2, which
+       lets an old-epoch request be allocated after the flip and needs a
+       review of the epoch counts of the posted-write order.
+     - ``epoch_switch`` and ``epoch_fence`` with a monitor of
+       ``rcfg_arb_hold`` added to a copy of the testbench (4 cycles at most
+       over 5 switches each); no committed test measures the hold

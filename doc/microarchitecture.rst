@@ -58,8 +58,9 @@ cycle       unit                   work
 0           ingress                flit presented on ``req_in_valid`` and written into the
                                    port's REQ buffer
 1           ingress                round-robin pick among ports whose head fits its pool
-2           address map            range compare of both copies, MMIO compare
-3           address map            interleave check and local address under the epoch's copy
+2           address map            range compare and interleave check in both copies, MMIO
+                                   compare
+3           address map            local address under the epoch's copy
 4           tracker                line match against the valid entries
 5           tracker                entry allocation and chain decision
 6           tracker                a line head issues its memory read and its probe-filter
@@ -98,7 +99,7 @@ Ingress
 -------
 
 Each port has a REQ buffer of 8 flits and an RSP buffer of 7 flits, and
-returns a credit on the cycle a flit leaves either one. The initial credits
+returns a credit two cycles after a flit leaves either one. The initial credits
 are pulsed after ``rcfg_home_ready`` rises, as given in the interface
 specification.
 
@@ -188,10 +189,11 @@ Address map
 The register file presents both copies on ``reg_amap_cfg`` as two 318-bit
 fields (four ranges of ``RANGE_CFG_W`` bits, then two MMIO ranges of
 ``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against
-all ranges of both copies at once and registers both results. Cycle 3 takes
-the result of the copy that ``rcfg_epoch`` named in cycle 2, so the epoch
-never heads the compares. It then checks the interleave bits and forms the
-local line address by a shift and a 10-bit add. No divider is needed because
+all ranges of both copies at once, checks the interleave bits of the lowest
+matching range of each copy, and registers both results. Cycle 3 takes the
+result of the copy that ``rcfg_epoch`` named in cycle 2, so the epoch never
+heads the compares, and forms the local line address by a shift and a
+10-bit add. No divider is needed because
 the number of ways is a power of two. The decode result (``DEC_*``) and the epoch travel with
 the request to the tracker, which keeps the epoch in the entry.
 ``amap_busy`` is high while a request is in cycles 2 or 3.
@@ -970,8 +972,9 @@ releasing a write-buffer reservation.
 Egress
 ------
 
-Each port has a PRB queue and an RSP queue with their credit counters (up to
-31 credits per channel). A response with the data bit set reads its slot
+Each port has a PRB queue of four flits and an RSP queue of two responses,
+each with a 6-bit credit counter, which holds the at most 31 credits that a
+link may grant per channel. A response with the data bit set reads its slot
 from the data buffer on the way out, and the flit leaves when the data
 returns. Each port sends at most one flit per channel per cycle and only
 against a credit. A port out of credits holds only its own queues.
@@ -979,7 +982,7 @@ against a credit. A port out of credits holds only its own queues.
 which ports can take another flit. Nothing is sent before
 ``rcfg_home_ready``.
 
-The RSP queue of a port has two entries and takes a response from each
+The RSP queue of a port takes a response from each
 tracker lane in the same cycle when both are free (``egr_rsp_ready_both``).
 The completion lane's response is then placed first. Responses leave a port
 in the order they were placed, so the order in which the tracker issued them
