@@ -1604,9 +1604,10 @@ transactions waiting on the lost socket complete at once:
   the line is written again,
 * a data pull it owes cancels its transaction. A write-back from it writes
   its line poisoned, because the dirty data went with the socket. In
-  directed mode a write-back whose lookup does not name the socket as owner
-  has already given its data to a probe, and writes nothing. Other modes
-  cannot tell, and write the line poisoned in both cases. A full-line
+  directed mode a write-back whose lookup read the entry and did not find
+  the socket named as owner has already given its data to a probe, and
+  writes nothing. Other modes, and a lookup that reported an uncorrectable
+  error, cannot tell, and write the line poisoned in both cases. A full-line
   or partial ``NC_WRITE`` or an ``ATOMIC`` from it is not performed. The line
   in memory keeps its value, unless the transaction's probes collected dirty
   data, which is then written to memory. A transaction that is poisoned as
