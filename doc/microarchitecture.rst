@@ -76,7 +76,7 @@ with no slack. A stage added anywhere must be paid for elsewhere.
 The line match in cycle 4 compares the request's local line with all valid
 entries and with the request one stage ahead, whose entry is allocated in
 that cycle and is not yet in the match array, so it is bypassed. An eviction
-taken in the same cycle is bypassed in the same way. A request that matches
+allocated in that cycle is bypassed in the same way. A request that matches
 becomes the tail of that line's chain and issues nothing until it becomes the
 head.
 
@@ -196,7 +196,8 @@ heads the compares, and forms the local line address by a shift and a
 10-bit add. No divider is needed because
 the number of ways is a power of two. The decode result (``DEC_*``) and the epoch travel with
 the request to the tracker, which keeps the epoch in the entry.
-``amap_busy`` is high while a request is in cycles 2 or 3.
+``amap_busy`` is high while the s2 or s3 register holds a request, which is
+in its cycles 3 and 4.
 
 The reverse decode for back-invalidation answers one cycle after
 ``bie_rev_valid``. It searches the four ranges in parallel for the one whose
@@ -779,9 +780,9 @@ waiting transactions.
 
 The eviction entry is chained on the victim line like any request. At its turn
 it looks the victim up, taking turns with request lookups (see
-`Schedulers`_), with a tag match that covers the reserved way. It then invalidates
-the holders, writes dirty data to memory, writes the way invalid and
-retires. ``trk_ev_retire`` is pulsed in the cycle after the entry is freed,
+`Schedulers`_), with a tag match that covers the reserved way. It then
+invalidates the holders, writes dirty data to memory, writes the way invalid
+and retires. ``trk_ev_retire`` is pulsed in the cycle after the entry is freed,
 and on it the engine pulses ``bie_release`` for the
 waiting entry, which may then complete and write its reserved way.
 
