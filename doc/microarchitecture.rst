@@ -231,8 +231,9 @@ later sweep evictions while the sweep runs (``rcfg_sw_hold``), up to
 is borrowed. A new borrow takes one unit of general room. In every other
 cycle a waiting sweep eviction goes ahead of the ingress for freed room, and
 the ingress then needs one more unit of room to pick. In the other cycles
-the sweep borrows only while the room exceeds the picks in cycles 1 to 3 by
-at least two, because the ingress pick of that cycle is not yet counted. A
+the sweep borrows only while the room, less the ingress pick in the s1
+register, is at least two, because the ingress pick of that cycle is not yet
+counted. A
 held entry runs as an eviction entry. Once the sweep has ended, the held
 entries return to the general pool one per cycle as they are free.
 
@@ -444,13 +445,13 @@ Ordering
 ~~~~~~~~
 
 The order unit ``vhn_trk_order`` keeps the posted-write order beside the
-entries. It sees each allocation in cycle 4, each performed write
+entries. It sees each allocation in cycle 5, each performed write
 (``mem_wr_done``), each write response by write-buffer line, and the
 retirements of the previous cycle, and it gives every entry a hold
 (``ord_hold``) and a write-response wait (``ord_resp_wait``). Its state is
 built at allocation and cleared by decoded indices. The only compare across
 the entries is the stream-tail match in the allocation cycle, a 7-bit compare
-per entry beside the line match.
+per entry.
 
 A posted write is counted from its allocation until its retirement, and is
 unperformed until ``mem_wr_done`` names it. A posted write that retires
@@ -1089,8 +1090,8 @@ refusal has drained. Every grant made before the refusal has then had
 its ``RSP_COMP_ACK``, and the line is in the socket's cache before the probe
 leaves. The tracker answers a refused request as one from a disabled socket,
 by masking ``rcfg_socket_en`` for the allocation stage when the request in
-cycle 3 is a cache request. Write-backs and clean evictions pass, because the
-flush needs them. A second flush after the first answer was not chosen,
+the s3 register is a cache request. Write-backs and clean evictions pass,
+because the flush needs them. A second flush after the first answer was not chosen,
 because a request that crosses the first answer on the link could again be
 granted after the second probe. A flush answer owed from an aborted warm-up
 covers only the lines held when that probe arrived. The removal waits for
