@@ -850,9 +850,10 @@ Memory path
 Reads
 ~~~~~
 
-A read from the tracker is matched against the write buffer in cycle 6. On a
+A read from the tracker is matched against the write buffer in cycle 7. On a
 match the newest buffered data is forwarded to the slot. Otherwise the read
-is issued on AR in cycle 7 with ARID equal to the tid. R data goes to the
+enters the AR queue and is presented on AR in cycle 8 with ARID equal to the
+tid. R data goes to the
 data buffer (``mem_dw_*``), which drops it if socket data has already landed
 in the slot. ``mem_mrd_done`` reports the read as landed or dropped, with
 poison when RRESP is an error or RUSER is set. R is accepted as fast as the
