@@ -1116,18 +1116,16 @@ specification against the RTL.
        the design before the fix), ``ras_lost_given_writeback_broadcast``
    * - R97
      - The interface specification (Reconfiguration commands, and Limits and
-       targets) holds the request arbiter for at most 3 cycles in an epoch
+       targets) held the request arbiter for at most 3 cycles in an epoch
        switch. A request picked in the cycle in which the controller raises
        ``rcfg_arb_hold`` sits in the ingress s1 register, which
        ``amap_busy`` does not cover, so the controller skips the first hold
        cycle and then waits for the two decode stages. The hold lasts 4
        cycles, and no REQ credit is returned for a pick in that time.
      - low
-     - Open. No requirement is missed, since acceptance may stop for 64
-       cycles. Either the specification states 4 cycles, or the flip waits
-       only for the s1 and s2 stages, because the epoch is taken at s2, which
-       lets an old-epoch request be allocated after the flip and needs a
-       review of the epoch counts of the posted-write order.
-     - ``epoch_switch`` and ``epoch_fence`` with a monitor of
-       ``rcfg_arb_hold`` added to a copy of the testbench (4 cycles at most
-       over 5 switches each); no committed test measures the hold
+     - The specification states 4 cycles. No requirement moves, since
+       acceptance may stop for 64 cycles. Flipping after the s1 and s2
+       stages alone would let an old-epoch request be allocated after the
+       flip, so the extra cycle stays.
+     - ``epoch_switch``, ``epoch_fence`` (assertion ``a_epoch_hold_limit``
+       of the reconfiguration checker, which fails at a limit of 3)

@@ -1338,7 +1338,7 @@ write itself completes without error in both cases. Software polls
      - busy, or the socket not enabled
    * - ``CMD_EPOCH_SWITCH``
      - 6
-     - The arbiter is held until the decode stages are empty (at most 3
+     - The arbiter is held until the decode stages are empty (at most 4
        cycles), ``STATUS.EPOCH`` flips, and acceptance resumes. The
        tracker is not drained. While posted writes decoded under the epoch
        before the current one are unperformed, the command first waits for
@@ -1773,7 +1773,7 @@ credits a link may grant the home per channel          at most 31
 probe-filter clear after reset                         2,048 cycles
 ``home_ready`` after ``rst_n`` rises                   at most 2,082 cycles
 idle miss, request flit to ``m_axi_arvalid``           at most 8 cycles
-epoch switch, arbiter held                             at most 3 cycles
+epoch switch, arbiter held                             at most 4 cycles
 =====================================================  =====================
 
 The performance targets are measured at the ports with the shipped build.

@@ -136,6 +136,7 @@ module vhn_reconfig_chk #(
   logic snap_drained;
   logic [NUM_SOCKETS-1:0] owed;
   logic [1:0] hold_run;
+  logic [2:0] hold_length;
   logic flush_valid_d;
   logic [NUM_SOCKETS-1:0] flush_targets_d;
   logic flush_ready_d;
@@ -162,6 +163,7 @@ module vhn_reconfig_chk #(
       snap_drained <= 1'b0;
       owed <= '0;
       hold_run <= '0;
+      hold_length <= '0;
       flush_valid_d <= 1'b0;
       mode_d <= MODE_BROADCAST;
       epoch_d <= 1'b0;
@@ -184,6 +186,7 @@ module vhn_reconfig_chk #(
       owed <= (owed & ~answered & ~down) | (flush_taken ? rcfg_flush_targets : '0);
       hold_run <= !(rcfg_arb_hold && !rescue_q) ? 2'd0 :
           (hold_run == 2'd3) ? hold_run : hold_run + 2'd1;
+      hold_length <= !rcfg_arb_hold ? 3'd0 : (hold_length == 3'd7) ? hold_length : hold_length + 3'd1;
       flush_valid_d <= rcfg_flush_valid;
       mode_d <= rcfg_mode;
       epoch_d <= rcfg_epoch;
@@ -419,6 +422,11 @@ module vhn_reconfig_chk #(
   a_epoch_flip :
   assert property (@(posedge clk) disable iff (!rst_n)
     started && rcfg_epoch != epoch_d |-> hold_run >= 2'd2 && !amap_busy_d);
+
+  // the specified limit of the arbiter hold of an epoch switch
+  a_epoch_hold_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started && rcfg_epoch != epoch_d |-> hold_length <= 3'd4);
 
   a_hold_released :
   assert property (@(posedge clk) disable iff (!rst_n)
