@@ -10,6 +10,8 @@ borrowcover
 line
 dwell
 work
+retire
+retirecover
 
 [options]
 order8: mode bmc
@@ -34,6 +36,10 @@ dwell: mode prove
 dwell: depth 10
 work: mode prove
 work: depth 10
+retire: mode prove
+retire: depth 4
+retirecover: mode cover
+retirecover: depth 12
 vcd_sim on
 timeout 1200
 
@@ -49,6 +55,8 @@ borrowcover: smtbmc bitwuzla
 line: smtbmc bitwuzla
 dwell: smtbmc yices
 work: smtbmc yices
+retire: smtbmc yices
+retirecover: smtbmc yices
 
 [script]
 order8: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=8 -G TRK_WB_N=2 -G TRK_EV_N=2
@@ -62,7 +70,12 @@ borrowcover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_oneh
 line: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1
 dwell: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1 -G ENV_BOUND=1
 work: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1 -G ENV_BOUND=1 -G WORK=1
+retire: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1 -G ENV_BOUND=1 -G WORK=1 -G RETIRE=1
+retirecover: read_slang -U SYNTHESIS -I . vhn_rr_arb.v vhn_onehot_enc.v vhn_onehot_mux.v vhn_trk_pick.v vhn_trk_pick_sweep.v vhn_trk_alloc.v vhn_trk_chain.v vhn_trk_fields.v vhn_trk_entry.v vhn_trk_lanes.v vhn_trk_order.v vhn_trk_outcome.v vhn_trk_result.v vhn_trk_rsp.v vhn_tracker.v vhn_tracker_formal.sv --top vhn_tracker_formal -G TRK_N=4 -G TRK_WB_N=1 -G TRK_EV_N=1 -G LINE=1 -G ENV_BOUND=1 -G WORK=1 -G RETIRE=1
 prep -top vhn_tracker_formal
+retire: chformal -assert2assume t:$check n:*retire_* %d
+retirecover: chformal -assert2assume
+retirecover: chformal -cover -remove t:$check n:*retire_* %d
 
 [files]
 rtl/include/vhn_msg.vh

@@ -10,7 +10,9 @@ module vhn_tracker_formal #(
     // 1: per-line serialization is proved by induction, with the invariants it needs
     parameter integer LINE = 0,
     // 1: with LINE and ENV_BOUND, the work bound of each entry is proved as well
-    parameter integer WORK = 0
+    parameter integer WORK = 0,
+    // 1: with WORK, the retirement bound; the other properties are then taken as assumptions
+    parameter integer RETIRE = 0
 ) (
     clk,
     rst_n,
@@ -1072,6 +1074,126 @@ module vhn_tracker_formal #(
             // a posted write writes its filter entry once, before its order wait
             if (posted && rank(state[g], 1'b1) > rank(S_UPDW, 1'b1)) begin
               assert (!(dut.g_ent[g].u_ent.pfon_q && dut.g_ent[g].u_ent.has_way_q));
+            end
+          end
+        end
+      end
+
+      // The oldest live entry waits for nothing but the release of its chain and the fall of its
+      // order hold, so it retires within PERIOD cycles of becoming the oldest. Every other entry
+      // sees an older entry retire at least once in PERIOD cycles.
+      if (RETIRE > 0) begin : g_retire
+        localparam integer ORDER_LAG = 4;
+        localparam integer LAG_MAX = ORDER_LAG + 1;
+        localparam integer PERIOD = WORK_MAX + LAG_MAX;
+        localparam integer RETIRE_MAX = TRK_N * PERIOD;
+        localparam integer RETIRE_W = 11;
+        localparam integer LEAD_W = 9;
+
+        logic [TRK_N-1:0] oldest;
+        logic [LEAD_W-1:0] lead_q[TRK_N];
+
+        for (g = 0; g < TRK_N; g = g + 1) begin : g_age
+          wire valid = dut.ent_valid[g];
+          wire [TRK_N-1:0] ahead = older_q[g] & dut.ent_valid;
+          wire posted = dut.g_ent[g].u_ent.op_posted;
+          wire waiting = state[g] == S_CHAIN || state[g] == S_ORD;
+          logic [RETIRE_W-1:0] age_q;
+          logic [LEAD_W-1:0] own_q;
+          logic [2:0] chain_lag_q;
+          logic [2:0] order_lag_q;
+
+          assign oldest[g] = valid && ahead == '0;
+
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              age_q <= '0;
+              lead_q[g] <= '0;
+              own_q <= '0;
+              chain_lag_q <= '0;
+              order_lag_q <= '0;
+            end else begin
+              age_q <= valid ? age_q + 1'b1 : '0;
+              lead_q[g] <= oldest[g] ? lead_q[g] + 1'b1 : '0;
+              own_q <= oldest[g] ? own_q + LEAD_W'(!waiting) : '0;
+              chain_lag_q <= oldest[g] ? chain_lag_q + 3'(state[g] == S_CHAIN) : '0;
+              order_lag_q <= oldest[g] ? order_lag_q + 3'(state[g] == S_ORD) : '0;
+            end
+          end
+
+          // cycles as oldest of the entry that leads this one
+          int lead;
+
+          always_comb begin
+            lead = 0;
+            for (int h = 0; h < TRK_N; h++) begin
+              if (oldest[h] && (h == g || older_q[g][h])) lead = int'(lead_q[h]);
+            end
+          end
+
+          // O2 on the order unit, one cycle later here because retirements reach it a cycle late
+          always_comb begin
+            if (check && state[g] == S_ORD && oldest[g] && int'(lead_q[g]) >= ORDER_LAG
+                && !performed_q[g]) begin
+              assume (!dut.ord_hold[g]);
+            end
+          end
+
+          always_comb begin
+            if (check && valid) begin
+              retire_bound : assert (int'(age_q) < RETIRE_MAX);
+              retire_ahead :
+              assert (int'(age_q) + $countones(ahead) * PERIOD <= (TRK_N - 1) * PERIOD + lead);
+            end
+
+            if (check && valid && !oldest[g]) begin
+              retire_young : assert (lead_q[g] == '0 && own_q == '0 && chain_lag_q == '0
+                                     && order_lag_q == '0);
+            end
+
+            if (check && oldest[g]) begin
+              retire_lead : assert (int'(lead_q[g]) == int'(own_q) + int'(chain_lag_q)
+                                    + int'(order_lag_q));
+              retire_own : assert (own_q <= g_entry[g].work_q);
+              retire_lag : assert (int'(chain_lag_q) + int'(order_lag_q) <= LAG_MAX);
+              retire_chain_lag : assert (chain_lag_q <= 3'd1);
+              if (state[g] == S_CHAIN) begin
+                retire_chain_first : assert (lead_q[g] == LEAD_W'(chain_lag_q) && order_lag_q == '0);
+              end
+              if (state[g] == S_ORD && order_lag_q != '0) begin
+                retire_order_held : assert (int'(lead_q[g]) <= ORDER_LAG && state_q[g] == S_ORD);
+              end
+              if (state[g] != S_ORD && order_lag_q != '0) begin
+                retire_order_passed : assert (rank(state[g], posted) > rank(S_ORD, posted));
+              end
+            end
+
+            // a write is performed in its memory write, after its order wait
+            if (check && valid && performed_q[g]) begin
+              retire_performed : assert (state[g] == S_MWRW || state[g] == S_MWR
+                                         || state[g] == S_RSP || state[g] == S_ACK
+                                         || state[g] == S_EVW || state[g] == S_FIN
+                                         || state[g] == S_DONE || (!posted
+                                         && (state[g] == S_UPD || state[g] == S_UPDW)));
+            end
+          end
+
+          // a release seen as oldest, an order wait left as oldest, and a retirement after a wait
+          // behind older entries are reached
+          always_comb begin
+            if (check && g == 0) begin
+              retire_released : cover (oldest[g] && chain_lag_q != '0 && state[g] != S_CHAIN);
+              retire_ordered : cover (oldest[g] && order_lag_q != '0 && state[g] != S_ORD);
+              retire_behind : cover (dut.retire_vec[g] && age_q > RETIRE_W'(lead_q[g]));
+            end
+          end
+
+          // allocation order is transitive among live entries
+          for (genvar h = 0; h < TRK_N; h = h + 1) begin : g_pair
+            always_comb begin
+              if (check && valid && dut.ent_valid[h] && older_q[g][h]) begin
+                retire_order : assert ((older_q[h] & dut.ent_valid & ~older_q[g]) == '0);
+              end
             end
           end
         end
