@@ -191,6 +191,36 @@ module vhn_trk_progress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lookup_pointers_ok && update_pointers_ok)
   else $error("a filter port pointer masks no top range");
 
+  // The oldest live entry waits only for its chain release and the fall of its order hold, so
+  // it retires within RETIRE_PERIOD cycles of becoming the oldest, and an entry retires within one
+  // period for itself and one for each entry older than it.
+  localparam integer RETIRE_PERIOD = WORK_LIMIT + ORDER_LAG + 1;
+  localparam longint RETIRE_LIMIT = longint'(TRK_N) * RETIRE_PERIOD;
+
+  // allocation order of every entry; an eviction taken in the same cycle as a request is older
+  longint alloc_seq[TRK_N];
+  longint alloc_next;
+  longint oldest_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_next <= 0;
+    end else begin
+      for (int t = 0; t < TRK_N; t++) begin
+        if (vhn_tracker.ev_vec[t]) alloc_seq[t] <= alloc_next;
+        if (vhn_tracker.req_vec[t]) alloc_seq[t] <= alloc_next + 1;
+      end
+      alloc_next <= alloc_next + 2;
+    end
+  end
+
+  always_comb begin
+    oldest_seq = alloc_next;
+    for (int t = 0; t < TRK_N; t++) begin
+      if (vhn_tracker.ent_valid[t] && alloc_seq[t] < oldest_seq) oldest_seq = alloc_seq[t];
+    end
+  end
+
   for (genvar g = 0; g < TRK_N; g++) begin : g_entry
     wire [4:0] state = vhn_tracker.g_ent[g].u_ent.st_q;
     wire [PORT_W-1:0] port = vhn_tracker.ent_port[g*PORT_W+:PORT_W];
@@ -329,6 +359,29 @@ module vhn_trk_progress_chk #(
     a_filter_update_room :
     assert property (@(posedge clk) disable iff (!rst_n) update_room_q < 2 * TRK_N)
     else $error("entry %0d waited %0d cycles for a filter update with bank room", g, update_room_q);
+
+    // retirement bound
+    wire live = vhn_tracker.ent_valid[g];
+    wire oldest = live && alloc_seq[g] == oldest_seq;
+    longint age_q;
+    int lead_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q  <= 0;
+        lead_q <= 0;
+      end else begin
+        age_q  <= live ? age_q + 1 : 0;
+        lead_q <= oldest ? lead_q + 1 : 0;
+      end
+    end
+
+    a_retire_lead :
+    assert property (@(posedge clk) disable iff (!rst_n) lead_q < RETIRE_PERIOD)
+    else $error("entry %0d still live %0d cycles after it became the oldest", g, lead_q);
+    a_retire_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) age_q < RETIRE_LIMIT)
+    else $error("entry %0d live for %0d cycles", g, age_q);
 
     // a transaction waiting on a lost socket is terminated
     a_lost_terminated :
