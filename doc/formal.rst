@@ -104,8 +104,12 @@ The ``line``, ``dwell`` and ``work`` jobs build the harness with ``LINE`` =
 bounded one. They state their properties for k-induction, of depth 8 for
 ``line`` and 10 for the others, and assert the invariants that make the
 induction close (T7 and T8 in the table below). The ``work`` job adds the
-work bound W1 (``WORK`` = 1). The ``dwell`` and ``work`` jobs use the
-``smtbmc`` engine with Yices, the other tracker jobs Bitwuzla.
+work bound W1 (``WORK`` = 1). The ``retire`` and ``retirecover`` jobs build
+the harness as ``work`` does and add the retirement bound T9 (``RETIRE`` =
+1). Their script turns every assertion of the harness except those of T9
+into an assumption, so they take what ``work`` proves as given (see `Bound
+on retirement`_). The ``dwell``, ``work``, ``retire`` and ``retirecover``
+jobs use the ``smtbmc`` engine with Yices, the other tracker jobs Bitwuzla.
 
 The way-disable sweep port of the tracker is tied off in every tracker job
 except ``borrow`` and ``borrowcover``, which build the harness with
@@ -183,6 +187,10 @@ eight cores. Their wall-clock times were 94 s (``order8``), 105 s
 (``borrow``), 44 s (``borrowcover``), 23 s (``line``), 254 s
 (``dwell``) and 515 s (``work``). A full ``make formal`` has not been run
 with them, so its time on eight cores with these jobs is not shown.
+
+The ``retire`` job took 61 s of wall-clock time (40 s of process time) and
+``retirecover`` 139 s (129 s), each run alone under a light load. The order
+proof was run again beside them and took 81 s (45 s).
 
 .. list-table::
    :header-rows: 1
@@ -288,6 +296,16 @@ with them, so its time on eight cores with these jobs is not shown.
        write of a requester lost in its acknowledgment wait, and
        ``a_own_work`` with a limit of 21 x 4,096 cycles
      - proved, k-induction of depth 10 at ``TRK_N`` 4 (``work``), 515 s
+   * - T9
+     - With the bounded environment, every entry retires within
+       ``TRK_N`` x (19 x (``TRK_N`` + 4) + 5) = 628 cycles of its
+       allocation. The oldest live entry retires within 157 cycles of
+       becoming the oldest.
+     - ``a_retire_bound`` and ``a_retire_lead``, with a period of
+       21 x 4,096 + 5 cycles
+     - proved, k-induction of depth 4 at ``TRK_N`` 4 (``retire``), 61 s,
+       with the properties of ``work`` and O2 as assumptions (see `Bound
+       on retirement`_)
    * - L1
      - With the bounded environment and ports lost at any time, an entry
        that waits on the pulled data or ``RSP_COMP_ACK`` of a lost port
@@ -316,17 +334,18 @@ with them, so its time on eight cores with these jobs is not shown.
        tracker reports a retirement to the order unit a cycle late, so its
        checker allows 4.
      - ``a_order_lag``, and ``a_order_hold`` with a limit of 4,096 cycles
-     - bounded with O1
+     - proved with O1
    * - O3
      - Once the hold of an entry has fallen, it stays low until the write of
        the entry is performed.
      - ``a_order_hold_kept``
-     - bounded with O1
+     - proved with O1
    * - T6
      - An entry is in the order wait only while its write has not been
        performed, so the tracker never reads a hold that has risen again.
      - ``a_order_unperformed``
-     - bounded with T1, and with L1
+     - proved with T9 at ``TRK_N`` 4 with the bounded environment, as an
+       invariant of its induction. Bounded with T1, and with L1
    * - B1
      - The sweep holds only entries among the top ``TRK_SWEEP_N`` of the
        general pool, as many as its borrow count, and the count never
@@ -451,23 +470,66 @@ counts these cycles per entry, the work done before the current state and
 the state changes, and asserts them against each other so that the
 induction closes.
 
-The second part is argued from what an entry waits for. A chained entry
-waits for the youngest older entry of its line (T7), which hands the line
-on or retires at most 152 cycles of its own work after it became the head,
-and the waiting entry sees the release one cycle later. An entry in the
-order wait waits only for older posted writes and barriers of its source
-(O1), its hold falls within 4 cycles of the last of them (O2), and it leaves
-the wait in the next cycle (T5). Every entry that an entry waits for is
-older, so a chain of waits passes through at most ``TRK_N`` - 1 other
-entries, and each adds at most 152 + 4 + 1 = 157 cycles. Every entry
-therefore retires within ``TRK_N`` x 157 = 628 cycles of its allocation at
-``TRK_N`` 4. T1 to T5, T7 and W1 are proved on the tracker, and O1 and O2
-by k-induction on the order unit alone, and the composition of the two is
-argued here rather than asserted in one harness. The bounded
-environment keeps every filter bank ready and gives no lookup replay and no
-lost port, so the filter port wait of P1, replays and losses (L1) lie
-outside W1. The rule at the shipped size is given in the interface
-specification under timeouts.
+The ``retire`` job proves the whole bound as one property (T9) at
+``TRK_N`` 4 with the bounded environment. Each entry counts the cycles from
+its allocation, and the count is asserted below ``TRK_N`` x 157 = 628. The
+proof is a k-induction of depth 4. It rests on the oldest live entry, which
+has no older entry to wait for:
+
+* A chained entry waits for an older entry of its line, or for one whose
+  release was announced in the previous cycle (T7). The oldest entry can
+  therefore be chained only while that release is announced, and leaves the
+  chain wait in the next cycle.
+* Nothing older holds the oldest entry in the posted-write order, so its
+  hold falls once it has been the oldest for 4 cycles (O2), and it leaves
+  the order wait in the next cycle (T5). A posted write enters the order
+  wait only before its write is performed (T6), which O2 requires.
+* The chain wait comes before the order wait, so the two waits of the
+  oldest entry last at most 4 + 1 = 5 cycles together. With less than 152
+  cycles of its own work (W1), it retires within 157 cycles of becoming the
+  oldest.
+* An entry gains no older entry after its allocation. Its age plus 157
+  cycles for each live entry older than it never exceeds
+  (``TRK_N`` - 1) x 157 plus the cycles for which the oldest of them has
+  been the oldest. When an older entry retires, the left side drops by 157
+  and the right side by less than 157, so the age stays below
+  ``TRK_N`` x 157.
+
+The harness asserts these steps for every entry as invariants of the
+induction, with the transitivity of the allocation order among live
+entries. The proof takes two kinds of assumption, each proved elsewhere
+under the same environment. All properties that the ``work`` job proves
+(T1 to T5, T7, T8, W1 and the invariants of their induction) are turned
+into assumptions by the job's script. O2 is proved by the order proof on
+the order unit alone. Retirements reach the order unit a cycle late, so the
+harness assumes that the hold of an unperformed entry in the order wait is
+low once it has been the oldest for 4 cycles, which is the limit that
+``a_order_lag`` checks in simulation. The composition of the two harnesses
+relies on the tracker keeping to the order unit's own assumptions (see
+`Harnesses`_).
+
+On copies of the harness with the period one cycle shorter, with the hold
+of O2 allowed 6 cycles, and with no chain wait allowed for the oldest entry,
+the induction step fails. The ``retirecover`` job reaches, under the same
+assumptions, an oldest entry leaving the chain wait (step 9) and the order
+wait (step 8), and the retirement of an entry that waited behind an older
+one (step 7). A fault in the tracker's own logic is caught by the job that
+proves the assumption it breaks, not by ``retire``.
+
+The bounded environment keeps every filter bank ready and gives no lookup
+replay and no lost port, so the filter port wait of P1, replays and losses
+(L1) lie outside T9. The merge unit takes an offered cancel within 3
+cycles, which is an assumption of the harness and not proved on the atomics
+unit (see `What is not proved`_). The rule at the shipped size is given in
+the interface specification under timeouts.
+
+In simulation the progress checker asserts both parts of T9 at the shipped
+size with its own work limit of 21 x 4,096 cycles, so the period is 86,021
+cycles: the oldest live entry retires within one period of becoming the
+oldest (``a_retire_lead``), and every entry within ``TRK_N`` periods of its
+allocation (``a_retire_bound``). These limits lie far beyond the waits that
+the tests reach, so in simulation they catch only an entry that stops
+making progress.
 
 
 Hold of a performed write
@@ -632,17 +694,21 @@ What is not proved
   The sweep is assumed to read at most once in 4 cycles, as S2 shows for the
   sweep engine alone (see `Filter port waits`_).
 * Per-line serialization (T1 to T3, T7 and T8) is proved at ``TRK_N`` 4
-  only, and is a bounded check at ``TRK_N`` 8. T6 and L1 remain bounded
-  checks. Property-directed reachability (``abc pdr``) on the line
+  only, and is a bounded check at ``TRK_N`` 8. L1 remains a bounded check,
+  and T6 is proved only with the bounded environment. Property-directed reachability (``abc pdr``) on the line
   properties alone had reached its tenth frame after about 20 minutes at
   ``TRK_N`` 4 with two line values, and was stopped.
 * Per-state dwell (T4), the order exit (T5) and the work bound (W1) are
   proved at ``TRK_N`` 4 only. Earlier versions of the ``dwell`` job run
   with Bitwuzla passed the 1,200-second limit under a load average of 40 to
   70, so the ``dwell`` and ``work`` jobs use Yices.
-* The retirement bound of an entry that other entries are ahead of is
-  argued from W1, T5 and T7 and the order unit's proof (O1 to O3, see
-  `Bound on retirement`_), not asserted as one property.
+* The retirement bound (T9) is proved at ``TRK_N`` 4 only, with the
+  bounded environment, and takes the properties of the ``work`` job and
+  O2 of the order unit as assumptions (see `Bound on retirement`_).
+* The harness assumes that the atomics unit takes an offered cancel within
+  3 cycles. The unit takes a cancel only in a cycle with a free entry and no
+  pulled data (design review R63), so the assumption holds only while the
+  pulled data of other merges leaves it a cycle.
 * W1 and T4 assume answers within one cycle, banks that always have room,
   no lookup replay and no lost port. A replay waits for reservations held
   by other lines, which the harness does not model.

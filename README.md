@@ -236,16 +236,15 @@ as known.
   at once, because the lowest free one is left to the ingress. Runs with
   four or eight ports loaded and with 200-cycle reads did not show the
   sweep starved by it.
-- The tracker's retirement bound is argued, not asserted as one property:
-  per-line serialization (T1 to T3, T7, T8), the dwell of each state (T4),
-  the exit from the order wait (T5) and the work bound of an entry (W1) are
-  proved by k-induction at 4 entries, the posted-write order (O1 to O3) by
-  k-induction on the order unit alone, and `doc/formal.rst` (Bound on
-  retirement) composes them. W1 and T4 assume answers within one cycle,
-  banks that always have room, no lookup replay and no lost port. The
-  tracker harness lets the atomic unit hold a lost merge's cancel for at
-  most 3 cycles, which is an assumption of the harness, not a proof of the
-  atomic unit's drain rate. T6 and L1 remain bounded checks.
+- The tracker's retirement bound (T9, every entry retires within 628
+  cycles of its allocation) is proved by k-induction at 4 entries
+  (`tracker-retire`) with answers within one cycle, banks that always have
+  room, no lookup replay and no lost port. It takes the properties of the
+  `tracker-work` job (T1 to T5, T7, T8, W1) and the order unit's O2 as
+  assumptions, each proved in its own job. The tracker harness lets the
+  atomic unit hold a lost merge's cancel for at most 3 cycles, which is an
+  assumption of the harness, not a proof of the atomic unit's drain rate.
+  L1 remains a bounded check.
 - Structure: `vhn_trk_entry.v` is about 1,000 lines (about 490 of logic,
   370 of them the phase machine), and `vhn_mem_wbuf.v` (669) and
   `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
