@@ -198,7 +198,7 @@ module vhn_trk_progress_chk #(
   localparam longint RETIRE_LIMIT = longint'(TRK_N) * RETIRE_PERIOD;
 
   // allocation order of every entry; an eviction taken in the same cycle as a request is older
-  longint alloc_seq[TRK_N];
+  longint alloc_seq  [TRK_N];
   longint alloc_next;
   longint oldest_seq;
 

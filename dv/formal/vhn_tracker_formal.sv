@@ -1090,14 +1090,17 @@ module vhn_tracker_formal #(
         localparam integer RETIRE_W = 11;
         localparam integer LEAD_W = 9;
 
-        logic [TRK_N-1:0] oldest;
-        logic [LEAD_W-1:0] lead_q[TRK_N];
+        logic [ TRK_N-1:0] oldest;
+        logic [LEAD_W-1:0] lead_q [TRK_N];
 
         for (g = 0; g < TRK_N; g = g + 1) begin : g_age
           wire valid = dut.ent_valid[g];
           wire [TRK_N-1:0] ahead = older_q[g] & dut.ent_valid;
           wire posted = dut.g_ent[g].u_ent.op_posted;
           wire waiting = state[g] == S_CHAIN || state[g] == S_ORD;
+          wire written = state[g] == S_MWR || state[g] == S_MWRW || state[g] == S_RSP
+              || state[g] == S_ACK || state[g] == S_EVW || state[g] == S_FIN || state[g] == S_DONE
+              || (!posted && (state[g] == S_UPD || state[g] == S_UPDW));
           logic [RETIRE_W-1:0] age_q;
           logic [LEAD_W-1:0] own_q;
           logic [2:0] chain_lag_q;
@@ -1147,18 +1150,19 @@ module vhn_tracker_formal #(
             end
 
             if (check && valid && !oldest[g]) begin
-              retire_young : assert (lead_q[g] == '0 && own_q == '0 && chain_lag_q == '0
-                                     && order_lag_q == '0);
+              retire_young :
+              assert (lead_q[g] == '0 && own_q == '0 && chain_lag_q == '0 && order_lag_q == '0);
             end
 
             if (check && oldest[g]) begin
-              retire_lead : assert (int'(lead_q[g]) == int'(own_q) + int'(chain_lag_q)
-                                    + int'(order_lag_q));
+              retire_lead :
+              assert (int'(lead_q[g]) == int'(own_q) + int'(chain_lag_q) + int'(order_lag_q));
               retire_own : assert (own_q <= g_entry[g].work_q);
               retire_lag : assert (int'(chain_lag_q) + int'(order_lag_q) <= LAG_MAX);
               retire_chain_lag : assert (chain_lag_q <= 3'd1);
               if (state[g] == S_CHAIN) begin
-                retire_chain_first : assert (lead_q[g] == LEAD_W'(chain_lag_q) && order_lag_q == '0);
+                retire_chain_first :
+                assert (lead_q[g] == LEAD_W'(chain_lag_q) && order_lag_q == '0);
               end
               if (state[g] == S_ORD && order_lag_q != '0) begin
                 retire_order_held : assert (int'(lead_q[g]) <= ORDER_LAG && state_q[g] == S_ORD);
@@ -1170,11 +1174,7 @@ module vhn_tracker_formal #(
 
             // a write is performed in its memory write, after its order wait
             if (check && valid && performed_q[g]) begin
-              retire_performed : assert (state[g] == S_MWRW || state[g] == S_MWR
-                                         || state[g] == S_RSP || state[g] == S_ACK
-                                         || state[g] == S_EVW || state[g] == S_FIN
-                                         || state[g] == S_DONE || (!posted
-                                         && (state[g] == S_UPD || state[g] == S_UPDW)));
+              retire_performed : assert (written);
             end
           end
 
