@@ -3,8 +3,8 @@ Formal verification
 
 The credit loops of the ingress and egress, the line serialization and
 progress of the tracker, its posted-write order unit, the schedulers of its
-probe-filter ports, the bank queues of the probe filter and the way-disable
-sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is instantiated in a harness
+probe-filter ports, the bank queues of the probe filter, the cancel drain of
+the atomics unit and the way-disable sweep engine are checked with SymbiYosys on the unit RTL itself. Each unit is instantiated in a harness
 under ``dv/formal`` that leaves its inputs free, constrains them with
 assumptions that model its neighbours, and states the properties as
 immediate assertions, because the SystemVerilog front end of Yosys takes no
@@ -18,9 +18,9 @@ when a job fails, stays undecided or passes its timeout. The timeout is
 1,200 seconds for the tracker jobs, the order proof and the sweep bound, and
 420 seconds for the others. A job is one task of a ``.sby`` file and is named
 ``<file>-<task>``, so that ``make formal-tracker-order8`` runs a single job. The sweep bound uses
-property-directed reachability (``abc pdr``), the tracker jobs ``dwell``
-and ``work`` use the ``smtbmc`` engine with Yices, and all other jobs use it
-with Bitwuzla.
+property-directed reachability (``abc pdr``), the tracker jobs ``dwell``,
+``work``, ``retire`` and ``retirecover`` use the ``smtbmc`` engine with
+Yices, and all other jobs use it with Bitwuzla.
 
 
 Harnesses
@@ -82,6 +82,11 @@ harness                       unit       sizes                             envir
 ``vhn_bankroom_formal.sv``    probe      16 sets, ``TRK_N`` 4, with the    Every input is free: lookups on the lookup port,
                               filter     shipped bank queues (4 banks of   updates, sweep reads, clears and way enables. The
                                          4 ops)                            answers of the filter are not used.
+``vhn_aio_formal.sv``         atomics    shipped: 6 merge entries, 2       The merges in the unit (from pulled data or cancel
+                              unit       merges (the general pool of the   to completion) and those offered to it never number
+                                         tracker harness at ``TRK_N`` 4)   more than 2. Pulled data, cancels, reset and every
+                                                                           ready are free otherwise. Line data, addresses and
+                                                                           the old line are zero.
 ============================  =========  ================================  =====================================================
 
 In the tracker jobs ``order8``, ``order4``, ``progress``, ``handoff``,
@@ -96,8 +101,11 @@ For the progress, lost, cover and dwell jobs the tracker harness is built
 with ``ENV_BOUND`` = 1. Each answer then comes at most one cycle after its
 entry starts to wait for it, every ready is high while its request is valid,
 every egress response queue has room, and no lookup returns ``PFR_REPLAY``.
-The merge unit takes an offered cancel within 3 cycles. In the lost job the
-answers of a lost port are not given.
+The merge unit takes an offered cancel within 3 cycles, which the atomics
+unit's proof shows (M1). In the lost job the answers of a lost port are not
+given. A cancel is owed only by a merge whose port was lost, so in the
+bounded jobs without loss (``dwell``, ``work``, ``retire``) none is ever
+offered, which ``work`` proves as an invariant.
 
 The ``line``, ``dwell`` and ``work`` jobs build the harness with ``LINE`` =
 1 at ``TRK_N`` 4, ``line`` in the free environment and the other two in the
@@ -190,7 +198,8 @@ with them, so its time on eight cores with these jobs is not shown.
 
 The ``retire`` job took 61 s of wall-clock time (40 s of process time) and
 ``retirecover`` 139 s (129 s), each run alone under a light load. The order
-proof was run again beside them and took 81 s (45 s).
+proof was run again beside them and took 81 s (45 s). The atomics unit's
+proof and cover take about 2 s each.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +391,13 @@ proof was run again beside them and took 81 s (45 s).
        behind the other banks in the issue round-robin.
      - none
      - proved, k-induction of depth 14 at 16 sets, 10 s of process time
+   * - M1
+     - With at most 2 merges in the atomics unit or offered to it, the unit
+       never fills, and it refuses an offered cancel for at most 2 cycles
+       in a row, so a cancel is taken within 3 cycles. It refuses a cancel
+       only in a cycle with pulled data, or in the first cycle after reset.
+     - none, because the limit holds only for 2 merges
+     - proved, k-induction of depth 4 (``aio-prove``), 1 s
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
@@ -427,7 +443,9 @@ again (step 6), and in the sweep engine a
 sweep that reads every set, a set with all 16 ways to evict and a stopped
 sweep. The borrow cover reaches a sweep that holds both entries of its range
 with an eviction in each (step 5) and a held entry that goes back to the
-general pool (step 8).
+general pool (step 8). The atomics cover reaches a cancel taken in the
+third cycle of its offer (step 3), and the retirement cover the waits of
+`Bound on retirement`_.
 
 Each proof was also run once on a copy of the RTL with a planted one-line
 fault, and each failed: a probe sent without a credit check (egress), eight
@@ -445,7 +463,9 @@ lookup scheduler that never stops its spare offers while a head is owed
 (caught at cycle 4), and one whose eviction-pool turn never passes to the
 request class (caught at cycle 5). The line job was run against the same
 fault as the tracker order job, every request allocated as the head of its
-line, and T1 and T2 fail at step 6 of its base case. The lost, dwell and
+line, and T1 and T2 fail at step 6 of its base case. The atomics unit's
+proof fails at step 3 of its base case on a copy whose cancel also waits
+for a pending old-line read, and with 4 merges in place of 2. The lost, dwell and
 sweep bound jobs have not been run against a planted fault.
 
 
@@ -518,10 +538,9 @@ proves the assumption it breaks, not by ``retire``.
 
 The bounded environment keeps every filter bank ready and gives no lookup
 replay and no lost port, so the filter port wait of P1, replays and losses
-(L1) lie outside T9. The merge unit takes an offered cancel within 3
-cycles, which is an assumption of the harness and not proved on the atomics
-unit (see `What is not proved`_). The rule at the shipped size is given in
-the interface specification under timeouts.
+(L1) lie outside T9. Without a lost port no cancel is owed, so T9 does not
+rest on the cancel drain of the atomics unit. The rule at the shipped size
+is given in the interface specification under timeouts.
 
 In simulation the progress checker asserts both parts of T9 at the shipped
 size with its own work limit of 21 x 4,096 cycles, so the period is 86,021
@@ -705,10 +724,13 @@ What is not proved
 * The retirement bound (T9) is proved at ``TRK_N`` 4 only, with the
   bounded environment, and takes the properties of the ``work`` job and
   O2 of the order unit as assumptions (see `Bound on retirement`_).
-* The harness assumes that the atomics unit takes an offered cancel within
-  3 cycles. The unit takes a cancel only in a cycle with a free entry and no
-  pulled data (design review R63), so the assumption holds only while the
-  pulled data of other merges leaves it a cycle.
+* The cancel drain that the lost and cover jobs assume is proved on the
+  atomics unit (M1) for the 2 merges of the tracker harness at ``TRK_N`` 4.
+  That proof assumes that a general entry has at most one merge between its
+  pulled data or cancel and its completion, which is not proved on the
+  tracker. At the shipped size the unit takes a cancel only in a cycle with
+  a free entry and no pulled data (design review R63), so a cancel can wait
+  behind the pulled data of many other merges.
 * W1 and T4 assume answers within one cycle, banks that always have room,
   no lookup replay and no lost port. A replay waits for reservations held
   by other lines, which the harness does not model.

@@ -242,9 +242,10 @@ as known.
   room, no lookup replay and no lost port. It takes the properties of the
   `tracker-work` job (T1 to T5, T7, T8, W1) and the order unit's O2 as
   assumptions, each proved in its own job. The tracker harness lets the
-  atomic unit hold a lost merge's cancel for at most 3 cycles, which is an
-  assumption of the harness, not a proof of the atomic unit's drain rate.
-  L1 remains a bounded check.
+  atomic unit hold a lost merge's cancel for at most 3 cycles. `aio-prove`
+  shows this on the atomic unit for the 2 merges of that harness, assuming
+  one merge per general entry. At the shipped size a cancel can wait behind
+  the pulled data of many merges. L1 remains a bounded check.
 - Structure: `vhn_trk_entry.v` is about 1,000 lines (about 490 of logic,
   370 of them the phase machine), and `vhn_mem_wbuf.v` (669) and
   `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
