@@ -114,7 +114,8 @@ bounded one. They state their properties for k-induction, of depth 8 for
 induction close (T7 and T8 in the table below). The ``work`` job adds the
 work bound W1 (``WORK`` = 1). The ``retire`` and ``retirecover`` jobs build
 the harness as ``work`` does and add the retirement bound T9 (``RETIRE`` =
-1). Their script turns every assertion of the harness except those of T9
+1), with requests from two sources and two streams and the epoch rule of
+the order harness. Their script turns every assertion of the harness except those of T9
 into an assumption, so they take what ``work`` proves as given (see `Bound
 on retirement`_). The ``dwell``, ``work``, ``retire`` and ``retirecover``
 jobs use the ``smtbmc`` engine with Yices, the other tracker jobs Bitwuzla.
@@ -196,8 +197,8 @@ eight cores. Their wall-clock times were 94 s (``order8``), 105 s
 (``dwell``) and 515 s (``work``). A full ``make formal`` has not been run
 with them, so its time on eight cores with these jobs is not shown.
 
-The ``retire`` job took 61 s of wall-clock time (40 s of process time) and
-``retirecover`` 139 s (129 s), each run alone under a light load. The order
+The ``retire`` job took 63 s of wall-clock time (39 s of process time) and
+``retirecover`` 179 s (110 s), each run alone beside two simulations. The order
 proof was run again beside them and took 81 s (45 s). The atomics unit's
 proof and cover take about 2 s each.
 
@@ -312,7 +313,7 @@ proof and cover take about 2 s each.
        becoming the oldest.
      - ``a_retire_bound`` and ``a_retire_lead``, with a period of
        21 x 4,096 + 5 cycles
-     - proved, k-induction of depth 4 at ``TRK_N`` 4 (``retire``), 61 s,
+     - proved, k-induction of depth 4 at ``TRK_N`` 4 (``retire``), 63 s,
        with the properties of ``work`` and O2 as assumptions (see `Bound
        on retirement`_)
    * - L1
@@ -524,9 +525,12 @@ into assumptions by the job's script. O2 is proved by the order proof on
 the order unit alone. Retirements reach the order unit a cycle late, so the
 harness assumes that the hold of an unperformed entry in the order wait is
 low once it has been the oldest for 4 cycles, which is the limit that
-``a_order_lag`` checks in simulation. The composition of the two harnesses
-relies on the tracker keeping to the order unit's own assumptions (see
-`Harnesses`_).
+``a_order_lag`` checks in simulation. So that O2 applies, the job also keeps
+to the order proof's environment: requests come from two sources and two
+streams, each is allocated in the current epoch, and the epoch flips only
+after ``trk_flip_ok`` and with no allocation in the cycle before or at the
+flip. The other assumptions of the order harness (see `Harnesses`_) are
+kept by the tracker's own logic, which this job does not check.
 
 On copies of the harness with the period one cycle shorter, with the hold
 of O2 allowed 6 cycles, and with no chain wait allowed for the oldest entry,

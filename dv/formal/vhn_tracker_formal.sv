@@ -1090,8 +1090,30 @@ module vhn_tracker_formal #(
         localparam integer RETIRE_W = 11;
         localparam integer LEAD_W = 9;
 
-        logic [ TRK_N-1:0] oldest;
-        logic [LEAD_W-1:0] lead_q [TRK_N];
+        logic [TRK_N-1:0] oldest;
+        logic [LEAD_W-1:0] lead_q[TRK_N];
+
+        // O2 is proved for two sources and two streams, with requests allocated in the current
+        // epoch, which flips only after flip_ok and with no allocation around the flip
+        logic flip_ok_q;
+        logic epoch_q;
+        logic alloc_q;
+
+        always_ff @(posedge clk) begin
+          flip_ok_q <= trk_flip_ok;
+          epoch_q   <= rcfg_epoch;
+          alloc_q   <= dut.req_valid;
+        end
+
+        always_comb begin
+          if (check) begin
+            if (amap_req_valid_s3) begin
+              assume (int'(amap_req_port_s3) < 2 && amap_req_flit_s3[REQ_STREAM_LSB+:STREAM_W] < 2);
+            end
+            if (dut.req_valid) assume (dut.req_epoch == rcfg_epoch);
+            if (rcfg_epoch != epoch_q) assume (flip_ok_q && !alloc_q && !dut.req_valid);
+          end
+        end
 
         for (g = 0; g < TRK_N; g = g + 1) begin : g_age
           wire valid = dut.ent_valid[g];
