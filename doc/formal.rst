@@ -199,8 +199,11 @@ with them, so its time on eight cores with these jobs is not shown.
 
 The ``retire`` job took 63 s of wall-clock time (39 s of process time) and
 ``retirecover`` 179 s (110 s), each run alone beside two simulations. The order
-proof was run again beside them and took 81 s (45 s). The atomics unit's
-proof and cover take about 2 s each.
+proof was run again beside them and took 81 s (45 s), and the ``work`` job,
+whose properties ``retire`` assumes, 677 s (432 s). The atomics unit's proof
+and cover take about 2 s each. A full ``make formal`` was not run with these
+jobs, so its time on eight cores is not shown. The ``work`` job alone takes
+longer than the 10-minute aim at such loads.
 
 .. list-table::
    :header-rows: 1
