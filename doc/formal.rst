@@ -515,14 +515,15 @@ has no older entry to wait for:
 * An entry gains no older entry after its allocation. Its age plus 157
   cycles for each live entry older than it never exceeds
   (``TRK_N`` - 1) x 157 plus the cycles for which the oldest of them has
-  been the oldest. When an older entry retires, the left side drops by 157
-  and the right side by less than 157, so the age stays below
-  ``TRK_N`` x 157.
+  been the oldest. Both sides grow by one in every cycle. In a cycle in
+  which an older entry retires, the left side drops by 156 (157 less the
+  cycle) and the right side by at most 156, because no entry stays the
+  oldest for longer. The age therefore stays below ``TRK_N`` x 157.
 
 The harness asserts these steps for every entry as invariants of the
 induction, with the transitivity of the allocation order among live
-entries. The proof takes two kinds of assumption, each proved elsewhere
-under the same environment. All properties that the ``work`` job proves
+entries. The proof takes two kinds of assumption, each proved in another
+job. All properties that the ``work`` job proves
 (T1 to T5, T7, T8, W1 and the invariants of their induction) are turned
 into assumptions by the job's script. O2 is proved by the order proof on
 the order unit alone. Retirements reach the order unit a cycle late, so the
