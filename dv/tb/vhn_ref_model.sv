@@ -1369,25 +1369,38 @@ package vhn_ref_pkg;
   endfunction
 
   // memory must hold every line that no socket holds dirty
+  // A line written poisoned has no value to compare, because every later read of it returns
+  // STS_POISON, so its data is skipped where the model expected or allowed that poison.
   function automatic void final_check();
     int checked;
     int bad;
+    int poisoned;
     checked = 0;
     bad = 0;
+    poisoned = 0;
     foreach (golden[l]) begin
       bit dirty_held;
+      bit poison_ok;
+      longint local_line;
       dirty_held = 0;
       for (int p = 0; p < NUM_PORTS; p++)
         if (cache_state(p, l) inside {CST_M, CST_O} || wbbuf[p].exists(l)) dirty_held = 1;
       if (dirty_held || unknown_of(l) == '1) continue;
       checked++;
-      if (!same_known(l, mem_read(sys_to_local(l)), golden[l])) begin
+      local_line = sys_to_local(lineaddr_t'(l));
+      poison_ok = (home_poison.exists(l) && home_poison[l]) || home_poison_free.exists(l);
+      if (mem_poison.exists(local_line) && poison_ok) begin
+        poisoned++;
+        trace(lineaddr_t'(l), "written poisoned, data not compared");
+      end else if (!same_known(l, mem_read(local_line), golden[l])) begin
         bad++;
         tb_error($sformatf("memory holds a stale value for line %h", l));
+        $display("  expected %h", golden[l]);
+        $display("  memory   %h, poisoned %0d", mem_read(local_line), mem_poison.exists(local_line));
       end
       check_line(l, "end of test");
     end
-    $display("%0d memory check: %0d lines compared, %0d stale", cycle, checked, bad);
+    $display("%0d memory check: %0d lines compared, %0d stale, %0d written poisoned", cycle, checked, bad, poisoned);
   endfunction
 
   function automatic void reset_model();

@@ -12,3 +12,5 @@ $(eval $(call add_test,ras2_loss_uerr_before_sweep,ras2_loss_uerr_before_sweep,1
 $(eval $(call add_test,ras2_lost_writer_owed_full_broadcast,ras2_lost_writer_owed,1,+FULL=1 +MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,ras2_lost_writer_owed_partial_broadcast,ras2_lost_writer_owed,1,+FULL=0 +MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,ras2_lost_writer_owed_full_directed,ras2_lost_writer_owed,1,+FULL=1 +MODE=directed,$(SMALL)))
+# the same with the writer holding nothing, so memory had the line's value before the poisoned write
+$(eval $(call add_test,ras2_lost_writer_owed_unheld_broadcast,ras2_lost_writer_owed,1,+FULL=1 +MODE=broadcast +HELD=0,$(SMALL)))

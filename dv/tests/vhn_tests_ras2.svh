@@ -410,17 +410,22 @@ endtask
 // A socket's non-coherent write probes the socket itself, which holds the line dirty and is lost
 // before it answers. The write is not performed, and the line is written poisoned, because its only
 // current copy went with the socket.
+// With +HELD=0 the socket has written the line back before its write, so memory holds the line's
+// value when the loss poisons it. The line is not read afterwards, and the memory check at the end
+// of the test must then take the poisoned line without comparing its data.
 task automatic t_ras2_lost_writer_owed();
   localparam int P = 7;
   lineaddr_t owned[$];
   lineaddr_t line;
   string mode;
   int full;
+  int held;
   bit directed;
   bit probed;
   longint start;
   if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
   if (!$value$plusargs("FULL=%d", full)) full = 1;
+  if (!$value$plusargs("HELD=%d", held)) held = 1;
   configure_map();
   directed = mode == "directed";
   if (directed) enter_directed();
@@ -428,6 +433,12 @@ task automatic t_ras2_lost_writer_owed();
   line = L(1240);
   step_store(P, line, 40);
   if (cache_state(P, line) != CST_M) tb_error("socket 7 does not hold its line in M");
+  if (!held) begin
+    step(P, OP_EVICT, line);
+    drain_memory();
+    if (cache_state(P, line) != CST_I) tb_error("socket 7 still holds its line after the write-back");
+    if (mem_read(sys_to_local(line)) !== golden_get(line)) tb_error("memory does not hold the written-back line");
+  end
 
   // the write's own probe reaches socket 7, which does not answer it
   sock_cfg[P].mute_probes = 1;
@@ -450,13 +461,15 @@ task automatic t_ras2_lost_writer_owed();
   drain_memory();
   expect_memory_poison(line, 1, "write of a lost socket that owed its own probe answer");
 
-  do_op(5, OP_NC_READ, line);
-  wait_req_flit(5);
-  expect_poison_for(5, line);
-  do_op(6, OP_RD_SHARED, line);
-  wait_req_flit(6);
-  expect_poison_for(6, line);
-  wait_ports(8'h60);
+  if (held) begin
+    do_op(5, OP_NC_READ, line);
+    wait_req_flit(5);
+    expect_poison_for(5, line);
+    do_op(6, OP_RD_SHARED, line);
+    wait_req_flit(6);
+    expect_poison_for(6, line);
+    wait_ports(8'h60);
+  end else if (is_unknown(line)) tb_error("the line's value is unknown, so the memory check would not take it");
   link_down[P] = 0;
   idle_mask = 8'h7f;
 endtask
