@@ -20,8 +20,9 @@ R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
-the lookup scheduler, and row R76 by a test of a socket lost in warm-up
-with atomics pending.
+the lookup scheduler, row R76 by a test of a socket lost in warm-up
+with atomics pending, and row R83 by the memory check of ``sync_flood_off``
+on the coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -1113,3 +1114,24 @@ with atomics pending.
        socket) now states and the reference model expects.
      - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
        the design before the fix), ``ras_lost_given_writeback_broadcast``
+   * - R83
+     - In broadcast mode socket 7 writes line 0x1003f5 back, so memory holds
+       the line's value and no socket holds the line. It then sends a
+       full-line ``NC_WRITE`` of the line (cycle 2,088), and its link falls
+       (``irq_error`` rises at cycle 2,193) before the write's probes are
+       chosen at cycle 2,199. Socket 7 is an unanswered target of the
+       transaction, so the home writes the line poisoned at cycle 2,251,
+       and with zero data because no memory read and no socket supplied
+       any, as the interface specification requires (Loss of a socket,
+       Poison). The memory check of the reference model at the end of the
+       test compared that line with its last written value and reported a
+       stale value (``sync_flood_off`` on the coverage build, cycle 6,609).
+       The event simulator showed the same with seeds 23, 35, 37 and 44 of
+       the test. The sync flood setting plays no part.
+     - low
+     - No design change. The memory check does not compare the data of a
+       line that memory holds poisoned where the model expected the poison
+       or left it free, because every later read of such a line returns
+       ``STS_POISON``. It prints both values of a stale line.
+     - ``sync_flood_off``, ``ras2_lost_writer_owed_unheld_broadcast``
+       (fails on the model before the fix)

@@ -191,14 +191,10 @@ as known.
   as `stress_ras_13` to `stress_ras_20`, and every `stress_ras` test passes
   in the event simulator on this revision. One read of wrong data with good
   status after a sync-flood reset (seed 110, in an early round) was not
-  traced and was not seen again.
-- `sync_flood_off` fails on the coverage build and passes in the event
-  simulator. The coverage build draws other random numbers from the same
-  seed, and in its run the memory check at the end finds a stale value in
-  line 0x1003f5, after a fatal error with sync flood disabled. It is not yet
-  traced, so it may be data corruption in the design. Seeds 2 to 9 of the
-  same test passed in the event simulator. It is listed as a known issue,
-  so CI runs it in the event simulator only.
+  traced and was not seen again. The model fault R83, which failed
+  `sync_flood_off` on the coverage build, does not explain it, because R83
+  lay in the memory check at the end of a test and concerned only a line
+  that memory held poisoned, whose reads return `STS_POISON`.
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
