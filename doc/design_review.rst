@@ -1115,11 +1115,12 @@ on the coverage build.
      - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
        the design before the fix), ``ras_lost_given_writeback_broadcast``
    * - R83
-     - In broadcast mode socket 7 writes line 0x1003f5 back, so memory holds
-       the line's value and no socket holds the line. It then sends a
-       full-line ``NC_WRITE`` of the line (cycle 2,088), and its link falls
-       (``irq_error`` rises at cycle 2,193) before the write's probes are
-       chosen at cycle 2,199. Socket 7 is an unanswered target of the
+     - In broadcast mode socket 7 writes line 0x1003f5 back and then
+       writes it with a partial ``NC_WRITE``, so memory holds the line's
+       value and no socket holds the line. It then sends a full-line
+       ``NC_WRITE`` of the line (cycle 2,088), and its link falls
+       (``irq_error`` rises at cycle 2,193) before the first probe of the
+       write leaves at cycle 2,199. Socket 7 is an unanswered target of the
        transaction, so the home writes the line poisoned at cycle 2,251,
        and with zero data because no memory read and no socket supplied
        any, as the interface specification requires (Loss of a socket,
