@@ -40,3 +40,7 @@ $(eval $(call add_test,way_disable_full_load,perf_reconfig,1,+WATCHDOG=600000,-G
 
 # the same sweep at the reduced pools, where the ingress takes nearly every freed general entry
 $(eval $(call add_test,way_disable_small_pools,perf_reconfig,1,+WATCHDOG=600000,$(SMALL)))
+
+# a departing socket's read picked at each offset around the refusal, and its last request just before the hold
+$(eval $(call add_test,remove_edge_broadcast,remove_edge,1,+MODE=broadcast,$(SMALL)))
+$(eval $(call add_test,remove_edge_directed,remove_edge,1,+MODE=directed,$(SMALL)))

@@ -1762,6 +1762,222 @@ task automatic t_perf_counters_mix();
   if (request_counts(delta) == 0) tb_error("after the freeze: no request counted");
 endtask
 
+// The departing port seen through a removal with flush: the refusal of its cache requests, the
+// snapshot that waits for the ones it missed, the flush-cache probe, the port hold and the snapshot
+// after it. Cycles are those of the home, -1 until seen.
+int edge_port = -1;
+lineaddr_t edge_line;
+longint edge_refuse_at;
+longint edge_refuse_snap_at;
+longint edge_flush_at;
+longint edge_hold_at;
+longint edge_hold_snap_at;
+longint edge_pick_at;
+longint edge_alloc_at;
+longint edge_ack_at;
+longint edge_last_pick;
+longint edge_last_alloc;
+int edge_rtag;
+int edge_tid;
+int edge_status;
+bit edge_alloc_err;
+
+function automatic void edge_watch(int p, lineaddr_t line);
+  edge_line = line;
+  edge_refuse_at = -1;
+  edge_refuse_snap_at = -1;
+  edge_flush_at = -1;
+  edge_hold_at = -1;
+  edge_hold_snap_at = -1;
+  edge_pick_at = -1;
+  edge_alloc_at = -1;
+  edge_ack_at = -1;
+  edge_last_pick = -1;
+  edge_last_alloc = -1;
+  edge_rtag = -1;
+  edge_tid = -1;
+  edge_status = -1;
+  edge_alloc_err = 0;
+  edge_port = p;
+endfunction
+
+always @(posedge clk)
+  if (edge_port >= 0 && rst_n) begin
+    int s;
+    bit refusing;
+    bit holding;
+    s = port_socket[edge_port];
+    refusing = dut.rcfg_grant_refuse[s];
+    holding = !dut.rcfg_port_req_en[edge_port];
+    if (refusing && edge_refuse_at < 0) edge_refuse_at = cycle;
+    if (holding && edge_hold_at < 0) edge_hold_at = cycle;
+    if (dut.rcfg_snap && refusing && !holding && edge_refuse_snap_at < 0) edge_refuse_snap_at = cycle;
+    if (dut.rcfg_snap && holding && edge_hold_snap_at < 0) edge_hold_snap_at = cycle;
+
+    // the s1 register shows the pick of the cycle before
+    if (dut.ing_req_valid_s1 && int'(dut.ing_req_port_s1) == edge_port) begin
+      req_msg_t m;
+      m = unpack_req(dut.ing_req_flit_s1);
+      if (edge_hold_at < 0 || cycle - 1 < edge_hold_at) edge_last_pick = cycle - 1;
+      if (m.opc == REQ_RD_EXCL && line_of(m.addr) == edge_line && edge_pick_at < 0) begin
+        edge_pick_at = cycle - 1;
+        edge_rtag = int'(m.rtag);
+      end
+    end
+
+    if (dut.u_tracker.req_valid && int'(dut.u_tracker.req_port) == edge_port) begin
+      req_msg_t m;
+      m = unpack_req(dut.u_tracker.req_flit);
+      if (dut.rcfg_socket_en[s]) edge_last_alloc = cycle;
+      if (edge_rtag >= 0 && int'(m.rtag) == edge_rtag && edge_alloc_at < 0) begin
+        edge_alloc_at = cycle;
+        edge_alloc_err = dut.u_tracker.req_err;
+        edge_tid = int'(dut.u_tracker.req_tid);
+      end
+    end
+
+    if (rsp_out_valid[edge_port]) begin
+      rsp_msg_t m;
+      m = unpack_rsp(rsp_out_hdr[edge_port*RSP_HDR_W+:RSP_HDR_W]);
+      if (edge_rtag >= 0 && int'(m.rtag) == edge_rtag && m.opc inside {RSP_DATA, RSP_UPG_GRANT} && edge_status < 0)
+        edge_status = int'(m.status);
+    end
+    if (rsp_in_valid[edge_port]) begin
+      rsp_msg_t m;
+      m = unpack_rsp(rsp_in_hdr[edge_port*RSP_HDR_W+:RSP_HDR_W]);
+      if (m.opc == RSP_COMP_ACK && edge_tid >= 0 && int'(m.htag) == edge_tid && edge_ack_at < 0) edge_ack_at = cycle;
+    end
+    if (prb_out_valid[edge_port]) begin
+      prb_msg_t m;
+      m = unpack_prb(prb_out_flit[edge_port*PRB_W+:PRB_W]);
+      if (m.opc == PRB_FLUSH_CACHE && edge_flush_at < 0) edge_flush_at = cycle;
+    end
+  end
+
+// A read exclusive of the departing socket is picked at each offset around the rise of the refusal,
+// on a line that another socket holds dirty. It is either refused, or granted with its acknowledgment
+// in before the flush-cache probe, so that the flush writes the line back; a reader then sees the
+// value that the outcome implies. Through its flush and up to its hold the socket streams
+// non-coherent reads, so that its last request is picked just before the hold.
+task automatic t_remove_edge();
+  localparam int P = 5;
+  localparam int Q = 2;
+  localparam int R = 3;
+  string mode;
+  int from;
+  int to;
+  int served_last;
+  int refused_first;
+  bit seen[int];
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  if (!$value$plusargs("EDGE_FROM=%d", from)) from = -8;
+  if (!$value$plusargs("EDGE_TO=%d", to)) to = 4;
+  served_last = -1000;
+  refused_first = 1000;
+  configure_map();
+  if (mode == "directed") enter_directed();
+
+  for (int delta = from; delta <= to; delta++) begin
+    lineaddr_t x;
+    int k;
+    int old_tag;
+    int new_tag;
+    int late;
+    int offset;
+    int want;
+    bit refused;
+    bit served;
+    k = delta - from;
+    x = L(100 + k);
+    old_tag = 5000 + k;
+    new_tag = 6000 + k;
+    store_wait(Q, x, old_tag);
+    wait_quiet('1);
+    late = flush_late_grants[P];
+    private_knobs(P, 200 + 16 * k, 8);
+    edge_watch(P, x);
+    socket_remove_begin(P);
+
+    // a negative delta writes the command later, a positive one sends the read later
+    fork
+      begin
+        if (delta < 0) wait_cycles(-delta);
+        run_command(CMD_REMOVE_SOCKET, 16'(port_socket[P]), refused);
+      end
+      begin
+        if (delta > 0) wait_cycles(delta);
+        do_store(P, x, pattern(new_tag));
+        wait (edge_pick_at >= 0 && edge_refuse_at >= 0);
+        sock_cfg[P].w_load = 0;
+        sock_cfg[P].w_store = 0;
+        sock_cfg[P].w_evict = 0;
+        sock_cfg[P].w_nc_read = 1;
+        sock_cfg[P].w_nc_write = 0;
+        sock_cfg[P].w_atomic = 0;
+        sock_cfg[P].issue_pct = 100;
+        sock_cfg[P].depart = 1;
+        sock_cfg[P].random_en = 1;
+      end
+    join
+    if (refused) tb_error($sformatf("removal of socket %0d refused", port_socket[P]));
+    socket_removed(P);
+    sock_cfg[P].random_en = 0;
+    wait_quiet(1 << P);
+    sock_cfg[P].depart = 0;
+    edge_port = -1;
+
+    // the read at the edge: refused, or waited for by the snapshot and acknowledged before the flush
+    offset = int'(edge_pick_at - edge_refuse_at);
+    served = edge_status == int'(STS_OK);
+    seen[offset] = 1;
+    if (edge_alloc_at < 0 || edge_status < 0)
+      tb_error($sformatf("offset %0d: read allocated at %0d, response status %0d", offset, edge_alloc_at, edge_status));
+    else if (served) begin
+      if (edge_alloc_err) tb_error($sformatf("offset %0d: granted read allocated as refused", offset));
+      if (edge_refuse_snap_at < 0 || edge_alloc_at > edge_refuse_snap_at)
+        tb_error($sformatf("offset %0d: granted read allocated at %0d, after the refusal snapshot at %0d", offset,
+                           edge_alloc_at, edge_refuse_snap_at));
+      if (edge_ack_at < 0 || edge_flush_at < 0 || edge_ack_at >= edge_flush_at)
+        tb_error($sformatf("offset %0d: completion acknowledgment at %0d, flush-cache probe at %0d", offset,
+                           edge_ack_at, edge_flush_at));
+      if (offset > served_last) served_last = offset;
+    end else begin
+      if (edge_status != int'(STS_ERROR) || !edge_alloc_err)
+        tb_error($sformatf("offset %0d: response status %0d, allocated as refused %0d", offset, edge_status,
+                           edge_alloc_err));
+      if (offset < refused_first) refused_first = offset;
+    end
+
+    // the hold: every request picked before it is allocated by the snapshot after it
+    if (edge_hold_snap_at < 0 || edge_last_alloc > edge_hold_snap_at)
+      tb_error($sformatf("offset %0d: request of the departing port allocated at %0d, hold snapshot at %0d", offset,
+                         edge_last_alloc, edge_hold_snap_at));
+    if (flush_late_grants[P] != late)
+      tb_error($sformatf("offset %0d: %0d lines granted after the flush-cache probe", offset,
+                         flush_late_grants[P] - late));
+    $display("%0d read picked %0d cycles from the refusal: %s, allocated at %0d, refusal snapshot at %0d", cycle,
+             offset, served ? "granted" : "refused", edge_alloc_at - edge_refuse_at,
+             edge_refuse_snap_at - edge_refuse_at);
+    $display("%0d last request picked %0d cycles before the hold, allocated %0d cycles before the hold snapshot",
+             cycle, edge_hold_at - edge_last_pick, edge_hold_snap_at - edge_last_alloc);
+
+    // nothing lost or duplicated: the reader sees the departing socket's write exactly when it was granted
+    add_socket_back(P);
+    op_wait(R, OP_LOAD, x);
+    want = served ? new_tag : old_tag;
+    if (tag_of(read_value[R][longint'(x)]) != want)
+      tb_error($sformatf("offset %0d: line %h reads write %0d, expected %0d", offset, x,
+                         tag_of(read_value[R][longint'(x)]), want));
+  end
+
+  $display("reads picked %0d or more cycles after the refusal refused, %0d or fewer granted", refused_first,
+           served_last);
+  if (served_last == -1000 || refused_first == 1000) tb_error("the trials did not straddle the refusal");
+  else if (served_last >= refused_first)
+    tb_error($sformatf("a read picked at %0d was granted, one picked at %0d refused", served_last, refused_first));
+  for (int d = -5; d <= 1; d++) if (!seen.exists(d)) tb_error($sformatf("no read picked %0d cycles from the refusal", d));
+endtask
+
 task automatic run_sweep_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1788,6 +2004,7 @@ task automatic run_sweep_test(string name, output bit found);
     "poison_paths": t_poison_paths();
     "perf_counters": t_perf_counters();
     "perf_counters_mix": t_perf_counters_mix();
+    "remove_edge": t_remove_edge();
     default: found = 0;
   endcase
 endtask
