@@ -516,9 +516,51 @@ sources and streams never wait for each other.
 Snapshot
 ~~~~~~~~
 
-``rcfg_snap`` marks the valid entries, and ``trk_snap_empty`` rises when the
-last marked entry has retired. The reconfiguration controller uses it to wait
-for the transactions allocated before a point in time.
+``rcfg_snap`` marks the valid entries and the entries allocated in the same
+cycle, and ``trk_snap_empty`` rises when the last marked entry has retired.
+The reconfiguration controller uses it to wait for the transactions allocated
+up to a point in time.
+
+A flow that stops requests before its snapshot must take the snapshot no
+earlier than the allocation of the last request that the stop let through,
+because an entry allocated after the snapshot is not waited for. The table
+counts cycles from the first cycle of the stop (cycle 0).
+
+=====================  ====================  ===========  =========  ===========  =====
+stop                   acts on               last pick    allocated  waited from  spare
+                                             let through
+=====================  ====================  ===========  =========  ===========  =====
+``rcfg_grant_refuse``  request in the s3     -4           0          3            3
+                       register (cycle 4)
+``rcfg_port_req_en``   pick (cycle 1)        -1           3          4 or later   1
+``rcfg_arb_hold``      pick (cycle 1)        -1           3          4            1
+=====================  ====================  ===========  =========  ===========  =====
+
+The last column but one is the cycle in which the snapshot marks the entries,
+or for the epoch switch the first cycle that sees the flipped epoch.
+
+The refusal is sampled with the request in the s3 register and turns its
+allocation in the next cycle into the error response, so a cache request
+picked in cycle -3 or later is refused. The controller waits two cycles, so
+the snapshot marks in cycle 3.
+
+The port hold of a removal stops the pick. The controller then waits two
+cycles, which cover the ingress s1 register, and until ``amap_busy`` is low,
+which covers the s2 and s3 registers. When it sees ``amap_busy`` low in cycle
+t, only the allocation register can still hold a request of the socket, which
+is allocated in cycle t and marked in cycle t + 1. After a flush the REQ
+buffers must be empty before the hold, so the last request of the socket is
+picked in cycle -2 and allocated in cycle 2.
+
+The epoch switch takes no snapshot. It waits one cycle for the s1 register
+and then for ``amap_busy`` in the same way, so every request decoded under the
+old epoch is allocated by cycle 3, the flipped epoch is seen from cycle 4, and
+the hold lasts 4 cycles.
+
+The warm-up and the way disable stop nothing. Their snapshot is taken in the
+cycle in which the mode or the enabled ways change. The tracker reads the mode
+no earlier than at allocation and the filter reads the enabled ways at lookup,
+so an entry allocated after the snapshot already works under the new setting.
 
 
 Probe filter
