@@ -23,7 +23,10 @@ module vhn_trk_snap_chk (
   input logic rcfg_snap;
   input logic req_valid;
   input logic [SOCKET_W-1:0] req_socket;
+  // only the opcode is read
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic [REQ_W-1:0] req_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic req_err;
 
   wire [REQ_OPC_W-1:0] opc = req_flit[REQ_OPC_LSB+:REQ_OPC_W];
