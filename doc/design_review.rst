@@ -20,8 +20,9 @@ R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
-the lookup scheduler, and row R76 by a test of a socket lost in warm-up
-with atomics pending.
+the lookup scheduler, row R76 by a test of a socket lost in warm-up
+with atomics pending, and rows R99 and R100 by a test of sweeps under a
+full tracker and the proof of the sweep's borrow wait.
 
 .. list-table::
    :header-rows: 1
@@ -1113,3 +1114,28 @@ with atomics pending.
        socket) now states and the reference model expects.
      - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
        the design before the fix), ``ras_lost_given_writeback_broadcast``
+   * - R99
+     - Four ports keep the general pool full at the reduced size while the
+       memory takes one read in 8 cycles, so entries retire one at a time.
+       Each freed entry is the only free general entry and so the lowest,
+       which was never offered to a sweep, and the ingress picks it. The
+       way-disable sweep never gets its first entry and was still running
+       40,000 cycles after the command (``sweep_tracker_full_trickle``, seed
+       1).
+     - high
+     - The lowest free general entry is kept from the sweep only while a
+       request in cycle 3 will take it in the next cycle.
+     - ``sweep_tracker_full_trickle`` (fails on the design before the fix),
+       ``sweep_tracker_full``, ``alloc-borrow``
+   * - R100
+     - With the lowest free entry offered, a sweep still gets a freed entry
+       only in its own turn, every other cycle. Entries that free one at a
+       time in the ingress's cycles, as entries of equal lives keep doing,
+       all go to the ingress, and a waiting sweep eviction has no bound. The
+       bounded check of the allocation unit finds such a wait at step 13.
+     - medium
+     - A new borrow that has waited 8 cycles goes ahead of the ingress in
+       every cycle until it is taken, which bounds its wait by 8 cycles plus
+       the retirement of one entry of the sweep's range (microarchitecture,
+       Sweep borrow under load).
+     - ``alloc-borrow`` (B2), ``a_sweep_borrow_wait`` in every simulation

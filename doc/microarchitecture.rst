@@ -219,13 +219,17 @@ Requests take the lowest free general entry. A sweep eviction borrows a
 free entry among the top ``TRK_SWEEP_N`` of the general pool and keeps it for
 later sweep evictions while the sweep runs (``rcfg_sw_hold``), up to
 ``TRK_SWEEP_N`` entries. A held entry that is free is used before a new one
-is borrowed. A new borrow takes one unit of general room. In every other
+is borrowed. A new borrow takes one unit of general room and any free entry
+of the range except the lowest free general entry while a request is in
+cycle 3, because that request takes it in the next cycle. In every other
 cycle a waiting sweep eviction goes ahead of the ingress for freed room, and
 the ingress then needs one more unit of room to pick. In the other cycles
 the sweep borrows only while the room exceeds the picks in cycles 1 to 3 by
 at least two, because the ingress pick of that cycle is not yet counted. A
-held entry runs as an eviction entry. Once the sweep has ended, the held
-entries return to the general pool one per cycle as they are free.
+sweep eviction that has waited 8 cycles for a new borrow goes ahead in
+every cycle until it is taken (see `Sweep borrow under load`_). A held
+entry runs as an eviction entry. Once the sweep has ended, the held entries
+return to the general pool one per cycle as they are free.
 
 The tracker index (``tid``) is 7 bits at all sizes. It is the htag on the
 socket ports, the ARID, and the data-buffer slot number. An entry is not
@@ -1088,6 +1092,56 @@ kept in a pending vector until a removal without flush of that socket
 starts, which happens as soon as the controller is idle, ahead of any
 command. While a loss is pending the controller reads busy and refuses
 commands. A loss during warm-up also ends the warm-up in broadcast mode.
+
+
+Sweep borrow under load
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A sweep eviction runs in a general tracker entry that the sweep borrows
+(see `Entries and pools`_). Every borrowed entry is held until the sweep
+ends and is reused as soon as its eviction retires, so a sweep that holds
+one entry always progresses at the rate at which its evictions retire. Only
+a new borrow competes with the ingress, which under full load keeps the
+general pool at no free entry or one.
+
+Turns in alternate cycles do not bound that competition. When entries free
+one at a time, each freed entry that arrives in an ingress cycle is picked
+before the sweep can take it, and entries whose lives are equal keep
+freeing in the same cycle parity. A freed entry is also often the only free
+one, and so the lowest, which is why the sweep leaves the lowest free entry
+only to a request that is already in cycle 3.
+
+A sweep eviction that has waited ``SWEEP_WAIT`` = 8 cycles for a new borrow,
+below the borrow limit and with no held entry free, therefore goes ahead of
+the ingress in every cycle, also in cycles in which the eviction pool takes
+the allocation fields, until it is taken. The ingress then picks only while
+the room exceeds its picks in flight by two. The bound follows from the room
+count (T8 in the formal verification document):
+
+* In the cycle in which an entry of the sweep's range that the sweep does
+  not hold is free after its retirement, the free general entries outnumber
+  the picks in cycles 2 and 3 by at least one. The highest of them is in the
+  range, and it is not the entry left to a request in cycle 3, so the sweep
+  has a candidate in the next cycle.
+* In that next cycle the room exceeds the ingress pick of the cycle by at
+  least one, because the retirement has not yet been counted when the
+  ingress decided.
+* The eviction is taken then, or in the first later cycle in which the
+  eviction pool leaves the allocation fields free. Until then the ingress
+  cannot use the last unit of room, and requests take the lowest entries,
+  so both conditions persist.
+
+Below the borrow limit at least one entry of the range is not held. If it
+is busy it retires within the retirement bound R of the tracker (interface
+specification, Timeouts), and if it is free it is either borrowed at once
+or taken by a request within 3 cycles and then retires. A sweep eviction
+that waits for a new borrow therefore gets an entry within 8 + 3 + R + 1
+cycles, not counting the cycles in which the eviction pool takes the
+allocation fields. The event form of the bound (after 8 cycles of waiting,
+an entry of the range freed means an entry in the next free cycle) is
+asserted in the tracker checker (``a_sweep_borrow_wait``) and proved on the
+allocation unit alone (B2 in the formal verification document). The
+composition with R is argued here, as the retirement bound itself is.
 
 
 RAS

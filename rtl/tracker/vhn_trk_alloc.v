@@ -283,19 +283,28 @@ module vhn_trk_alloc #(
 
   // In every other cycle a new borrow goes ahead of the ingress for freed room, which then needs
   // one more entry of room to pick. In the other cycles the ingress goes first, and the sweep must
-  // leave room for a pick that this cycle may still make.
+  // leave room for a pick that this cycle may still make. A new borrow that has waited SWEEP_WAIT
+  // cycles goes first in every cycle, eviction-pool takes included, because entries that free one
+  // at a time in the ingress's cycles would otherwise all go to the ingress.
+  localparam integer SWEEP_WAIT = 8;
+  localparam integer WAIT_W = $clog2(SWEEP_WAIT + 1);
   reg sweep_turn_q;
+  reg [WAIT_W-1:0] sweep_wait_q;
   wire sw_limit = borrowed_count_q < TRK_SWEEP_N[BORROW_W-1:0];
-  assign sw_first_now = sweep_turn_q && bie_sw_valid && sw_any_q && !sw_held_q && sw_limit &&
-      !ev_take;
+  wire sw_want = bie_sw_valid && !sw_held_q && sw_limit;
+  wire sw_aged = sweep_wait_q == SWEEP_WAIT[WAIT_W-1:0];
+  assign sw_first_now = ((sweep_turn_q && !ev_take) || sw_aged) && sw_want && sw_any_q;
   wire sw_room = gen_room_q > ({{(ROOM_W - 1) {1'b0}}, pick_gen_pool} +
       {{(ROOM_W - 1) {1'b0}}, !sw_first_now});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_turn_q <= 1'b0;
+      sweep_wait_q <= {WAIT_W{1'b0}};
     end else begin
       sweep_turn_q <= !sweep_turn_q;
+      sweep_wait_q <= (!sw_want || sw_borrow) ? {WAIT_W{1'b0}} :
+          sweep_wait_q + {{(WAIT_W - 1) {1'b0}}, !sw_aged};
     end
   end
 
@@ -325,7 +334,11 @@ module vhn_trk_alloc #(
   wire [TRK_SWEEP_N-1:0] held_free = borrowed_q & ~ent_valid[SW_LO+:TRK_SWEEP_N] & ~sw_taken &
       ~sw_alloc_now;
   wire [TRK_SWEEP_N-1:0] held_first = held_free & (~held_free + 1'b1);
-  wire [TRK_SWEEP_N-1:0] sw_cand = gen_cand[SW_LO+:TRK_SWEEP_N] & ~gen_first[SW_LO+:TRK_SWEEP_N];
+
+  // the lowest free entry is left only to a request in cycle 3, which takes it next
+  wire s3_gen_pool = amap_req_valid_s3 && !s3_wb_pool_q;
+  wire [TRK_SWEEP_N-1:0] sw_cand = gen_cand[SW_LO+:TRK_SWEEP_N] &
+      ~(s3_gen_pool ? gen_first[SW_LO+:TRK_SWEEP_N] : {TRK_SWEEP_N{1'b0}});
   wire [TRK_SWEEP_N-1:0] sw_first = sw_cand & (~sw_cand + 1'b1);
   wire held_any = held_free != {TRK_SWEEP_N{1'b0}};
 
