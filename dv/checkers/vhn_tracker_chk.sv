@@ -664,6 +664,47 @@ module vhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_take && trk_sw_ready))
   else $error("sweep eviction offered the allocation fields in a cycle the pool takes them");
 
+  // A sweep eviction that has waited SWEEP_WAIT cycles below the borrow limit goes ahead of the
+  // ingress. Once a general entry of the sweep's range that the sweep does not hold is released
+  // after that, the eviction gets an entry in every cycle that the eviction pool leaves to it.
+  localparam int SWEEP_WAIT = 8;
+
+  function automatic logic range_free(input logic valid, input logic [HTAG_W-1:0] tid);
+    range_free = valid && int'(tid) >= SW_LO && int'(tid) < SW_LO + TRK_SWEEP_N &&
+        !sw_vec[tid[TID_W-1:0]];
+  endfunction
+
+  wire sweep_waits = bie_sw_valid && !trk_sw_ready && $countones(sw_vec) < TRK_SWEEP_N;
+  wire range_released = range_free(
+      rel_valid_q[0], rel_tid_q[0+:HTAG_W]
+  ) || range_free(
+      rel_valid_q[1], rel_tid_q[HTAG_W+:HTAG_W]
+  );
+  int sweep_wait_q;
+  logic sweep_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_wait_q <= 0;
+      sweep_owed_q <= 1'b0;
+    end else if (!sweep_waits) begin
+      sweep_wait_q <= 0;
+      sweep_owed_q <= 1'b0;
+    end else begin
+      sweep_wait_q <= sweep_wait_q + 1;
+      sweep_owed_q <= sweep_owed_q || (range_released && sweep_wait_q >= SWEEP_WAIT - 1);
+    end
+  end
+
+  a_sweep_borrow_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_owed_q && bie_sw_valid && !ev_take |-> trk_sw_ready)
+  else
+    $error("sweep eviction waited %0d cycles and passed a freed entry of its range", sweep_wait_q);
+
+  c_sweep_borrow_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_owed_q && bie_sw_valid && trk_sw_ready);
+
   // a chained entry waits for an entry that still holds the line, or whose release is announced now
   function automatic logic announced(input logic [HTAG_W-1:0] tid);
     announced = (rel_valid_q[0] && (rel_tid_q[0+:HTAG_W] == tid)) ||

@@ -129,6 +129,8 @@ package vhn_tb_pkg;
     int wr_lat_min;
     int wr_lat_max;
     int ar_ready_pct;
+    // above 1, a read address is taken only in every ar_period-th cycle
+    int ar_period;
     int aw_ready_pct;
     int w_ready_pct;
     bit reorder;
@@ -383,6 +385,7 @@ package vhn_tb_pkg;
     mem_cfg.wr_lat_min = 20;
     mem_cfg.wr_lat_max = 20;
     mem_cfg.ar_ready_pct = 100;
+    mem_cfg.ar_period = 0;
     mem_cfg.aw_ready_pct = 100;
     mem_cfg.w_ready_pct = 100;
     mem_cfg.reorder = 1;

@@ -40,3 +40,8 @@ $(eval $(call add_test,way_disable_full_load,perf_reconfig,1,+WATCHDOG=600000,-G
 
 # the same sweep at the reduced pools, where the ingress takes nearly every freed general entry
 $(eval $(call add_test,way_disable_small_pools,perf_reconfig,1,+WATCHDOG=600000,$(SMALL)))
+
+# way-disable and removal sweeps while four ports keep the general pool full, with the memory taking
+# reads at one line per cycle and at one read in 8 cycles, where entries free one at a time
+$(eval $(call add_test,sweep_tracker_full,sweep_tracker_full,1,,$(SMALL)))
+$(eval $(call add_test,sweep_tracker_full_trickle,sweep_tracker_full,1,+AR_PERIOD=8,$(SMALL)))

@@ -464,6 +464,134 @@ task automatic t_perf_reconfig();
   check_set_occupancy(16'h00ff, "after the measured sweep");
 endtask
 
+// sweep evictions taken, the longest wait of one for its entry, and the cycles in which the general
+// pool had at most one unit of room, while a sweep is timed
+longint full_sweep_taken;
+int full_sweep_wait_now;
+int full_sweep_wait_max;
+longint full_sweep_cycles;
+longint full_sweep_tight;
+bit full_sweep_on;
+always @(posedge clk)
+  if (full_sweep_on) begin
+    full_sweep_cycles++;
+    if (dut.u_tracker.u_alloc.gen_room_q <= 1) full_sweep_tight++;
+    if (dut.bie_sw_valid && dut.trk_sw_ready) full_sweep_taken++;
+    if (dut.bie_sw_valid && !dut.trk_sw_ready) full_sweep_wait_now++;
+    else full_sweep_wait_now = 0;
+    if (full_sweep_wait_now > full_sweep_wait_max) full_sweep_wait_max = full_sweep_wait_now;
+  end
+
+task automatic full_sweep_begin();
+  full_sweep_taken = 0;
+  full_sweep_wait_now = 0;
+  full_sweep_wait_max = 0;
+  full_sweep_cycles = 0;
+  full_sweep_tight = 0;
+  sweep_gap_now = 0;
+  sweep_gap_max = 0;
+  sweep_gap_on = 1;
+  full_sweep_on = 1;
+endtask
+
+// time a flow that has started, then report what its sweep did
+task automatic full_sweep_end(string what, longint start, longint limit);
+  while (reconfig_busy && cycle - start < limit) @(posedge clk);
+  full_sweep_on = 0;
+  sweep_gap_on = 0;
+  $display("%0d %s: %0d cycles, %0d sweep evictions, longest wait for an entry %0d cycles, room of at most one in %0d of %0d cycles, longest acceptance gap %0d cycles",
+           cycle, what, cycle - start, full_sweep_taken, full_sweep_wait_max, full_sweep_tight, full_sweep_cycles,
+           sweep_gap_max);
+  if (reconfig_busy) tb_error($sformatf("%s still running after %0d cycles", what, limit));
+  if (full_sweep_taken == 0) tb_error($sformatf("%s evicted nothing", what));
+  if (full_sweep_tight * 2 < full_sweep_cycles) tb_error($sformatf("%s: the general pool was not kept full", what));
+endtask
+
+// reads of uncached lines from ports 0 to 3, as many as the tracker takes
+task automatic full_tracker_load(bit on);
+  for (int p = 0; p < 4; p++) begin
+    sock_cfg[p].random_en = on;
+    sock_cfg[p].unlimited = 1;
+    sock_cfg[p].issue_pct = 100;
+    sock_cfg[p].max_outst = 128;
+    sock_cfg[p].pool_base = L(BLOCK_LINES / 2);
+    sock_cfg[p].pool_lines = int'(BLOCK_LINES / 2);
+    sock_cfg[p].fresh_lines = 1;
+    sock_cfg[p].w_load = 100;
+    sock_cfg[p].w_store = 0;
+    sock_cfg[p].w_evict = 0;
+    sock_cfg[p].w_nc_read = 0;
+    sock_cfg[p].w_nc_write = 0;
+    sock_cfg[p].w_atomic = 0;
+    link_cfg[p].prb_depth = 16;
+    link_cfg[p].rsp_depth = 16;
+  end
+endtask
+
+// a way-disable sweep and the removal sweep of a socket lost in directed mode, while ports 0 to 3
+// keep the general pool full, and with +AR_PERIOD the memory takes one read in that many cycles so
+// that entries free one at a time
+task automatic t_sweep_tracker_full();
+  lineaddr_t owned[$];
+  logic [31:0] v;
+  longint start;
+  longint limit;
+  int ar_period;
+  if (!$value$plusargs("SWEEP_LIMIT=%d", limit)) limit = 300000;
+  if (!$value$plusargs("AR_PERIOD=%d", ar_period)) ar_period = 0;
+  configure_map();
+  enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  mem_cfg.rd_lat_min = 60;
+  mem_cfg.rd_lat_max = 60;
+
+  // lines of ports 4 to 6 in the low ways, which the first sweep evicts
+  for (int p = 4; p < 7; p++) begin
+    sock_cfg[p].unlimited = 1;
+    sock_cfg[p].max_outst = 32;
+  end
+  for (int i = 0; i < 3 * 64; i++) do_op(4 + i % 3, OP_LOAD, L(i));
+  wait_idle();
+
+  // way disable under load
+  mem_cfg.ar_period = ar_period;
+  full_tracker_load(1);
+  wait_cycles(3000);
+  full_sweep_begin();
+  apb.write_ok(REG_CMD, {16'hff00, 12'd0, CMD_SET_WAYS});
+  start = cycle;
+  apb.read_ok(REG_CMD_STATUS, v);
+  if (v[CMDST_REFUSED_BIT]) tb_error("SET_WAYS ff00 refused in directed mode");
+  full_sweep_end("way-disable sweep", start, limit);
+  expect_way_en(16'hff00);
+
+  // port 7 caches lines of its own in the enabled ways, and its link falls under load
+  full_tracker_load(0);
+  mem_cfg.ar_period = 0;
+  wait_idle();
+  sock_cfg[7].unlimited = 1;
+  sock_cfg[7].max_outst = 32;
+  for (int i = 0; i < 64; i++) do_op(7, i % 4 == 0 ? OP_RD_EXCL : OP_LOAD, L(1000 + i));
+  wait_idle();
+  mem_cfg.ar_period = ar_period;
+  full_tracker_load(1);
+  wait_cycles(3000);
+  full_sweep_begin();
+  lose_link(7, 1, owned);
+  start = cycle;
+  wait_cycles(4);
+  full_sweep_end("removal of lost socket 7", start, limit);
+  expect_socket_en(8'h7f, "removal under load");
+
+  full_tracker_load(0);
+  mem_cfg.ar_period = 0;
+  quiesce();
+  expect_poisoned(owned, "removal under load");
+  check_set_occupancy(16'hff00, "after both sweeps");
+  link_down[7] = 0;
+  idle_mask = '1;
+endtask
+
 // requests taken and reads answered while a sweep runs
 bit overlap_on;
 longint overlap_req;
@@ -1774,6 +1902,7 @@ task automatic run_sweep_test(string name, output bit found);
     "way_disable_refuse": t_way_disable_refuse();
     "way_disable_miss_evict": t_way_disable_miss_evict();
     "perf_reconfig": t_perf_reconfig();
+    "sweep_tracker_full": t_sweep_tracker_full();
     "link_down_broadcast": t_link_down_broadcast();
     "link_down_directed": t_link_down_directed();
     "link_down_warmup": t_link_down_warmup();
