@@ -82,6 +82,16 @@ harness                       unit       sizes                             envir
 ``vhn_bankroom_formal.sv``    probe      16 sets, ``TRK_N`` 4, with the    Every input is free: lookups on the lookup port,
                               filter     shipped bank queues (4 banks of   updates, sweep reads, clears and way enables. The
                                          4 ops)                            answers of the filter are not used.
+``vhn_alloc_formal.sv``       tracker    ``TRK_N`` 8 (pools 6, 1, 1),      The ingress picks only when ``trk_gen_ok`` or, for a
+                              allocator  ``TRK_SWEEP_N`` 2 (general        write-back, ``trk_wb_ok`` allowed it, and the pick
+                                         entries 4 and 5)                  reaches cycle 3 two cycles later. Up to two general or
+                                                                           write-back entries and the eviction-pool entry retire in
+                                                                           any cycle, each only while valid, and a retirement is
+                                                                           announced on its release lane in the next cycle, in
+                                                                           which the entry is idle. A sweep eviction is offered only
+                                                                           from the second cycle of ``rcfg_sw_hold`` and stays until
+                                                                           it is taken. Offers, hold and evictions are otherwise
+                                                                           free. Lines are zero, so no request is chained.
 ============================  =========  ================================  =====================================================
 
 In the tracker jobs ``order8``, ``order4``, ``progress``, ``handoff``,
@@ -113,6 +123,17 @@ except ``borrow`` and ``borrowcover``, which build the harness with
 ``rcfg_sw_hold`` are free, ``TRK_SWEEP_N`` is 2 (general entries 2 and 3),
 and only the borrow properties (B1) are asserted, because the line
 properties T1 to T3 are not inductive.
+
+The wait of a sweep eviction for a new borrow (B2) is proved on the
+allocation unit alone (``vhn_alloc_formal.sv``, jobs ``alloc-borrow`` and
+``alloc-cover``), where the entry table is modelled by the harness. The
+proof closes by k-induction of depth 12 with invariants that tie the unit
+to the harness: the room of each pool against its idle entries, the picks
+in flight and the releases not yet counted (T8 with borrows), the stage
+registers, the one-hot next-free choices, the borrow count, and the wait as
+the unit counts it. While a borrow is owed, the unit has a candidate, the
+room exceeds the pick of cycle 1, and an idle entry of the range is left
+after the allocation of the cycle.
 
 
 Properties and results
@@ -337,6 +358,15 @@ with them, so its time on eight cores with these jobs is not shown.
        ``a_sweep_ev_held``, ``a_sweep_alloc``, ``a_sweep_held``
      - proved, k-induction of depth 4 at ``TRK_N`` 8 and ``TRK_SWEEP_N`` 2,
        28 s of process time
+   * - B2
+     - A sweep eviction that has waited 8 cycles for a new borrow, below the
+       borrow limit, is given an entry in every cycle in which the eviction
+       pool leaves the allocation fields free, once an entry of the sweep's
+       range that the sweep does not hold has been released. A request is
+       allocated only into an idle entry that the sweep does not hold.
+     - ``a_sweep_borrow_wait``, ``a_alloc_idle``, ``a_sweep_held``
+     - proved, k-induction of depth 12 at ``TRK_N`` 8 and ``TRK_SWEEP_N``
+       2 (``alloc-borrow``), 9 s
    * - P1
      - Every op that waits for a probe-filter port, an eviction's as well as
        a request's, is taken within (2N)(G + 1) = 104 cycles on the update
@@ -406,7 +436,8 @@ released after an older entry of their source (step 6), a whole fence and
 flush sequence of one source (step 10) and a performed write whose hold rises
 again (step 6), and in the sweep engine a
 sweep that reads every set, a set with all 16 ways to evict and a stopped
-sweep. The borrow cover reaches a sweep that holds both entries of its range
+sweep. The allocation cover reaches a first borrow owed after the wait
+(step 14). The borrow cover reaches a sweep that holds both entries of its range
 with an eviction in each (step 5) and a held entry that goes back to the
 general pool (step 8).
 
@@ -426,7 +457,11 @@ lookup scheduler that never stops its spare offers while a head is owed
 (caught at cycle 4), and one whose eviction-pool turn never passes to the
 request class (caught at cycle 5). The line job was run against the same
 fault as the tracker order job, every request allocated as the head of its
-line, and T1 and T2 fail at step 6 of its base case. The lost, dwell and
+line, and T1 and T2 fail at step 6 of its base case. The allocation
+proof was run on two copies of the allocation unit, one without the
+waited borrow's priority and one that never offers the lowest free general
+entry to the sweep. Its induction step fails on both, and a bounded check
+of 28 cycles finds B2 violated at steps 13 and 12. The lost, dwell and
 sweep bound jobs have not been run against a planted fault.
 
 
@@ -653,8 +688,11 @@ What is not proved
   bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter
   contents are not covered. The socket protocol is model-checked
   separately.
-* The sweep engine is proved alone, and the borrow limit (B1) on the
-  tracker with a free sweep port. The sweep queue of the back-invalidation
+* The sweep engine is proved alone, the borrow limit (B1) on the
+  tracker with a free sweep port, and the borrow wait (B2) on the allocation
+  unit alone. B2 is stated from the release of an entry of the sweep's
+  range, and its bound in cycles is composed with the retirement bound in
+  the microarchitecture document (Sweep borrow under load), not proved. The sweep queue of the back-invalidation
   engine is checked only in simulation, by the reconfiguration checker. S4
   depends on the filter and the engine answering within their stated
   cycles, which the design does not bound under load.

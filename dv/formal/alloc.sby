@@ -1,0 +1,26 @@
+[tasks]
+borrow
+cover
+
+[options]
+borrow: mode prove
+borrow: depth 12
+cover: mode cover
+cover: depth 40
+cover: vcd off
+timeout 420
+
+[engines]
+borrow: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal
+prep -top vhn_alloc_formal
+
+[files]
+rtl/include/vhn_msg.vh
+rtl/include/vhn_pf.vh
+rtl/include/vhn_regs.vh
+rtl/tracker/vhn_trk_alloc.v
+dv/formal/vhn_alloc_formal.sv
