@@ -460,8 +460,10 @@ fault as the tracker order job, every request allocated as the head of its
 line, and T1 and T2 fail at step 6 of its base case. The allocation
 proof was run on two copies of the allocation unit, one without the
 waited borrow's priority and one that never offers the lowest free general
-entry to the sweep. Its induction step fails on both, and a bounded check
-of 28 cycles finds B2 violated at steps 13 and 12. The lost, dwell and
+entry to the sweep. Its induction step fails on both. A bounded check of
+28 cycles finds B2 violated at step 13 on the first, and on the second a
+lemma of the induction (an owed eviction has a candidate) at step 12, and
+B2 itself at step 12 once the lemmas are left out. The lost, dwell and
 sweep bound jobs have not been run against a planted fault.
 
 

@@ -156,11 +156,11 @@ and simulated from its RTL model. The target runs outside CI.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; at 512 sets 10,999 and 25 cycles, and at 512 sets with the reduced pools 16,156 and 28 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load, on the revision before the sweep's borrow wait was bounded (design review R99, R100): the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; on this revision at 512 sets 11,185 and 27 cycles, and at 512 sets with the reduced pools 15,734 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 94.0% of line points (770 of 819) and 94.3% of branch points (1,464 of 1,552), reduced build, merged from the 189 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | on the RTL of revision e09112b (see the layout row): 681,068 cells, 126,756 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,653 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 41 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's chain release flag; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | met on the RTL of revision e09112b, which differs from this revision's only in the tracker entry (the unused `upd_owed` removed, and the lost-writer and lost write-back rules of design review R66 and R82): every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,389,525 instances (828,157 of them fill), 116,748 registers, 64 RAM macros, 98,913 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +242.55 ps (WC) and +1,169.29 ps (BC), worst hold slack +49.99 ps (WC) and +24.05 ps (BC), on the ports setup +385.81 ps (inputs) and +674.90 ps (outputs) at WC, hold +58.44 ps and +162.55 ps at WC and +49.48 ps and +95.75 ps at BC, reset recovery +1,147.94 ps (WC) and removal +151.07 ps (BC); worst setup path from the reconfiguration controller's `mode_q` into a tracker entry's `handoff_q`. The report step was run again on its own after the machine ran out of memory in it | `make pnr` |
+| reduced build routed, no DRC, no negative slack at both corners | met on the RTL of revision e09112b, which differs from this revision's only in the tracker entry (the unused `upd_owed` removed, and the lost-writer and lost write-back rules of design review R66 and R82) and in the sweep borrow rule of the tracker's allocation unit (design review R99 and R100): every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,389,525 instances (828,157 of them fill), 116,748 registers, 64 RAM macros, 98,913 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +242.55 ps (WC) and +1,169.29 ps (BC), worst hold slack +49.99 ps (WC) and +24.05 ps (BC), on the ports setup +385.81 ps (inputs) and +674.90 ps (outputs) at WC, hold +58.44 ps and +162.55 ps at WC and +49.48 ps and +95.75 ps at BC, reset recovery +1,147.94 ps (WC) and removal +151.07 ps (BC); worst setup path from the reconfiguration controller's `mode_q` into a tracker entry's `handoff_q`. The report step was run again on its own after the machine ran out of memory in it | `make pnr` |
 | routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_mem_wbuf`, 165 s) and the routed netlist against the synthesized one, flat (1,731 s). The check was started with the Makefile's own command while the report step was being rerun | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | on the RTL of revision e09112b, `smoke` passed on the netlist with every control output known on all 736 clock edges after reset | `make gate` |
 
@@ -230,12 +230,16 @@ as known.
 - The reconfiguration measurement at the reduced pools
   (`way_disable_small_pools`) runs only in the event simulator. On the
   coverage build of an earlier revision its sweep was still running after
-  400,000 cycles, and the cause was not found. On this revision it finishes
-  in 16,156 cycles in the event simulator and in 16,455 cycles on the
-  coverage build. A new sweep borrow still needs two free general entries
-  at once, because the lowest free one is left to the ingress. Runs with
-  four or eight ports loaded and with 200-cycle reads did not show the
-  sweep starved by it.
+  400,000 cycles, and the cause was not found. A sweep could then starve
+  for its first borrowed tracker entry while entries retired one at a time
+  (design review R99 and R100, fixed), which may have been that cause. The
+  coverage build has not been run since the fix. In the event simulator the
+  measurement finishes in 15,734 cycles.
+- While the memory takes one read in 8 cycles (`sweep_tracker_full_trickle`),
+  the way-disable sweep takes most entries of its range as they free, and
+  the longest run in which a waiting request was not accepted is 71 cycles.
+  The 64-cycle target is stated for the throughput load, under which
+  `sweep_tracker_full` measures 61 cycles.
 - The tracker's retirement bound is argued, not asserted as one property:
   per-line serialization (T1 to T3, T7, T8), the dwell of each state (T4),
   the exit from the order wait (T5) and the work bound of an entry (W1) are
