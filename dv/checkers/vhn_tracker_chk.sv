@@ -664,9 +664,9 @@ module vhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_take && trk_sw_ready))
   else $error("sweep eviction offered the allocation fields in a cycle the pool takes them");
 
-  // A sweep eviction that has waited SWEEP_WAIT cycles below the borrow limit goes ahead of the
-  // ingress. Once a general entry of the sweep's range that the sweep does not hold is released
-  // after that, the eviction gets an entry in every cycle that the eviction pool leaves to it.
+  // a sweep eviction that has waited SWEEP_WAIT cycles below the borrow limit goes ahead of the
+  // ingress, so once an entry of its range that it does not hold is released after that, it gets
+  // an entry in every cycle that the eviction pool leaves free
   localparam int SWEEP_WAIT = 8;
 
   function automatic logic range_free(input logic valid, input logic [HTAG_W-1:0] tid);

@@ -141,7 +141,8 @@ module vhn_axi_mem (
           lat_armed = 0;
         end
       end
-      arready <= chance(mem_cfg.ar_ready_pct) && (mem_cfg.ar_period < 2 || (cycle + 1) % mem_cfg.ar_period == 0);
+      arready <= chance(mem_cfg.ar_ready_pct) &&
+          (mem_cfg.ar_period < 2 || (cycle + 1) % mem_cfg.ar_period == 0);
 
       // read data, one line per cycle
       if (rvalid && rready) r_busy = 0;
