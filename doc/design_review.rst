@@ -1118,10 +1118,10 @@ full tracker and the proof of the sweep's borrow wait.
      - Four ports keep the general pool full at the reduced size while the
        memory takes one read in 8 cycles, so entries retire one at a time.
        Each freed entry is the only free general entry and so the lowest,
-       which was never offered to a sweep, and the ingress picks it. The
-       way-disable sweep never gets its first entry and was still running
-       40,000 cycles after the command (``sweep_tracker_full_trickle``, seed
-       1).
+       which the allocation unit kept from the sweep for the ingress, and
+       the ingress picks it. The way-disable sweep never gets its first
+       entry and had evicted nothing 40,000 cycles after the command
+       (``sweep_tracker_full_trickle``, seed 1).
      - high
      - The lowest free general entry is kept from the sweep only while a
        request in cycle 3 will take it in the next cycle.
