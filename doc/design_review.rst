@@ -1138,4 +1138,5 @@ full tracker and the proof of the sweep's borrow wait.
        every cycle until it is taken, which bounds its wait by 8 cycles plus
        the retirement of one entry of the sweep's range (microarchitecture,
        Sweep borrow under load).
-     - ``alloc-borrow`` (B2), ``a_sweep_borrow_wait`` in every simulation
+     - ``alloc-borrow`` (B2), ``alloc-bound`` (B3), ``a_sweep_borrow_wait``
+       in every simulation

@@ -124,9 +124,12 @@ except ``borrow`` and ``borrowcover``, which build the harness with
 and only the borrow properties (B1) are asserted, because the line
 properties T1 to T3 are not inductive.
 
-The wait of a sweep eviction for a new borrow (B2) is proved on the
-allocation unit alone (``vhn_alloc_formal.sv``, jobs ``alloc-borrow`` and
-``alloc-cover``), where the entry table is modelled by the harness. The
+The wait of a sweep eviction for a new borrow (B2 and B3) is proved on the
+allocation unit alone (``vhn_alloc_formal.sv``, jobs ``alloc-borrow``,
+``alloc-bound`` and ``alloc-cover``), where the entry table is modelled by
+the harness. The ``alloc-bound`` job builds the harness with
+``RETIRE_MAX`` = 6, so that no general or write-back entry stays valid for
+more than 6 cycles, and asserts the wait against ``WAIT_LIMIT`` = 17. The
 proof closes by k-induction of depth 12 with invariants that tie the unit
 to the harness: the room of each pool against its idle entries, the picks
 in flight and the releases not yet counted (T8 with borrows), the stage
@@ -367,6 +370,17 @@ with them, so its time on eight cores with these jobs is not shown.
      - ``a_sweep_borrow_wait``, ``a_alloc_idle``, ``a_sweep_held``
      - proved, k-induction of depth 12 at ``TRK_N`` 8 and ``TRK_SWEEP_N``
        2 (``alloc-borrow``), 9 s
+   * - B3
+     - With every general and write-back entry valid for at most R
+       cycles, a sweep eviction waits for a new borrow at most 8 + R + 3
+       cycles, not counting those in which the eviction pool takes the
+       allocation fields.
+     - none, because simulation has no retirement limit of R cycles.
+       ``a_sweep_borrow_wait`` checks B2, from which B3 follows.
+     - proved, k-induction of depth 24 at ``TRK_N`` 8 with R 6 and a limit
+       of 17 cycles (``alloc-bound``), 15 s. The limit is exact: a limit of
+       16 fails at step 27 of a bounded check, and with R 4 a limit of 15
+       is proved and 14 fails at step 25
    * - P1
      - Every op that waits for a probe-filter port, an eviction's as well as
        a request's, is taken within (2N)(G + 1) = 104 cycles on the update
@@ -463,7 +477,9 @@ waited borrow's priority and one that never offers the lowest free general
 entry to the sweep. Its induction step fails on both. A bounded check of
 28 cycles finds B2 violated at step 13 on the first, and on the second a
 lemma of the induction (an owed eviction has a candidate) at step 12, and
-B2 itself at step 12 once the lemmas are left out. The lost, dwell and
+B2 itself at step 12 once the lemmas are left out. With B2 and its lemmas
+left out, the bound job's limit of 17 cycles fails at step 25 on the
+first copy. The lost, dwell and
 sweep bound jobs have not been run against a planted fault.
 
 
@@ -691,10 +707,11 @@ What is not proved
   contents are not covered. The socket protocol is model-checked
   separately.
 * The sweep engine is proved alone, the borrow limit (B1) on the
-  tracker with a free sweep port, and the borrow wait (B2) on the allocation
-  unit alone. B2 is stated from the release of an entry of the sweep's
-  range, and its bound in cycles is composed with the retirement bound in
-  the microarchitecture document (Sweep borrow under load), not proved. The sweep queue of the back-invalidation
+  tracker with a free sweep port, and the borrow wait (B2, B3) on the
+  allocation unit alone at ``TRK_N`` 8. B3 assumes entries that live at
+  most 6 cycles. At the shipped size it is composed with the retirement
+  bound of the tracker in the microarchitecture document (Sweep borrow
+  under load), not proved. The sweep queue of the back-invalidation
   engine is checked only in simulation, by the reconfiguration checker. S4
   depends on the filter and the engine answering within their stated
   cycles, which the design does not bound under load.

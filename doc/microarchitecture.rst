@@ -1132,16 +1132,18 @@ count (T8 in the formal verification document):
   so both conditions persist.
 
 Below the borrow limit at least one entry of the range is not held. If it
-is busy it retires within the retirement bound R of the tracker (interface
+is busy it retires within the longest life R of an entry (interface
 specification, Timeouts), and if it is free it is either borrowed at once
 or taken by a request within 3 cycles and then retires. A sweep eviction
-that waits for a new borrow therefore gets an entry within 8 + 3 + R + 1
+that waits for a new borrow therefore gets an entry within 8 + R + 3
 cycles, not counting the cycles in which the eviction pool takes the
 allocation fields. The event form of the bound (after 8 cycles of waiting,
 an entry of the range freed means an entry in the next free cycle) is
-asserted in the tracker checker (``a_sweep_borrow_wait``) and proved on the
-allocation unit alone (B2 in the formal verification document). The
-composition with R is argued here, as the retirement bound itself is.
+asserted in the tracker checker (``a_sweep_borrow_wait``). Both forms are
+proved on the allocation unit alone, the cycle form with entries that live
+at most 4 or 6 cycles, where 8 + R + 3 is exact (B2 and B3 in the formal
+verification document). At the shipped size the composition with R is
+argued here, as the retirement bound itself is.
 
 
 RAS

@@ -1,10 +1,13 @@
 [tasks]
 borrow
+bound
 cover
 
 [options]
 borrow: mode prove
 borrow: depth 12
+bound: mode prove
+bound: depth 24
 cover: mode cover
 cover: depth 40
 cover: vcd off
@@ -12,10 +15,13 @@ timeout 420
 
 [engines]
 borrow: smtbmc bitwuzla
+bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal
+borrow: read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal
+cover: read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal
+bound: read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal -G RETIRE_MAX=6 -G WAIT_LIMIT=17
 prep -top vhn_alloc_formal
 
 [files]

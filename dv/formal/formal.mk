@@ -7,7 +7,7 @@ FORMAL_PAR ?= $(shell nproc)
 FORMAL_JOBS := tracker-work tracker-dwell ingress-prove ingress-cover egress-prove egress-cover order-prove order-cover \
   tracker-order8 tracker-order4 tracker-progress tracker-lost tracker-cover tracker-handoff \
   tracker-borrow tracker-borrowcover tracker-line \
-  sweep-prove sweep-bound sweep-cover alloc-borrow alloc-cover pick-update pick-lookup pick-updateroom bankroom-gap
+  sweep-prove sweep-bound sweep-cover alloc-borrow alloc-bound alloc-cover pick-update pick-lookup pick-updateroom bankroom-gap
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

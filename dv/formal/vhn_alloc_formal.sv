@@ -2,7 +2,9 @@ module vhn_alloc_formal #(
     parameter integer TRK_N = 8,
     parameter integer TRK_WB_N = 1,
     parameter integer TRK_EV_N = 1,
-    parameter integer TRK_SWEEP_N = 2
+    parameter integer TRK_SWEEP_N = 2,
+    parameter integer RETIRE_MAX = 0,
+    parameter integer WAIT_LIMIT = 0
 ) (
     clk,
     rst_n,
@@ -358,6 +360,33 @@ module vhn_alloc_formal #(
   always_comb begin
     if (check) begin
       cover (owed_q && sw_take && held == '0);
+    end
+  end
+
+  // with RETIRE_MAX above 0 no general or write-back entry stays valid for more than RETIRE_MAX
+  // cycles, and a wait for a new borrow lasts at most WAIT_LIMIT of the cycles that the eviction
+  // pool leaves free
+  if (RETIRE_MAX > 0) begin : g_bound
+    logic [4:0] age_q[EV_LO];
+    logic [5:0] free_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < EV_LO; i++) age_q[i] <= '0;
+        free_wait_q <= '0;
+      end else begin
+        for (int i = 0; i < EV_LO; i++) age_q[i] <= valid_q[i] ? age_q[i] + 1'b1 : '0;
+        if (!waits) free_wait_q <= '0;
+        else if (!ev_take && free_wait_q != '1) free_wait_q <= free_wait_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < EV_LO; i++) begin
+        if (valid_q[i] && int'(age_q[i]) >= RETIRE_MAX - 1) assume (retire_vec[i]);
+        if (check) assert (!valid_q[i] || int'(age_q[i]) < RETIRE_MAX);
+      end
+      if (check) assert (int'(free_wait_q) <= WAIT_LIMIT);
     end
   end
 
