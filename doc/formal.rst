@@ -87,6 +87,16 @@ harness                       unit       sizes                             envir
                                          tracker harness at ``TRK_N`` 4)   more than 2. Pulled data, cancels, reset and every
                                                                            ready are free otherwise. Line data, addresses and
                                                                            the old line are zero.
+``vhn_alloc_formal.sv``       tracker    ``TRK_N`` 8 (pools 6, 1, 1),      The ingress picks only when ``trk_gen_ok`` or, for a
+                              allocator  ``TRK_SWEEP_N`` 2 (general        write-back, ``trk_wb_ok`` allowed it, and the pick
+                                         entries 4 and 5)                  reaches cycle 3 two cycles later. Up to two general or
+                                                                           write-back entries and the eviction-pool entry retire in
+                                                                           any cycle, each only while valid, and a retirement is
+                                                                           announced on its release lane in the next cycle, in
+                                                                           which the entry is idle. A sweep eviction is offered only
+                                                                           from the second cycle of ``rcfg_sw_hold`` and stays until
+                                                                           it is taken. Offers, hold and evictions are otherwise
+                                                                           free. Lines are zero, so no request is chained.
 ============================  =========  ================================  =====================================================
 
 In the tracker jobs ``order8``, ``order4``, ``progress``, ``handoff``,
@@ -126,6 +136,20 @@ except ``borrow`` and ``borrowcover``, which build the harness with
 ``rcfg_sw_hold`` are free, ``TRK_SWEEP_N`` is 2 (general entries 2 and 3),
 and only the borrow properties (B1) are asserted, because the line
 properties T1 to T3 are not inductive.
+
+The wait of a sweep eviction for a new borrow (B2 and B3) is proved on the
+allocation unit alone (``vhn_alloc_formal.sv``, jobs ``alloc-borrow``,
+``alloc-bound`` and ``alloc-cover``), where the entry table is modelled by
+the harness. The ``alloc-bound`` job builds the harness with
+``RETIRE_MAX`` = 6, so that no general or write-back entry stays valid for
+more than 6 cycles, and asserts the wait against ``WAIT_LIMIT`` = 17. The
+proof closes by k-induction of depth 12 with invariants that tie the unit
+to the harness: the room of each pool against its idle entries, the picks
+in flight and the releases not yet counted (T8 with borrows), the stage
+registers, the one-hot next-free choices, the borrow count, and the wait as
+the unit counts it. While a borrow is owed, the unit has a candidate, the
+room exceeds the pick of cycle 1, and an idle entry of the range is left
+after the allocation of the cycle.
 
 
 Properties and results
@@ -369,6 +393,26 @@ longer than the 10-minute aim at such loads.
        ``a_sweep_ev_held``, ``a_sweep_alloc``, ``a_sweep_held``
      - proved, k-induction of depth 4 at ``TRK_N`` 8 and ``TRK_SWEEP_N`` 2,
        28 s of process time
+   * - B2
+     - A sweep eviction that has waited 8 cycles for a new borrow, below the
+       borrow limit, is given an entry in every cycle in which the eviction
+       pool leaves the allocation fields free, once an entry of the sweep's
+       range that the sweep does not hold has been released. A request is
+       allocated only into an idle entry that the sweep does not hold.
+     - ``a_sweep_borrow_wait``, ``a_alloc_idle``, ``a_sweep_held``
+     - proved, k-induction of depth 12 at ``TRK_N`` 8 and ``TRK_SWEEP_N``
+       2 (``alloc-borrow``), 9 s
+   * - B3
+     - With every general and write-back entry valid for at most R
+       cycles, a sweep eviction waits for a new borrow at most 8 + R + 3
+       cycles, not counting those in which the eviction pool takes the
+       allocation fields.
+     - none, because simulation has no retirement limit of R cycles.
+       ``a_sweep_borrow_wait`` checks B2, from which B3 follows.
+     - proved, k-induction of depth 24 at ``TRK_N`` 8 with R 6 and a limit
+       of 17 cycles (``alloc-bound``), 15 s. The limit is exact: a limit of
+       16 fails at step 27 of a bounded check, and with R 4 a limit of 15
+       is proved and 14 fails at step 25
    * - P1
      - Every op that waits for a probe-filter port, an eviction's as well as
        a request's, is taken within (2N)(G + 1) = 104 cycles on the update
@@ -445,7 +489,8 @@ released after an older entry of their source (step 6), a whole fence and
 flush sequence of one source (step 10) and a performed write whose hold rises
 again (step 6), and in the sweep engine a
 sweep that reads every set, a set with all 16 ways to evict and a stopped
-sweep. The borrow cover reaches a sweep that holds both entries of its range
+sweep. The allocation cover reaches a first borrow owed after the wait
+(step 14). The borrow cover reaches a sweep that holds both entries of its range
 with an eviction in each (step 5) and a held entry that goes back to the
 general pool (step 8). The atomics cover reaches a cancel taken in the
 third cycle of its offer (step 3), and the retirement cover the waits of
@@ -469,7 +514,15 @@ request class (caught at cycle 5). The line job was run against the same
 fault as the tracker order job, every request allocated as the head of its
 line, and T1 and T2 fail at step 6 of its base case. The atomics unit's
 proof fails at step 3 of its base case on a copy whose cancel also waits
-for a pending old-line read, and with 4 merges in place of 2. The lost, dwell and
+for a pending old-line read, and with 4 merges in place of 2. The allocation
+proof was run on two copies of the allocation unit, one without the
+waited borrow's priority and one that never offers the lowest free general
+entry to the sweep. Its induction step fails on both. A bounded check of
+28 cycles finds B2 violated at step 13 on the first, and on the second a
+lemma of the induction (an owed eviction has a candidate) at step 12, and
+B2 itself at step 12 once the lemmas are left out. With B2 and its lemmas
+left out, the bound job's limit of 17 cycles fails at step 25 on the
+first copy. The lost, dwell and
 sweep bound jobs have not been run against a planted fault.
 
 
@@ -749,8 +802,12 @@ What is not proved
   bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter
   contents are not covered. The socket protocol is model-checked
   separately.
-* The sweep engine is proved alone, and the borrow limit (B1) on the
-  tracker with a free sweep port. The sweep queue of the back-invalidation
+* The sweep engine is proved alone, the borrow limit (B1) on the
+  tracker with a free sweep port, and the borrow wait (B2, B3) on the
+  allocation unit alone at ``TRK_N`` 8. B3 assumes entries that live at
+  most 6 cycles. At the shipped size it is composed with the retirement
+  bound of the tracker in the microarchitecture document (Sweep borrow
+  under load), not proved. The sweep queue of the back-invalidation
   engine is checked only in simulation, by the reconfiguration checker. S4
   depends on the filter and the engine answering within their stated
   cycles, which the design does not bound under load.

@@ -44,3 +44,7 @@ $(eval $(call add_test,way_disable_small_pools,perf_reconfig,1,+WATCHDOG=600000,
 # a departing socket's read picked at each offset around the refusal, and its last request just before the hold
 $(eval $(call add_test,remove_edge_broadcast,remove_edge,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,remove_edge_directed,remove_edge,1,+MODE=directed,$(SMALL)))
+# way-disable and removal sweeps while four ports keep the general pool full, with the memory taking
+# reads at one line per cycle and at one read in 8 cycles, where entries free one at a time
+$(eval $(call add_test,sweep_tracker_full,sweep_tracker_full,1,,$(SMALL)))
+$(eval $(call add_test,sweep_tracker_full_trickle,sweep_tracker_full,1,+AR_PERIOD=8,$(SMALL)))
