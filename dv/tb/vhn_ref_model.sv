@@ -1624,7 +1624,9 @@ package vhn_ref_pkg;
         // when a probe answer already carried the data, because the cancel that a live socket would
         // send in its place never comes.
         if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given) || !owned_poisoned) begin
-          case (picked_before_loss(p, keys[k], sure))
+          int served;
+          served = picked_before_loss(p, keys[k], sure);
+          case (served)
             2: set_home_poison(longint'(o.line), 1);
             1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
               home_poison_free[longint'(o.line)] = 1;
@@ -1633,7 +1635,7 @@ package vhn_ref_pkg;
 
           // a transaction that took the data from the socket is ordered ahead of the write-back, so its
           // write of that data does not outlast the poisoned one
-          if (picked_before_loss(p, keys[k], sure) != 0)
+          if (served != 0)
             for (h = 0; h < TRK_N_MAX; h++)
               if (htx.exists(h) && htx[h].line == o.line && htx[h].dirty_from[p]) htx[h].dirty_released = 0;
         end
