@@ -926,6 +926,11 @@ package vhn_ref_pkg;
 
     // A later request to the line can reuse the htag without a memory read or a probe of its own, so
     // the record still holds the earlier transaction's poisoned or dirty answers. They are dropped here.
+    // The start-time test in predict_status does not cover this. A request that reached the home before
+    // the earlier lookup, and took the freed index only after that transaction retired, passes the test.
+    // This happens behind a lost socket's read, whose record socket_lost gives a requester for the
+    // purpose. The merge test of a write and the dirty-release rule after a read also use these fields
+    // without the test.
     if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
       if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
       for (int q = 0; q < NUM_PORTS; q++)
@@ -1062,8 +1067,10 @@ package vhn_ref_pkg;
     certain = 0;
     possible = 0;
     owner_lost = 0;
-    // a record begun before the request was sent is an earlier transaction's, left on an htag that this
-    // one took without a memory read or a probe of its own
+    // A record begun before the request was sent is an earlier transaction's, left on an htag that this
+    // one took without a memory read or a probe of its own. This is needed beside the drop in
+    // htx_answered for a record that no response claimed, such as an eviction's, whose answers that
+    // drop cannot tell from the new transaction's.
     have = htx.exists(h) && htx[h].line == o.line && htx[h].looked_up_at >= o.sent_at;
     if (have) begin
       r = htx[h];
