@@ -1618,14 +1618,17 @@ transactions waiting on the lost socket complete at once:
   names the lost socket as owner and is poisoned as above by the next
   transaction that looks it up, or by the removal sweep. A transaction on the
   line that was allocated before the loss may be ordered ahead of that read,
-  and is then not affected by it,
+  and is then not affected by it. Which order it takes is free. A
+  transaction allocated after the loss is ordered after the read,
 * an ``EVICT_CLEAN`` of its own that left its REQ buffer before the loss is
   performed. It is ordered behind any read of the socket on the line, so it
   removes the socket from the entry that such a read left, and a
-  transaction ordered after it finds the line unpoisoned. One still in the
-  REQ buffer is dropped, so in directed mode the entry lists the socket
-  until the removal sweep, and a ``RD_SHARED`` of the line may be granted S
-  meanwhile,
+  transaction ordered after it finds the line unpoisoned. A transaction
+  allocated before the loss may be ordered ahead of the eviction (free). In
+  directed mode it is then poisoned if the socket held the line in E. One
+  still in the REQ buffer is dropped, so in directed mode the entry lists the
+  socket until the removal sweep, and a ``RD_SHARED`` of the line may be
+  granted S meanwhile,
 * an ``RSP_COMP_ACK`` it owes counts as received,
 * responses and probes to it are dropped without a credit, and
 * the requests in its REQ buffer are dropped and their credits returned, as

@@ -833,10 +833,13 @@ package vhn_ref_pkg;
       htx[h].dirty = 1;
       htx[h].dirty_from[p] = 1'b1;
       if (!htx[h].kept[p]) htx[h].dirty_released = 1;
-      // a lost socket's write that is not performed still writes the dirty data its probes collected
+      // A lost socket's write that is not performed still writes the dirty data its probes collected.
+      // While another port has a request on the line, the record may be that request's instead.
       if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
-        home_poison[longint'(htx[h].line)] = 0;
-        home_poison_free[longint'(htx[h].line)] = 1;
+        if (other_request(-1, htx[h].line)) begin
+          home_poison[longint'(htx[h].line)] = 0;
+          home_poison_free[longint'(htx[h].line)] = 1;
+        end else set_home_poison(longint'(htx[h].line), 0);
       end
       // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
@@ -1481,6 +1484,20 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // a request of a port other than p on the line, to which a record without a requester may belong
+  function automatic bit other_request(int p, lineaddr_t line);
+    int keys[$];
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p) continue;
+      outst_keys(q, keys);
+      foreach (keys[k])
+        if (outst[q][keys[k]].line == line && outst[q][keys[k]].sent &&
+            !(outst[q][keys[k]].req.opc inside {REQ_FLUSH, REQ_FENCE}))
+          return 1;
+    end
+    return 0;
+  endfunction
+
   // a non-coherent write or atomic of the lost socket on the line that was not performed, sent by the
   // transaction's lookup
   function automatic bit write_pending(int p, lineaddr_t line, longint looked_up_at);
@@ -1496,8 +1513,10 @@ package vhn_ref_pkg;
   // A transaction outside directed mode that a lost socket owed an answer poisons its line even when its
   // own requester is lost too, because the owing socket may have held the line dirty. With the requester
   // gone no answer will show it, so the home's copy is marked here. A lost socket's own write probes the
-  // socket as well, and that probe may still wait for a credit at the loss, so with none seen and no
-  // answer from the socket the line's poison is left free.
+  // socket as well, and that probe may still wait for a credit at the loss. It is owed all the same once
+  // the write's transaction was seen before the loss and no other request on the line can own the record.
+  // Otherwise the write may wait behind another transaction and choose its targets after the hold, so
+  // the line's poison is left free.
   function automatic void owed_without_requester(int h, int p);
     htx_t r;
     bit owed;
@@ -1511,15 +1530,18 @@ package vhn_ref_pkg;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
+    if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] &&
+        !read_pending(p, r.line, r.looked_up_at) && !other_request(p, r.line))
+      owed = 1;
     if (owed) set_home_poison(longint'(r.line), 1);
     else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
       home_poison_free[longint'(r.line)] = 1;
   endfunction
 
-  // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well. Once the socket is
-  // lost, the rule for a lost probe target poisons the line while the rule for a lost writer keeps its
-  // value, and the home has been seen doing either. The model leaves the poison free unless the socket
-  // answered first or another socket gave dirty data.
+  // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well, so the lost
+  // socket owes that answer unless it answered first or another socket gave dirty data. Until the write's
+  // transaction is seen the ports do not show whether it chose its targets before the hold, so the poison
+  // is left free here and settled by owed_without_requester.
   function automatic bit own_write_owed(int p, outst_t o);
     int h;
     h = htx_of_line(o.line);
@@ -1570,7 +1592,7 @@ package vhn_ref_pkg;
   // (directed mode) the home's copy of every line that the filter lists it as owner of is poisoned.
   // A write-back that the home has picked from its REQ buffer is written poisoned in every mode.
   function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
-    bit evicted_clean[longint];
+    int evicted_clean[longint];
     longint lines[$];
     int keys[$];
     longint sure;
@@ -1666,15 +1688,22 @@ package vhn_ref_pkg;
           !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
         home_poison_free[longint'(o.line)] = 1;
 
-      // A clean eviction not yet served leaves the entry naming the socket as owner if it held the
-      // line in E, and a lookup ordered before the eviction poisons the line.
-      if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN &&
-          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
-        home_poison_free[longint'(o.line)] = 1;
-      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 0) evicted_clean[longint'(o.line)] = 1;
+      // A clean eviction of a line held in E leaves the entry naming the socket as owner until it is
+      // performed, so only a transaction allocated before the loss may still find it there once the
+      // eviction is known to be taken. Without its credit back, it may be taken in the two cycles before
+      // the loss takes effect or dropped, which leaves the socket named until the removal sweep.
+      if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN && o.prior_state == CST_E &&
+          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)])) begin
+        if (picked_before_loss(p, keys[k], sure) == 2) lost_read_at[longint'(o.line)] = lost_at[p];
+        else home_poison_free[longint'(o.line)] = 1;
+      end
+      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 0)
+        evicted_clean[longint'(o.line)] = picked_before_loss(p, keys[k], sure);
 
       // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
-      // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned.
+      // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned. A read
+      // that the home takes in the two cycles before the loss takes effect returns its credit only after
+      // this call, so a read without a credit yet may still have been granted.
       if (owned_poisoned && cache_read(o.req.opc)) begin
         unknown_bytes[o.line] = '1;
         if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
@@ -1705,9 +1734,11 @@ package vhn_ref_pkg;
       if (!htx.exists(h)) continue;
       // E or M sent to it but not yet acknowledged: the entry names it as owner once its acknowledgment
       // counts. A clean eviction of the line that the home took from it before the loss is ordered after
-      // that read and clears the entry, so only a lookup ordered between the two is poisoned.
+      // that read and clears the entry, so only a lookup ordered between the two, which was allocated
+      // before the loss, is poisoned.
       if (owned_poisoned && htx[h].requester == p && htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen) begin
         if (!evicted_clean.exists(longint'(htx[h].line))) set_home_poison(longint'(htx[h].line), 1);
+        else if (evicted_clean[longint'(htx[h].line)] == 2) lost_read_at[longint'(htx[h].line)] = lost_at[p];
         else if (!(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
           home_poison_free[longint'(htx[h].line)] = 1;
       end
