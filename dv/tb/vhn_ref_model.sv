@@ -692,6 +692,7 @@ package vhn_ref_pkg;
     bit comp_ack_seen;
     bit partial_write;
     bit dirty_released;
+    bit broadcast;
   } htx_t;
 
   htx_t htx[int];
@@ -793,6 +794,7 @@ package vhn_ref_pkg;
     r.comp_ack_seen = 0;
     r.partial_write = 0;
     r.dirty_released = 0;
+    r.broadcast = r.lookup == LOOKUP_OUTSIDE && ref_mode == MODE_BROADCAST && !warmup_running && uerr_epoch != mode_epoch;
     htx[h] = r;
   endfunction
 
@@ -871,9 +873,13 @@ package vhn_ref_pkg;
     htx[h].read_poisoned = poisoned;
   endfunction
 
+  // a removal under way when the socket was lost
+  bit leaving_at_loss[NUM_PORTS];
+
   function automatic void port_link_fell(int p);
     if (lost_at[p] >= 0 && link_fall_seen[p]) return;
     if (lost_at[p] < 0 && !socket_enabled[p] && !socket_leaving[p]) return;
+    if (lost_at[p] < 0) leaving_at_loss[p] = socket_leaving[p];
     lost_at[p] = cycle;
     link_fall_seen[p] = 1;
   endfunction
@@ -1048,6 +1054,20 @@ package vhn_ref_pkg;
     end
   endfunction
 
+  // A transaction probed by broadcast chooses its targets when it reaches the head of its line, which its
+  // first memory read or probe shows, so a socket lost after that owes it an answer though no probe was
+  // seen. A socket whose removal had begun may already have been held, and a timeout that the ports did
+  // not show has no known cycle. A record begun more than 4 cycles before the request's REQ credit came
+  // back is an earlier transaction's on a reused htag.
+  function automatic bit targeted_before_loss(int p, outst_t o, htx_t r, longint picked);
+    if (!r.broadcast || r.looked_up_at < picked - 4) return 0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (!port_active[q] || r.answered[q] || (q == p && cache_read(o.req.opc))) continue;
+      if (lost_at[q] >= 0 && !loss_blurred[q] && !leaving_at_loss[q] && r.looked_up_at < lost_at[q]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit owner_answered_before_loss(htx_t r);
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.owner_probed[q] && r.answered[q] && lost_at[q] >= 0 && r.answered_at[q] <= lost_at[q]) return 1;
@@ -1078,6 +1098,7 @@ package vhn_ref_pkg;
     if (have) begin
       r = htx[h];
       lost_targets(p, o, r, picked_at(p, int'(o.req.rtag), o.sent_at), certain, possible);
+      if (targeted_before_loss(p, o, r, picked_at(p, int'(o.req.rtag), o.sent_at))) certain = 1;
       for (int q = 0; q < NUM_PORTS; q++) if (r.probed[q] && !r.answered[q] && r.owner_probed[q]) owner_lost = 1;
     end
     copy_poisoned = home_copy_poisoned(o.line, h);
@@ -1608,6 +1629,7 @@ package vhn_ref_pkg;
     // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
       loss_blurred[p] = 0;
+      leaving_at_loss[p] = socket_leaving[p];
       if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
       else if (by_timeout) begin
         lost_at[p] = irq_rose_at - 2;
