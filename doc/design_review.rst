@@ -20,8 +20,9 @@ R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
-the lookup scheduler, and row R76 by a test of a socket lost in warm-up
-with atomics pending.
+the lookup scheduler, row R76 by a test of a socket lost in warm-up
+with atomics pending, and row R95 by a review of the reference model's
+rules after a loss against the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -1113,3 +1114,31 @@ with atomics pending.
        socket) now states and the reference model expects.
      - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
        the design before the fix), ``ras_lost_given_writeback_broadcast``
+   * - R95
+     - The reference model accepted either status for reads after a loss
+       that the interface specification decides. A lost writer's
+       transaction that took dirty data from another socket after the loss
+       writes that data unpoisoned, but the next read was left free
+       (``ras_lost_dirty`` with a partial write, an atomic or a full write).
+       A lost socket's own ``NC_WRITE`` outside directed mode whose
+       transaction was seen before the loss, with its probe of the writer
+       still unsent, was left free on the grounds that the home had been
+       seen doing either. A clean eviction that the home took before the
+       loss left every later read of its line free, and so did one of a
+       line the socket held in S. A broadcast transaction that reached the
+       head of its line before the loss was left free when no probe to the
+       lost socket had been seen.
+     - low
+     - The model expects ``STS_OK`` after the dirty-data write when no other
+       port has a request on the line, poisons the lost writer's line when
+       no other request can own the transaction's record, leaves a clean
+       eviction of a line held in E that its credit shows taken before the
+       loss free only for transactions allocated before the loss, and
+       expects the poison of a broadcast transaction
+       whose first memory read or probe came before the loss. The interface
+       specification (Loss of a socket) now states that the order of such a
+       transaction against the lost socket's read or eviction is free.
+     - ``ras_lost_dirty_partial_probe_link_warmup``,
+       ``ras_lost_dirty_atomic_probe_timeout_directed``,
+       ``ras_lost_dirty_full_probe_timeout_warmup``, ``stress_ras_1`` to
+       ``stress_ras_20``
