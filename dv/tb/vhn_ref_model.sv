@@ -1719,8 +1719,11 @@ package vhn_ref_pkg;
         if (picked_before_loss(p, keys[k], sure) == 2) lost_read_at[longint'(o.line)] = lost_at[p];
         else home_poison_free[longint'(o.line)] = 1;
       end
-      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 0)
-        evicted_clean[longint'(o.line)] = picked_before_loss(p, keys[k], sure);
+      if (o.req.opc == REQ_EVICT_CLEAN) begin
+        int taken;
+        taken = picked_before_loss(p, keys[k], sure);
+        if (taken != 0) evicted_clean[longint'(o.line)] = taken;
+      end
 
       // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
       // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned. A read
