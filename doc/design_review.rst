@@ -1134,10 +1134,10 @@ rules after a loss against the interface specification.
        no other request can own the transaction's record, leaves a clean
        eviction of a line held in E that its credit shows taken before the
        loss free only for transactions allocated before the loss, and
-       expects the poison of a broadcast transaction
-       whose first memory read or probe came before the loss. The interface
-       specification (Loss of a socket) now states that the order of such a
-       transaction against the lost socket's read or eviction is free.
+       expects the poison of a broadcast transaction whose first memory read
+       or probe came before the loss. The interface specification (Loss of a
+       socket) now states that the order of such a transaction against the
+       lost socket's read or eviction is free.
      - ``ras_lost_dirty_partial_probe_link_warmup``,
        ``ras_lost_dirty_atomic_probe_timeout_directed``,
        ``ras_lost_dirty_full_probe_timeout_warmup``, ``stress_ras_1`` to
