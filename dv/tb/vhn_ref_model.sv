@@ -692,6 +692,7 @@ package vhn_ref_pkg;
     bit comp_ack_seen;
     bit partial_write;
     bit dirty_released;
+    bit broadcast;
   } htx_t;
 
   htx_t htx[int];
@@ -793,6 +794,7 @@ package vhn_ref_pkg;
     r.comp_ack_seen = 0;
     r.partial_write = 0;
     r.dirty_released = 0;
+    r.broadcast = r.lookup == LOOKUP_OUTSIDE && ref_mode == MODE_BROADCAST && !warmup_running && uerr_epoch != mode_epoch;
     htx[h] = r;
   endfunction
 
@@ -833,10 +835,13 @@ package vhn_ref_pkg;
       htx[h].dirty = 1;
       htx[h].dirty_from[p] = 1'b1;
       if (!htx[h].kept[p]) htx[h].dirty_released = 1;
-      // a lost socket's write that is not performed still writes the dirty data its probes collected
+      // A lost socket's write that is not performed still writes the dirty data its probes collected.
+      // While another port has a request on the line, the record may be that request's instead.
       if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
-        home_poison[longint'(htx[h].line)] = 0;
-        home_poison_free[longint'(htx[h].line)] = 1;
+        if (other_request(-1, htx[h].line)) begin
+          home_poison[longint'(htx[h].line)] = 0;
+          home_poison_free[longint'(htx[h].line)] = 1;
+        end else set_home_poison(longint'(htx[h].line), 0);
       end
       // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
@@ -868,9 +873,13 @@ package vhn_ref_pkg;
     htx[h].read_poisoned = poisoned;
   endfunction
 
+  // a removal under way when the socket was lost
+  bit leaving_at_loss[NUM_PORTS];
+
   function automatic void port_link_fell(int p);
     if (lost_at[p] >= 0 && link_fall_seen[p]) return;
     if (lost_at[p] < 0 && !socket_enabled[p] && !socket_leaving[p]) return;
+    if (lost_at[p] < 0) leaving_at_loss[p] = socket_leaving[p];
     lost_at[p] = cycle;
     link_fall_seen[p] = 1;
   endfunction
@@ -926,6 +935,11 @@ package vhn_ref_pkg;
 
     // A later request to the line can reuse the htag without a memory read or a probe of its own, so
     // the record still holds the earlier transaction's poisoned or dirty answers. They are dropped here.
+    // The start-time test in predict_status does not cover this. A request that reached the home before
+    // the earlier lookup, and took the freed index only after that transaction retired, passes the test.
+    // This happens behind a lost socket's read, whose record socket_lost gives a requester for the
+    // purpose. The merge test of a write and the dirty-release rule after a read also use these fields
+    // without the test.
     if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
       if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
       for (int q = 0; q < NUM_PORTS; q++)
@@ -1040,6 +1054,20 @@ package vhn_ref_pkg;
     end
   endfunction
 
+  // A transaction probed by broadcast chooses its targets when it reaches the head of its line, which its
+  // first memory read or probe shows, so a socket lost after that owes it an answer though no probe was
+  // seen. A socket whose removal had begun may already have been held, and a timeout that the ports did
+  // not show has no known cycle. A record begun more than 4 cycles before the request's REQ credit came
+  // back is an earlier transaction's on a reused htag.
+  function automatic bit targeted_before_loss(int p, outst_t o, htx_t r, longint picked);
+    if (!r.broadcast || r.looked_up_at < picked - 4) return 0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (!port_active[q] || r.answered[q] || (q == p && cache_read(o.req.opc))) continue;
+      if (lost_at[q] >= 0 && !loss_blurred[q] && !leaving_at_loss[q] && r.looked_up_at < lost_at[q]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit owner_answered_before_loss(htx_t r);
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.owner_probed[q] && r.answered[q] && lost_at[q] >= 0 && r.answered_at[q] <= lost_at[q]) return 1;
@@ -1062,12 +1090,15 @@ package vhn_ref_pkg;
     certain = 0;
     possible = 0;
     owner_lost = 0;
-    // a record begun before the request was sent is an earlier transaction's, left on an htag that this
-    // one took without a memory read or a probe of its own
+    // A record begun before the request was sent is an earlier transaction's, left on an htag that this
+    // one took without a memory read or a probe of its own. This is needed beside the drop in
+    // htx_answered for a record that no response claimed, such as an eviction's, whose answers that
+    // drop cannot tell from the new transaction's.
     have = htx.exists(h) && htx[h].line == o.line && htx[h].looked_up_at >= o.sent_at;
     if (have) begin
       r = htx[h];
       lost_targets(p, o, r, picked_at(p, int'(o.req.rtag), o.sent_at), certain, possible);
+      if (targeted_before_loss(p, o, r, picked_at(p, int'(o.req.rtag), o.sent_at))) certain = 1;
       for (int q = 0; q < NUM_PORTS; q++) if (r.probed[q] && !r.answered[q] && r.owner_probed[q]) owner_lost = 1;
     end
     copy_poisoned = home_copy_poisoned(o.line, h);
@@ -1487,6 +1518,20 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // a request of a port other than p on the line, to which a record without a requester may belong
+  function automatic bit other_request(int p, lineaddr_t line);
+    int keys[$];
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p) continue;
+      outst_keys(q, keys);
+      foreach (keys[k])
+        if (outst[q][keys[k]].line == line && outst[q][keys[k]].sent &&
+            !(outst[q][keys[k]].req.opc inside {REQ_FLUSH, REQ_FENCE}))
+          return 1;
+    end
+    return 0;
+  endfunction
+
   // a non-coherent write or atomic of the lost socket on the line that was not performed, sent by the
   // transaction's lookup
   function automatic bit write_pending(int p, lineaddr_t line, longint looked_up_at);
@@ -1502,8 +1547,10 @@ package vhn_ref_pkg;
   // A transaction outside directed mode that a lost socket owed an answer poisons its line even when its
   // own requester is lost too, because the owing socket may have held the line dirty. With the requester
   // gone no answer will show it, so the home's copy is marked here. A lost socket's own write probes the
-  // socket as well, and that probe may still wait for a credit at the loss, so with none seen and no
-  // answer from the socket the line's poison is left free.
+  // socket as well, and that probe may still wait for a credit at the loss. It is owed all the same once
+  // the write's transaction was seen before the loss and no other request on the line can own the record.
+  // Otherwise the write may wait behind another transaction and choose its targets after the hold, so
+  // the line's poison is left free.
   function automatic void owed_without_requester(int h, int p);
     htx_t r;
     bit owed;
@@ -1517,15 +1564,18 @@ package vhn_ref_pkg;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
+    if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] &&
+        !read_pending(p, r.line, r.looked_up_at) && !other_request(p, r.line))
+      owed = 1;
     if (owed) set_home_poison(longint'(r.line), 1);
     else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
       home_poison_free[longint'(r.line)] = 1;
   endfunction
 
-  // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well. Once the socket is
-  // lost, the rule for a lost probe target poisons the line while the rule for a lost writer keeps its
-  // value, and the home has been seen doing either. The model leaves the poison free unless the socket
-  // answered first or another socket gave dirty data.
+  // Outside directed mode a socket's own NC_WRITE or ATOMIC probes the socket as well, so the lost
+  // socket owes that answer unless it answered first or another socket gave dirty data. Until the write's
+  // transaction is seen the ports do not show whether it chose its targets before the hold, so the poison
+  // is left free here and settled by owed_without_requester.
   function automatic bit own_write_owed(int p, outst_t o);
     int h;
     h = htx_of_line(o.line);
@@ -1576,7 +1626,7 @@ package vhn_ref_pkg;
   // (directed mode) the home's copy of every line that the filter lists it as owner of is poisoned.
   // A write-back that the home has picked from its REQ buffer is written poisoned in every mode.
   function automatic void socket_lost(int p, bit owned_poisoned, ref lineaddr_t owned[$]);
-    bit evicted_clean[longint];
+    int evicted_clean[longint];
     longint lines[$];
     int keys[$];
     longint sure;
@@ -1592,6 +1642,7 @@ package vhn_ref_pkg;
     // answers from a timed-out socket are dropped from the edge before irq_error is first sampled high
     if (lost_at[p] < 0) begin
       loss_blurred[p] = 0;
+      leaving_at_loss[p] = socket_leaving[p];
       if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
       else if (by_timeout) begin
         lost_at[p] = irq_rose_at - 2;
@@ -1637,7 +1688,9 @@ package vhn_ref_pkg;
         // when a probe answer already carried the data, because the cancel that a live socket would
         // send in its place never comes.
         if (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given) || !owned_poisoned) begin
-          case (picked_before_loss(p, keys[k], sure))
+          int served;
+          served = picked_before_loss(p, keys[k], sure);
+          case (served)
             2: set_home_poison(longint'(o.line), 1);
             1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
               home_poison_free[longint'(o.line)] = 1;
@@ -1646,7 +1699,7 @@ package vhn_ref_pkg;
 
           // a transaction that took the data from the socket is ordered ahead of the write-back, so its
           // write of that data does not outlast the poisoned one
-          if (picked_before_loss(p, keys[k], sure) != 0)
+          if (served != 0)
             for (h = 0; h < TRK_N_MAX; h++)
               if (htx.exists(h) && htx[h].line == o.line && htx[h].dirty_from[p]) htx[h].dirty_released = 0;
         end
@@ -1670,15 +1723,25 @@ package vhn_ref_pkg;
           !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
         home_poison_free[longint'(o.line)] = 1;
 
-      // A clean eviction not yet served leaves the entry naming the socket as owner if it held the
-      // line in E, and a lookup ordered before the eviction poisons the line.
-      if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN &&
-          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
-        home_poison_free[longint'(o.line)] = 1;
-      if (o.req.opc == REQ_EVICT_CLEAN && picked_before_loss(p, keys[k], sure) != 0) evicted_clean[longint'(o.line)] = 1;
+      // A clean eviction of a line held in E leaves the entry naming the socket as owner until it is
+      // performed, so only a transaction allocated before the loss may still find it there once the
+      // eviction is known to be taken. Without its credit back, it may be taken in the two cycles before
+      // the loss takes effect or dropped, which leaves the socket named until the removal sweep.
+      if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN && o.prior_state == CST_E &&
+          !(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)])) begin
+        if (picked_before_loss(p, keys[k], sure) == 2) lost_read_at[longint'(o.line)] = lost_at[p];
+        else home_poison_free[longint'(o.line)] = 1;
+      end
+      if (o.req.opc == REQ_EVICT_CLEAN) begin
+        int taken;
+        taken = picked_before_loss(p, keys[k], sure);
+        if (taken != 0) evicted_clean[longint'(o.line)] = taken;
+      end
 
       // A read granted after the loss is not seen at the ports, and its entry names the lost socket as
-      // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned.
+      // owner once the owed RSP_COMP_ACK counts as received, so the home's copy may be poisoned. A read
+      // that the home takes in the two cycles before the loss takes effect returns its credit only after
+      // this call, so a read without a credit yet may still have been granted.
       if (owned_poisoned && cache_read(o.req.opc)) begin
         unknown_bytes[o.line] = '1;
         if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
@@ -1709,9 +1772,11 @@ package vhn_ref_pkg;
       if (!htx.exists(h)) continue;
       // E or M sent to it but not yet acknowledged: the entry names it as owner once its acknowledgment
       // counts. A clean eviction of the line that the home took from it before the loss is ordered after
-      // that read and clears the entry, so only a lookup ordered between the two is poisoned.
+      // that read and clears the entry, so only a lookup ordered between the two, which was allocated
+      // before the loss, is poisoned.
       if (owned_poisoned && htx[h].requester == p && htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen) begin
         if (!evicted_clean.exists(longint'(htx[h].line))) set_home_poison(longint'(htx[h].line), 1);
+        else if (evicted_clean[longint'(htx[h].line)] == 2) lost_read_at[longint'(htx[h].line)] = lost_at[p];
         else if (!(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
           home_poison_free[longint'(htx[h].line)] = 1;
       end
