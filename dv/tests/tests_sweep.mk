@@ -44,3 +44,9 @@ $(eval $(call add_test,way_disable_small_pools,perf_reconfig,1,+WATCHDOG=600000,
 # a departing socket's read picked at each offset around the refusal, and its last request just before the hold
 $(eval $(call add_test,remove_edge_broadcast,remove_edge,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,remove_edge_directed,remove_edge,1,+MODE=directed,$(SMALL)))
+
+# removal while every other socket reads at the full rate; a removal that never ends meets the watchdog
+$(eval $(call add_test,remove_load_broadcast,remove_load,1,+MODE=broadcast +WATCHDOG=100000,-GPF_SETS=512))
+$(eval $(call add_test,remove_load_directed,remove_load,1,+MODE=directed +WATCHDOG=100000,-GPF_SETS=512))
+$(eval $(call add_test,remove_load_lost_broadcast,remove_load,1,+MODE=broadcast +KIND=lost +WATCHDOG=100000,-GPF_SETS=512))
+$(eval $(call add_test,remove_load_lost_directed,remove_load,1,+MODE=directed +KIND=lost +WATCHDOG=100000,-GPF_SETS=512))

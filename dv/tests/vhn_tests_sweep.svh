@@ -1978,6 +1978,139 @@ task automatic t_remove_edge();
   for (int d = -5; d <= 1; d++) if (!seen.exists(d)) tb_error($sformatf("no read picked %0d cycles from the refusal", d));
 endtask
 
+// picks, the longest run of a busy address map, and the first port hold and the snapshot after it
+longint load_picks;
+longint load_busy_run;
+longint load_busy_max;
+longint load_hold_at;
+longint load_hold_snap_at;
+int load_port;
+bit load_on;
+always @(posedge clk)
+  if (load_on) begin
+    if (dut.ing_req_valid_s1) load_picks++;
+    if (dut.amap_busy) load_busy_run++;
+    else load_busy_run = 0;
+    if (load_busy_run > load_busy_max) load_busy_max = load_busy_run;
+    if (load_port >= 0 && !dut.rcfg_port_req_en[load_port] && load_hold_at < 0) load_hold_at = cycle;
+    if (load_hold_at >= 0 && dut.rcfg_snap && load_hold_snap_at < 0) load_hold_snap_at = cycle;
+  end
+
+// A socket is removed, by command or by losing its link, while every other socket reads fresh
+// lines at the full rate. The wait has no limit of its own, so a removal that never ends is
+// stopped by the cycle watchdog.
+task automatic t_remove_load();
+  localparam int P = 5;
+  string mode;
+  string kind;
+  longint bound;
+  longint start;
+  longint took;
+  lineaddr_t owned[$];
+  logic [31:0] v;
+  bit refused;
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  if (!$value$plusargs("KIND=%s", kind)) kind = "command";
+  if (!$value$plusargs("REMOVE_LIMIT=%d", bound)) bound = 10000;
+  configure_map();
+  if (mode == "directed") enter_directed();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  chk.sweep_period = 0;
+
+  // the departing socket owns some lines and shares others
+  for (int i = 0; i < 8; i++) begin
+    step_store(P, L(3000 + i), 4000 + i);
+    step(P, OP_LOAD, L(3100 + i));
+    step(i % 4, OP_LOAD, L(3100 + i));
+  end
+
+  // Every other socket reads fresh lines at the full rate. Coherent reads are broadcast in
+  // broadcast mode and the probes slow the picks, so that mode uses non-coherent reads.
+  mem_cfg.rd_lat_min = 60;
+  mem_cfg.rd_lat_max = 60;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (p == P) continue;
+    sock_cfg[p].random_en = 1;
+    sock_cfg[p].issue_pct = 100;
+    sock_cfg[p].max_outst = 128;
+    sock_cfg[p].pool_base = L(10000);
+    sock_cfg[p].pool_lines = int'(BLOCK_LINES / 2);
+    sock_cfg[p].fresh_lines = 1;
+    sock_cfg[p].unlimited = 1;
+    sock_cfg[p].w_load = mode == "directed" ? 100 : 0;
+    sock_cfg[p].w_store = 0;
+    sock_cfg[p].w_evict = 0;
+    sock_cfg[p].w_nc_read = mode == "directed" ? 0 : 100;
+    sock_cfg[p].w_nc_write = 0;
+    sock_cfg[p].w_atomic = 0;
+    link_cfg[p].prb_depth = 16;
+    link_cfg[p].rsp_depth = 16;
+  end
+  wait_cycles(500);
+  load_picks = 0;
+  load_port = -1;
+  load_on = 1;
+  wait_cycles(1000);
+  $display("%0d %0d picks in the 1000 cycles before the removal", cycle, load_picks);
+  if (load_picks < 750) tb_error($sformatf("only %0d picks in the 1000 cycles before the removal", load_picks));
+
+  // timed from the command write or the link drop until SOCKET_EN and STATUS.BUSY have fallen
+  load_picks = 0;
+  load_busy_run = 0;
+  load_busy_max = 0;
+  load_hold_at = -1;
+  load_hold_snap_at = -1;
+  load_port = P;
+  if (kind == "lost") begin
+    start = cycle;
+    lose_link(P, mode == "directed", owned);
+  end else begin
+    socket_remove_begin(P);
+    apb.write_ok(REG_CMD, {16'(port_socket[P]), 12'd0, CMD_REMOVE_SOCKET});
+    start = cycle;
+  end
+  while (dut.rcfg_socket_en[port_socket[P]] || reconfig_busy) @(posedge clk);
+  took = cycle - start;
+  load_on = 0;
+  $display("%0d socket %0d removed (%s, %s mode) in %0d cycles with %0d picks, longest busy run of the address map %0d cycles",
+           cycle, port_socket[P], kind, mode, took, load_picks, load_busy_max);
+  if (took > bound) tb_error($sformatf("removal took %0d cycles, above %0d", took, bound));
+
+  // The departing ports' last pick, in the cycle before the hold, passes s1, s2 and s3 and is
+  // allocated 3 cycles into the hold. A wait longer than the pipeline depth of 4 cycles waits for
+  // the other ports' requests.
+  $display("%0d snapshot %0d cycles after the port hold", cycle, load_hold_snap_at - load_hold_at);
+  if (load_hold_at < 0 || load_hold_snap_at < 0)
+    tb_error($sformatf("port hold at %0d, snapshot after it at %0d", load_hold_at, load_hold_snap_at));
+  else if (load_hold_snap_at - load_hold_at > 4)
+    tb_error($sformatf("snapshot %0d cycles after the port hold, above 4", load_hold_snap_at - load_hold_at));
+  apb.read_ok(REG_SOCKET_EN, v);
+  if (v[7:0] != (8'hff & ~(8'h1 << port_socket[P]))) tb_error($sformatf("SOCKET_EN %h after the removal", v));
+  if (kind == "lost") begin
+    expect_error_log(ERR_LINK_DOWN, mode != "directed", "link lost under load");
+  end else begin
+    apb.read_ok(REG_CMD_STATUS, v);
+    if (v[CMDST_REFUSED_BIT]) tb_error($sformatf("removal of socket %0d refused", port_socket[P]));
+    if (outst[P].size() != 0)
+      tb_error($sformatf("port %0d has %0d requests outstanding after its removal", P, outst[P].size()));
+    socket_removed(P);
+  end
+
+  // the other sockets keep reading, then everything drains and is checked
+  wait_cycles(1000);
+  quiesce();
+  if (kind == "lost") begin
+    expect_poisoned(owned, "link lost under load");
+    link_down[P] = 0;
+    wait_cycles(50);
+  end
+  step(P, OP_LOAD, L(3000));
+  wait_ports(8'h1 << P);
+  if (holds(P, L(3000))) tb_error($sformatf("removed port %0d was granted a line", P));
+  for (int i = 0; i < 8; i++) step(i % 2, OP_NC_READ, L(3000 + i));
+  idle_mask = '1;
+endtask
+
 task automatic run_sweep_test(string name, output bit found);
   found = 1;
   case (name)
@@ -2005,6 +2138,7 @@ task automatic run_sweep_test(string name, output bit found);
     "perf_counters": t_perf_counters();
     "perf_counters_mix": t_perf_counters_mix();
     "remove_edge": t_remove_edge();
+    "remove_load": t_remove_load();
     default: found = 0;
   endcase
 endtask
