@@ -22,8 +22,9 @@ by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
 the lookup scheduler, row R76 by a test of a socket lost in warm-up
 with atomics pending, row R83 by the memory check of ``sync_flood_off``
-on the coverage build, and row R84 by a reading of the interface
-specification against the RTL.
+on the coverage build, row R84 by a reading of the interface
+specification against the RTL, and row R103 by a test of socket removal
+under full load from the other sockets.
 
 .. list-table::
    :header-rows: 1
@@ -1152,3 +1153,23 @@ specification against the RTL.
        flip, so the extra cycle stays.
      - ``epoch_switch``, ``epoch_fence`` (assertion ``a_epoch_hold_limit``
        of the reconfiguration checker, which fails at a limit of 3)
+   * - R103
+     - The port hold of a removal holds the departing socket's ports only,
+       and the controller then waited for ``amap_busy`` to fall before the
+       snapshot. ``amap_busy`` covers the requests of every port, and the
+       other sockets keep sending during the hold. With seven sockets
+       reading fresh lines in directed mode (1,000 picks in 1,000 cycles)
+       and socket 5 losing its link, the snapshot came 5,446 cycles after
+       the hold, and in broadcast mode 22 cycles after it. A load that
+       never leaves the decode stages empty for a cycle would keep the
+       removal from ending.
+     - high
+     - The controller takes the snapshot two cycles into the hold without
+       waiting for ``amap_busy``. The last request of the held ports is
+       picked in the cycle before the hold and allocated in cycle 3 of it,
+       in which the snapshot marks. The epoch switch keeps its wait, because
+       it holds every port.
+     - ``remove_load_broadcast``, ``remove_load_directed``,
+       ``remove_load_lost_broadcast``, ``remove_load_lost_directed``
+       (snapshot 3 cycles after the hold), assertion ``a_hold_snap_covers``
+       of the tracker snapshot checker

@@ -532,7 +532,7 @@ stop                   acts on               last pick    allocated  waited from
 =====================  ====================  ===========  =========  ===========  =====
 ``rcfg_grant_refuse``  request in the s3     -4           0          3            3
                        register (cycle 4)
-``rcfg_port_req_en``   pick (cycle 1)        -1           3          4 or later   1
+``rcfg_port_req_en``   pick (cycle 1)        -1           3          3            0
 ``rcfg_arb_hold``      pick (cycle 1)        -1           3          4            1
 =====================  ====================  ===========  =========  ===========  =====
 
@@ -544,18 +544,21 @@ allocation in the next cycle into the error response, so a cache request
 picked in cycle -3 or later is refused. The controller waits two cycles, so
 the snapshot marks in cycle 3.
 
-The port hold of a removal stops the pick. The controller then waits two
-cycles, which cover the ingress s1 register, and until ``amap_busy`` is low,
-which covers the s2 and s3 registers. When it sees ``amap_busy`` low in cycle
-t, only the allocation register can still hold a request of the socket, which
-is allocated in cycle t and marked in cycle t + 1. After a flush the REQ
-buffers must be empty before the hold, so the last request of the socket is
-picked in cycle -2 and allocated in cycle 2.
+The port hold of a removal stops the pick of the departing socket's ports
+only. The controller waits two cycles and takes the snapshot, which marks in
+cycle 3. A request of the socket picked in cycle -1 is in the s1, s2 and s3
+registers in cycles 0 to 2 and is allocated in cycle 3, so the snapshot
+covers it. The controller does not wait for ``amap_busy``, because the other
+sockets keep sending during the hold. Their requests can keep the s2 or s3
+register full in every cycle under steady load, and the snapshot would then
+never be taken. After a flush the REQ buffers must be empty before the hold,
+so the last request of the socket is picked in cycle -2 and allocated in
+cycle 2.
 
-The epoch switch takes no snapshot. It waits one cycle for the s1 register
-and then for ``amap_busy`` in the same way, so every request decoded under the
-old epoch is allocated by cycle 3, the flipped epoch is seen from cycle 4, and
-the hold lasts 4 cycles.
+The epoch switch takes no snapshot. It holds every port, waits one cycle for
+the s1 register and then until ``amap_busy`` is low, which covers the s2 and
+s3 registers. Every request decoded under the old epoch is allocated by
+cycle 3, the flipped epoch is seen from cycle 4, and the hold lasts 4 cycles.
 
 The warm-up and the way disable stop nothing. Their snapshot is taken in the
 cycle in which the mode or the enabled ways change. The tracker reads the mode
@@ -1086,11 +1089,11 @@ to the error log, in that order of priority. The sweep engine
        ``RSP_FLUSH_DONE`` has arrived (or the socket is lost) and the ports' REQ
        buffers are empty (``ing_req_empty``). Hold the ports
        (``rcfg_port_req_en``) and drop the socket from the broadcast targets
-       (``rcfg_bcast_en``). Wait two cycles and for ``amap_busy`` to fall,
-       so that every request picked before the hold is allocated, then take a
-       snapshot and wait for it. In directed mode, or for a socket lost in
-       directed mode, sweep all sets and evict each entry that lists the
-       socket. Clear the socket's enable and broadcast target and the
+       (``rcfg_bcast_en``). Wait two cycles, so that the snapshot taken
+       next marks the last request that the ports had picked before the
+       hold, and wait for the snapshot. In directed mode, or for a socket
+       lost in directed mode, sweep all sets and evict each entry that lists
+       the socket. Clear the socket's enable and broadcast target and the
        refusal, and release the ports, whose waiting and later requests then
        get error responses.
    * - epoch switch

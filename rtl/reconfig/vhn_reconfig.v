@@ -538,14 +538,16 @@ module vhn_reconfig #(
           end
         end
 
-        // a request picked before the hold is decoded and allocated before the snapshot
+        // The held ports' last pick, in the cycle before the hold, is allocated in the cycle in
+        // which the snapshot marks. The other ports keep the decode stages busy, so amap_busy is
+        // not waited for.
         ST_RM_HOLD: begin
           if (rescue_due) begin
             bcast_en_q <= socket_en_q;
             arb_hold_q <= 1'b1;
             rescue_q <= 1'b1;
           end
-          if (settled && !amap_busy) begin
+          if (settled) begin
             snap_q   <= 1'b1;
             settle_q <= SETTLE_CYCLES;
             state_q  <= ST_RM_SNAP;
