@@ -21,6 +21,13 @@ $(eval $(call add_test,link_down_warmup,link_down_warmup,1,,$(SMALL)))
 $(eval $(call add_test,link_down_warmup_atomics,link_down_warmup_atomics,1,,$(SMALL)))
 $(eval $(call add_test,link_down_pending_broadcast,link_down_pending,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,link_down_pending_directed,link_down_pending,1,+MODE=directed,$(SMALL)))
+
+# removal while every other socket reads at the full rate; a removal that never ends meets the watchdog
+$(eval $(call add_test,remove_load_broadcast,remove_load,1,+MODE=broadcast +WATCHDOG=100000,-GPF_SETS=512))
+$(eval $(call add_test,remove_load_directed,remove_load,1,+MODE=directed +WATCHDOG=100000,-GPF_SETS=512))
+$(eval $(call add_test,remove_load_lost_broadcast,remove_load,1,+MODE=broadcast +KIND=lost +WATCHDOG=100000,-GPF_SETS=512))
+$(eval $(call add_test,remove_load_lost_directed,remove_load,1,+MODE=directed +KIND=lost +WATCHDOG=100000,-GPF_SETS=512))
+
 $(eval $(call add_test,sync_flood_on,sync_flood,1,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,sync_flood_off,sync_flood,1,+FLOOD=0,$(SMALL)))
 $(eval $(call add_test,unexpected_responses,unexpected_responses,1,,$(SMALL)))
@@ -44,9 +51,3 @@ $(eval $(call add_test,way_disable_small_pools,perf_reconfig,1,+WATCHDOG=600000,
 # a departing socket's read picked at each offset around the refusal, and its last request just before the hold
 $(eval $(call add_test,remove_edge_broadcast,remove_edge,1,+MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,remove_edge_directed,remove_edge,1,+MODE=directed,$(SMALL)))
-
-# removal while every other socket reads at the full rate; a removal that never ends meets the watchdog
-$(eval $(call add_test,remove_load_broadcast,remove_load,1,+MODE=broadcast +WATCHDOG=100000,-GPF_SETS=512))
-$(eval $(call add_test,remove_load_directed,remove_load,1,+MODE=directed +WATCHDOG=100000,-GPF_SETS=512))
-$(eval $(call add_test,remove_load_lost_broadcast,remove_load,1,+MODE=broadcast +KIND=lost +WATCHDOG=100000,-GPF_SETS=512))
-$(eval $(call add_test,remove_load_lost_directed,remove_load,1,+MODE=directed +KIND=lost +WATCHDOG=100000,-GPF_SETS=512))
