@@ -2008,7 +2008,6 @@ task automatic t_remove_load();
   longint took;
   lineaddr_t owned[$];
   logic [31:0] v;
-  bit refused;
   if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
   if (!$value$plusargs("KIND=%s", kind)) kind = "command";
   if (!$value$plusargs("REMOVE_LIMIT=%d", bound)) bound = 10000;
