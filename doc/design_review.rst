@@ -1158,11 +1158,12 @@ under full load from the other sockets.
        and the controller then waited for ``amap_busy`` to fall before the
        snapshot. ``amap_busy`` covers the requests of every port, and the
        other sockets keep sending during the hold. With seven sockets
-       reading fresh lines in directed mode (1,000 picks in 1,000 cycles)
-       and socket 5 losing its link, the snapshot came 5,446 cycles after
-       the hold, and in broadcast mode 22 cycles after it. A load that
-       never leaves the decode stages empty for a cycle would keep the
-       removal from ending.
+       reading fresh lines and socket 5 losing its link, the snapshot came
+       5,446 cycles after the hold in directed mode (1,000 picks in 1,000
+       cycles) and 22 cycles after it in broadcast mode. A removal by
+       command waited 273 and 32 cycles. A load that never leaves both
+       decode stages empty in the same cycle would keep the removal from
+       ending.
      - high
      - The controller takes the snapshot two cycles into the hold without
        waiting for ``amap_busy``. The last request of the held ports is
