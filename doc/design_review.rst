@@ -24,9 +24,10 @@ the lookup scheduler, row R76 by a test of a socket lost in warm-up
 with atomics pending, row R83 by the memory check of ``sync_flood_off``
 on the coverage build, row R84 by a reading of the interface
 specification against the RTL, rows R85 and R86 by a test of sweeps
-under a full tracker and the proof of the sweep's borrow wait, and row
+under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
-interface specification.
+interface specification, and row R88 by a test of socket removal under
+full load from the other sockets.
 
 .. list-table::
    :header-rows: 1
@@ -1209,3 +1210,24 @@ interface specification.
        ``ras_lost_dirty_atomic_probe_timeout_directed``,
        ``ras_lost_dirty_full_probe_timeout_warmup``, ``stress_ras_1`` to
        ``stress_ras_20``
+   * - R88
+     - The port hold of a removal holds the departing socket's ports only,
+       and the controller then waited for ``amap_busy`` to fall before the
+       snapshot. ``amap_busy`` covers the requests of every port, and the
+       other sockets keep sending during the hold. With seven sockets
+       reading fresh lines and socket 5 losing its link, the snapshot came
+       5,446 cycles after the hold in directed mode (1,000 picks in 1,000
+       cycles) and 22 cycles after it in broadcast mode. A removal by
+       command waited 273 and 32 cycles. A load that never leaves both
+       decode stages empty in the same cycle would keep the removal from
+       ending.
+     - high
+     - The controller takes the snapshot two cycles into the hold without
+       waiting for ``amap_busy``. The last request of the held ports is
+       picked in the cycle before the hold and allocated in cycle 3 of it,
+       in which the snapshot marks. The epoch switch keeps its wait, because
+       it holds every port.
+     - ``remove_load_broadcast``, ``remove_load_directed``,
+       ``remove_load_lost_broadcast``, ``remove_load_lost_directed``
+       (snapshot 3 cycles after the hold), assertion ``a_hold_snap_covers``
+       of the tracker snapshot checker
