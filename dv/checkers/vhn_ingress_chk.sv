@@ -35,7 +35,8 @@ module vhn_ingress_chk #(
     trk_wr_open,
     prb_ack_open,
     req_drain,
-    rsp_drop
+    rsp_drop,
+    ing_rsp_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -48,6 +49,7 @@ module vhn_ingress_chk #(
   input logic [NUM_PORTS-1:0] prb_ack_open;
   input logic [NUM_PORTS-1:0] req_drain;
   input logic [NUM_PORTS-1:0] rsp_drop;
+  input logic [NUM_PORTS-1:0] ing_rsp_idle;
   input logic rst_n;
   input logic [NUM_PORTS-1:0] req_in_valid;
   input logic [NUM_PORTS*REQ_W-1:0] req_in_flit;
@@ -274,6 +276,11 @@ module vhn_ingress_chk #(
     a_rsp_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         live_q |-> rsp_held[p] == int'(hdr_level) + int'(rsp_out_here));
+    // the ras unit ends a lost port's waits on this flag, so it must not rise while a response
+    // of the port, with or without data, is still to be passed on
+    a_rsp_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q |-> ing_rsp_idle[p] == (rsp_held[p] == 0));
     a_rsp_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
         !live_q |-> rsp_credit[p] == 0 && rsp_held[p] == 0 && !rsp_returning);

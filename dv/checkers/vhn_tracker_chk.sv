@@ -536,6 +536,38 @@ module vhn_tracker_chk #(
     trk_rsp_valid && trk_pull_valid && (trk_rsp_port == trk_pull_port) |-> egr_rsp_ready_both[trk_pull_port])
   else $error("two responses to a port with room for one");
 
+  // a lane is not held back while one of its responses waits for a port with room for it and
+  // the other lane has nothing waiting for that port, nor while the port has room for two
+  wire [TRK_N-1:0] rsp_waiting = vhn_tracker.ent_rsp_ready;
+  wire [TRK_N*RSP_OPC_W-1:0] rsp_waiting_opc = vhn_tracker.ent_rsp_opc;
+  wire [TRK_N*PORT_W-1:0] rsp_waiting_port = vhn_tracker.ent_port;
+  logic [NUM_PORTS-1:0] cmp_waiting;
+  logic [NUM_PORTS-1:0] pull_waiting;
+
+  always_comb begin
+    cmp_waiting  = '0;
+    pull_waiting = '0;
+    for (int i = 0; i < TRK_N; i++) begin
+      if (rsp_waiting[i]) begin
+        if (rsp_waiting_opc[i*RSP_OPC_W+:RSP_OPC_W] == RSP_PULL) begin
+          pull_waiting[rsp_waiting_port[i*PORT_W+:PORT_W]] = 1'b1;
+        end else begin
+          cmp_waiting[rsp_waiting_port[i*PORT_W+:PORT_W]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_rsp_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cmp_waiting & (egr_rsp_ready_both | (egr_rsp_ready & ~pull_waiting))) != '0 |-> trk_rsp_valid)
+  else $error("completion lane idle while a port has room for its response");
+
+  a_pull_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pull_waiting & (egr_rsp_ready_both | (egr_rsp_ready & ~cmp_waiting))) != '0 |-> trk_pull_valid)
+  else $error("pull lane idle while a port has room for its pull");
+
   a_rsp_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
     trk_rsp_valid |-> trk_rsp_hdr[RSP_OPC_LSB+:RSP_OPC_W] != RSP_PULL)
