@@ -281,17 +281,19 @@ as known.
   The model now predicts a read only from memory reads and probes begun
   after its request arrived.
 - Mutants (`make mutants`, deliberate test bugs applied to copies of the
-  RTL): 55 rows, one drawn line at least in every unit file. 41 are killed,
-  11 proved equivalent, M30 waived, and M55 and M64 survive and are listed
-  as known issues: no test reads the ingress response buffer's idle flag
-  while it holds a response without data (M55), and none runs a port's
-  egress down to one free entry while a pull waits (M64). Each equivalent's
-  line was read and is live logic (reset values that are reloaded or masked
-  before use, loop passes past the end of a vector, defaults that every
-  index overrides). M08 left the table with its line, the unused `upd_owed`
-  of the tracker entry. Two checker rules were added for drawn mutants that
-  no test caught: the tracker's pickers hold an offer until it is taken
-  (`vhn_trk_pick_chk`), and the sweep is busy only after a start. The rules
+  RTL): 55 rows, one drawn line at least in every unit file. 43 are killed,
+  11 proved equivalent and M30 waived. Each equivalent's line was read and
+  is live logic (reset values that are reloaded or masked before use, loop
+  passes past the end of a vector, defaults that every index overrides). M08 left the table with its line, the unused `upd_owed`
+  of the tracker entry. Four checker rules were added for drawn mutants
+  that no test caught: the tracker's pickers hold an offer until it is taken
+  (`vhn_trk_pick_chk`), the sweep is busy only after a start, a port's
+  response idle flag is high exactly when the port holds none of its
+  responses (M55), and neither response lane of the tracker is held back
+  while a port has room for its response and the other lane has none
+  waiting for that port (M64). No test takes a port down while its RSP
+  buffer holds only responses without data, which is the case in which the
+  RAS unit acts on the idle flag. The rules
   R27 to R31 were also taken out of a copy of the RTL one at a time
   (`bash dv/mutants/run.sh dv/mutants/rules.tsv`, outside CI): 10 caught,
   4 waived with their reasons.
