@@ -12,3 +12,5 @@ $(eval $(call add_test,ras2_loss_uerr_before_sweep,ras2_loss_uerr_before_sweep,1
 $(eval $(call add_test,ras2_lost_writer_owed_full_broadcast,ras2_lost_writer_owed,1,+FULL=1 +MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,ras2_lost_writer_owed_partial_broadcast,ras2_lost_writer_owed,1,+FULL=0 +MODE=broadcast,$(SMALL)))
 $(eval $(call add_test,ras2_lost_writer_owed_full_directed,ras2_lost_writer_owed,1,+FULL=1 +MODE=directed,$(SMALL)))
+# acknowledgments taken in before a loss and still buffered when it reaches the ingress
+$(eval $(call add_test,ras2_lost_acks_buffered,ras2_lost_acks_buffered,1,,$(SMALL)))

@@ -461,6 +461,68 @@ task automatic t_ras2_lost_writer_owed();
   idle_mask = 8'h7f;
 endtask
 
+// The link of port 7 falls while the completion acknowledgments of six reads wait in its RSP
+// buffer behind a stray line, which waits for the data lane behind stray lines of the other ports.
+// The acknowledgments were taken in before the loss, so they must reach their transactions as
+// usual before the port's waits end, and only the stray lines are unexpected.
+task automatic t_ras2_lost_acks_buffered();
+  localparam int PORT = 7;
+  localparam int READS = 6;
+  localparam int STRAYS = 3;
+  localparam int LOSS_DELAY = 8;
+  lineaddr_t owned[$];
+  logic [31:0] classes[ERR_CLASS_REGS];
+  rsp_msg_t m;
+  flit_t f;
+  longint start;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // the acknowledgments are held at the link until all six wait there and the credits are back
+  link_cfg[PORT].rsp_hold = 1;
+  for (int i = 0; i < READS; i++) do_op(PORT, OP_LOAD, L(1700 + i));
+  start = cycle;
+  while ((rsp_txq[PORT].size() < READS || g_port[PORT].link.rsp_credits < RSP_BUF_DEPTH) && cycle - start < 5000)
+    @(posedge clk);
+  if (rsp_txq[PORT].size() != READS) tb_error($sformatf("%0d acknowledgments held, expected %0d", rsp_txq[PORT].size(), READS));
+  foreach (rsp_txq[PORT][i])
+    if (unpack_rsp(rsp_txq[PORT][i].hdr).opc != RSP_COMP_ACK) tb_error("a held response is not an acknowledgment");
+
+  // Stray lines for an idle index arrive on every port at once, and the acknowledgments follow the
+  // one on port 7 a cycle apart. The link falls a cycle after the last of them has left it, while
+  // the stray lines still hold the data lane.
+  m = '{default: '0};
+  m.opc = RSP_PRB_ACK_DATA;
+  m.htag = HTAG_W'(TRK_N - 1);
+  m.has_data = 1;
+  f = '{default: '0};
+  f.hdr = pack_rsp(m);
+  f.mask = '1;
+  f.due = cycle;
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int k = 0; k < ((p == PORT) ? 1 : STRAYS); k++) begin
+      f.data = pattern(1790 + 8 * k + p);
+      rsp_inject_q[p].push_back(f);
+    end
+  link_cfg[PORT].rsp_hold = 0;
+  wait_cycles(LOSS_DELAY);
+  if (rsp_txq[PORT].size() != 0) tb_error($sformatf("%0d acknowledgments not sent before the loss", rsp_txq[PORT].size()));
+  lose_link(PORT, 0, owned);
+
+  wait_cycles(300);
+  expect_error_log(ERR_LINK_DOWN, 1, "acknowledgments buffered at the loss");
+  expect_socket_en(8'h7f, "acknowledgments buffered at the loss");
+  read_classes(classes);
+  if (class_of(classes, ERR_UNEXPECTED) != (NUM_PORTS - 1) * STRAYS + 1)
+    tb_error($sformatf("%0d unexpected responses counted, expected the %0d stray lines alone",
+                       class_of(classes, ERR_UNEXPECTED), (NUM_PORTS - 1) * STRAYS + 1));
+  idle_mask = 8'h7f;
+  wait_idle();
+  for (int i = 0; i < READS; i++) step(i, OP_LOAD, L(1700 + i));
+  link_down[PORT] = 0;
+  idle_mask = '1;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -471,6 +533,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_loss_sweep_uerr": t_ras2_loss_sweep_uerr();
     "ras2_loss_uerr_before_sweep": t_ras2_loss_uerr_before_sweep();
     "ras2_lost_writer_owed": t_ras2_lost_writer_owed();
+    "ras2_lost_acks_buffered": t_ras2_lost_acks_buffered();
     default: found = 0;
   endcase
 endtask

@@ -291,9 +291,10 @@ as known.
   response idle flag is high exactly when the port holds none of its
   responses (M55), and neither response lane of the tracker is held back
   while a port has room for its response and the other lane has none
-  waiting for that port (M64). No test takes a port down while its RSP
-  buffer holds only responses without data, which is the case in which the
-  RAS unit acts on the idle flag. The rules
+  waiting for that port (M64). `ras2_lost_acks_buffered` takes a port down
+  while acknowledgments wait in its RSP buffer, and its own count of
+  unexpected responses also finds M55 without the checker rule (five
+  acknowledgments counted as unexpected). The rules
   R27 to R31 were also taken out of a copy of the RTL one at a time
   (`bash dv/mutants/run.sh dv/mutants/rules.tsv`, outside CI): 10 caught,
   4 waived with their reasons.
