@@ -14,3 +14,5 @@ $(eval $(call add_test,ras2_lost_writer_owed_partial_broadcast,ras2_lost_writer_
 $(eval $(call add_test,ras2_lost_writer_owed_full_directed,ras2_lost_writer_owed,1,+FULL=1 +MODE=directed,$(SMALL)))
 # the same with the writer holding nothing, so memory had the line's value before the poisoned write
 $(eval $(call add_test,ras2_lost_writer_owed_unheld_broadcast,ras2_lost_writer_owed,1,+FULL=1 +MODE=broadcast +HELD=0,$(SMALL)))
+# acknowledgments taken in before a loss and still buffered when it reaches the ingress
+$(eval $(call add_test,ras2_lost_acks_buffered,ras2_lost_acks_buffered,1,,$(SMALL)))
