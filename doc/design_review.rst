@@ -20,8 +20,9 @@ R56 on the sweep that R53 now continues after the error, rows R57 to R60,
 R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
-the lookup scheduler, and row R76 by a test of a socket lost in warm-up
-with atomics pending.
+the lookup scheduler, row R76 by a test of a socket lost in warm-up
+with atomics pending, and row R91 by further seeds of the loss
+stress.
 
 .. list-table::
    :header-rows: 1
@@ -1113,3 +1114,20 @@ with atomics pending.
        socket) now states and the reference model expects.
      - ``stress_ras_19``, ``ras_lost_given_writeback_directed`` (fails on
        the design before the fix), ``ras_lost_given_writeback_broadcast``
+   * - R91
+     - In broadcast mode socket 2 holds line 0x100025 in O, sends
+       ``WRITEBACK`` and goes to I, and its link falls 115 cycles later.
+       The write-back's REQ credit comes back one cycle after the loss, close
+       enough for a pick before the loss, and the home writes the line
+       poisoned. A partial ``NC_WRITE`` of port 3 merges onto the poisoned
+       line and a ``RD_SHARED`` of port 4 gets ``STS_POISON``, which is
+       correct. The reference model decides at the loss which requests had
+       left the REQ buffer, from the credits that had come back by then, so
+       it took the write-back as dropped and expected ``STS_OK``
+       (``stress_ras_21``, seed 150, cycle 35,690).
+     - low
+     - A request whose credit has not come back when a link loss is
+       reported, and may still come back within the two cycles that the
+       model already allows for a pick close to the loss, is taken as
+       possibly picked. Its line's poison is then left free.
+     - ``stress_ras_21``

@@ -1552,7 +1552,11 @@ package vhn_ref_pkg;
     // an rtag's arrival record is left from an earlier request until the request reaches the home
     if (!outst[p].exists(rtag) || !outst[p][rtag].sent || !arrival_of[p].exists(rtag)) return 0;
     index = arrival_of[p][rtag];
-    if (!pick_cycle[p].exists(index)) return 0;
+
+    // A link loss is told to the model in its own cycle, before the credits of the last requests picked
+    // ahead of it have come back, so the next ones in the buffer may still have been picked.
+    if (!pick_cycle[p].exists(index))
+      return cycle <= lost_at[p] + 2 && index < req_removed(p) + (lost_at[p] + 3 - cycle) ? 1 : 0;
     if (pick_cycle[p][index] <= sure) return 2;
     if (pick_cycle[p][index] <= lost_at[p] + 2) return 1;
     return 0;
