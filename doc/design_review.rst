@@ -21,8 +21,8 @@ R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
 the lookup scheduler, row R76 by a test of a socket lost in warm-up
-with atomics pending, and row R91 by further seeds of the loss
-stress.
+with atomics pending, and rows R91 and R92 by further seeds of the loss
+stress and of the sync-flood test.
 
 .. list-table::
    :header-rows: 1
@@ -1131,3 +1131,20 @@ stress.
        model already allows for a pick close to the loss, is taken as
        possibly picked. Its line's poison is then left free.
      - ``stress_ras_21``
+   * - R92
+     - In broadcast mode socket 7's ``NC_WRITE`` of line 0x1003e8
+       probes every socket, and socket 7's link falls before it has
+       answered its own probe and before the home has read memory. The home
+       writes the line poisoned with zero data, as the interface
+       specification requires (Poison, and Loss of a socket). With sync
+       flood disabled no later read of the line came, and the memory check
+       at the end of the test compared the zero data with the line's last
+       value and reported a stale value (``sync_flood_off_2``, seed 23,
+       cycle 6,515). A read already takes a poisoned line's data as
+       unknown.
+     - low
+     - The memory check at the end of a test passes over a line that memory
+       holds poisoned when the model lets the home's copy be poisoned. A
+       line that memory holds poisoned against a clean prediction is still
+       compared.
+     - ``sync_flood_off_2``

@@ -1380,6 +1380,11 @@ package vhn_ref_pkg;
       for (int p = 0; p < NUM_PORTS; p++)
         if (cache_state(p, l) inside {CST_M, CST_O} || wbbuf[p].exists(l)) dirty_held = 1;
       if (dirty_held || unknown_of(l) == '1) continue;
+
+      // A poisoned write that no memory read or socket supplied carries zero data, and a read of the line
+      // would have made it unknown. Only lines that the model lets be poisoned are passed over.
+      if (mem_poison.exists(sys_to_local(l)) &&
+          ((home_poison.exists(l) && home_poison[l]) || home_poison_free.exists(l))) continue;
       checked++;
       if (!same_known(l, mem_read(sys_to_local(l)), golden[l])) begin
         bad++;

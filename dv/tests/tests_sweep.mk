@@ -23,6 +23,7 @@ $(eval $(call add_test,link_down_pending_broadcast,link_down_pending,1,+MODE=bro
 $(eval $(call add_test,link_down_pending_directed,link_down_pending,1,+MODE=directed,$(SMALL)))
 $(eval $(call add_test,sync_flood_on,sync_flood,1,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,sync_flood_off,sync_flood,1,+FLOOD=0,$(SMALL)))
+$(eval $(call add_test,sync_flood_off_2,sync_flood,23,+FLOOD=0,$(SMALL)))
 $(eval $(call add_test,unexpected_responses,unexpected_responses,1,,$(SMALL)))
 $(eval $(call add_test,timeout_probe,timeout,1,+KIND=probe,$(SMALL)))
 $(eval $(call add_test,timeout_pull,timeout,1,+KIND=pull,$(SMALL)))
