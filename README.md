@@ -171,7 +171,7 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- Random loss stress (`stress_ras`, 20 seeds in the suite). Tracing its
+- Random loss stress (`stress_ras`, 21 seeds in the suite). Tracing its
   failures found four design faults, all fixed and covered by directed
   tests: R55 and R63 earlier, R66 (a lost socket's full-line `NC_WRITE`
   that owed the answer to its own probe left the stale line in memory
@@ -191,14 +191,26 @@ as known.
   as `stress_ras_13` to `stress_ras_20`, and every `stress_ras` test passes
   in the event simulator on this revision. One read of wrong data with good
   status after a sync-flood reset (seed 110, in an early round) was not
-  traced and was not seen again.
+  traced and was not seen again. Seeds 141 to 160 were then run outside CI
+  in the same way (8 to 12 commands, 24 to 96 lines, gaps of 600 to 1,400
+  cycles, sync flood on 9 of them, 16 sets on seeds 146, 152 and 159, and
+  `+LOSS_FLOW=1` on 11 of them). 19 of 20 passed, and seed 150 failed on a
+  fault of the reference model (R91), so it is in the suite as
+  `stress_ras_21`.
 - `sync_flood_off` fails on the coverage build and passes in the event
   simulator. The coverage build draws other random numbers from the same
   seed, and in its run the memory check at the end finds a stale value in
   line 0x1003f5, after a fatal error with sync flood disabled. It is not yet
   traced, so it may be data corruption in the design. Seeds 2 to 9 of the
   same test passed in the event simulator. It is listed as a known issue,
-  so CI runs it in the event simulator only.
+  so CI runs it in the event simulator only. Seeds 10 to 29 were run in the
+  event simulator with sync flood disabled and enabled. All passed except
+  seed 23 with sync flood disabled, whose memory check found the same
+  symptom. There the home had written the line poisoned with zero data, as
+  the specification requires, and the reference model had compared that
+  data with the line's last value (R92, `sync_flood_off_2`). Whether the
+  coverage build's failure is the same case has not been checked on that
+  build.
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
