@@ -21,7 +21,7 @@ R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
 the lookup scheduler, row R76 by a test of a socket lost in warm-up
-with atomics pending, and rows R91 and R92 by further seeds of the loss
+with atomics pending, and rows R91 to R93 by further seeds of the loss
 stress and of the sync-flood test.
 
 .. list-table::
@@ -1148,3 +1148,20 @@ stress and of the sync-flood test.
        line that memory holds poisoned against a clean prediction is still
        compared.
      - ``sync_flood_off_2``
+   * - R93
+     - In warm-up socket 1's ``NC_READ`` of line 0x100012 probes every
+       socket, and socket 1's link falls before it has answered its own
+       probe. Socket 6, which had sent ``WRITEBACK`` for the line, answers
+       a probe sent after the loss with its dirty data, and the home writes
+       that data to memory unpoisoned, as the interface specification
+       requires (Loss of a socket). A later ``RD_SHARED`` of port 2 and
+       ``RD_EXCL`` of port 5 get ``STS_OK``. The reference model poisons the
+       home's copy at the loss for a transaction whose requester is lost,
+       and only a dirty answer taken by then kept it clean, so it expected
+       ``STS_POISON`` (``stress_ras_22``, seed 151, cycle 5,653).
+     - low
+     - The model marks such a transaction as one whose requester is lost,
+       as it already did for an upgrade, so that a dirty answer of a live
+       socket that comes after the loss clears the poison. A lost writer's
+       transaction keeps its own rule.
+     - ``stress_ras_22``

@@ -838,7 +838,7 @@ package vhn_ref_pkg;
         home_poison[longint'(htx[h].line)] = 0;
         home_poison_free[longint'(htx[h].line)] = 1;
       end
-      // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
+      // a merge, or a transaction whose requester is lost, writes the dirty data unpoisoned
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
     end
 
@@ -1509,8 +1509,11 @@ package vhn_ref_pkg;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
-    if (owed) set_home_poison(longint'(r.line), 1);
-    else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
+    // a live socket's dirty answer that comes after the loss is still written, unpoisoned
+    if (owed) begin
+      set_home_poison(longint'(r.line), 1);
+      if (!writer) htx[h].requester_lost = 1;
+    end else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
       home_poison_free[longint'(r.line)] = 1;
   endfunction
 
