@@ -21,7 +21,7 @@ R63 to R74 and R77 to R82 by the random loss stress and its tests, row R61
 by a proof of the probe-filter port schedulers, row R62 by a test of a
 socket lost during a way-disable sweep, row R75 by the induction proof of
 the lookup scheduler, row R76 by a test of a socket lost in warm-up
-with atomics pending, and rows R91 to R93 by further seeds of the loss
+with atomics pending, and rows R91 to R94 by further seeds of the loss
 stress and of the sync-flood test.
 
 .. list-table::
@@ -1165,3 +1165,18 @@ stress and of the sync-flood test.
        socket that comes after the loss clears the poison. A lost writer's
        transaction keeps its own rule.
      - ``stress_ras_22``
+   * - R94
+     - In directed mode socket 7 holds line 0x10001a in O and socket 3
+       holds it in S when socket 7's link falls. Socket 3's ``UPGRADE`` is
+       granted with ``RSP_UPG_GRANT``, and socket 3 writes the line in M. A
+       ``RD_EXCL`` of port 5 then takes socket 3's dirty answer and gets
+       ``STS_OK``, which the reference model predicts. The loss stress
+       watches every line that a lost socket owned and expects the first
+       data response after the loss to carry ``STS_POISON``, so it took the
+       ``RD_EXCL`` for that response and failed (``stress_ras_23``, seed
+       145, cycle 45,220).
+     - low
+     - The watch of a lost owner's line ends at an ``RSP_UPG_GRANT`` of the
+       line, as it does at a full-line ``NC_WRITE``, because the sharer's
+       copy holds the value that the owner held.
+     - ``stress_ras_23``

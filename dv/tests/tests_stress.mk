@@ -57,3 +57,4 @@ $(eval $(call add_test,stress_ras_20,stress_ras,135,+COMMANDS=9 +LINES=96 +GAP=8
 # further seeds of the loss stress that found faults of the model or the loss stress outside CI
 $(eval $(call add_test,stress_ras_21,stress_ras,150,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_22,stress_ras,151,+COMMANDS=8 +LINES=80 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_23,stress_ras,145,+LINES=80 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))

@@ -870,10 +870,12 @@ endtask
 
 // Lines that a lost socket owned in directed mode, or whose write-back pull it owed, are poisoned.
 // The first data response of each after the loss must say so. A full-line write of another socket
-// cleans the line, and a line that nobody asked for again must be poisoned in memory at the end.
+// or an upgrade of a sharer ends the watch, and a line that nobody asked for again must be poisoned in
+// memory at the end.
 bit owned_watch[longint];
 int owned_poison_seen;
 int owned_overwritten;
+int owned_upgraded;
 int owned_answered_before;
 
 // A read whose probe the lost owner answered before the loss was no longer waiting on it, and returns
@@ -910,6 +912,12 @@ always @(posedge clk)
         if (owned_watch.exists(line) && m.opc == RSP_PULL && outst[p][int'(m.rtag)].req.opc == REQ_NC_WRITE &&
             outst[p][int'(m.rtag)].req.full) begin
           owned_overwritten++;
+          owned_watch.delete(line);
+        end
+
+        // a sharer granted its upgrade still holds the line's value, which was the lost owner's too
+        if (owned_watch.exists(line) && m.opc == RSP_UPG_GRANT) begin
+          owned_upgraded++;
           owned_watch.delete(line);
         end
       end
@@ -1581,8 +1589,8 @@ task automatic t_stress_ras();
   owned_untouched_check();
   $display("losses, timeouts and removals:");
   foreach (loss_count[what]) $display("  %s: %0d", what, loss_count[what]);
-  $display("%0d lines of lost owners seen poisoned, %0d replaced by a full-line write", owned_poison_seen,
-           owned_overwritten);
+  $display("%0d lines of lost owners seen poisoned, %0d replaced by a full-line write, %0d upgraded by a sharer",
+           owned_poison_seen, owned_overwritten, owned_upgraded);
   $display("%0d reads of such lines answered by the owner before the loss", owned_answered_before);
   $display("%0d answers to departing sockets served, %0d error responses", depart_normal_rsp, depart_error_rsp);
   $display("%0d flows completed, %0d commands refused while a flow ran", stress_flows, stress_busy_refused);
