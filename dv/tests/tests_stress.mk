@@ -58,3 +58,4 @@ $(eval $(call add_test,stress_ras_20,stress_ras,135,+COMMANDS=9 +LINES=96 +GAP=8
 $(eval $(call add_test,stress_ras_21,stress_ras,150,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_22,stress_ras,151,+COMMANDS=8 +LINES=80 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_23,stress_ras,145,+LINES=80 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_24,stress_ras,143,+COMMANDS=9 +LINES=24 +GAP=1500 +FLOOD=1,$(SMALL)))
