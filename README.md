@@ -171,7 +171,7 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- Random loss stress (`stress_ras`, 21 seeds in the suite). Tracing its
+- Random loss stress (`stress_ras`, 24 seeds in the suite). Tracing its
   failures found four design faults, all fixed and covered by directed
   tests: R55 and R63 earlier, R66 (a lost socket's full-line `NC_WRITE`
   that owed the answer to its own probe left the stale line in memory
@@ -196,7 +196,16 @@ as known.
   cycles, sync flood on 9 of them, 16 sets on seeds 146, 152 and 159, and
   `+LOSS_FLOW=1` on 11 of them). 19 of 20 passed, and seed 150 failed on a
   fault of the reference model (R91), so it is in the suite as
-  `stress_ras_21`.
+  `stress_ras_21`. The same seeds were run a second time with the sync
+  flood and `+LOSS_FLOW=1` settings swapped and other sizes (30 commands on
+  four seeds, 16 sets on seeds 144, 150 and 156), and 17 of 20 passed.
+  Seeds 151 and 145 failed on a fault of the model (R93) and of the loss
+  stress's watch of lost owners' lines (R94), and are in the suite as
+  `stress_ras_22` and `stress_ras_23`. Seed 143 (`stress_ras_24`) fails on
+  a model fault that is not yet fixed: in warm-up a lost socket's
+  write-back poisons the model's copy of its line at the loss, so a read
+  ordered ahead of the write-back is expected poisoned. It is listed as a
+  known issue.
 - `sync_flood_off` fails on the coverage build and passes in the event
   simulator. The coverage build draws other random numbers from the same
   seed, and in its run the memory check at the end finds a stale value in
