@@ -26,8 +26,9 @@ on the coverage build, row R84 by a reading of the interface
 specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
-interface specification, and row R88 by a test of socket removal under
-full load from the other sockets.
+interface specification, row R88 by a test of socket removal under
+full load from the other sockets, and rows R89 to R92 by further seeds
+of the loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1139,7 +1140,9 @@ full load from the other sockets.
        line that memory holds poisoned where the model expected the poison
        or left it free, because every later read of such a line returns
        ``STS_POISON``. It prints both values of a stale line.
-     - ``sync_flood_off``, ``ras2_lost_writer_owed_unheld_broadcast``
+     - ``sync_flood_off``, ``sync_flood_off_2`` (seed 23 in the event
+       simulator, the same case on line 0x1003e8),
+       ``ras2_lost_writer_owed_unheld_broadcast``
        (fails on the model before the fix)
    * - R84
      - The interface specification (Reconfiguration commands, and Limits and
@@ -1231,3 +1234,52 @@ full load from the other sockets.
        ``remove_load_lost_broadcast``, ``remove_load_lost_directed``
        (snapshot 3 cycles after the hold), assertion ``a_hold_snap_covers``
        of the tracker snapshot checker
+   * - R89
+     - In broadcast mode socket 2 holds line 0x100025 in O, sends
+       ``WRITEBACK`` and goes to I, and its link falls 115 cycles later.
+       The write-back's REQ credit comes back one cycle after the loss, close
+       enough for a pick before the loss, and the home writes the line
+       poisoned. A partial ``NC_WRITE`` of port 3 merges onto the poisoned
+       line and a ``RD_SHARED`` of port 4 gets ``STS_POISON``, which is
+       correct. The reference model decides at the loss which requests had
+       left the REQ buffer, from the credits that had come back by then, so
+       it took the write-back as dropped and expected ``STS_OK``
+       (``stress_ras_21``, seed 150, cycle 35,690).
+     - low
+     - A request whose credit has not come back when a link loss is
+       reported, and may still come back within the two cycles that the
+       model already allows for a pick close to the loss, is taken as
+       possibly picked. Its line's poison is then left free.
+     - ``stress_ras_21``
+   * - R90
+     - In warm-up socket 1's ``NC_READ`` of line 0x100012 probes every
+       socket, and socket 1's link falls before it has answered its own
+       probe. Socket 6, which had sent ``WRITEBACK`` for the line, answers
+       a probe sent after the loss with its dirty data, and the home writes
+       that data to memory unpoisoned, as the interface specification
+       requires (Loss of a socket). A later ``RD_SHARED`` of port 2 and
+       ``RD_EXCL`` of port 5 get ``STS_OK``. The reference model poisons the
+       home's copy at the loss for a transaction whose requester is lost,
+       and only a dirty answer taken by then kept it clean, so it expected
+       ``STS_POISON`` (``stress_ras_22``, seed 151, cycle 5,653).
+     - low
+     - The model marks such a transaction as one whose requester is lost,
+       as it already did for an upgrade, so that a dirty answer of a live
+       socket that comes after the loss clears the poison. A lost writer's
+       transaction keeps its own rule.
+     - ``stress_ras_22``
+   * - R91
+     - In directed mode socket 7 holds line 0x10001a in O and socket 3
+       holds it in S when socket 7's link falls. Socket 3's ``UPGRADE`` is
+       granted with ``RSP_UPG_GRANT``, and socket 3 writes the line in M. A
+       ``RD_EXCL`` of port 5 then takes socket 3's dirty answer and gets
+       ``STS_OK``, which the reference model predicts. The loss stress
+       watches every line that a lost socket owned and expects the first
+       data response after the loss to carry ``STS_POISON``, so it took the
+       ``RD_EXCL`` for that response and failed (``stress_ras_23``, seed
+       145, cycle 45,220).
+     - low
+     - The watch of a lost owner's line ends at an ``RSP_UPG_GRANT`` of the
+       line, as it does at a full-line ``NC_WRITE``, because the sharer's
+       copy holds the value that the owner held.
+     - ``stress_ras_23``

@@ -843,7 +843,7 @@ package vhn_ref_pkg;
           home_poison_free[longint'(htx[h].line)] = 1;
         end else set_home_poison(longint'(htx[h].line), 0);
       end
-      // a merge, or an upgrade whose requester is lost, writes the dirty data unpoisoned
+      // a merge, or a transaction whose requester is lost, writes the dirty data unpoisoned
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
     end
 
@@ -1567,8 +1567,11 @@ package vhn_ref_pkg;
     if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] &&
         !read_pending(p, r.line, r.looked_up_at) && !other_request(p, r.line))
       owed = 1;
-    if (owed) set_home_poison(longint'(r.line), 1);
-    else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
+    // a live socket's dirty answer that comes after the loss is still written, unpoisoned
+    if (owed) begin
+      set_home_poison(longint'(r.line), 1);
+      if (!writer) htx[h].requester_lost = 1;
+    end else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
       home_poison_free[longint'(r.line)] = 1;
   endfunction
 
@@ -1615,7 +1618,11 @@ package vhn_ref_pkg;
     // an rtag's arrival record is left from an earlier request until the request reaches the home
     if (!outst[p].exists(rtag) || !outst[p][rtag].sent || !arrival_of[p].exists(rtag)) return 0;
     index = arrival_of[p][rtag];
-    if (!pick_cycle[p].exists(index)) return 0;
+
+    // A link loss is told to the model in its own cycle, before the credits of the last requests picked
+    // ahead of it have come back, so the next ones in the buffer may still have been picked.
+    if (!pick_cycle[p].exists(index))
+      return cycle <= lost_at[p] + 2 && index < req_removed(p) + (lost_at[p] + 3 - cycle) ? 1 : 0;
     if (pick_cycle[p][index] <= sure) return 2;
     if (pick_cycle[p][index] <= lost_at[p] + 2) return 1;
     return 0;

@@ -205,7 +205,7 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- Random loss stress (`stress_ras`, 20 seeds in the suite). Tracing its
+- Random loss stress (`stress_ras`, 24 seeds in the suite). Tracing its
   failures found four design faults, all fixed and covered by directed
   tests: R55 and R63 earlier, R66 (a lost socket's full-line `NC_WRITE`
   that owed the answer to its own probe left the stale line in memory
@@ -228,7 +228,21 @@ as known.
   traced and was not seen again. The model fault R83, which failed
   `sync_flood_off` on the coverage build, does not explain it, because R83
   lay in the memory check at the end of a test and concerned only a line
-  that memory held poisoned, whose reads return `STS_POISON`.
+  that memory held poisoned, whose reads return `STS_POISON`. Seeds 141 to
+  160 were then run outside CI in the same way (8 to 12 commands, 24 to 96
+  lines, gaps of 600 to 1,400 cycles, sync flood on 9 of them, 16 sets on
+  seeds 146, 152 and 159, and `+LOSS_FLOW=1` on 11 of them). 19 of 20
+  passed, and seed 150 failed on a fault of the reference model (R89), so
+  it is in the suite as `stress_ras_21`. The same seeds were run a second
+  time with the sync flood and `+LOSS_FLOW=1` settings swapped and other
+  sizes (30 commands on four seeds, 16 sets on seeds 144, 150 and 156), and
+  17 of 20 passed. Seeds 151, 145 and 143 failed on faults of the model
+  (R90, R92) and of the loss stress's watch of lost owners' lines (R91),
+  and are in the suite as `stress_ras_22` to `stress_ras_24`. No design
+  fault was found in the 40 runs. Seeds 10 to 29 of `sync_flood` were run
+  in the event simulator with sync flood disabled and enabled, and all
+  passed except seed 23 with sync flood disabled, which found the memory
+  check fault R83 on another line (`sync_flood_off_2`).
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
