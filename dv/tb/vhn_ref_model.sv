@@ -717,6 +717,10 @@ package vhn_ref_pkg;
   // lines of non-coherent writes and atomics of lost sockets that were not performed
   bit lost_writes[longint];
 
+  // pick of a lost socket's write-back that writes its line poisoned, which requests picked before it
+  // are ordered ahead of
+  longint lost_writeback_pick[longint];
+
   function automatic bit lost_read_early(longint line, longint picked);
     return lost_read_at.exists(line) && picked <= lost_read_at[line];
   endfunction
@@ -1117,6 +1121,11 @@ package vhn_ref_pkg;
     if (s.why != "clean line") begin
       s.may_poison = 1;
       s.may_ok = 0;
+    end
+    if (copy_poisoned && lost_writeback_pick.exists(longint'(o.line)) &&
+        picked_at(p, int'(o.req.rtag), o.sent_at) <= lost_writeback_pick[longint'(o.line)] + 1) begin
+      s.may_ok = 1;
+      s.why = "a lost write-back may be ordered after the read";
     end
 
     // either status where the specification leaves it free, or where the testbench does not know the mode
@@ -1593,6 +1602,7 @@ package vhn_ref_pkg;
     home_poison_free.delete();
     lost_read_at.delete();
     lost_writes.delete();
+    lost_writeback_pick.delete();
     warmup_running = 0;
     uerr_epoch = -1;
     irq_rose_at = -1;
@@ -1698,7 +1708,10 @@ package vhn_ref_pkg;
           int served;
           served = picked_before_loss(p, keys[k], sure);
           case (served)
-            2: set_home_poison(longint'(o.line), 1);
+            2: begin
+              set_home_poison(longint'(o.line), 1);
+              lost_writeback_pick[longint'(o.line)] = pick_cycle[p][arrival_of[p][keys[k]]];
+            end
             1: if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
               home_poison_free[longint'(o.line)] = 1;
             default: ;
