@@ -1283,3 +1283,16 @@ of the loss stress.
        line, as it does at a full-line ``NC_WRITE``, because the sharer's
        copy holds the value that the owner held.
      - ``stress_ras_23``
+   * - R92
+     - In warm-up a socket's ``WRITEBACK`` of line 0x10000b is picked, and
+       its data has already gone to a probe of a ``RD_EXCL``, when the
+       socket is lost. The read is ordered ahead of the write-back, takes the
+       dirty data and gets ``STS_OK`` at cycle 4,588, which is correct. The
+       reference model poisoned its copy of the line at the loss, because
+       the lost write-back writes the line poisoned, and expected
+       ``STS_POISON`` (``stress_ras_24``, seed 143).
+     - low
+     - The model records the pick of a lost write-back that writes its line
+       poisoned, and a read picked no later than one cycle after it may
+       take either status.
+     - ``stress_ras_24``

@@ -472,6 +472,7 @@ int full_sweep_wait_max;
 longint full_sweep_cycles;
 longint full_sweep_tight;
 bit full_sweep_on;
+`ifndef VHN_NETLIST
 always @(posedge clk)
   if (full_sweep_on) begin
     full_sweep_cycles++;
@@ -481,6 +482,7 @@ always @(posedge clk)
     else full_sweep_wait_now = 0;
     if (full_sweep_wait_now > full_sweep_wait_max) full_sweep_wait_max = full_sweep_wait_now;
   end
+`endif
 
 task automatic full_sweep_begin();
   full_sweep_taken = 0;
@@ -532,6 +534,9 @@ endtask
 // keep the general pool full, and with +AR_PERIOD the memory takes one read in that many cycles so
 // that entries free one at a time
 task automatic t_sweep_tracker_full();
+`ifdef VHN_NETLIST
+  tb_error("sweep_tracker_full reads signals inside the RTL");
+`else
   lineaddr_t owned[$];
   logic [31:0] v;
   longint start;
@@ -590,6 +595,7 @@ task automatic t_sweep_tracker_full();
   check_set_occupancy(16'hff00, "after both sweeps");
   link_down[7] = 0;
   idle_mask = '1;
+`endif
 endtask
 
 // requests taken and reads answered while a sweep runs
@@ -1929,6 +1935,7 @@ function automatic void edge_watch(int p, lineaddr_t line);
   edge_port = p;
 endfunction
 
+`ifndef VHN_NETLIST
 always @(posedge clk)
   if (edge_port >= 0 && rst_n) begin
     int s;
@@ -1981,6 +1988,7 @@ always @(posedge clk)
       if (m.opc == PRB_FLUSH_CACHE && edge_flush_at < 0) edge_flush_at = cycle;
     end
   end
+`endif
 
 // A read exclusive of the departing socket is picked at each offset around the rise of the refusal,
 // on a line that another socket holds dirty. It is either refused, or granted with its acknowledgment
@@ -1988,6 +1996,9 @@ always @(posedge clk)
 // value that the outcome implies. Through its flush and up to its hold the socket streams
 // non-coherent reads, so that its last request is picked just before the hold.
 task automatic t_remove_edge();
+`ifdef VHN_NETLIST
+  tb_error("remove_edge reads signals inside the RTL");
+`else
   localparam int P = 5;
   localparam int Q = 2;
   localparam int R = 3;
@@ -2104,6 +2115,7 @@ task automatic t_remove_edge();
   else if (served_last >= refused_first)
     tb_error($sformatf("a read picked at %0d was granted, one picked at %0d refused", served_last, refused_first));
   for (int d = -5; d <= 1; d++) if (!seen.exists(d)) tb_error($sformatf("no read picked %0d cycles from the refusal", d));
+`endif
 endtask
 
 // picks, the longest run of a busy address map, and the first port hold and the snapshot after it
@@ -2114,6 +2126,7 @@ longint load_hold_at;
 longint load_hold_snap_at;
 int load_port;
 bit load_on;
+`ifndef VHN_NETLIST
 always @(posedge clk)
   if (load_on) begin
     if (dut.ing_req_valid_s1) load_picks++;
@@ -2123,11 +2136,15 @@ always @(posedge clk)
     if (load_port >= 0 && !dut.rcfg_port_req_en[load_port] && load_hold_at < 0) load_hold_at = cycle;
     if (load_hold_at >= 0 && dut.rcfg_snap && load_hold_snap_at < 0) load_hold_snap_at = cycle;
   end
+`endif
 
 // A socket is removed, by command or by losing its link, while every other socket reads fresh
 // lines at the full rate. The wait has no limit of its own, so a removal that never ends is
 // stopped by the cycle watchdog.
 task automatic t_remove_load();
+`ifdef VHN_NETLIST
+  tb_error("remove_load reads signals inside the RTL");
+`else
   localparam int P = 5;
   string mode;
   string kind;
@@ -2236,6 +2253,7 @@ task automatic t_remove_load();
   if (holds(P, L(3000))) tb_error($sformatf("removed port %0d was granted a line", P));
   for (int i = 0; i < 8; i++) step(i % 2, OP_NC_READ, L(3000 + i));
   idle_mask = '1;
+`endif
 endtask
 
 task automatic run_sweep_test(string name, output bit found);
