@@ -193,10 +193,10 @@ and simulated from its RTL model. The target runs outside CI.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load, on the revision before the sweep's borrow wait was bounded (design review R85, R86): the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; on this revision at 512 sets 11,185 and 27 cycles, and at 512 sets with the reduced pools 15,734 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 94.0% of line points (770 of 819) and 94.3% of branch points (1,464 of 1,552), reduced build, merged from the 189 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | on the RTL of revision e09112b (see the layout row): 681,068 cells, 126,756 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,653 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 41 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's chain release flag; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | met on the RTL of revision e09112b, which differs from this revision's only in the tracker entry (the unused `upd_owed` removed, and the lost-writer and lost write-back rules of design review R66 and R82) and in the sweep borrow rule of the tracker's allocation unit (design review R85 and R86): every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,389,525 instances (828,157 of them fill), 116,748 registers, 64 RAM macros, 98,913 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +242.55 ps (WC) and +1,169.29 ps (BC), worst hold slack +49.99 ps (WC) and +24.05 ps (BC), on the ports setup +385.81 ps (inputs) and +674.90 ps (outputs) at WC, hold +58.44 ps and +162.55 ps at WC and +49.48 ps and +95.75 ps at BC, reset recovery +1,147.94 ps (WC) and removal +151.07 ps (BC); worst setup path from the reconfiguration controller's `mode_q` into a tracker entry's `handoff_q`. The report step was run again on its own after the machine ran out of memory in it | `make pnr` |
-| routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_mem_wbuf`, 165 s) and the routed netlist against the synthesized one, flat (1,731 s). The check was started with the Makefile's own command while the report step was being rerun | `make pnr` |
-| reduced netlist from X: control outputs known after reset, one top-level test | on the RTL of revision e09112b, `smoke` passed on the netlist with every control output known on all 736 clock edges after reset | `make gate` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 685,194 cells, 126,763 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 332,907 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 64 ps to spare beyond it, latest path from a tracker entry's phase register into another entry's hand-off flag; not laid out at full size | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,387,042 instances (821,536 of them fill), 116,752 registers, 64 RAM macros, 99,074 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +195.94 ps (WC) and +1,150.26 ps (BC), worst hold slack +53.36 ps (WC) and +26.52 ps (BC), on the ports setup +336.55 ps (inputs) and +573.40 ps (outputs) at WC, hold +53.36 ps and +163.95 ps at WC and +51.87 ps and +91.72 ps at BC, reset recovery +1,138.14 ps (WC) and removal +125.77 ps (BC); worst setup path from the reconfiguration controller's `mode_q` into a tracker entry's `handoff_q` | `make pnr` |
+| routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 26 s) and the routed netlist against the synthesized one, flat (20 s) | `make pnr` |
+| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passed on the netlist with every control output known on all 736 clock edges after reset | `make gate` |
 
 ## Known issues
 
@@ -299,14 +299,12 @@ as known.
   `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
   `vhn_mem_wbuf` keep their own one-hot loops, and `vhn_trk_rsp` its literal
   widths.
-- Full-size synthesis meets 2,500 ps by its layout estimate with 41 ps
-  beyond the 100 ps held back (`make synth`), on the path from the
-  reconfiguration controller's mode register into a tracker entry's chain
-  release flag. A run on the RTL before the lost merge's cancel flop and the
-  data buffer's filled bits had 3 ps to spare, on a path from an entry's
-  phase register into another entry's release flag. Synthesis spends spare
-  time on area, so the figure shows only that the paths meet, and untouched
-  paths have moved by tens of picoseconds between runs.
+- Full-size synthesis meets 2,500 ps by its layout estimate with 64 ps
+  beyond the 100 ps held back (`make synth`), on a path from a tracker
+  entry's phase register into another entry's hand-off flag. Earlier runs
+  on slightly different RTL had between 3 and 41 ps to spare. Synthesis
+  spends spare time on area, so the figure shows only that the paths meet,
+  and untouched paths move by tens of picoseconds between runs.
 - The second response lane, the eviction-room order, the bank-room offers
   and the owed heads of the filter port pickers changed the architecture
   without a separate design review beyond rows R11, R45 and R61.
@@ -369,12 +367,12 @@ as known.
   event simulator's four-state checks there, so X faults in them are caught
   only by the random-start runs and `make gate`. The SECDED encoder and
   decoder are continuous assignments, which carry no line points.
-- Layout: `make pnr`, its equivalence check and `make gate` were run on
-  the RTL of revision e09112b, not on this revision's (see the results).
-  Synthesis's own estimate of the reduced build misses by 124 ps on tracker
-  entry-to-entry paths that cross kept module borders, while the routed
-  result meets with 242.55 ps to spare, so the estimate is not a sign-off
-  figure. Hold at the fast corner has +24.05 ps. Synthesis keeps 98 register
+- Layout: `make pnr`, its equivalence check, `make gate` and `make synth`
+  were run on the RTL of this revision. Synthesis's own estimate of the
+  reduced build misses by 168 ps on tracker entry-to-entry paths that cross
+  kept module borders, while the routed result meets with 195.94 ps to
+  spare, so the estimate is not a sign-off
+  figure. Hold at the fast corner has +26.52 ps. Synthesis keeps 98 register
   bits that are constant and not reset (the zero upper bits of the probe
   engine's `done_tid_q`, for example) at that value. The port delays are the
   budget that the interface specification gives the neighbouring blocks
@@ -386,5 +384,5 @@ as known.
   netlist is proved in two steps (`tools/README.rst`), because the router
   adds ports to the units. `make gate` runs only `smoke`, with the RAM
   wrapper from its RTL model and without the global checker's probe-filter
-  inclusion check. The layout's report step needs about 5.4 GB, and was
-  killed twice for lack of memory while simulator builds ran beside it.
+  inclusion check. The layout's routing and report steps need about 6 GB,
+  so they are not run beside the coverage build, which needs about 15 GB.
