@@ -27,8 +27,8 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R92 by further seeds
-of the loss stress.
+full load from the other sockets, and rows R89 to R92 and R95 by further
+seeds of the loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1296,3 +1296,21 @@ of the loss stress.
        poisoned, and a read picked no later than one cycle after it may
        take either status.
      - ``stress_ras_24``
+   * - R95
+     - In broadcast mode port 4's ``NC_READ`` of line 0x10000d probes every
+       socket. Socket 5 answers keeping the line in E, and socket 3 is lost
+       at cycle 3,144 before it has answered. Socket 5 then sends
+       ``EVICT_CLEAN`` for the line, and the read gets ``STS_POISON`` at
+       cycle 3,326 and writes nothing, which is correct because socket 5
+       still held the line. The reference model looked for a holder in the
+       socket caches when the response was sent, found none and poisoned its
+       copy, so it expected ``STS_POISON`` for the ``RD_SHARED`` of port 1 at
+       cycle 3,820 and for the eleven reads of the line after it
+       (``stress_ras_11``, seed 119).
+     - low
+     - The model records the sockets whose probe answer kept the line in E,
+       M or O, and a poisoned read with such an answer leaves its copy of
+       the line unpoisoned. The interface specification (Loss of a socket)
+       now states that a later eviction by that socket does not change this
+       and that the rule holds outside directed mode too.
+     - ``stress_ras_11``

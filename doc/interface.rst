@@ -1579,7 +1579,9 @@ transactions waiting on the lost socket complete at once:
   poisoned and returns it with ``STS_POISON``, or passes it poisoned to a
   requester granted M. A read whose probe another socket answered keeping
   the line in E, M or O writes nothing, because that socket still holds
-  the line. An eviction, of a victim or by the removal sweep,
+  the line. The line stays unpoisoned in memory even when that socket
+  sends an eviction of it before the read completes, because the eviction
+  is ordered behind the read. An eviction, of a victim or by the removal sweep,
   writes the line to memory poisoned. The filter does not tell E from M, so
   a line that the lost socket held clean in E is poisoned too. A read whose
   probe the lost socket answered before the loss was no longer waiting on
@@ -1594,7 +1596,9 @@ transactions waiting on the lost socket complete at once:
   one of its probe targets (see `Probe targets and grants`_) and no answer
   from that socket was received before the loss. This holds whether the
   probe had been sent, was waiting for a credit or was chosen after the
-  loss. A dirty-data answer from another socket replaces the poison,
+  loss. A dirty-data answer from another socket replaces the poison, and
+  a read whose probe another socket answered keeping the line in E, M or O
+  writes nothing, as in directed mode,
 * an ``UPGRADE`` of such a transaction whose requester is lost before its
   ``RSP_COMP_ACK`` has been received, before or after its data response,
   writes its line to memory poisoned, because the requester may have held

@@ -678,6 +678,7 @@ package vhn_ref_pkg;
     logic [NUM_PORTS-1:0] answered_late;
     longint answered_at[NUM_PORTS];
     logic [NUM_PORTS-1:0] kept;
+    logic [NUM_PORTS-1:0] kept_owner;
     logic [NUM_PORTS-1:0] dirty_from;
     logic [2:0] probe_opc;
     bit dirty;
@@ -784,6 +785,7 @@ package vhn_ref_pkg;
     r.answered_late = '0;
     for (int q = 0; q < NUM_PORTS; q++) r.answered_at[q] = -1;
     r.kept = '0;
+    r.kept_owner = '0;
     r.dirty_from = '0;
     r.probe_opc = '0;
     r.dirty = 0;
@@ -833,6 +835,7 @@ package vhn_ref_pkg;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
     if (loss_blurred[p] && cycle == lost_at[p]) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
+    if (htx[h].kept[p] && m.state inside {CST_E, CST_M, CST_O}) htx[h].kept_owner[p] = 1'b1;
     // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
     // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
     if (m.opc == RSP_PRB_ACK_DATA && m.status != STS_POISON) begin
@@ -947,8 +950,10 @@ package vhn_ref_pkg;
     if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
       if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
       for (int q = 0; q < NUM_PORTS; q++)
-        if (htx[h].dirty_from[q] && htx[h].answered_at[q] <= htx[h].answered_cycle)
+        if (htx[h].answered_at[q] <= htx[h].answered_cycle) begin
           htx[h].dirty_from[q] = 1'b0;
+          htx[h].kept_owner[q] = 1'b0;
+        end
       htx[h].dirty = htx[h].dirty_from != 0;
       htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
       htx[h].answered_cycle = -1;
@@ -979,11 +984,16 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
-  // a poisoned read is written back poisoned unless a socket still owns the line after it
-  function automatic bit owner_left(int p, outst_t o);
+  // A poisoned read is written back poisoned unless a socket still owns the line after it. A socket
+  // whose answer kept the line in E, M or O counts even when it has evicted the line since, because
+  // its eviction is ordered behind the read.
+  function automatic bit owner_left(int p, outst_t o, int h);
+    bit have;
+    have = htx.exists(h) && htx[h].line == o.line && htx[h].looked_up_at >= o.sent_at;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p && cache_read(o.req.opc)) continue;
       if (cache_state(q, o.line) inside {CST_E, CST_M, CST_O}) return 1;
+      if (have && htx[h].answered[q] && htx[h].kept_owner[q]) return 1;
     end
     return 0;
   endfunction
@@ -1029,6 +1039,7 @@ package vhn_ref_pkg;
     htx[h].answered[p] = 1'b0;
     htx[h].answered_late[p] = 1'b0;
     htx[h].kept[p] = 1'b0;
+    htx[h].kept_owner[p] = 1'b0;
     htx[h].dirty_from[p] = 1'b0;
     htx[h].dirty = htx[h].dirty_from != 0;
     htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
@@ -1224,7 +1235,7 @@ package vhn_ref_pkg;
         if (!((m.status == STS_OK && pred.may_ok) || (m.status == STS_POISON && pred.may_poison)))
           tb_error($sformatf("%s: status %0d, expected %s (%s)", where, m.status,
                              pred.may_poison ? "POISON" : "OK", pred.why == "" ? "clean line" : pred.why));
-        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o))
+        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o, int'(m.htag)))
           set_home_poison(longint'(o.line), 1, picked);
         else if (m.status == STS_OK && home_poison_free.exists(longint'(o.line)))
           set_home_poison(longint'(o.line), 0, picked);
