@@ -835,7 +835,10 @@ package vhn_ref_pkg;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
     if (loss_blurred[p] && cycle == lost_at[p]) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
-    if (htx[h].kept[p] && m.state inside {CST_E, CST_M, CST_O}) htx[h].kept_owner[p] = 1'b1;
+    // the answer carries the state before the probe, and a downgrade leaves E as S
+    if ((htx[h].probe_opc == PRB_READ && m.state inside {CST_E, CST_M, CST_O}) ||
+        (htx[h].probe_opc == PRB_DOWNGRADE && m.state inside {CST_M, CST_O}))
+      htx[h].kept_owner[p] = 1'b1;
     // dirty data that its socket gave up reaches memory through a write or a merge, unless a requester
     // granted M takes it; a socket that keeps the line in O or M keeps the dirty copy
     if (m.opc == RSP_PRB_ACK_DATA && m.status != STS_POISON) begin
