@@ -27,7 +27,7 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R92 by further seeds
+full load from the other sockets, and rows R89 to R93 by further seeds
 of the loss stress.
 
 .. list-table::
@@ -1296,3 +1296,18 @@ of the loss stress.
        poisoned, and a read picked no later than one cycle after it may
        take either status.
      - ``stress_ras_24``
+   * - R93
+     - In cycle 945 the last posted write of port 1 retires, which leaves
+       the ``FLUSH`` of port 1 (entry 5) free of its source. The flushes of
+       ports 0 and 7 become ready at the same time. The order unit picked
+       one flush as done per cycle, so the flush of port 1 came third and its
+       hold fell in cycle 950, 5 cycles after its order was free, one more
+       than the bound (``a_order_lag``, ``stress_ras_8``, seed 103). The
+       order proof uses two sources, where the single pick stays within the
+       bound.
+     - medium
+     - Every ready fence and flush is done in the same cycle. Each source
+       has at most one ready barrier of each kind, so the order unit forms a
+       done index per source, and an entry's fence and barrier waits compare
+       against the done index of their own source.
+     - ``stress_ras_8``, ``order_random_mixed_1``, ``epoch_fence``

@@ -488,8 +488,10 @@ the write at allocation, and it is not counted.
    * - barrier count, per fence or flush entry
      - Decremented when a tagged write is performed (fence) or retires
        (flush). A barrier is done when its count is zero and the previous one
-       of its kind is done. One fence and one flush are picked as done per
-       cycle, and the done index clears the waits that name it.
+       of its kind is done. Every barrier that is ready is done in the same
+       cycle, so a barrier never waits for those of other sources. A source
+       has at most one ready barrier of each kind, and its done index clears
+       the waits of its own entries that name it.
    * - epoch counts, per source and epoch
      - Unperformed posted writes by decode epoch. A write of the current
        epoch waits while its source has unperformed writes of the other one.

@@ -248,9 +248,9 @@ module vhn_trk_order #(
     end
   end
 
-  // barrier completion, one fence and one flush per cycle
-  // Readiness is registered to keep the count compare out of the 128-wide arbiter's path. A stale
-  // ready bit is safe: a count only falls, a chain wait is never set again, and the open bit of a
+  // barrier completion
+  // Readiness is registered to keep the count compare out of the done-index path. A stale ready
+  // bit is safe: a count only falls, a chain wait is never set again, and the open bit of a
   // barrier granted a cycle ago is already clear.
   reg [TRK_N-1:0] fence_ready_q;
   reg [TRK_N-1:0] flush_ready_q;
@@ -269,43 +269,48 @@ module vhn_trk_order #(
   wire [TRK_N-1:0] fence_ready = fence_ready_q & fence_open_q;
   wire [TRK_N-1:0] flush_ready = flush_ready_q & flush_open_q;
 
-  wire [TRK_N-1:0] fence_grant;
-  wire [TRK_N-1:0] flush_grant;
-  wire fence_done = |fence_grant;
-  wire flush_done = |flush_grant;
+  // Every ready barrier is done at once, so that a barrier never waits for the barriers of other
+  // sources. Only the oldest open barrier of each kind of a source has no chain wait, so each
+  // source has at most one ready fence and one ready flush, and its done index needs no pick.
+  wire [TRK_N-1:0] fence_grant = fence_ready;
+  wire [TRK_N-1:0] flush_grant = flush_ready;
 
-  vhn_rr_arb #(
-      .N(TRK_N)
-  ) u_fence_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(fence_ready),
-      .advance(fence_done),
-      .grant(fence_grant)
-  );
-
-  vhn_rr_arb #(
-      .N(TRK_N)
-  ) u_flush_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(flush_ready),
-      .advance(flush_done),
-      .grant(flush_grant)
-  );
-
-  reg [HTAG_W-1:0] fence_done_tid;
-  reg [HTAG_W-1:0] flush_done_tid;
+  reg [SRC_N-1:0] fence_done;
+  reg [SRC_N-1:0] flush_done;
+  reg [HTAG_W-1:0] fence_done_tid[0:SRC_N-1];
+  reg [HTAG_W-1:0] flush_done_tid[0:SRC_N-1];
   always @(*) begin
-    fence_done_tid = {HTAG_W{1'b0}};
-    flush_done_tid = {HTAG_W{1'b0}};
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      fence_done[s] = 1'b0;
+      flush_done[s] = 1'b0;
+      fence_done_tid[s] = {HTAG_W{1'b0}};
+      flush_done_tid[s] = {HTAG_W{1'b0}};
+      for (i = 0; i < TRK_N; i = i + 1) begin
+        if (ent_port[i*PORT_W+:PORT_W] == s[PORT_W-1:0]) begin
+          if (fence_grant[i]) begin
+            fence_done[s] = 1'b1;
+            fence_done_tid[s] = fence_done_tid[s] | i[HTAG_W-1:0];
+          end
+          if (flush_grant[i]) begin
+            flush_done[s] = 1'b1;
+            flush_done_tid[s] = flush_done_tid[s] | i[HTAG_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  // done barrier of the source of each entry
+  reg [TRK_N-1:0] fence_pred_done;
+  reg [TRK_N-1:0] barrier_pred_done;
+  reg [PORT_W-1:0] own_port;
+  always @(*) begin
     for (i = 0; i < TRK_N; i = i + 1) begin
-      if (fence_grant[i]) begin
-        fence_done_tid = fence_done_tid | i[HTAG_W-1:0];
-      end
-      if (flush_grant[i]) begin
-        flush_done_tid = flush_done_tid | i[HTAG_W-1:0];
-      end
+      own_port = ent_port[i*PORT_W+:PORT_W];
+      fence_pred_done[i] = fence_done[own_port] && (fence_pred_q[i] == fence_done_tid[own_port]);
+      barrier_pred_done[i] = (fence_open_q[i] && fence_done[own_port] &&
+          (barrier_pred_q[i] == fence_done_tid[own_port])) || (flush_open_q[i] &&
+          flush_done[own_port] && (barrier_pred_q[i] == flush_done_tid[own_port]));
     end
   end
 
@@ -411,7 +416,7 @@ module vhn_trk_order #(
           if (stream_pred_done[i]) begin
             stream_wait_q[i] <= 1'b0;
           end
-          if (fence_done && (fence_pred_q[i] == fence_done_tid)) begin
+          if (fence_pred_done[i]) begin
             fence_wait_q[i] <= 1'b0;
           end
           if (fence_take[i]) begin
@@ -426,8 +431,7 @@ module vhn_trk_order #(
           if (flush_grant[i]) begin
             flush_open_q[i] <= 1'b0;
           end
-          if ((fence_open_q[i] && fence_done && (barrier_pred_q[i] == fence_done_tid)) ||
-              (flush_open_q[i] && flush_done && (barrier_pred_q[i] == flush_done_tid))) begin
+          if (barrier_pred_done[i]) begin
             barrier_wait_q[i] <= 1'b0;
           end
           count_q[i] <= count_q[i] - {{(COUNT_W - 2) {1'b0}}, barrier_dec[i]};
