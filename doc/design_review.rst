@@ -1303,11 +1303,14 @@ of the loss stress.
        one flush as done per cycle, so the flush of port 1 came third and its
        hold fell in cycle 950, 5 cycles after its order was free, one more
        than the bound (``a_order_lag``, ``stress_ras_8``, seed 103). The
-       order proof uses two sources, where the single pick stays within the
+       order proof used two sources, where the single pick stays within the
        bound.
      - medium
      - Every ready fence and flush is done in the same cycle. Each source
        has at most one ready barrier of each kind, so the order unit forms a
        done index per source, and an entry's fence and barrier waits compare
-       against the done index of their own source.
-     - ``stress_ras_8``, ``order_random_mixed_1``, ``epoch_fence``
+       against the done index of their own source. The order harness now
+       uses three sources, and its induction step fails on O2 with the
+       single pick.
+     - ``stress_ras_8``, ``order_random_mixed_1``, ``epoch_fence``, order
+       proof

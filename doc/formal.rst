@@ -56,8 +56,8 @@ harness                       unit       sizes                             envir
                                                                            a probe completion names lost sockets freely. The
                                                                            merge unit's cancel ready is free, and merge done
                                                                            comes only after the cancel was taken.
-``vhn_order_formal.sv``       order      ``TRK_N`` 4, two sources and two  A request is allocated into a free index, in the
-                              unit       streams, each write in the        current epoch, which flips only after ``flip_ok``
+``vhn_order_formal.sv``       order      ``TRK_N`` 4, three sources and    A request is allocated into a free index, in the
+                              unit       two streams, each write in the    current epoch, which flips only after ``flip_ok``
                                          buffer line of its own index      and with no allocation around the flip. A posted
                                                                            write is performed once after its hold has fallen
                                                                            and gets one write response after that. It retires
@@ -211,6 +211,9 @@ timeouts, the order proof after 32 s of process time in 1,200 s, and three
 tracker jobs while their models were still being built. Run again two at a time afterwards, the order proof
 passed in 120 s (61 s of process time) and the order cover in 97 s (44 s).
 So the 10-minute aim for ``make formal`` is not shown at such loads.
+Once the harness used three sources, the order proof passed in 30 s (31 s of
+process time) and the order cover in 28 s (27 s), one at a time under a load
+average of about 56.
 
 After the cancel ready of the merge unit was made a free input and the
 ``line``, ``dwell`` and ``work`` jobs were added, the tracker jobs were run
@@ -363,8 +366,8 @@ longer than the 10-minute aim at such loads.
        source is performed, a flush until every one has retired, and both
        until the previous barrier of their kind has been released.
      - ``a_order_passed``
-     - proved, k-induction of depth 4 at ``TRK_N`` 4, 50 s of process
-       time (see `Order unit invariants`_)
+     - proved, k-induction of depth 4 at ``TRK_N`` 4 with three sources,
+       31 s of process time (see `Order unit invariants`_)
    * - O2
      - Once nothing holds an entry by the rules of O1, its hold falls
        within 3 cycles, as long as its write has not been performed. The
@@ -484,8 +487,8 @@ and an eviction chained behind another entry, a line hand-off to a chained
 entry, a probe answer, an exit from the order wait, the termination and
 retirement of an entry of a lost port, a cancel that the merge unit holds
 back (step 11) and a retirement under the bounded environment. In the order
-unit they reach a posted write, a fence and a flush
-released after an older entry of their source (step 6), a whole fence and
+unit they reach a posted write released after an older entry of its source
+(step 4), a fence and a flush released after one (step 6), a whole fence and
 flush sequence of one source (step 10) and a performed write whose hold rises
 again (step 6), and in the sweep engine a
 sweep that reads every set, a set with all 16 ways to evict and a stopped
@@ -522,8 +525,10 @@ entry to the sweep. Its induction step fails on both. A bounded check of
 lemma of the induction (an owed eviction has a candidate) at step 12, and
 B2 itself at step 12 once the lemmas are left out. With B2 and its lemmas
 left out, the bound job's limit of 17 cycles fails at step 25 on the
-first copy. The lost, dwell and
-sweep bound jobs have not been run against a planted fault.
+first copy. The order proof was also run on a copy of the order unit that
+picks one fence and one flush as done per cycle across all sources. Its
+induction step fails on O2, and its base case of 4 cycles passes. The lost,
+dwell and sweep bound jobs have not been run against a planted fault.
 
 
 Bound on retirement
@@ -583,10 +588,10 @@ the order unit alone. Retirements reach the order unit a cycle late, so the
 harness assumes that the hold of an unperformed entry in the order wait is
 low once it has been the oldest for 4 cycles, which is the limit that
 ``a_order_lag`` checks in simulation. So that O2 applies, the job also keeps
-to the order proof's environment: requests come from two sources and two
-streams, each is allocated in the current epoch, and the epoch flips only
-after ``trk_flip_ok`` and with no allocation in the cycle before or at the
-flip. The other assumptions of the order harness (see `Harnesses`_) are
+to the order proof's environment: requests come from two of its three
+sources and two streams, each is allocated in the current epoch, and the
+epoch flips only after ``trk_flip_ok`` and with no allocation in the cycle
+before or at the flip. The other assumptions of the order harness (see `Harnesses`_) are
 kept by the tracker's own logic, which this job does not check.
 
 On copies of the harness with the period one cycle shorter, with the hold
@@ -644,7 +649,7 @@ kind, and whether it has been released, performed, answered and retired. The
 invariants state the following:
 
 * The allocation order is a total order of the live entries, and only the
-  two sources and two streams of the harness occur.
+  three sources and two streams of the harness occur.
 * The posted, unperformed and response-due bits of the unit match the
   history, and a performed write has the buffer line of its own index.
 * The stream-last bit marks exactly the youngest unperformed in-stream write
@@ -796,7 +801,7 @@ What is not proved
   no lookup replay and no lost port. A replay waits for reservations held
   by other lines, which the harness does not model.
 * The posted-write order (O1 to O3) is proved on the order unit alone, at
-  ``TRK_N`` 4 with two sources and two streams, and with writes that never
+  ``TRK_N`` 4 with three sources and two streams, and with writes that never
   move to another write-buffer line.
 * The order seen at the tracker's ports is checked in simulation by the
   bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter

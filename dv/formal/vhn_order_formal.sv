@@ -21,10 +21,11 @@ module vhn_order_formal #(
   `include "vhn_msg.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // each entry has a write-buffer line of its own index, and two sources and two streams are used
+  // Each entry has a write-buffer line of its own index. Three sources are used, so that barriers of
+  // more than two sources can be ready together, and two streams.
   localparam integer WB_LINES = TRK_N;
   localparam integer LINE_W = $clog2(WB_LINES);
-  localparam integer SOURCES = 2;
+  localparam integer SOURCES = 3;
   localparam integer STREAMS = 2;
 
   input logic clk;
@@ -175,7 +176,7 @@ module vhn_order_formal #(
       | (REQ_W'(1) << REQ_POSTED_BIT);
   wire [REQ_W-1:0] flit_used = FLIT_USED;
 
-  // Entries are allocated free, from two sources and two streams, in the current epoch, which
+  // Entries are allocated free, from three sources and two streams, in the current epoch, which
   // flips only while flip_ok has been high and nothing is allocated around the flip.
   always_comb begin
     if (alloc_valid) begin
