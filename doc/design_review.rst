@@ -27,8 +27,8 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R92 and R95 by further
-seeds of the loss stress.
+full load from the other sockets, and rows R89 to R94 by further seeds
+of the loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1296,7 +1296,25 @@ seeds of the loss stress.
        poisoned, and a read picked no later than one cycle after it may
        take either status.
      - ``stress_ras_24``
-   * - R95
+   * - R93
+     - In cycle 945 the last posted write of port 1 retires, which leaves
+       the ``FLUSH`` of port 1 (entry 5) free of its source. The flushes of
+       ports 0 and 7 become ready at the same time. The order unit picked
+       one flush as done per cycle, so the flush of port 1 came third and its
+       hold fell in cycle 950, 5 cycles after its order was free, one more
+       than the bound (``a_order_lag``, ``stress_ras_8``, seed 103). The
+       order proof used two sources, where the single pick stays within the
+       bound.
+     - medium
+     - Every ready fence and flush is done in the same cycle. Each source
+       has at most one ready barrier of each kind, so the order unit forms a
+       done index per source, and an entry's fence and barrier waits compare
+       against the done index of their own source. The order harness now
+       uses three sources, and its induction step fails on O2 with the
+       single pick.
+     - ``stress_ras_8``, ``order_random_mixed_1``, ``epoch_fence``, order
+       proof
+   * - R94
      - In broadcast mode port 4's ``NC_READ`` of line 0x10000d probes every
        socket. Socket 5 answers keeping the line in E, and socket 3 is lost
        at cycle 3,144 before it has answered. Socket 5 then sends
