@@ -222,8 +222,7 @@ as known.
   the model faults R72 to R74 were fixed, and 16 of 20 again on the tree
   that combined every fix of the loss stress, where the four failures were
   traced to R77 to R82. The eight seeds that found a fault are in the suite
-  as `stress_ras_13` to `stress_ras_20`, and every `stress_ras` test passes
-  in the event simulator on this revision. One read of wrong data with good
+  as `stress_ras_13` to `stress_ras_20`. One read of wrong data with good
   status after a sync-flood reset (seed 110, in an early round) was not
   traced and was not seen again. The model fault R83, which failed
   `sync_flood_off` on the coverage build, does not explain it, because R83
@@ -242,7 +241,18 @@ as known.
   fault was found in the 40 runs. Seeds 10 to 29 of `sync_flood` were run
   in the event simulator with sync flood disabled and enabled, and all
   passed except seed 23 with sync flood disabled, which found the memory
-  check fault R83 on another line (`sync_flood_off_2`).
+  check fault R83 on another line (`sync_flood_off_2`). New tests in the
+  testbench then changed the random streams that the loss stress draws,
+  and two runs failed in the event simulator. `stress_ras_8` found a design
+  fault (R93): the order unit released one fence or flush per cycle across
+  all sources, so a barrier of one source could wait behind those of two
+  others and be released 5 cycles after its order was free, against the
+  specified 4 (the order proof had used two sources and now uses three).
+  `stress_ras_11` found a fault of the model (R94), which poisoned its copy
+  of a line after a poisoned read whose probe another socket had answered
+  keeping the line in E, although that socket's later eviction is ordered
+  behind the read. Every `stress_ras` test passes in the event simulator
+  on this revision.
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
