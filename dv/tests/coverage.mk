@@ -29,6 +29,10 @@ COV_TESTS := $(filter-out $(PERF_TESTS) $(COV_KNOWN) %_random_start_1 %_random_s
 PERF_BODIES := $(foreach t,$(PERF_TESTS),$($(t)_TEST))
 COV_TESTS := $(foreach t,$(COV_TESTS),$(if $(filter $(PERF_BODIES),$($(t)_TEST)),,$(t)))
 
+# the removal under load checks first that the other sockets keep the address map busy, which the
+# reduced tracker pools cannot do (about 310 picks in 1,000 cycles on the coverage build)
+COV_TESTS := $(filter-out remove_load_%,$(COV_TESTS))
+
 # the coverage runs that repeat a run of make test: same testbench, same size, same seed
 same_size = $(if $(filter-out $(SMALL),$($(1)_PARAMS))$(filter-out $($(1)_PARAMS),$(SMALL)),,$(1))
 COV_REPEATS := $(strip $(foreach t,$(COV_TESTS),$(call same_size,$(t))))
