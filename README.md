@@ -253,6 +253,15 @@ as known.
   keeping the line in E, although that socket's later eviction is ordered
   behind the read. Every `stress_ras` test passes in the event simulator
   on this revision.
+- `stress_ras_1` fails on the coverage build and passes in the event
+  simulator, so CI runs it in the event simulator only. In the coverage
+  build's random run a `RD_EXCL` of port 0 in broadcast mode gets
+  `STS_OK` ten cycles after socket 1, one of its targets, timed out without
+  answering, and the reference model expects `STS_POISON`. The data
+  matched the model and came from the dirty answer of port 2, which held
+  the line in M, so no other socket could have held it dirty, and the
+  model's rule, which did not count that answer, is the likely fault. It
+  has not been traced to a verdict.
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
