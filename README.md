@@ -141,6 +141,7 @@ test that the coverage build runs at the test's own size and seed, and
 | unit tests of the probe filter and the tracker | the event simulator (`make test`) | their own |
 | performance measurements, and `way_disable_full_load` and `way_disable_small_pools`, which run the reconfiguration measurement at 512 sets | the event simulator (`make test`) | their own |
 | runs from random register values | the event simulator (`make test`) | reduced |
+| the removal under load (`remove_load_*`), whose load the reduced pools cannot reach | the event simulator (`make test`) | their own |
 | known issues | the event simulator (`make test`) | their own |
 | top-level tests that ask for another size (for example `way_disable_shipped`, `stress_3`, `perf_counters`) | the event simulator at their own size, and Verilator (`make coverage`) at the reduced size | both |
 | every other top-level test | Verilator (`make coverage`) | reduced |
@@ -190,9 +191,9 @@ and simulated from its RTL model. The target runs outside CI.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load, on the revision before the sweep's borrow wait was bounded (design review R85, R86): the sweep finishes in 164,317 cycles and the longest run in which a waiting request was not accepted is 35 cycles; on this revision at 512 sets 11,185 and 27 cycles, and at 512 sets with the reduced pools 15,734 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,788 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 11,185 and 27 cycles, and at 512 sets with the reduced pools 15,734 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 94.0% of line points (770 of 819) and 94.3% of branch points (1,464 of 1,552), reduced build, merged from the 189 passing coverage runs; 50 of 50 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, at least 90% each | 94.0% of line points (773 of 822) and 94.4% of branch points (1,469 of 1,556), reduced build, merged from the 200 passing coverage runs; 54 of 54 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 698,608 cells, 126,478 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 334,172 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 3 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's hand-off flag; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,407,750 instances (838,276 of them fill), 116,688 registers, 64 RAM macros, 99,552 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +201.20 ps (WC) and +1,206.83 ps (BC), worst hold slack +54.24 ps (WC) and +21.33 ps (BC), on the ports setup +452.10 ps (inputs) and +697.65 ps (outputs) at WC, hold +57.04 ps and +158.00 ps at WC and +45.81 ps and +101.88 ps at BC, reset recovery +1,126.67 ps (WC) and removal +78.32 ps (BC); worst setup path from the reconfiguration controller's `mode_q` into a tracker entry's `gone_q` | `make pnr` |
 | routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 31 s) and the routed netlist against the synthesized one, flat (22 s) | `make pnr` |
@@ -378,12 +379,11 @@ as known.
   epoch flips, because the write keeps its epoch bit until it retires. The
   tracker reads the hold only in the order wait, which the write has left
   before it is performed, so the raised hold is never read.
-- CI: `bash .ci/run` on a clean clone of this revision (before
-  `sync_flood_off` was listed as a known issue) took 35.5 minutes on 8
-  cores: 30.2 for the tests, 35.5 for the coverage target (its Verilator
-  build at the lower priority, then 190 runs, of which `sync_flood_off`
-  failed), and 19.1 for the third chain (8.8 for the proofs, 1.0 for lint,
-  0.1 for elaboration, 8.7 for the mutants). The aim of the requirements is
+- CI: `bash .ci/run` on a clean clone of this revision took 29.3 minutes
+  on 8 cores: 19.6 for the tests (83 in the event simulator), 29.3 for the
+  coverage target (its Verilator build at the lower priority, then 200
+  runs), and 11.1 for the third chain (4.9 for the 31 proofs, 0.7 for lint,
+  0.0 for elaboration, 5.5 for the mutants). The aim of the requirements is
   half an hour. The testbench draws its random stimulus from the
   simulator's own generator, so a test on the coverage build is another
   random run than the event simulator's with the same seed. The top-level tests that run only in Verilator lose the
