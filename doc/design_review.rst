@@ -1158,7 +1158,10 @@ of the loss stress.
        stages alone would let an old-epoch request be allocated after the
        flip, so the extra cycle stays.
      - ``epoch_switch``, ``epoch_fence`` (assertion ``a_epoch_hold_limit``
-       of the reconfiguration checker, which fails at a limit of 3)
+       of the reconfiguration checker). The 4-cycle hold was reached, and a
+       limit of 3 failed, in the runs of these tests when the row was written;
+       after later testbench changes their random traffic reaches holds of 2
+       and 3 cycles only, so no committed test now reaches the limit
    * - R85
      - Four ports keep the general pool full at the reduced size while the
        memory takes one read in 8 cycles, so entries retire one at a time.

@@ -135,8 +135,7 @@ module vhn_reconfig_chk #(
   logic [1:0] since_snap;
   logic snap_drained;
   logic [NUM_SOCKETS-1:0] owed;
-  logic [1:0] hold_run;
-  logic [2:0] hold_length;
+  logic [2:0] hold_run;
   logic flush_valid_d;
   logic [NUM_SOCKETS-1:0] flush_targets_d;
   logic flush_ready_d;
@@ -163,7 +162,6 @@ module vhn_reconfig_chk #(
       snap_drained <= 1'b0;
       owed <= '0;
       hold_run <= '0;
-      hold_length <= '0;
       flush_valid_d <= 1'b0;
       mode_d <= MODE_BROADCAST;
       epoch_d <= 1'b0;
@@ -184,9 +182,8 @@ module vhn_reconfig_chk #(
         if (since_snap >= 2'd1 && trk_snap_empty) snap_drained <= 1'b1;
       end
       owed <= (owed & ~answered & ~down) | (flush_taken ? rcfg_flush_targets : '0);
-      hold_run <= !(rcfg_arb_hold && !rescue_q) ? 2'd0 :
-          (hold_run == 2'd3) ? hold_run : hold_run + 2'd1;
-      hold_length <= !rcfg_arb_hold ? 3'd0 : (hold_length == 3'd7) ? hold_length : hold_length + 3'd1;
+      hold_run <= !(rcfg_arb_hold && !rescue_q) ? 3'd0 :
+          (hold_run == 3'd7) ? hold_run : hold_run + 3'd1;
       flush_valid_d <= rcfg_flush_valid;
       mode_d <= rcfg_mode;
       epoch_d <= rcfg_epoch;
@@ -421,16 +418,16 @@ module vhn_reconfig_chk #(
   // epoch switch: flip only under the hold, with the decode stages empty
   a_epoch_flip :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started && rcfg_epoch != epoch_d |-> hold_run >= 2'd2 && !amap_busy_d);
+    started && rcfg_epoch != epoch_d |-> hold_run >= 3'd2 && !amap_busy_d);
 
-  // the specified limit of the arbiter hold of an epoch switch
+  // the specified limit of the arbiter hold of an epoch switch, which never runs beside a rescue
   a_epoch_hold_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started && rcfg_epoch != epoch_d |-> hold_length <= 3'd4);
+    started && rcfg_epoch != epoch_d |-> hold_run <= 3'd4);
 
   a_hold_released :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hold_run >= 2'd2 && !amap_busy_d |-> !rcfg_arb_hold && rcfg_epoch != epoch_d);
+    hold_run >= 3'd2 && !amap_busy_d |-> !rcfg_arb_hold && rcfg_epoch != epoch_d);
 
   a_hold_is_flow :
   assert property (@(posedge clk) disable iff (!rst_n) rcfg_arb_hold |-> rcfg_busy);
