@@ -147,8 +147,8 @@ The depth follows from the 4,096-bit limit below which an array is built from
 flops. Eight lines need 4,608 bits, which the RAM wrapper builds as three
 mostly empty 64-word macros per port (24 in all), behind one port on which an
 arriving line would block the read of the head. Seven lines take 4,032 bits, and the REQ
-and RSP credits stay per port. A flit popped in cycle t returns its credit in
-cycle t + 2, so 7 credits keep a port at one response per cycle while the link
+and RSP credits stay per port. Because a popped flit returns its credit two
+cycles later, 7 credits keep a port at one response per cycle while the link
 layer's own credit round trip is at most 4 cycles. Data-carrying responses
 drain at one line per cycle for all ports together, so a deeper line buffer
 would add no bandwidth.
@@ -174,10 +174,11 @@ its header still goes to the tracker and probe engine, which report it.
 Without the guard a stray line would land in the slot of a live transaction
 and win over its memory data.
 
-A lost port (``ras_port_lost``) takes no new flit. Its REQ head is popped one
-per cycle without being offered, an arriving flit on either channel is
-dropped, and their credits are returned as for any other pop, so the link
-keeps its full credit count. The responses already in its RSP buffer are
+A lost port (``ras_port_lost``) takes no new work. Its REQ buffer, arriving
+request flits included, is drained one flit per cycle without being offered,
+an arriving response flit is dropped without entering the RSP buffer, and
+every such flit returns its credit as for any other pop, so the link keeps
+its full credit count. The responses already in its RSP buffer are
 passed on as usual, and ``ing_rsp_idle`` tells the RAS unit when none is left.
 Only then do the port's waits end (``ras_port_gone``), so that dirty data
 received before the loss is still used.
@@ -211,6 +212,24 @@ that sockets cache must decode the same in both copies across a flip (see
 
 Tracker
 -------
+
+The tracker ``vhn_tracker`` contains the blocks below beside its entries.
+
+=======================  ==============================================================
+module                   job
+=======================  ==============================================================
+``vhn_trk_alloc``        pool room, entry allocation, line match and chain tails,
+                         sweep borrows
+``vhn_trk_entry``        phase machine and fields of one entry
+``vhn_trk_pick``         round-robin scheduler of one kind of work
+``vhn_trk_pick_sweep``   lookup and update schedulers with their classes
+``vhn_trk_rsp``          the two response lanes
+``vhn_trk_lanes``        acknowledgments and pulled data from the ingress lanes,
+                         unexpected responses
+``vhn_trk_result``       lookup results and probe completions, with the next filter
+                         entry and grant from ``vhn_trk_outcome``
+``vhn_trk_order``        posted-write, fence, flush and epoch order
+=======================  ==============================================================
 
 Entries and pools
 ~~~~~~~~~~~~~~~~~
@@ -364,8 +383,8 @@ Schedulers
 
 Separate round-robin schedulers pick, each cycle, one entry for a
 probe-filter lookup, one for a probe-filter update, one for a memory read, one
-for a memory write or reservation, one for probe issue, and two for
-responses. Each picks among entries whose phase asks for that work, so no
+for a memory write, one for a write-buffer reservation, one for probe issue,
+and two for responses. Each picks among entries whose phase asks for that work, so no
 unit waits on another unit's queue. A directed-mode read needs a lookup and an
 update, and the two probe-filter schedulers let one of each leave per cycle.
 
@@ -602,8 +621,8 @@ Pipeline
 stage  work
 =====  ================================================================
 P0     the op enters its bank's queue, and ops of one bank stay in order
-P1     RAM access: a lookup reads all 16 ways of the set, an update writes
-       one way
+P1     RAM access, in which a lookup reads all 16 ways of the set and an
+       update writes one way
 P2     SECDED correction of the 16 ways, match of the set against the
        pending-allocation table
 P3     tag match over all valid ways, free-way or victim choice, result
@@ -656,8 +675,9 @@ update                 update       writes one way with the given state,
 Free way and victim
 ~~~~~~~~~~~~~~~~~~~
 
-A way is usable when it is enabled, not reserved in the pending table, and
-has no uncorrectable error. Among usable ways the lowest invalid one is taken.
+The choice is made in P3 by ``vhn_bie_victim``, which the filter contains. A
+way is usable when it is enabled, not reserved in the pending table, and has
+no uncorrectable error. Among usable ways the lowest invalid one is taken.
 If there is none, the victim is the usable way with the fewest holders (the
 owner counts as one holder), the lowest way on a tie. If no way is usable, the
 result is ``PFR_REPLAY``.
@@ -692,7 +712,8 @@ swept.
 Pending allocations
 ~~~~~~~~~~~~~~~~~~~
 
-The table has one row per tracker entry holding the set and way it reserved.
+The table (``vhn_pf_pend``) has one row per tracker entry holding the set
+and way it reserved.
 A row is entered at P3 and cleared once that entry's update has passed P1. A
 reserved way is excluded from free-way and victim choice. The entry is
 written only at completion, with the exact state its probe answers
@@ -779,9 +800,11 @@ Probe engine
 
 The tracker passes a probe opcode, the system line address and a socket
 target vector. The probe engine maps sockets to ports through
-``reg_port_socket`` and offers the same flit on each target port's lane. A
-port whose egress queue is full is retried later without holding back the
-others. A target whose port is gone (``ras_port_gone``) is counted as
+``reg_port_socket`` and holds up to four accepted jobs, taking a flush-cache
+probe of the reconfiguration controller ahead of a tracker job. In each
+cycle the oldest job that has a target port with room in its egress queue
+sends its flit on every such port. A port whose queue is full is served in a
+later cycle without holding back the others. A target whose port is gone (``ras_port_gone``) is counted as
 answered at once, and a pending bit of a socket whose port goes is cleared
 in the same way. Such bits are also recorded per entry and reported
 with the completion (``prb_done_lost``), so that the tracker can poison a
@@ -801,8 +824,9 @@ Each entry has an 8-bit pending vector. Each ingress lane clears only its own
 socket's bit, so eight acknowledgments to one entry land in one cycle. The
 engine records which sockets still hold the line after the probe and in what
 state, which socket is the owner, and whether dirty data arrived. When the
-vector is empty it reports ``prb_done_*`` for the entry. Completions are
-queued and reported one per cycle. An empty target vector completes at once.
+vector is empty the entry is marked done, and a round-robin pick over the
+marked entries reports one of them per cycle on ``prb_done_*``, two cycles
+after the pick. An empty target vector completes at once.
 
 Flush-cache probes come from the reconfiguration controller with their own
 target vector, carry htag zero, and expect ``RSP_FLUSH_DONE``, which goes to
@@ -819,15 +843,15 @@ Back-invalidation engine
 ------------------------
 
 A ``PFR_EVICT`` result carries the victim's local line, its way and the
-waiting entry (``pf_ev_*_p3``). The engine queues the victim, asks the address
-map for its system line address, and asks the tracker for an eviction-pool
-entry (``bie_ev_valid``, ``trk_ev_ready``, ``trk_ev_tid``). It records which
-entry waits for each eviction. ``bie_ev_ok`` tells the probe filter that a
-victim can be accepted, and is low when the eviction pool or the queue is
-full, so a victim is not taken unless it can be given an entry.
+waiting entry (``pf_ev_*_p3``). The engine holds the victim in a queue of
+four, asks the address map for its system line address, and asks the tracker
+for an eviction-pool entry (``bie_ev_valid``, ``trk_ev_ready``,
+``trk_ev_tid``). It records which entry waits for each eviction.
 ``bie_ev_free`` gives the number of eviction entries not yet claimed by a
 queued victim or a running eviction, from which the filter grants room to
-waiting transactions.
+waiting transactions. ``bie_ev_ok`` tells the filter that a victim can be
+accepted, and is low when the queue is full or no eviction entry is left
+unclaimed, so a victim is not taken unless it can be given an entry.
 
 The eviction entry is chained on the victim line like any request. At its turn
 it looks the victim up, taking turns with request lookups (see
@@ -878,9 +902,9 @@ decoded in cycles in which no miss victim waits for the decode, and are
 offered to the tracker on ``bie_sw_*`` for a borrowed general entry. They
 have no waiting entry, so nothing is released when they retire. The tracker
 takes one eviction per cycle, and an eviction-pool allocation goes first.
-A sweep eviction runs like any other: chained on its line, it looks the line
-up, invalidates the holders, writes dirty data to memory and writes the way
-invalid. It does not leave its chain early, because nothing waits for it.
+A sweep eviction runs like any other. It is chained on its line, looks the
+line up, invalidates the holders, writes dirty data to memory and writes the
+way invalid. It does not leave its chain early, because nothing waits for it.
 
 An eviction whose lookup names a lost socket as owner gets that socket's
 probe answered by the loss (``prb_done_lost``) without data. The tracker
@@ -1178,8 +1202,7 @@ the held socket and would return stale memory with good status. With the
 target alone, every transaction allocated until the sweep ends would be
 poisoned, whether the socket owned its line or not. With both, only the
 transactions already in the tracker at the error can be poisoned, and only
-when they probe. The hold lasts for the rest of the sweep, which is about
-46,000 cycles at the shipped size when the socket owns few lines.
+when they probe. The hold lasts for the rest of the sweep, whose length is given above.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
@@ -1580,7 +1603,10 @@ RSP line buffer          7 x 576       one read, one write     4,032       8    
 =======================  ============  ======================  ==========  =====  ===================
 
 The REQ buffers, RSP header buffers, egress queues, tracker state,
-pending-allocation table and write-buffer tags are flops as well.
+pending-allocation table and write-buffer tags are flops as well. In the
+reduced build of make pnr a probe-filter way of a bank is 128 words of 41
+bits, built as one 128 x 64 macro (64 in all), and the data-buffer and
+write-buffer banks fall to 4,096 bits or less and are built from flops.
 
 
 Budgets
@@ -1612,9 +1638,9 @@ Budgets
        evictions. Sweep evictions have half of both filter ports, one lookup
        and one update each, so at most 0.5 per cycle. With 32 borrowed entries
        and about 55 cycles per eviction the entries allow 0.58 per cycle. The
-       sweep therefore needs about 131,000 cycles for the evictions, and with
-       the reads of sets that hold few victims not fully hidden behind them,
-       up to about 150,000 cycles.
+       sweep therefore needs at least about 131,000 cycles for the evictions,
+       and more where the reads of sets that hold few victims are not hidden
+       behind them. The measured time is given with the results in the README.
    * - no acceptance stall over 64 cycles
      - acceptance is not stopped. On a full filter each miss needs eviction
        room. Its first lookup is refused and enters the room order, a second
