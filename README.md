@@ -32,13 +32,15 @@ one 64-byte line per cycle to and from memory over AXI4.
  APB ──► registers, counters ──► reconfiguration, RAS
 ```
 
-The design is specified in `doc/` (reStructuredText): `doc/interface.rst`
-gives everything seen at the ports and registers, `doc/microarchitecture.rst`
-the units, pipelines and flows, `doc/design_review.rst` the review cases that
-shaped the design, `doc/formal.rst` the proofs and `doc/model_check.rst` the
-protocol model check. The protocol and probe-filter pipeline models are in
-`dv/model/`. Software sees the registers through `sw/vhn_regs.h`.
-The tools behind each make target are listed in `tools/README.rst`.
+The design is documented in `doc/` in reStructuredText. The interface
+specification gives everything seen at the ports and registers and is the
+authority for the reference model and the tests. The microarchitecture
+describes the units, pipelines and flows, and the design review keeps the
+failing cases that shaped the design. Formal verification gives the proofs
+and what they leave out, and the protocol model check gives what the models
+of the socket protocol and the probe-filter pipeline (in `dv/model/`) cover.
+Software sees the registers through the header `sw/vhn_regs.h`. The tools
+behind each make target, with their versions, are listed in `tools/`.
 
 ## Features
 
@@ -65,12 +67,12 @@ The tools behind each make target are listed in `tools/README.rst`.
   tracker entries, with half of both filter ports while it has work, and
   requests are accepted throughout. In broadcast mode only the enabled ways
   change, because warm-up clears the filter.
-- Socket removal and addition: flush of the departing socket, hold of its
-  ports, a removal sweep in directed mode, error responses afterwards, and a
-  removal without flush of a socket whose link goes down or times out. The
-  departing socket's cache requests are refused from the command on, so the
-  flush covers every line granted to it, and broadcast probes leave it out
-  from the hold of its ports. The removal sweep of a socket lost in directed
+- Socket addition, and socket removal with a flush of the departing socket,
+  a hold of its ports, a removal sweep in directed mode and error responses
+  afterwards. A socket whose link goes down or times out is removed without
+  flush. The departing socket's cache requests are refused from the command
+  on, so the flush covers every line granted to it, and broadcast probes
+  leave it out from the hold of its ports. The removal sweep of a socket lost in directed
   mode runs to its end after an uncorrectable filter error.
 - Two response lanes from the tracker to the egress (data pulls beside all
   other responses), so a stream of write-backs moves one line per cycle.
@@ -81,8 +83,8 @@ The tools behind each make target are listed in `tools/README.rst`.
 - Address map with two copies switched by epoch, each of four DRAM ranges
   with an interleave of 1, 2, 4 or 8 homes and two MMIO ranges, error
   decode, and reverse decode for back-invalidation.
-- RAS: timeouts on probe answers, flush-cache answers, pulls, acknowledgments
-  and link credits on a programmable prescaled tick, termination of a lost
+- RAS with timeouts on probe answers, flush-cache answers, pulls,
+  acknowledgments and link credits on a programmable prescaled tick, termination of a lost
   socket's transactions, poison of lines owned or owed by a lost socket,
   poison kept through every merge, a guard that keeps unexpected data out of
   the data slots with every unexpected response counted, sync flood that
@@ -94,9 +96,9 @@ The tools behind each make target are listed in `tools/README.rst`.
 
 ## Ports
 
-The ports of `vhn_top` are listed bit by bit in `doc/interface.rst`. Each
-socket-port signal is a vector of eight lanes, one per port, with port 0 the
-on-die mesh and ports 1 to 7 the socket links.
+The ports of `vhn_top` are listed bit by bit in the interface specification
+(Ports). Each socket-port signal is a vector of eight lanes, one per port,
+with port 0 the on-die mesh and ports 1 to 7 the socket links.
 
 | group | ports | width | direction |
 | --- | --- | --- | --- |
@@ -116,19 +118,33 @@ on-die mesh and ports 1 to 7 the socket links.
 
 ## Building and testing
 
-The test command that CI runs is
+Every step is a make target, run from the top of the repository. `make`
+alone runs lint, test and elab.
 
-```
-make lint test elab formal mutants coverage
-```
+| target | what it runs | CI |
+| --- | --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the shipped and the reduced build, with each waiver and its reason in `rtl/lint.vlt` | yes |
+| `make test` | every top-level and unit test in the event simulator on its fixed seed, the longest first, with one line per test and a closing `N passed, N failed` line | yes |
+| `make run-NAME` | the test NAME alone, with its log in `build/test/NAME.log` and the simulator's exit code in `build/test/NAME.rc` | no |
+| `make perf` | the latency, throughput, probe-traffic, write-back stream and reconfiguration measurements, with their figures | through `make test` |
+| `make elab` | the elaboration check of synthesis for unintended latches, combinational loops and undriven or multiply driven nets | yes |
+| `make formal` | the proof and cover jobs of `dv/formal` | yes |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each applied to its own copy of the RTL and run against the test named for it, and the proofs of the equivalent ones | yes |
+| `make coverage` | line and branch coverage of the RTL on the Verilator build of the testbench (below) | yes |
+| `make check-tools` | fails when a tool that a CI target calls is missing, so that a check that cannot run never passes | yes |
+| `make model` | the protocol model in six scopes and the probe-filter pipeline model | no |
+| `make synth` | synthesis of the shipped build at the slow corner, with the cell count and the timing estimate | no |
+| `make pnr` | synthesis, layout, sign-off checks and equivalence of the reduced build (below) | no |
+| `make gate` | the reduced netlist in the simulator from unknown register values (below) | no |
+| `make clean` | removes `build/` | no |
 
-through `bash .ci/run`, which runs the targets in three chains side by side
-(coverage; tests; the tool check, formal proofs, lint, elaboration and
-mutants in turn), reports each target with its time, and ends with a line
-`N passed, N failed` over them. `make test` runs the top-level and unit tests
-on fixed seeds, the longest first, and prints one line per test and its own
-`N passed, N failed` line. A test listed in `dv/tests/known_issues.txt` is
-reported as known and does not fail the target.
+A test listed in `dv/tests/known_issues.txt` is reported as known and does
+not fail `make test` or `make coverage`, and a listed proof does not fail
+`make formal`. CI runs `bash .ci/run` on a clean clone. The script runs the
+tool check, lint, test, elab, formal, mutants and coverage in three chains
+side by side (coverage alone, the tests alone, and the other targets in
+turn), reports each target with its time, and ends with a line
+`N passed, N failed` over the targets.
 
 Each top-level test is simulated once in a CI run. CI calls
 `make test SKIP_COVERED=1`, which leaves to `make coverage` every top-level
@@ -149,28 +165,27 @@ test that the coverage build runs at the test's own size and seed, and
 `make coverage` builds the top-level testbench at the reduced size in
 Verilator, runs on it every top-level test that is not a performance
 measurement (or the body of one at another size), a run from random register
-values or a known issue, and merges the runs that pass. The test bodies of
-each file run from an initial block of their own (`run_group_test` in
-`dv/tb/tb.sv`), so that Verilator compiles them as separate functions in
-parallel files. A test that asks for a smaller filter is told its set count
-(`+FILTER_SETS`), which a test whose length grows with the filter uses to
-keep its lines in that many sets. The target fails when the line or branch
-figure is below 90% or cannot be read, and lists every cover property of the
-bound checkers as hit or missed (`build/coverage/covers.txt`). The exclusions, each with its
-reason, are in `dv/tests/coverage.vlt`. Other targets: `make perf` (latency,
-throughput, write-back stream, probe-traffic and reconfiguration
-measurements), `make model` (outside CI), `make synth` (full-size synthesis
-at the slow corner), `make pnr` and `make gate`.
+values, a removal under load or a known issue, and merges the runs that pass.
+The test bodies of each file run from an initial block of their own
+(`run_group_test` in `dv/tb/tb.sv`), so that Verilator compiles them as
+separate functions in parallel files. A test that asks for a smaller filter
+is told its set count (`+FILTER_SETS`), which a test whose length grows with
+the filter uses to keep its lines in that many sets. The target fails when
+the line or branch figure is below 90% or cannot be read, and lists every
+cover property of the bound checkers as hit or missed
+(`build/coverage/covers.txt`). The exclusions, each with its reason, are in
+`dv/tests/coverage.vlt`.
 
-`make pnr` builds the reduced configuration that the open flow can take:
-32 tracker entries (pools of 26, 2 and 4, sweep limit 8), 512 probe-filter sets
-and 16 write-buffer lines. Everything else is as shipped. Synthesis and the
-router keep the units listed in `PNR_UNITS` of the Makefile (the top-level
-units, the tracker's entry, allocation, ordering, result, lane and pick blocks,
-and the write buffer) as modules of their own, so that the equivalence check
-proves each unit against its own RTL and the top only wires them. The
-routed netlist is then proved against the synthesized one, flat, because
-the router adds ports to the units. After extraction, `syn/signoff.tcl`
+`make pnr` lays out a reduced build, and the shipped size is synthesized and
+timed only (`make synth`). The probe filter is reduced to 512 sets, the tracker
+to 32 entries (pools of 26, 2 and 4, sweep limit 8) and the write buffer to
+16 lines. Everything else is as shipped. Synthesis and the router keep the
+units listed in `PNR_UNITS` of the Makefile (the top-level units, the
+tracker's entry, allocation, ordering, result, lane and pick blocks, and the
+write buffer) as modules of their own, so that the equivalence check proves
+each unit against its own RTL and the top only wires them. The routed
+netlist is then proved against the synthesized one, flat, because the router
+adds ports to the units. After extraction, `syn/signoff.tcl`
 writes the worst setup and hold slack at both corners, the same on the input
 and output ports, the recovery and removal slack on the registers' reset
 pins, the count of unrouted signal nets and the design-rule count of the
