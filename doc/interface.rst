@@ -269,7 +269,7 @@ Response header
 bits        field          meaning
 ==========  =============  ===================================================
 3:0         opcode         ``RSP_*``
-11:4        rtag           home to socket: the request's rtag
+11:4        rtag           the request's rtag, from home to socket
 18:12       htag           tracker index of the transaction
 21:19       state          ``CST_*``, see the opcode tables
 23:22       status         ``STS_OK``, ``STS_POISON`` or ``STS_ERROR``
@@ -361,7 +361,7 @@ opcode                 code  fields used
 =====================  ====  ======================================================
 
 The granted state of ``RSP_DATA`` is ``CST_S``, ``CST_E`` or ``CST_M`` for a
-cache request and ``CST_I`` for ``NC_READ``, ``ATOMIC`` and all error
+cache request and ``CST_I`` for ``NC_READ``, ``ATOMIC`` and every error
 response. With ``STS_ERROR`` the line is zero. With ``STS_POISON`` the line
 is delivered and the requester marks it poisoned. The socket does not use
 the htag of ``RSP_DONE``.
@@ -555,7 +555,7 @@ socket. Because the home forgets its tracker indexes at reset and the socket
 discards all answers from before it, an old acknowledgment cannot reach a new
 transaction that reuses its index.
 
-A socket port whose ``link_up`` is low keeps its link layer running: the link
+A socket port whose ``link_up`` is low keeps its link layer running. The link
 layer keeps returning PRB and RSP credits for the flits that the home sends,
 and discards those flits. Credits are not reset by ``link_up``.
 
@@ -1161,7 +1161,7 @@ Fields
    * -
      - 1
      - ``CLEAR``
-     - writing 1 zeroes every counter; reads as zero
+     - writing 1 zeroes every counter, and the bit reads as zero
    * - ``TIMEOUT``
      - 3:0
      - ``PRESCALE``
@@ -1375,7 +1375,7 @@ Victim choice and free-way choice stop using the disabled ways when the
 command is accepted. In directed mode the controller then waits until the
 transactions allocated before the command have completed, reads every set
 once through the probe-filter pipeline, and evicts each valid entry in a
-disabled way. A swept entry is evicted like the victim of a miss: its
+disabled way. A swept entry is evicted like the victim of a miss. Its
 holders get ``PRB_INV``, dirty data is written to memory, and the entry is
 written invalid. Lookups keep matching entries in disabled ways until they
 are evicted. ``BUSY`` clears when the last set has been read and the last
@@ -1404,8 +1404,8 @@ Socket removal
 2. A ``PRB_FLUSH_CACHE`` is sent to the socket. Its requests, including the
    write-backs that the flush needs, are accepted until ``RSP_FLUSH_DONE`` has
    arrived and the REQ buffers of its ports are empty.
-3. The ports mapped to the socket are held: requests that arrive from then
-   on wait in the REQ buffer. Broadcast probes leave the socket out from
+3. The ports mapped to the socket are held, and requests that arrive from
+   then on wait in the REQ buffer. Broadcast probes leave the socket out from
    the same cycle. The controller waits until every transaction allocated
    before the hold has completed.
 4. In directed mode all sets are swept, and every entry that lists the socket
@@ -1764,26 +1764,10 @@ until it is next written. Every other line keeps its value in memory and in
 the caches.
 
 
-Limits and targets
-------------------
+Performance targets
+-------------------
 
-=====================================================  =====================
-item                                                   value
-=====================================================  =====================
-tracker entries, general, write-back and eviction      128, 104, 4, 20
-general entries borrowed by a way-disable sweep        up to 32
-probe-filter sets, ways, banks                         8,192, 16, 4
-write-buffer lines                                     64
-outstanding AXI reads, writes                          128, 64
-REQ and RSP buffer per port, initial credits           8 and 7
-credits a link may grant the home per channel          at most 31
-probe-filter clear after reset                         2,048 cycles
-``home_ready`` after ``rst_n`` rises                   at most 2,082 cycles
-idle miss, request flit to ``m_axi_arvalid``           at most 8 cycles
-epoch switch, arbiter held                             at most 4 cycles
-=====================================================  =====================
-
-The performance targets are measured at the ports with the shipped build.
+The targets below are measured at the ports with the shipped build.
 
 * Latency: with the home idle and ``m_axi_arready`` high, a read that misses
   the probe filter raises ``m_axi_arvalid`` at most 8 cycles after the cycle
