@@ -397,10 +397,10 @@ so sweep evictions get half of both filter ports. Within the rest,
 eviction-pool lookups and request lookups take turns. Eviction lookups must
 not fall behind, because on a full filter a request completes only after its
 eviction has been looked up, probed and written invalid. With one pointer
-over requests and evictions, the pool at the top of the index range was
-served once per turn of the pointer over the waiting requests, an eviction
-waited over 100 cycles for its lookup during a sweep, and acceptance stopped
-between bursts of completions. Evictions cannot starve requests, because
+over requests and evictions, the eviction pool at the top of the index range
+would be served once per turn of the pointer over the waiting requests, so
+an eviction could wait over 100 cycles for its lookup during a sweep and
+acceptance would stop between bursts of completions. Evictions cannot starve requests, because
 each eviction-pool entry is created by a request lookup that took a victim.
 
 An op that is offered must be held until the filter takes it, so a
@@ -666,7 +666,7 @@ op                     port         behaviour
                                     list ``rcfg_sw_socket`` (only as owner
                                     while ``rcfg_sw_owned`` is high), with
                                     the tags of all ways (``pf_sw_*_p3``)
-update                 update       writes one way with the given state,
+``PFOP_UPDATE``        update       writes one way with the given state,
                                     owner and sharers and clears the entry's
                                     pending row, with ``pf_upd_done`` when
                                     the write has passed P1
@@ -1004,10 +1004,11 @@ sent, so a move and a response never name the same line in one cycle.
 Data buffer
 -----------
 
-One 512-bit slot per tracker entry, in 4 single-port banks selected by the
-two low tid bits (32 rows of 512 bits each at full size, so each bank is a
-macro). Per-bank arbiters serve the writers (ingress data, memory data) and
-readers (egress, memory path, atomics and I/O). Read data follows an accepted
+The data buffer holds one 512-bit slot per tracker entry in 4 single-port
+banks selected by the two low tid bits (32 rows of 512 bits each at full
+size, so each bank is built from macros). Per-bank arbiters serve the
+writers (ingress data, memory data) and readers (egress, memory path,
+atomics and I/O). Read data follows an accepted
 read by ``DBUF_RD_LAT`` = 2 cycles.
 
 Each slot has a landed bit, cleared when the entry is allocated and set when
@@ -1317,8 +1318,8 @@ entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``, as follows.
 * A full-line write writes back the dirty data that its probes collected.
   Without such data it writes the line poisoned when its probe completion
   was poisoned for a lost owner or an unanswered lost target, because its own
-  probe of the lost socket may have been the only copy (R66), and otherwise
-  skips its memory write.
+  probe of the lost socket may have been the only copy (design review R66),
+  and otherwise skips its memory write.
 * A merge asks for a cancelled merge.
 
 The pull wait of a merge closes in the cycle after the loss,
@@ -1375,9 +1376,10 @@ Registers
 ---------
 
 The register file decodes APB accesses with no wait states. It holds
-``CTRL``, ``PORT_SOCKET`` and both address-map copies, refuses writes to the
-copy that ``rcfg_epoch`` selects, and turns a ``CMD`` write into a one-cycle
-``reg_cmd_valid`` with the opcode and argument. ``ERR_CLEAR`` becomes a
+``CTRL``, ``PORT_SOCKET``, ``TIMEOUT``, ``PERF_CTRL`` and both address-map
+copies, refuses writes to the copy that ``rcfg_epoch`` selects, and turns a
+``CMD`` write into a one-cycle ``reg_cmd_valid`` with the opcode and
+argument. ``ERR_CLEAR`` becomes a
 one-cycle ``reg_err_clear``. Status fields are read directly from the
 reconfiguration controller and the RAS unit.
 
