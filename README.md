@@ -146,7 +146,7 @@ side by side (coverage alone, the tests alone, and the other targets in
 turn), reports each target with its time, and ends with a line
 `N passed, N failed` over the targets.
 
-Each top-level test is simulated once in a CI run. CI calls
+No top-level test is simulated twice at the same size in a CI run. CI calls
 `make test SKIP_COVERED=1`, which leaves to `make coverage` every top-level
 test that the coverage build runs at the test's own size and seed, and
 `make coverage` fails on an unexpected test failure as `make test` does.
