@@ -1054,8 +1054,9 @@ Each port has a PRB queue of four flits and an RSP queue of two responses,
 each with a 6-bit credit counter, which holds the at most 31 credits that a
 link may grant per channel. A response with the data bit set reads its slot
 from the data buffer on the way out, and the flit leaves when the data
-returns. Each port sends at most one flit per channel per cycle and only
-against a credit. A port out of credits holds only its own queues.
+returns. An error response carries a zero line and reads no slot. Each
+port sends at most one flit per channel per cycle and only against a credit.
+A port out of credits holds only its own queues.
 ``egr_prb_ready`` and ``egr_rsp_ready`` tell the probe engine and the tracker
 which ports can take another flit. Nothing is sent before
 ``rcfg_home_ready``.
