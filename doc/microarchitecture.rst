@@ -1133,6 +1133,22 @@ to the error log, in that order of priority. The sweep engine
        ``amap_busy`` to fall. Flip the epoch, which the tracker treats as a
        fence for all sources. Release the arbiter.
 
+The flows run in the states below. The broadcast command and a socket add
+take effect from ``ST_IDLE`` without leaving it.
+
+==============  ================================================================
+flow            states of ``vhn_reconfig``
+==============  ================================================================
+reset           ``ST_INIT``, ``ST_INIT_WAIT``
+warm-up         ``ST_WARM_CLEAR``, ``ST_WARM_SNAP``, ``ST_WARM_PREP``,
+                ``ST_WARM_FLUSH``, ``ST_WARM_WAIT``
+way disable     ``ST_WAYS_SNAP``, ``ST_WAYS_SWEEP``
+socket removal  ``ST_RM_GATE``, ``ST_RM_DRAIN``, ``ST_RM_FLUSH`` and ``ST_RM_DONE``
+                for the flush, then ``ST_RM_HOLD``, ``ST_RM_SNAP`` and, when
+                the filter is swept, ``ST_RM_SWEEP``
+epoch switch    ``ST_EPOCH_WAIT``, ``ST_EPOCH_HOLD``
+==============  ================================================================
+
 The sweep engine (``vhn_rcfg_sweep``) reads one set at a time. It holds the
 P3 report of the set, hands the victims to the back-invalidation engine one
 per cycle, lowest way first, and reads the next set when the last victim has
