@@ -105,8 +105,9 @@ specification.
 
 The arbiter is a round-robin over the eight REQ buffer heads. A port is
 eligible when its head is allowed by ``rcfg_port_req_en`` and its pool has
-room: write-backs may use the write-back or the general pool, everything else
-only the general pool. ``rcfg_arb_hold`` stops all picks for an epoch switch.
+room. A write-back may use the write-back or the general pool, and every
+other request only the general pool. ``rcfg_arb_hold`` stops all picks for
+an epoch switch.
 ``rcfg_port_req_en`` is low for the ports of a socket being removed, and
 ``ing_req_empty`` tells the controller which REQ buffers are empty.
 Requests of one port leave in arrival order, so a head that cannot be
