@@ -106,8 +106,9 @@ specification.
 The arbiter is a round-robin over the eight REQ buffer heads. A port is
 eligible when its head is allowed by ``rcfg_port_req_en`` and its pool has
 room. A write-back may use the write-back or the general pool, and every
-other request only the general pool. ``rcfg_arb_hold`` stops all picks for
-an epoch switch.
+other request only the general pool. ``rcfg_arb_hold`` stops all picks
+during an epoch switch and during a removal sweep that runs on after an
+uncorrectable filter error (see `Reconfiguration controller`_).
 ``rcfg_port_req_en`` is low for the ports of a socket being removed, and
 ``ing_req_empty`` tells the controller which REQ buffers are empty.
 Requests of one port leave in arrival order, so a head that cannot be
