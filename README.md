@@ -129,9 +129,9 @@ alone runs lint, test and elab.
 | `make perf` | the latency, throughput, probe-traffic, write-back stream and reconfiguration measurements, with their figures | through `make test` |
 | `make elab` | the elaboration check of synthesis for unintended latches, combinational loops and undriven or multiply driven nets | yes |
 | `make formal` | the proof and cover jobs of `dv/formal` | yes |
-| `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each applied to its own copy of the RTL and run against the test named for it, and the proofs of the equivalent ones | yes |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each applied to its own copy of the RTL and run against the test named for it, and the proofs of the equivalent ones, failing on a survivor that the table does not waive and on a run without a result | yes |
 | `make coverage` | line and branch coverage of the RTL on the Verilator build of the testbench (below) | yes |
-| `make check-tools` | fails when a tool that a CI target calls is missing, so that a check that cannot run never passes | yes |
+| `make check-tools` | fails when the simulator or the synthesis tool is missing | yes |
 | `make model` | the protocol model in six scopes and the probe-filter pipeline model | no |
 | `make synth` | synthesis of the shipped build at the slow corner, with the cell count and the timing estimate | no |
 | `make pnr` | synthesis, layout, sign-off checks and equivalence of the reduced build (below) | no |
