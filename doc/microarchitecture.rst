@@ -148,12 +148,12 @@ straight from a flop rather than through the FIFO's read mux.
 The depth follows from the 4,096-bit limit below which an array is built from
 flops. Eight lines need 4,608 bits, which the RAM wrapper builds as three
 mostly empty 64-word macros per port (24 in all), behind one port on which an
-arriving line would block the read of the head. Seven lines take 4,032 bits, and the REQ
-and RSP credits stay per port. Because a popped flit returns its credit two
-cycles later, 7 credits keep a port at one response per cycle while the link
-layer's own credit round trip is at most 4 cycles. Data-carrying responses
-drain at one line per cycle for all ports together, so a deeper line buffer
-would add no bandwidth.
+arriving line would block the read of the head. Seven lines take 4,032 bits,
+and the REQ and RSP credits stay per port. Because a popped flit returns its
+credit two cycles later, 7 credits keep a port at one response per cycle while
+the link layer's own credit round trip is at most 4 cycles. Data-carrying
+responses drain at one line per cycle for all ports together, so a deeper line
+buffer would add no bandwidth.
 
 Writing each line straight into its data-buffer slot, whose index the header
 carries, was not chosen. Eight ports can deliver eight lines in one cycle,
@@ -191,16 +191,15 @@ Address map
 
 The register file presents both copies on ``reg_amap_cfg`` as two 318-bit
 fields (four ranges of ``RANGE_CFG_W`` bits, then two MMIO ranges of
-``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against
-all ranges of both copies at once, checks the interleave bits of the lowest
+``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against all
+ranges of both copies at once, checks the interleave bits of the lowest
 matching range of each copy, and registers both results. Cycle 3 takes the
 result of the copy that ``rcfg_epoch`` named in cycle 2, so the epoch never
-heads the compares, and forms the local line address by a shift and a
-10-bit add. No divider is needed because
-the number of ways is a power of two. The decode result (``DEC_*``) and the epoch travel with
-the request to the tracker, which keeps the epoch in the entry.
-``amap_busy`` is high while the s2 or s3 register holds a request, which is
-in its cycles 3 and 4.
+heads the compares, and forms the local line address by a shift and a 10-bit
+add. No divider is needed because the number of ways is a power of two. The
+decode result (``DEC_*``) and the epoch travel with the request to the
+tracker, which keeps the epoch in the entry. ``amap_busy`` is high while the
+s2 or s3 register holds a request, which is in its cycles 3 and 4.
 
 The reverse decode for back-invalidation answers one cycle after
 ``bie_rev_valid``. It searches the four ranges in parallel for the one whose
@@ -383,27 +382,27 @@ freedom`_). Its reservation and pull wait for the order.
 Schedulers
 ~~~~~~~~~~
 
-Separate round-robin schedulers pick, each cycle, one entry for a
-probe-filter lookup, one for a probe-filter update, one for a memory read, one
-for a memory write, one for a write-buffer reservation, one for probe issue,
-and two for responses. Each picks among entries whose phase asks for that work, so no
-unit waits on another unit's queue. A directed-mode read needs a lookup and an
+Separate round-robin schedulers pick, each cycle, one entry for a probe-filter
+lookup, one for a probe-filter update, one for a memory read, one for a memory
+write, one for a write-buffer reservation, one for probe issue, and two for
+responses. Each picks among entries whose phase asks for that work, so no unit
+waits on another unit's queue. A directed-mode read needs a lookup and an
 update, and the two probe-filter schedulers let one of each leave per cycle.
 
-The lookup and update schedulers (``vhn_trk_pick_sweep``) split their
-entries into three classes: borrowed sweep entries, eviction-pool entries
-(lookup only) and the other entries. Each class keeps its own round-robin
-pointer, so a pick of one class never moves the pointer of another. The
-turn alternates between the sweep and the rest while a sweep entry waits,
-so sweep evictions get half of both filter ports. Within the rest,
-eviction-pool lookups and request lookups take turns. Eviction lookups must
-not fall behind, because on a full filter a request completes only after its
-eviction has been looked up, probed and written invalid. With one pointer
-over requests and evictions, the eviction pool at the top of the index range
-would be served once per turn of the pointer over the waiting requests, so
-an eviction could wait over 100 cycles for its lookup during a sweep and
-acceptance would stop between bursts of completions. Evictions cannot starve requests, because
-each eviction-pool entry is created by a request lookup that took a victim.
+The lookup and update schedulers (``vhn_trk_pick_sweep``) split their entries
+into three classes: borrowed sweep entries, eviction-pool entries (lookup
+only) and the other entries. Each class keeps its own round-robin pointer, so
+a pick of one class never moves the pointer of another. The turn alternates
+between the sweep and the rest while a sweep entry waits, so sweep evictions
+get half of both filter ports. Within the rest, eviction-pool lookups and
+request lookups take turns. Eviction lookups must not fall behind, because on
+a full filter a request completes only after its eviction has been looked up,
+probed and written invalid. With one pointer over requests and evictions, the
+eviction pool at the top of the index range would be served once per turn of
+the pointer over the waiting requests, so an eviction could wait over 100
+cycles for its lookup during a sweep and acceptance would stop between bursts
+of completions. Evictions cannot starve requests, because each eviction-pool
+entry is created by a request lookup that took a victim.
 
 An op that is offered must be held until the filter takes it, so a
 scheduler offers an op only while its filter bank has room
@@ -523,16 +522,17 @@ the write at allocation, and it is not counted.
        a newer write of the same line replaces an unsent buffer line, and
        matched against ``mem_wr_resp_line``.
 
-A posted write may pull its data when none of ``stream_wait``,
-``fence_wait`` and the epoch wait is set. A ``FENCE`` is answered when it is
-done, which is when every earlier posted write of its source has been
-performed. A ``FLUSH`` is answered when it is done, which is when every
-earlier posted write of its source has retired, and a posted write retires
-only after its write response. A flush holds no later write, so a write sent
-after the flush may be performed, and even reach memory, first. A flip of the
-epoch holds the later posted writes of every source, relaxed ones included,
-until the earlier ones of the same source are performed. The epoch bit cannot tell a third epoch from the first, so the
-reconfiguration controller flips only while ``trk_flip_ok`` is high.
+A posted write may pull its data when none of ``stream_wait``, ``fence_wait``
+and the epoch wait is set. A ``FENCE`` is answered when it is done, which is
+when every earlier posted write of its source has been performed. A ``FLUSH``
+is answered when it is done, which is when every earlier posted write of its
+source has retired, and a posted write retires only after its write response.
+A flush holds no later write, so a write sent after the flush may be
+performed, and even reach memory, first. A flip of the epoch holds the later
+posted writes of every source, relaxed ones included, until the earlier ones
+of the same source are performed. The epoch bit cannot tell a third epoch from
+the first, so the reconfiguration controller flips only while ``trk_flip_ok``
+is high.
 
 Every wait names an older write or barrier of the same source, and older
 writes wait only for still older ones, so the order waits close no cycle.
@@ -791,29 +791,29 @@ reports an uncorrectable error is probed by broadcast, and at completion it
 only writes invalid into a way it had reserved.
 
 A transaction allocated before the warm-up clear (marked by the warm-up
-snapshot) writes no entry after the clear, and its update, if it had
-reserved a way, only clears its pending row. Its way may by then hold or be reserved for another line. The lines it
-leaves cached are flushed, because the flush-cache probes wait for the
-snapshot.
+snapshot) writes no entry after the clear, and its update, if it had reserved
+a way, only clears its pending row. Its way may by then hold or be reserved
+for another line. The lines it leaves cached are flushed, because the
+flush-cache probes wait for the snapshot.
 
 
 Probe engine
 ------------
 
-The tracker passes a probe opcode, the system line address and a socket
-target vector. The probe engine maps sockets to ports through
-``reg_port_socket`` and holds up to four accepted jobs, taking a flush-cache
-probe of the reconfiguration controller ahead of a tracker job. In each
-cycle the oldest job that has a target port with room in its egress queue
-sends its flit on every such port. A port whose queue is full is served in a
-later cycle without holding back the others. A target whose port is gone (``ras_port_gone``) is counted as
-answered at once, and a pending bit of a socket whose port goes is cleared
-in the same way. Such bits are also recorded per entry and reported
-with the completion (``prb_done_lost``), so that the tracker can poison a
-line whose listed owner was lost. ``prb_done_dropped`` is the OR of these
-bits. It is set whether the socket had gone before the probe was accepted or
-went while its answer was owed, because in both cases a target that may hold
-the line dirty did not answer.
+The tracker passes a probe opcode, the system line address and a socket target
+vector. The probe engine maps sockets to ports through ``reg_port_socket`` and
+holds up to four accepted jobs, taking a flush-cache probe of the
+reconfiguration controller ahead of a tracker job. In each cycle the oldest
+job that has a target port with room in its egress queue sends its flit on
+every such port. A port whose queue is full is served in a later cycle without
+holding back the others. A target whose port is gone (``ras_port_gone``) is
+counted as answered at once, and a pending bit of a socket whose port goes is
+cleared in the same way. Such bits are also recorded per entry and reported
+with the completion (``prb_done_lost``), so that the tracker can poison a line
+whose listed owner was lost. ``prb_done_dropped`` is the OR of these bits. It
+is set whether the socket had gone before the probe was accepted or went while
+its answer was owed, because in both cases a target that may hold the line
+dirty did not answer.
 
 Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
 tick that brings it to the probe limit the entry's pending sockets are
@@ -908,15 +908,15 @@ A sweep eviction runs like any other. It is chained on its line, looks the
 line up, invalidates the holders, writes dirty data to memory and writes the
 way invalid. It does not leave its chain early, because nothing waits for it.
 
-An eviction whose lookup names a lost socket as owner gets that socket's
-probe answered by the loss (``prb_done_lost``) without data. The tracker
-then treats the completion as dirty and poisoned (see `Termination`_), so
-the eviction writes the slot to memory with ``m_axi_wuser`` high. This is
-how the removal sweep poisons the lines that a lost socket still owns. No
-socket or memory read has written the slot at that point, so the data buffer
-reads it as zero and the W beat carries zeros (see `Data buffer`_). After an uncorrectable error
-has ended directed mode, the same eviction is looked up in broadcast mode
-and is poisoned because the lost socket is one of its broadcast targets
+An eviction whose lookup names a lost socket as owner gets that socket's probe
+answered by the loss (``prb_done_lost``) without data. The tracker then treats
+the completion as dirty and poisoned (see `Termination`_), so the eviction
+writes the slot to memory with ``m_axi_wuser`` high. This is how the removal
+sweep poisons the lines that a lost socket still owns. No socket or memory
+read has written the slot at that point, so the data buffer reads it as zero
+and the W beat carries zeros (see `Data buffer`_). After an uncorrectable
+error has ended directed mode, the same eviction is looked up in broadcast
+mode and is poisoned because the lost socket is one of its broadcast targets
 (see `Reconfiguration controller`_).
 
 
@@ -942,8 +942,8 @@ The write buffer holds 64 lines in 4 single-port banks of 16, with a line
 address, state and poison bit per line in flops. A line is written once
 (whole-slot write from the tracker through ``mem_dr_*``, or merged line from
 the atomics and I/O unit into a line reserved by ``trk_rsv_*``) and read at
-most once for the W beat, so each line costs one write and at most one read. New
-lines are steered to a bank that the W read and the forwarding reads leave
+most once for the W beat, so each line costs one write and at most one read.
+New lines are steered to a bank that the W read and the forwarding reads leave
 free in that cycle, which keeps one line per cycle in each direction.
 
 A whole-slot write is also pushed straight into the AW and W queues, with the
@@ -1032,14 +1032,15 @@ Atomics and I/O
 
 Pulled data of a partial write or atomic arrives on ``ing_mw_*``. The unit
 reads the entry's fields from the tracker (``aio_query_tid``), reads the old
-line from the slot, merges the masked bytes or computes the atomic, and
-writes the new line to the reserved write-buffer line (``aio_mwr_*``). The
-slot keeps the old line, which is the atomic's response. ``aio_done`` then
-tells the tracker that the write is complete. The operands of an atomic are
-registered as the old line arrives, and the result is written into the
-merge entry one cycle later. An entry therefore lives six cycles, and six
-entries keep the pipeline at one line per cycle. The tracker also returns the poison of the old line and of the
-pulled data (``trk_aio_poison``), and the merged line is written with it.
+line from the slot, merges the masked bytes or computes the atomic, and writes
+the new line to the reserved write-buffer line (``aio_mwr_*``). The slot keeps
+the old line, which is the atomic's response. ``aio_done`` then tells the
+tracker that the write is complete. The operands of an atomic are registered
+as the old line arrives, and the result is written into the merge entry one
+cycle later. An entry therefore lives six cycles, and six entries keep the
+pipeline at one line per cycle. The tracker also returns the poison of the old
+line and of the pulled data (``trk_aio_poison``), and the merged line is
+written with it.
 
 A merge whose requester is lost before its data arrived is sent by the
 tracker as a cancelled merge (``trk_mw_cancel_*``), taken only in a cycle
@@ -1177,20 +1178,20 @@ the socket once ``BUSY`` clears.
 
 A line granted to a socket after its flush-cache probe arrived need not be
 flushed. In broadcast mode nothing records it, and in directed mode only the
-filter does, which an uncorrectable error can take out of use before the
-sweep reaches the line. The controller therefore refuses the socket's
-``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` from the start of every removal
-with a flush, and sends the probe only when the snapshot taken after the
-refusal has drained. Every grant made before the refusal has then had
-its ``RSP_COMP_ACK``, and the line is in the socket's cache before the probe
-leaves. The tracker answers a refused request as one from a disabled socket,
-by masking ``rcfg_socket_en`` for the allocation stage when the request in
-the s3 register is a cache request. Write-backs and clean evictions pass,
-because the flush needs them. A second flush after the first answer was not chosen,
-because a request that crosses the first answer on the link could again be
-granted after the second probe. A flush answer owed from an aborted warm-up
-covers only the lines held when that probe arrived. The removal waits for
-it and then sends its own probe.
+filter does, which an uncorrectable error can take out of use before the sweep
+reaches the line. The controller therefore refuses the socket's ``RD_SHARED``,
+``RD_EXCL`` and ``UPGRADE`` from the start of every removal with a flush, and
+sends the probe only when the snapshot taken after the refusal has drained.
+Every grant made before the refusal has then had its ``RSP_COMP_ACK``, and the
+line is in the socket's cache before the probe leaves. The tracker answers a
+refused request as one from a disabled socket, by masking ``rcfg_socket_en``
+for the allocation stage when the request in the s3 register is a cache
+request. Write-backs and clean evictions pass, because the flush needs them. A
+second flush after the first answer was not chosen, because a request that
+crosses the first answer on the link could again be granted after the second
+probe. A flush answer owed from an aborted warm-up covers only the lines held
+when that probe arrived. The removal waits for it and then sends its own
+probe.
 
 An uncorrectable error during a removal in directed mode switches to
 broadcast mode. After a flush the socket holds no line of this home, so the
@@ -1216,13 +1217,13 @@ A set with the error still reports its readable ways, because the ECC
 decode marks only the failing way invalid. The failing way itself is left
 to the fatal error.
 
-The hold and the broadcast target work together. Without the target, a
-read of a line in a set not yet swept would be probed by broadcast without
-the held socket and would return stale memory with good status. With the
-target alone, every transaction allocated until the sweep ends would be
-poisoned, whether the socket owned its line or not. With both, only the
-transactions already in the tracker at the error can be poisoned, and only
-when they probe. The hold lasts for the rest of the sweep, whose length is given above.
+The hold and the broadcast target work together. Without the target, a read of
+a line in a set not yet swept would be probed by broadcast without the held
+socket and would return stale memory with good status. With the target alone,
+every transaction allocated until the sweep ends would be poisoned, whether
+the socket owned its line or not. With both, only the transactions already in
+the tracker at the error can be poisoned, and only when they probe. The hold
+lasts for the rest of the sweep, whose length is given above.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
@@ -1304,22 +1305,23 @@ directed mode.
 ``ras_port_lost`` is the per-port loss state. A port becomes lost when its
 ``link_up`` is low or its socket times out, and stays lost until its link is
 up and its socket is no longer enabled. Ingress and egress read it directly,
-and the reconfiguration controller ends a flush wait on it.
-The probe engine and the tracker read ``ras_port_gone``, which follows once
-the port's RSP buffer has passed on what it held. The reconfiguration controller sees a falling
-``link_up`` itself. A socket that times out while enabled is named to it once
-on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle, for the
-removal.
+and the reconfiguration controller ends a flush wait on it. The probe engine
+and the tracker read ``ras_port_gone``, which follows once the port's RSP
+buffer has passed on what it held. The reconfiguration controller sees a
+falling ``link_up`` itself. A socket that times out while enabled is named to
+it once on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle,
+for the removal.
 
-``vhn_ras_timer`` divides the clock into the shared tick and keeps a 4-bit
-age for each tracker entry that waits on its requester (``trk_sock_wait``,
-pulled data or ``RSP_COMP_ACK``) and for each port whose egress waits on a
-credit (``egr_credit_wait``). It keeps one more age for each socket that
-owes ``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the
-probe engine takes the flush-cache probe). It counts a coarse tick that
-pulses once every 256 shared ticks, against the probe limit. Probe ages are kept in the probe engine. An age that reaches its
-limit names a port or a socket, and each port of that socket is logged as
-``ERR_PROBE_TIMEOUT``, one per cycle through a pending vector.
+``vhn_ras_timer`` divides the clock into the shared tick and keeps a 4-bit age
+for each tracker entry that waits on its requester (``trk_sock_wait``, pulled
+data or ``RSP_COMP_ACK``) and for each port whose egress waits on a credit
+(``egr_credit_wait``). It keeps one more age for each socket that owes
+``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the probe
+engine takes the flush-cache probe). It counts a coarse tick that pulses once
+every 256 shared ticks, against the probe limit. Probe ages are kept in the
+probe engine. An age that reaches its limit names a port or a socket, and each
+port of that socket is logged as ``ERR_PROBE_TIMEOUT``, one per cycle through
+a pending vector.
 
 Termination
 ~~~~~~~~~~~
@@ -1571,13 +1573,13 @@ tree, the repair steps, routing and the final report all time them.
 Layout
 ------
 
-The layout flow takes the reduced build of the interface specification
-(Clock, reset and build parameters). Synthesis keeps the units listed in
-``PNR_UNITS`` of the Makefile as modules of their own, and the router keeps
-them too, so the netlist can be proved against the RTL unit by unit. The floorplan is square,
-40% of the core is filled with cells, and placement runs at a density of
-0.55. The RAM macros are placed with a halo of 2 um. Timing is signed off at
-two corners, WC (the slow libraries) and BC (the fast libraries), from the
+The layout flow takes the reduced build of the interface specification (Clock,
+reset and build parameters). Synthesis keeps the units listed in ``PNR_UNITS``
+of the Makefile as modules of their own, and the router keeps them too, so the
+netlist can be proved against the RTL unit by unit. The floorplan is square,
+40% of the core is filled with cells, and placement runs at a density of 0.55.
+The RAM macros are placed with a halo of 2 um. Timing is signed off at two
+corners, WC (the slow libraries) and BC (the fast libraries), from the
 extracted routes.
 
 After extraction, ``syn/signoff.tcl`` writes one line per check to
