@@ -19,10 +19,12 @@ address map            ``vhn_addr_map``     forward and reverse decode under two
 tracker                ``vhn_tracker``      entries and pools, line chains, ordering, entry
                                             state machines, schedulers, retirement
 probe filter           ``vhn_pf``           entry RAMs, SECDED, lookup and update pipeline,
-                                            pending allocations, clear
+                                            pending allocations, victim choice, eviction
+                                            room order, clear
 probe engine           ``vhn_probe``        probe issue per port, pending-ack vectors
-back-invalidation      ``vhn_bie``          eviction queue, reverse decode, eviction entries,
-                                            release of the waiting allocation
+back-invalidation      ``vhn_bie``          victim and sweep queues, reverse decode requests,
+                                            eviction entries, release of the waiting
+                                            allocation
 memory path            ``vhn_mem``          AXI channels, speculative reads, write buffer
 data buffer            ``vhn_databuf``      one line slot per tracker entry
 atomics and I/O        ``vhn_atomic_io``    byte merge and atomic ALU
