@@ -207,8 +207,8 @@ port            dir    width  use
 ``pslverr``     out    1      the access was refused
 ==============  =====  =====  ==============================================
 
-Status ports
-~~~~~~~~~~~~
+Clock, reset and status ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ===================  =====  ==================================================
 port                 dir    meaning
