@@ -19,10 +19,12 @@ address map            ``vhn_addr_map``     forward and reverse decode under two
 tracker                ``vhn_tracker``      entries and pools, line chains, ordering, entry
                                             state machines, schedulers, retirement
 probe filter           ``vhn_pf``           entry RAMs, SECDED, lookup and update pipeline,
-                                            pending allocations, clear
+                                            pending allocations, victim choice, eviction
+                                            room order, clear
 probe engine           ``vhn_probe``        probe issue per port, pending-ack vectors
-back-invalidation      ``vhn_bie``          eviction queue, reverse decode, eviction entries,
-                                            release of the waiting allocation
+back-invalidation      ``vhn_bie``          victim and sweep queues, reverse decode requests,
+                                            eviction entries, release of the waiting
+                                            allocation
 memory path            ``vhn_mem``          AXI channels, speculative reads, write buffer
 data buffer            ``vhn_databuf``      one line slot per tracker entry
 atomics and I/O        ``vhn_atomic_io``    byte merge and atomic ALU
@@ -105,8 +107,10 @@ specification.
 
 The arbiter is a round-robin over the eight REQ buffer heads. A port is
 eligible when its head is allowed by ``rcfg_port_req_en`` and its pool has
-room: write-backs may use the write-back or the general pool, everything else
-only the general pool. ``rcfg_arb_hold`` stops all picks for an epoch switch.
+room. A write-back may use the write-back or the general pool, and every
+other request only the general pool. ``rcfg_arb_hold`` stops all picks
+during an epoch switch and during a removal sweep that runs on after an
+uncorrectable filter error (see `Reconfiguration controller`_).
 ``rcfg_port_req_en`` is low for the ports of a socket being removed, and
 ``ing_req_empty`` tells the controller which REQ buffers are empty.
 Requests of one port leave in arrival order, so a head that cannot be
@@ -146,12 +150,12 @@ straight from a flop rather than through the FIFO's read mux.
 The depth follows from the 4,096-bit limit below which an array is built from
 flops. Eight lines need 4,608 bits, which the RAM wrapper builds as three
 mostly empty 64-word macros per port (24 in all), behind one port on which an
-arriving line would block the read of the head. Seven lines take 4,032 bits, and the REQ
-and RSP credits stay per port. A flit popped in cycle t returns its credit in
-cycle t + 2, so 7 credits keep a port at one response per cycle while the link
-layer's own credit round trip is at most 4 cycles. Data-carrying responses
-drain at one line per cycle for all ports together, so a deeper line buffer
-would add no bandwidth.
+arriving line would block the read of the head. Seven lines take 4,032 bits,
+and the REQ and RSP credits stay per port. Because a popped flit returns its
+credit two cycles later, 7 credits keep a port at one response per cycle while
+the link layer's own credit round trip is at most 4 cycles. Data-carrying
+responses drain at one line per cycle for all ports together, so a deeper line
+buffer would add no bandwidth.
 
 Writing each line straight into its data-buffer slot, whose index the header
 carries, was not chosen. Eight ports can deliver eight lines in one cycle,
@@ -174,10 +178,11 @@ its header still goes to the tracker and probe engine, which report it.
 Without the guard a stray line would land in the slot of a live transaction
 and win over its memory data.
 
-A lost port (``ras_port_lost``) takes no new flit. Its REQ head is popped one
-per cycle without being offered, an arriving flit on either channel is
-dropped, and their credits are returned as for any other pop, so the link
-keeps its full credit count. The responses already in its RSP buffer are
+A lost port (``ras_port_lost``) takes no new work. Its REQ buffer, arriving
+request flits included, is drained one flit per cycle without being offered,
+an arriving response flit is dropped without entering the RSP buffer, and
+every such flit returns its credit as for any other pop, so the link keeps
+its full credit count. The responses already in its RSP buffer are
 passed on as usual, and ``ing_rsp_idle`` tells the RAS unit when none is left.
 Only then do the port's waits end (``ras_port_gone``), so that dirty data
 received before the loss is still used.
@@ -188,16 +193,15 @@ Address map
 
 The register file presents both copies on ``reg_amap_cfg`` as two 318-bit
 fields (four ranges of ``RANGE_CFG_W`` bits, then two MMIO ranges of
-``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against
-all ranges of both copies at once, checks the interleave bits of the lowest
+``MMIO_CFG_W`` bits). Cycle 2 compares the request's block number against all
+ranges of both copies at once, checks the interleave bits of the lowest
 matching range of each copy, and registers both results. Cycle 3 takes the
 result of the copy that ``rcfg_epoch`` named in cycle 2, so the epoch never
-heads the compares, and forms the local line address by a shift and a
-10-bit add. No divider is needed because
-the number of ways is a power of two. The decode result (``DEC_*``) and the epoch travel with
-the request to the tracker, which keeps the epoch in the entry.
-``amap_busy`` is high while the s2 or s3 register holds a request, which is
-in its cycles 3 and 4.
+heads the compares, and forms the local line address by a shift and a 10-bit
+add. No divider is needed because the number of ways is a power of two. The
+decode result (``DEC_*``) and the epoch travel with the request to the
+tracker, which keeps the epoch in the entry. ``amap_busy`` is high while the
+s2 or s3 register holds a request, which is in its cycles 3 and 4.
 
 The reverse decode for back-invalidation answers one cycle after
 ``bie_rev_valid``. It searches the four ranges in parallel for the one whose
@@ -211,6 +215,24 @@ that sockets cache must decode the same in both copies across a flip (see
 
 Tracker
 -------
+
+The tracker ``vhn_tracker`` contains the blocks below beside its entries.
+
+=======================  ==============================================================
+module                   job
+=======================  ==============================================================
+``vhn_trk_alloc``        pool room, entry allocation, line match and chain tails,
+                         sweep borrows
+``vhn_trk_entry``        phase machine and fields of one entry
+``vhn_trk_pick``         round-robin scheduler of one kind of work
+``vhn_trk_pick_sweep``   lookup and update schedulers with their classes
+``vhn_trk_rsp``          the two response lanes
+``vhn_trk_lanes``        acknowledgments and pulled data from the ingress lanes,
+                         unexpected responses
+``vhn_trk_result``       lookup results and probe completions, with the next filter
+                         entry and grant from ``vhn_trk_outcome``
+``vhn_trk_order``        posted-write, fence, flush and epoch order
+=======================  ==============================================================
 
 Entries and pools
 ~~~~~~~~~~~~~~~~~
@@ -362,27 +384,27 @@ freedom`_). Its reservation and pull wait for the order.
 Schedulers
 ~~~~~~~~~~
 
-Separate round-robin schedulers pick, each cycle, one entry for a
-probe-filter lookup, one for a probe-filter update, one for a memory read, one
-for a memory write or reservation, one for probe issue, and two for
-responses. Each picks among entries whose phase asks for that work, so no
-unit waits on another unit's queue. A directed-mode read needs a lookup and an
+Separate round-robin schedulers pick, each cycle, one entry for a probe-filter
+lookup, one for a probe-filter update, one for a memory read, one for a memory
+write, one for a write-buffer reservation, one for probe issue, and two for
+responses. Each picks among entries whose phase asks for that work, so no unit
+waits on another unit's queue. A directed-mode read needs a lookup and an
 update, and the two probe-filter schedulers let one of each leave per cycle.
 
-The lookup and update schedulers (``vhn_trk_pick_sweep``) split their
-entries into three classes: borrowed sweep entries, eviction-pool entries
-(lookup only) and the other entries. Each class keeps its own round-robin
-pointer, so a pick of one class never moves the pointer of another. The
-turn alternates between the sweep and the rest while a sweep entry waits,
-so sweep evictions get half of both filter ports. Within the rest,
-eviction-pool lookups and request lookups take turns. Eviction lookups must
-not fall behind, because on a full filter a request completes only after its
-eviction has been looked up, probed and written invalid. With one pointer
-over requests and evictions, the pool at the top of the index range was
-served once per turn of the pointer over the waiting requests, an eviction
-waited over 100 cycles for its lookup during a sweep, and acceptance stopped
-between bursts of completions. Evictions cannot starve requests, because
-each eviction-pool entry is created by a request lookup that took a victim.
+The lookup and update schedulers (``vhn_trk_pick_sweep``) split their entries
+into three classes: borrowed sweep entries, eviction-pool entries (lookup
+only) and the other entries. Each class keeps its own round-robin pointer, so
+a pick of one class never moves the pointer of another. The turn alternates
+between the sweep and the rest while a sweep entry waits, so sweep evictions
+get half of both filter ports. Within the rest, eviction-pool lookups and
+request lookups take turns. Eviction lookups must not fall behind, because on
+a full filter a request completes only after its eviction has been looked up,
+probed and written invalid. With one pointer over requests and evictions, the
+eviction pool at the top of the index range would be served once per turn of
+the pointer over the waiting requests, so an eviction could wait over 100
+cycles for its lookup during a sweep and acceptance would stop between bursts
+of completions. Evictions cannot starve requests, because each eviction-pool
+entry is created by a request lookup that took a victim.
 
 An op that is offered must be held until the filter takes it, so a
 scheduler offers an op only while its filter bank has room
@@ -502,16 +524,17 @@ the write at allocation, and it is not counted.
        a newer write of the same line replaces an unsent buffer line, and
        matched against ``mem_wr_resp_line``.
 
-A posted write may pull its data when none of ``stream_wait``,
-``fence_wait`` and the epoch wait is set. A ``FENCE`` is answered when it is
-done, which is when every earlier posted write of its source has been
-performed. A ``FLUSH`` is answered when it is done, which is when every
-earlier posted write of its source has retired, and a posted write retires
-only after its write response. A flush holds no later write, so a write sent
-after the flush may be performed, and even reach memory, first. A flip of the
-epoch holds the later posted writes of every source, relaxed ones included,
-until the earlier ones of the same source are performed. The epoch bit cannot tell a third epoch from the first, so the
-reconfiguration controller flips only while ``trk_flip_ok`` is high.
+A posted write may pull its data when none of ``stream_wait``, ``fence_wait``
+and the epoch wait is set. A ``FENCE`` is answered when it is done, which is
+when every earlier posted write of its source has been performed. A ``FLUSH``
+is answered when it is done, which is when every earlier posted write of its
+source has retired, and a posted write retires only after its write response.
+A flush holds no later write, so a write sent after the flush may be
+performed, and even reach memory, first. A flip of the epoch holds the later
+posted writes of every source, relaxed ones included, until the earlier ones
+of the same source are performed. The epoch bit cannot tell a third epoch from
+the first, so the reconfiguration controller flips only while ``trk_flip_ok``
+is high.
 
 Every wait names an older write or barrier of the same source, and older
 writes wait only for still older ones, so the order waits close no cycle.
@@ -602,8 +625,8 @@ Pipeline
 stage  work
 =====  ================================================================
 P0     the op enters its bank's queue, and ops of one bank stay in order
-P1     RAM access: a lookup reads all 16 ways of the set, an update writes
-       one way
+P1     RAM access, in which a lookup reads all 16 ways of the set and an
+       update writes one way
 P2     SECDED correction of the 16 ways, match of the set against the
        pending-allocation table
 P3     tag match over all valid ways, free-way or victim choice, result
@@ -647,7 +670,7 @@ op                     port         behaviour
                                     list ``rcfg_sw_socket`` (only as owner
                                     while ``rcfg_sw_owned`` is high), with
                                     the tags of all ways (``pf_sw_*_p3``)
-update                 update       writes one way with the given state,
+``PFOP_UPDATE``        update       writes one way with the given state,
                                     owner and sharers and clears the entry's
                                     pending row, with ``pf_upd_done`` when
                                     the write has passed P1
@@ -656,8 +679,9 @@ update                 update       writes one way with the given state,
 Free way and victim
 ~~~~~~~~~~~~~~~~~~~
 
-A way is usable when it is enabled, not reserved in the pending table, and
-has no uncorrectable error. Among usable ways the lowest invalid one is taken.
+The choice is made in P3 by ``vhn_bie_victim``, which the filter contains. A
+way is usable when it is enabled, not reserved in the pending table, and has
+no uncorrectable error. Among usable ways the lowest invalid one is taken.
 If there is none, the victim is the usable way with the fewest holders (the
 owner counts as one holder), the lowest way on a tie. If no way is usable, the
 result is ``PFR_REPLAY``.
@@ -692,7 +716,8 @@ swept.
 Pending allocations
 ~~~~~~~~~~~~~~~~~~~
 
-The table has one row per tracker entry holding the set and way it reserved.
+The table (``vhn_pf_pend``) has one row per tracker entry holding the set
+and way it reserved.
 A row is entered at P3 and cleared once that entry's update has passed P1. A
 reserved way is excluded from free-way and victim choice. The entry is
 written only at completion, with the exact state its probe answers
@@ -768,27 +793,29 @@ reports an uncorrectable error is probed by broadcast, and at completion it
 only writes invalid into a way it had reserved.
 
 A transaction allocated before the warm-up clear (marked by the warm-up
-snapshot) writes no entry after the clear, and its update, if it had
-reserved a way, only clears its pending row. Its way may by then hold or be reserved for another line. The lines it
-leaves cached are flushed, because the flush-cache probes wait for the
-snapshot.
+snapshot) writes no entry after the clear, and its update, if it had reserved
+a way, only clears its pending row. Its way may by then hold or be reserved
+for another line. The lines it leaves cached are flushed, because the
+flush-cache probes wait for the snapshot.
 
 
 Probe engine
 ------------
 
-The tracker passes a probe opcode, the system line address and a socket
-target vector. The probe engine maps sockets to ports through
-``reg_port_socket`` and offers the same flit on each target port's lane. A
-port whose egress queue is full is retried later without holding back the
-others. A target whose port is gone (``ras_port_gone``) is counted as
-answered at once, and a pending bit of a socket whose port goes is cleared
-in the same way. Such bits are also recorded per entry and reported
-with the completion (``prb_done_lost``), so that the tracker can poison a
-line whose listed owner was lost. ``prb_done_dropped`` is the OR of these
-bits. It is set whether the socket had gone before the probe was accepted or
-went while its answer was owed, because in both cases a target that may hold
-the line dirty did not answer.
+The tracker passes a probe opcode, the system line address and a socket target
+vector. The probe engine maps sockets to ports through ``reg_port_socket`` and
+holds up to four accepted jobs, taking a flush-cache probe of the
+reconfiguration controller ahead of a tracker job. In each cycle the oldest
+job that has a target port with room in its egress queue sends its flit on
+every such port. A port whose queue is full is served in a later cycle without
+holding back the others. A target whose port is gone (``ras_port_gone``) is
+counted as answered at once, and a pending bit of a socket whose port goes is
+cleared in the same way. Such bits are also recorded per entry and reported
+with the completion (``prb_done_lost``), so that the tracker can poison a line
+whose listed owner was lost. ``prb_done_dropped`` is the OR of these bits. It
+is set whether the socket had gone before the probe was accepted or went while
+its answer was owed, because in both cases a target that may hold the line
+dirty did not answer.
 
 Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
 tick that brings it to the probe limit the entry's pending sockets are
@@ -801,8 +828,9 @@ Each entry has an 8-bit pending vector. Each ingress lane clears only its own
 socket's bit, so eight acknowledgments to one entry land in one cycle. The
 engine records which sockets still hold the line after the probe and in what
 state, which socket is the owner, and whether dirty data arrived. When the
-vector is empty it reports ``prb_done_*`` for the entry. Completions are
-queued and reported one per cycle. An empty target vector completes at once.
+vector is empty the entry is marked done, and a round-robin pick over the
+marked entries reports one of them per cycle on ``prb_done_*``, two cycles
+after the pick. An empty target vector completes at once.
 
 Flush-cache probes come from the reconfiguration controller with their own
 target vector, carry htag zero, and expect ``RSP_FLUSH_DONE``, which goes to
@@ -819,15 +847,15 @@ Back-invalidation engine
 ------------------------
 
 A ``PFR_EVICT`` result carries the victim's local line, its way and the
-waiting entry (``pf_ev_*_p3``). The engine queues the victim, asks the address
-map for its system line address, and asks the tracker for an eviction-pool
-entry (``bie_ev_valid``, ``trk_ev_ready``, ``trk_ev_tid``). It records which
-entry waits for each eviction. ``bie_ev_ok`` tells the probe filter that a
-victim can be accepted, and is low when the eviction pool or the queue is
-full, so a victim is not taken unless it can be given an entry.
+waiting entry (``pf_ev_*_p3``). The engine holds the victim in a queue of
+four, asks the address map for its system line address, and asks the tracker
+for an eviction-pool entry (``bie_ev_valid``, ``trk_ev_ready``,
+``trk_ev_tid``). It records which entry waits for each eviction.
 ``bie_ev_free`` gives the number of eviction entries not yet claimed by a
 queued victim or a running eviction, from which the filter grants room to
-waiting transactions.
+waiting transactions. ``bie_ev_ok`` tells the filter that a victim can be
+accepted, and is low when the queue is full or no eviction entry is left
+unclaimed, so a victim is not taken unless it can be given an entry.
 
 The eviction entry is chained on the victim line like any request. At its turn
 it looks the victim up, taking turns with request lookups (see
@@ -878,19 +906,19 @@ decoded in cycles in which no miss victim waits for the decode, and are
 offered to the tracker on ``bie_sw_*`` for a borrowed general entry. They
 have no waiting entry, so nothing is released when they retire. The tracker
 takes one eviction per cycle, and an eviction-pool allocation goes first.
-A sweep eviction runs like any other: chained on its line, it looks the line
-up, invalidates the holders, writes dirty data to memory and writes the way
-invalid. It does not leave its chain early, because nothing waits for it.
+A sweep eviction runs like any other. It is chained on its line, looks the
+line up, invalidates the holders, writes dirty data to memory and writes the
+way invalid. It does not leave its chain early, because nothing waits for it.
 
-An eviction whose lookup names a lost socket as owner gets that socket's
-probe answered by the loss (``prb_done_lost``) without data. The tracker
-then treats the completion as dirty and poisoned (see `Termination`_), so
-the eviction writes the slot to memory with ``m_axi_wuser`` high. This is
-how the removal sweep poisons the lines that a lost socket still owns. No
-socket or memory read has written the slot at that point, so the data buffer
-reads it as zero and the W beat carries zeros (see `Data buffer`_). After an uncorrectable error
-has ended directed mode, the same eviction is looked up in broadcast mode
-and is poisoned because the lost socket is one of its broadcast targets
+An eviction whose lookup names a lost socket as owner gets that socket's probe
+answered by the loss (``prb_done_lost``) without data. The tracker then treats
+the completion as dirty and poisoned (see `Termination`_), so the eviction
+writes the slot to memory with ``m_axi_wuser`` high. This is how the removal
+sweep poisons the lines that a lost socket still owns. No socket or memory
+read has written the slot at that point, so the data buffer reads it as zero
+and the W beat carries zeros (see `Data buffer`_). After an uncorrectable
+error has ended directed mode, the same eviction is looked up in broadcast
+mode and is poisoned because the lost socket is one of its broadcast targets
 (see `Reconfiguration controller`_).
 
 
@@ -916,8 +944,8 @@ The write buffer holds 64 lines in 4 single-port banks of 16, with a line
 address, state and poison bit per line in flops. A line is written once
 (whole-slot write from the tracker through ``mem_dr_*``, or merged line from
 the atomics and I/O unit into a line reserved by ``trk_rsv_*``) and read at
-most once for the W beat, so each line costs one write and at most one read. New
-lines are steered to a bank that the W read and the forwarding reads leave
+most once for the W beat, so each line costs one write and at most one read.
+New lines are steered to a bank that the W read and the forwarding reads leave
 free in that cycle, which keeps one line per cycle in each direction.
 
 A whole-slot write is also pushed straight into the AW and W queues, with the
@@ -980,10 +1008,11 @@ sent, so a move and a response never name the same line in one cycle.
 Data buffer
 -----------
 
-One 512-bit slot per tracker entry, in 4 single-port banks selected by the
-two low tid bits (32 rows of 512 bits each at full size, so each bank is a
-macro). Per-bank arbiters serve the writers (ingress data, memory data) and
-readers (egress, memory path, atomics and I/O). Read data follows an accepted
+The data buffer holds one 512-bit slot per tracker entry in 4 single-port
+banks selected by the two low tid bits (32 rows of 512 bits each at full
+size, so each bank is built from macros). Per-bank arbiters serve the
+writers (ingress data, memory data) and readers (egress, memory path,
+atomics and I/O). Read data follows an accepted
 read by ``DBUF_RD_LAT`` = 2 cycles.
 
 Each slot has a landed bit, cleared when the entry is allocated and set when
@@ -1005,14 +1034,15 @@ Atomics and I/O
 
 Pulled data of a partial write or atomic arrives on ``ing_mw_*``. The unit
 reads the entry's fields from the tracker (``aio_query_tid``), reads the old
-line from the slot, merges the masked bytes or computes the atomic, and
-writes the new line to the reserved write-buffer line (``aio_mwr_*``). The
-slot keeps the old line, which is the atomic's response. ``aio_done`` then
-tells the tracker that the write is complete. The operands of an atomic are
-registered as the old line arrives, and the result is written into the
-merge entry one cycle later. An entry therefore lives six cycles, and six
-entries keep the pipeline at one line per cycle. The tracker also returns the poison of the old line and of the
-pulled data (``trk_aio_poison``), and the merged line is written with it.
+line from the slot, merges the masked bytes or computes the atomic, and writes
+the new line to the reserved write-buffer line (``aio_mwr_*``). The slot keeps
+the old line, which is the atomic's response. ``aio_done`` then tells the
+tracker that the write is complete. The operands of an atomic are registered
+as the old line arrives, and the result is written into the merge entry one
+cycle later. An entry therefore lives six cycles, and six entries keep the
+pipeline at one line per cycle. The tracker also returns the poison of the old
+line and of the pulled data (``trk_aio_poison``), and the merged line is
+written with it.
 
 A merge whose requester is lost before its data arrived is sent by the
 tracker as a cancelled merge (``trk_mw_cancel_*``), taken only in a cycle
@@ -1029,8 +1059,9 @@ Each port has a PRB queue of four flits and an RSP queue of two responses,
 each with a 6-bit credit counter, which holds the at most 31 credits that a
 link may grant per channel. A response with the data bit set reads its slot
 from the data buffer on the way out, and the flit leaves when the data
-returns. Each port sends at most one flit per channel per cycle and only
-against a credit. A port out of credits holds only its own queues.
+returns. An error response carries a zero line and reads no slot. Each
+port sends at most one flit per channel per cycle and only against a credit.
+A port out of credits holds only its own queues.
 ``egr_prb_ready`` and ``egr_rsp_ready`` tell the probe engine and the tracker
 which ports can take another flit. Nothing is sent before
 ``rcfg_home_ready``.
@@ -1107,6 +1138,22 @@ to the error log, in that order of priority. The sweep engine
        ``amap_busy`` to fall. Flip the epoch, which the tracker treats as a
        fence for all sources. Release the arbiter.
 
+The flows run in the states below. The broadcast command and a socket add
+take effect from ``ST_IDLE`` without leaving it.
+
+==============  ================================================================
+flow            states of ``vhn_reconfig``
+==============  ================================================================
+reset           ``ST_INIT``, ``ST_INIT_WAIT``
+warm-up         ``ST_WARM_CLEAR``, ``ST_WARM_SNAP``, ``ST_WARM_PREP``,
+                ``ST_WARM_FLUSH``, ``ST_WARM_WAIT``
+way disable     ``ST_WAYS_SNAP``, ``ST_WAYS_SWEEP``
+socket removal  ``ST_RM_GATE``, ``ST_RM_DRAIN``, ``ST_RM_FLUSH`` and ``ST_RM_DONE``
+                for the flush, then ``ST_RM_HOLD``, ``ST_RM_SNAP`` and, when
+                the filter is swept, ``ST_RM_SWEEP``
+epoch switch    ``ST_EPOCH_WAIT``, ``ST_EPOCH_HOLD``
+==============  ================================================================
+
 The sweep engine (``vhn_rcfg_sweep``) reads one set at a time. It holds the
 P3 report of the set, hands the victims to the back-invalidation engine one
 per cycle, lowest way first, and reads the next set when the last victim has
@@ -1133,20 +1180,20 @@ the socket once ``BUSY`` clears.
 
 A line granted to a socket after its flush-cache probe arrived need not be
 flushed. In broadcast mode nothing records it, and in directed mode only the
-filter does, which an uncorrectable error can take out of use before the
-sweep reaches the line. The controller therefore refuses the socket's
-``RD_SHARED``, ``RD_EXCL`` and ``UPGRADE`` from the start of every removal
-with a flush, and sends the probe only when the snapshot taken after the
-refusal has drained. Every grant made before the refusal has then had
-its ``RSP_COMP_ACK``, and the line is in the socket's cache before the probe
-leaves. The tracker answers a refused request as one from a disabled socket,
-by masking ``rcfg_socket_en`` for the allocation stage when the request in
-the s3 register is a cache request. Write-backs and clean evictions pass,
-because the flush needs them. A second flush after the first answer was not chosen,
-because a request that crosses the first answer on the link could again be
-granted after the second probe. A flush answer owed from an aborted warm-up
-covers only the lines held when that probe arrived. The removal waits for
-it and then sends its own probe.
+filter does, which an uncorrectable error can take out of use before the sweep
+reaches the line. The controller therefore refuses the socket's ``RD_SHARED``,
+``RD_EXCL`` and ``UPGRADE`` from the start of every removal with a flush, and
+sends the probe only when the snapshot taken after the refusal has drained.
+Every grant made before the refusal has then had its ``RSP_COMP_ACK``, and the
+line is in the socket's cache before the probe leaves. The tracker answers a
+refused request as one from a disabled socket, by masking ``rcfg_socket_en``
+for the allocation stage when the request in the s3 register is a cache
+request. Write-backs and clean evictions pass, because the flush needs them. A
+second flush after the first answer was not chosen, because a request that
+crosses the first answer on the link could again be granted after the second
+probe. A flush answer owed from an aborted warm-up covers only the lines held
+when that probe arrived. The removal waits for it and then sends its own
+probe.
 
 An uncorrectable error during a removal in directed mode switches to
 broadcast mode. After a flush the socket holds no line of this home, so the
@@ -1172,14 +1219,13 @@ A set with the error still reports its readable ways, because the ECC
 decode marks only the failing way invalid. The failing way itself is left
 to the fatal error.
 
-The hold and the broadcast target work together. Without the target, a
-read of a line in a set not yet swept would be probed by broadcast without
-the held socket and would return stale memory with good status. With the
-target alone, every transaction allocated until the sweep ends would be
-poisoned, whether the socket owned its line or not. With both, only the
-transactions already in the tracker at the error can be poisoned, and only
-when they probe. The hold lasts for the rest of the sweep, which is about
-46,000 cycles at the shipped size when the socket owns few lines.
+The hold and the broadcast target work together. Without the target, a read of
+a line in a set not yet swept would be probed by broadcast without the held
+socket and would return stale memory with good status. With the target alone,
+every transaction allocated until the sweep ends would be poisoned, whether
+the socket owned its line or not. With both, only the transactions already in
+the tracker at the error can be poisoned, and only when they probe. The hold
+lasts for the rest of the sweep, whose length is given above.
 
 A socket is lost when the link of a port mapped to it falls, or when the RAS
 unit reports it (``ras_lost_valid`` with ``ras_lost_socket``). The loss is
@@ -1261,22 +1307,23 @@ directed mode.
 ``ras_port_lost`` is the per-port loss state. A port becomes lost when its
 ``link_up`` is low or its socket times out, and stays lost until its link is
 up and its socket is no longer enabled. Ingress and egress read it directly,
-and the reconfiguration controller ends a flush wait on it.
-The probe engine and the tracker read ``ras_port_gone``, which follows once
-the port's RSP buffer has passed on what it held. The reconfiguration controller sees a falling
-``link_up`` itself. A socket that times out while enabled is named to it once
-on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle, for the
-removal.
+and the reconfiguration controller ends a flush wait on it. The probe engine
+and the tracker read ``ras_port_gone``, which follows once the port's RSP
+buffer has passed on what it held. The reconfiguration controller sees a
+falling ``link_up`` itself. A socket that times out while enabled is named to
+it once on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle,
+for the removal.
 
-``vhn_ras_timer`` divides the clock into the shared tick and keeps a 4-bit
-age for each tracker entry that waits on its requester (``trk_sock_wait``,
-pulled data or ``RSP_COMP_ACK``) and for each port whose egress waits on a
-credit (``egr_credit_wait``). It keeps one more age for each socket that
-owes ``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the
-probe engine takes the flush-cache probe). It counts a coarse tick that
-pulses once every 256 shared ticks, against the probe limit. Probe ages are kept in the probe engine. An age that reaches its
-limit names a port or a socket, and each port of that socket is logged as
-``ERR_PROBE_TIMEOUT``, one per cycle through a pending vector.
+``vhn_ras_timer`` divides the clock into the shared tick and keeps a 4-bit age
+for each tracker entry that waits on its requester (``trk_sock_wait``, pulled
+data or ``RSP_COMP_ACK``) and for each port whose egress waits on a credit
+(``egr_credit_wait``). It keeps one more age for each socket that owes
+``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the probe
+engine takes the flush-cache probe). It counts a coarse tick that pulses once
+every 256 shared ticks, against the probe limit. Probe ages are kept in the
+probe engine. An age that reaches its limit names a port or a socket, and each
+port of that socket is logged as ``ERR_PROBE_TIMEOUT``, one per cycle through
+a pending vector.
 
 Termination
 ~~~~~~~~~~~
@@ -1294,8 +1341,8 @@ entry in the pull wait takes it as a cancelled ``RSP_WR_DATA``, as follows.
 * A full-line write writes back the dirty data that its probes collected.
   Without such data it writes the line poisoned when its probe completion
   was poisoned for a lost owner or an unanswered lost target, because its own
-  probe of the lost socket may have been the only copy (R66), and otherwise
-  skips its memory write.
+  probe of the lost socket may have been the only copy (design review R66),
+  and otherwise skips its memory write.
 * A merge asks for a cancelled merge.
 
 The pull wait of a merge closes in the cycle after the loss,
@@ -1352,9 +1399,10 @@ Registers
 ---------
 
 The register file decodes APB accesses with no wait states. It holds
-``CTRL``, ``PORT_SOCKET`` and both address-map copies, refuses writes to the
-copy that ``rcfg_epoch`` selects, and turns a ``CMD`` write into a one-cycle
-``reg_cmd_valid`` with the opcode and argument. ``ERR_CLEAR`` becomes a
+``CTRL``, ``PORT_SOCKET``, ``TIMEOUT``, ``PERF_CTRL`` and both address-map
+copies, refuses writes to the copy that ``rcfg_epoch`` selects, and turns a
+``CMD`` write into a one-cycle ``reg_cmd_valid`` with the opcode and
+argument. ``ERR_CLEAR`` becomes a
 one-cycle ``reg_err_clear``. Status fields are read directly from the
 reconfiguration controller and the RAS unit.
 
@@ -1527,13 +1575,13 @@ tree, the repair steps, routing and the final report all time them.
 Layout
 ------
 
-The layout flow takes the reduced build of the interface specification
-(Clock, reset and build parameters). Synthesis keeps the units listed in
-``PNR_UNITS`` of the Makefile as modules of their own, and the router keeps
-them too, so the netlist can be proved against the RTL unit by unit. The floorplan is square,
-40% of the core is filled with cells, and placement runs at a density of
-0.55. The RAM macros are placed with a halo of 2 um. Timing is signed off at
-two corners, WC (the slow libraries) and BC (the fast libraries), from the
+The layout flow takes the reduced build of the interface specification (Clock,
+reset and build parameters). Synthesis keeps the units listed in ``PNR_UNITS``
+of the Makefile as modules of their own, and the router keeps them too, so the
+netlist can be proved against the RTL unit by unit. The floorplan is square,
+40% of the core is filled with cells, and placement runs at a density of 0.55.
+The RAM macros are placed with a halo of 2 um. Timing is signed off at two
+corners, WC (the slow libraries) and BC (the fast libraries), from the
 extracted routes.
 
 After extraction, ``syn/signoff.tcl`` writes one line per check to
@@ -1580,7 +1628,10 @@ RSP line buffer          7 x 576       one read, one write     4,032       8    
 =======================  ============  ======================  ==========  =====  ===================
 
 The REQ buffers, RSP header buffers, egress queues, tracker state,
-pending-allocation table and write-buffer tags are flops as well.
+pending-allocation table and write-buffer tags are flops as well. In the
+reduced build of make pnr a probe-filter way of a bank is 128 words of 41
+bits, built as one 128 x 64 macro (64 in all), and the data-buffer and
+write-buffer banks fall to 4,096 bits or less and are built from flops.
 
 
 Budgets
@@ -1612,9 +1663,9 @@ Budgets
        evictions. Sweep evictions have half of both filter ports, one lookup
        and one update each, so at most 0.5 per cycle. With 32 borrowed entries
        and about 55 cycles per eviction the entries allow 0.58 per cycle. The
-       sweep therefore needs about 131,000 cycles for the evictions, and with
-       the reads of sets that hold few victims not fully hidden behind them,
-       up to about 150,000 cycles.
+       sweep therefore needs at least about 131,000 cycles for the evictions,
+       and more where the reads of sets that hold few victims are not hidden
+       behind them. The measured time is given with the results in the README.
    * - no acceptance stall over 64 cycles
      - acceptance is not stopped. On a full filter each miss needs eviction
        room. Its first lookup is refused and enters the room order, a second
