@@ -19,3 +19,10 @@ localparam [4:0] S_UPDW = 5'd16;
 localparam [4:0] S_FIN = 5'd17;
 localparam [4:0] S_DONE = 5'd18;
 localparam [4:0] S_ORD = 5'd19;
+
+// steps of the completion sequence, in order
+localparam [2:0] STEP_MWR = 3'd0;
+localparam [2:0] STEP_RSP = 3'd1;
+localparam [2:0] STEP_ACK = 3'd2;
+localparam [2:0] STEP_EVW = 3'd3;
+localparam [2:0] STEP_UPD = 3'd4;

@@ -121,7 +121,7 @@ module vhn_trk_alloc #(
   input wire [TRK_N-1:0] splice_take;
   input wire [TRK_N-1:0] splice_back;
 
-  // request allocation, cycle 4
+  // request allocation, cycle 5
   output wire req_valid;
   output wire [HTAG_W-1:0] req_tid;
   output wire [TRK_N-1:0] req_vec;

@@ -280,13 +280,6 @@ module vhn_trk_entry #(
   // the lookup read an uncorrectable error and probed by broadcast
   input wire look_uerr;
 
-  // steps of the completion sequence, in order
-  localparam [2:0] STEP_MWR = 3'd0;
-  localparam [2:0] STEP_RSP = 3'd1;
-  localparam [2:0] STEP_ACK = 3'd2;
-  localparam [2:0] STEP_EVW = 3'd3;
-  localparam [2:0] STEP_UPD = 3'd4;
-
   // an entry of IS_EV 2 is an eviction only while a sweep has borrowed it
   reg ev_mode_q;
   wire alloc_as_ev = (IS_EV == 1) || ((IS_EV == 2) && alloc_ev);

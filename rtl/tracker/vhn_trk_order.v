@@ -42,7 +42,7 @@ module vhn_trk_order #(
   input wire rst_n;
   input wire rcfg_epoch;
 
-  // request allocation, cycle 4
+  // request allocation, cycle 5
   input wire alloc_valid;
   input wire [HTAG_W-1:0] alloc_tid;
   input wire [PORT_W-1:0] alloc_port;

@@ -1,0 +1,20 @@
+// reconfiguration controller states
+localparam [4:0] ST_INIT = 5'd0;
+localparam [4:0] ST_INIT_WAIT = 5'd1;
+localparam [4:0] ST_IDLE = 5'd2;
+localparam [4:0] ST_WARM_CLEAR = 5'd3;
+localparam [4:0] ST_WARM_SNAP = 5'd4;
+localparam [4:0] ST_WARM_PREP = 5'd5;
+localparam [4:0] ST_WARM_FLUSH = 5'd6;
+localparam [4:0] ST_WARM_WAIT = 5'd7;
+localparam [4:0] ST_EPOCH_HOLD = 5'd8;
+localparam [4:0] ST_WAYS_SNAP = 5'd9;
+localparam [4:0] ST_WAYS_SWEEP = 5'd10;
+localparam [4:0] ST_RM_FLUSH = 5'd11;
+localparam [4:0] ST_RM_DONE = 5'd12;
+localparam [4:0] ST_RM_HOLD = 5'd13;
+localparam [4:0] ST_RM_SNAP = 5'd14;
+localparam [4:0] ST_RM_SWEEP = 5'd15;
+localparam [4:0] ST_EPOCH_WAIT = 5'd16;
+localparam [4:0] ST_RM_GATE = 5'd17;
+localparam [4:0] ST_RM_DRAIN = 5'd18;
