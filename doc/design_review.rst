@@ -27,8 +27,9 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R94 by further seeds
-of the loss stress.
+full load from the other sockets, rows R89 to R94 by further seeds
+of the loss stress, and rows from R112 by a reading of the RTL against
+the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -1335,3 +1336,19 @@ of the loss stress.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R112
+     - Every timeout limit is zero while socket 5 holds back its answer to
+       the broadcast probe of port 2's ``RD_SHARED``, so the entry's probe
+       age counts on to 15 and stays there. Software then writes a probe
+       limit of 4. An age expires only when it equals the limit minus one,
+       so an age already past the new limit never does, and the wait, which
+       the interface specification (Timeouts) bounds, never ends. The pull,
+       acknowledgment, credit and flush ages in ``vhn_ras_timer`` and
+       ``vhn_ras_age`` compare the same way, so any limit lowered below an
+       age in progress is missed.
+     - medium
+     - An age expires on a tick at which it is at or past the limit minus
+       one (``>=`` in place of ``==`` in the three comparisons), so a wait
+       whose age has passed a new limit ends on the next tick. Not yet
+       applied.
+     - ``timeout_limit_late`` (fails, a known issue)

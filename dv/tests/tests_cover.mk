@@ -9,3 +9,6 @@ $(eval $(call add_test,cover_apb_back_to_back,cover_apb_back_to_back,1,,$(SMALL)
 
 # one bank of a full filter kept busy while evictions wait for its room
 $(eval $(call add_test,hammer_bank,hammer_bank,1,,-GTRK_N=32 -GTRK_WB_N=2 -GTRK_EV_N=4 -GTRK_SWEEP_N=8 -GPF_SETS=16 -GWB_LINES=16))
+
+# a wait whose age has passed a limit written after it began
+$(eval $(call add_test,timeout_limit_late,timeout_limit_late,1,,$(SMALL)))

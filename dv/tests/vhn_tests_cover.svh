@@ -483,6 +483,50 @@ task automatic t_hammer_bank();
 `endif
 endtask
 
+// A probe wait that began while the probe timeout was off is bounded by the limit written later.
+// The limit is written once the wait has outlived 15 ticks, so its age has passed the new limit.
+task automatic t_timeout_limit_late();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  step(1, OP_LOAD, L(700));
+
+  // tick every 16 cycles, every limit off
+  apb.write_ok(REG_TIMEOUT, 32'h0);
+  link_cfg[5].rsp_hold = 1;
+  do_op(2, OP_LOAD, L(701));
+  wait_req_flit(2);
+  expect_poison_for(2, L(701));
+  wait_cycles(20 * 16);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) tb_error($sformatf("ERR_STATUS %h while every timeout is off", v));
+
+  // a limit of 4 ticks ends the wait within 4 ticks of the write
+  apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+  wait_cycles(4 * 16 + 32);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (!v[0]) begin
+    tb_error("the probe wait did not time out within 4 ticks of its limit being set");
+    link_cfg[5].rsp_hold = 0;
+    wait_ports(1 << 2);
+    return;
+  end
+  wait_ports(1 << 2);
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 5, 5, "probe timeout under a limit set late");
+
+  // the lost socket's late answers are dropped, and traffic goes on without it
+  link_cfg[5].rsp_hold = 0;
+  idle_mask = 8'hdf;
+  for (int i = 0; i < 8; i++) if (i != 5) step(i, OP_LOAD, L(702 + i));
+  step_store(3, L(700), 7);
+  step(4, OP_LOAD, L(700));
+  idle_mask = '1;
+  read_classes(classes);
+  if (class_of(classes, ERR_PROBE_TIMEOUT) != 1)
+    tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -494,6 +538,7 @@ task automatic run_cover_test(string name, output bit found);
     "cover_count_saturate": t_cover_count_saturate();
     "cover_apb_back_to_back": t_cover_apb_back_to_back();
     "hammer_bank": t_hammer_bank();
+    "timeout_limit_late": t_timeout_limit_late();
     default: found = 0;
   endcase
 endtask
