@@ -1352,3 +1352,36 @@ the interface specification.
        whose age has passed a new limit ends on the next tick. Not yet
        applied.
      - ``timeout_limit_late`` (fails, a known issue)
+   * - R113
+     - A command write is followed at once by a status read (the read's
+       setup phase in the cycle after the write's access phase). The
+       command reaches the controller a cycle after the write and is decided
+       in that cycle, while the read takes its data in its setup phase, the
+       same cycle. After an accepted ``CMD_BROADCAST``, reserved opcode 7
+       and a read of ``CMD_STATUS`` return 0x10 with ``REFUSED`` clear,
+       although the last command written was refused. ``CMD_DIRECTED`` and
+       a read of ``STATUS`` return ``BUSY`` clear, and the warm-up then
+       runs with ``BUSY`` set. Software that polls ``BUSY`` right after a
+       command sees the flow end before it starts.
+     - medium
+     - The controller passes the decision of the command in flight to the
+       read path. ``CMD_STATUS`` shows ``REFUSED`` and ``OP`` of a command
+       decided in the read's setup cycle, and both ``BUSY`` fields also read
+       a flow accepted in that cycle (a new ``rcfg_flow_start``, kept out of
+       ``reconfig_busy`` and the refusal rule). The register checker's
+       expected values take the same terms. Not yet applied.
+     - ``cmd_status_after_write`` (fails, a known issue)
+   * - R114
+     - Unexpected ``RSP_FLUSH_DONE`` answers arrive on ports 1, 2 and 3 in
+       three cycles running, nine in all. The controller keeps one pending
+       bit per port and reports one port per cycle, and an answer on a port
+       whose bit is still pending merges into it, so only five are logged
+       and counted in ``ERR_COUNT`` and the ``ERR_UNEXPECTED`` count. The
+       interface specification (Errors) counts every unexpected response.
+     - low
+     - The controller gives the number of unexpected flush-done answers of
+       each cycle, which the RAS unit adds to the unexpected count as it
+       does the tracker's and the probe engine's, and its report is then
+       not counted again. ``SUM_W`` in the RAS unit grows to 6 bits for up
+       to 24 such responses in one cycle. Not yet applied.
+     - ``flush_done_unexpected_count`` (fails, a known issue)

@@ -527,6 +527,76 @@ task automatic t_timeout_limit_late();
     tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
 endtask
 
+// Status reads in the setup phase right after a command write: CMD_STATUS names the command just
+// written, and STATUS.BUSY shows the flow that it started.
+task automatic t_cmd_status_after_write();
+  logic [31:0] st;
+  logic [31:0] status_expect;
+  bit ok;
+  logic [1:0] mode;
+  configure_map();
+  expect_command(CMD_BROADCAST, 16'd0);
+  apb.read_ok(REG_CMD_STATUS, st);
+  if (st != 32'(CMD_BROADCAST) << CMDST_OP_LSB) tb_error($sformatf("CMD_STATUS %h after an accepted command", st));
+
+  // a reserved opcode is always refused
+  status_expect = 32'(CMD_BROADCAST) << CMDST_OP_LSB | 32'h1 << CMDST_REFUSED_BIT;
+  expect_pair(1, REG_CMD, 32'h7, 0, 0, 0, REG_CMD_STATUS, 0, status_expect, 0);
+  apb.read_ok(REG_CMD_STATUS, st);
+  if (st != status_expect) tb_error($sformatf("CMD_STATUS %h after a refused command", st));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // warm-up clears the filter for PF_SETS / PF_BANKS cycles, busy from its acceptance on
+  mode_uncertain = 1;
+  mode_epoch++;
+  begin
+    logic [31:0] seen;
+    logic [31:0] unused;
+    bit e0;
+    bit e1;
+    apb.pair(1, REG_CMD, {16'd0, 12'd0, CMD_DIRECTED}, unused, e0, 0, REG_STATUS, 0, seen, e1);
+    if (e0 || e1) tb_error("a command write and status read pair answered with PSLVERR");
+    if (!seen[STATUS_BUSY_BIT]) tb_error($sformatf("STATUS %h right after CMD_DIRECTED, BUSY expected", seen));
+  end
+  apb.read_ok(REG_CMD_STATUS, st);
+  if (st[CMDST_OP_LSB+:CMD_OP_W] != CMD_DIRECTED || st[CMDST_REFUSED_BIT])
+    tb_error($sformatf("CMD_STATUS %h while warm-up runs", st));
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  if (!ok) tb_error("warm-up never ended");
+  read_mode(mode);
+  if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up", mode));
+  ref_mode = MODE_DIRECTED;
+  mode_uncertain = 0;
+  step(2, OP_LOAD, L(20));
+  step_store(3, L(20), 9);
+  step(4, OP_LOAD, L(20));
+endtask
+
+// Unexpected RSP_FLUSH_DONE answers on three ports in three cycles running; each one is counted.
+task automatic t_flush_done_unexpected_count();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  longint due;
+  longint injected_before;
+  configure_map();
+  step(1, OP_LOAD, L(30));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  injected_before = stat_rsp_injected;
+  due = cycle + 4;
+  for (int k = 0; k < 3; k++) for (int p = 1; p < 4; p++) inject_unexpected(p, RSP_FLUSH_DONE, 0, 0, due + k);
+  wait_cycles(40);
+  if (stat_rsp_injected - injected_before != 9)
+    tb_error($sformatf("%0d of 9 flush-done answers left the links", stat_rsp_injected - injected_before));
+  read_classes(classes);
+  if (class_of(classes, ERR_UNEXPECTED) != 9)
+    tb_error($sformatf("%0d unexpected responses counted, expected 9", class_of(classes, ERR_UNEXPECTED)));
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v[15:0] != 16'd9) tb_error($sformatf("ERR_COUNT.ERRORS %0d, expected 9", v[15:0]));
+  expect_log(2'b01, ERR_UNEXPECTED, -1, 1, "unexpected flush done");
+  expect_overflow(1, "unexpected flush done");
+  step(2, OP_LOAD, L(30));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -539,6 +609,8 @@ task automatic run_cover_test(string name, output bit found);
     "cover_apb_back_to_back": t_cover_apb_back_to_back();
     "hammer_bank": t_hammer_bank();
     "timeout_limit_late": t_timeout_limit_late();
+    "cmd_status_after_write": t_cmd_status_after_write();
+    "flush_done_unexpected_count": t_flush_done_unexpected_count();
     default: found = 0;
   endcase
 endtask
