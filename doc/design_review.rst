@@ -1366,10 +1366,10 @@ the interface specification.
      - medium
      - The controller passes the decision of the command in flight to the
        read path. ``CMD_STATUS`` shows ``REFUSED`` and ``OP`` of a command
-       decided in the read's setup cycle, and both ``BUSY`` fields also read
-       a flow accepted in that cycle (a new ``rcfg_flow_start``, kept out of
-       ``reconfig_busy`` and the refusal rule). The register checker's
-       expected values take the same terms. Not yet applied.
+       decided in the read's setup cycle, and both ``BUSY`` fields and
+       ``reconfig_busy`` also show a flow accepted in that cycle (a new
+       ``rcfg_flow_start``, which the refusal rule leaves out). The register
+       checker's expected values take the same terms. Not yet applied.
      - ``cmd_status_after_write`` (fails, a known issue)
    * - R114
      - Unexpected ``RSP_FLUSH_DONE`` answers arrive on ports 1, 2 and 3 in
@@ -1385,3 +1385,25 @@ the interface specification.
        not counted again. ``SUM_W`` in the RAS unit grows to 6 bits for up
        to 24 such responses in one cycle. Not yet applied.
      - ``flush_done_unexpected_count`` (fails, a known issue)
+   * - R115
+     - A write of ``ERR_CLEAR`` is followed at once by a read of
+       ``ERR_STATUS``, ``ERR_COUNT`` or ``ERR_INFO``, or a write of
+       ``PERF_CTRL.CLEAR`` by a read of a ``PERF_LO`` register. The clear
+       reaches the RAS unit and the counters a cycle after the write and
+       takes effect at the end of that cycle, which is the read's setup
+       cycle, where its data is taken. After a decode error the reads return
+       1 (``VALID``, one error, ``ERR_DECODE``), and ``PERF_LO`` of
+       ``AXI_READ`` returns the count from before the clear, although the
+       interface specification (Fields, and Performance counters) has the
+       write empty the log and zero the counters. A ``PERF_LO`` read in that
+       cycle also takes no copy of the high half, so the next ``PERF_HI``
+       read returns the cleared high half beside a low half from before the
+       clear.
+     - low
+     - A read set up in the cycle in which ``reg_err_clear`` is high returns
+       the log registers, counts and per-code counts as zero, and a counter
+       read in the cycle in which ``reg_perf_clear`` is high returns zero
+       and takes its copy of the high half (zero). Errors and events of that
+       cycle are kept as now and show in later reads. The register and
+       counter checkers expect the same. Not yet applied.
+     - ``clear_then_read`` (fails, a known issue)

@@ -18,3 +18,6 @@ $(eval $(call add_test,cmd_status_after_write,cmd_status_after_write,1,,$(SMALL)
 
 # unexpected flush-done answers on several ports in cycles running
 $(eval $(call add_test,flush_done_unexpected_count,flush_done_unexpected_count,1,,$(SMALL)))
+
+# error log and counter reads in the cycle after their clear
+$(eval $(call add_test,clear_then_read,clear_then_read,1,,$(SMALL)))

@@ -597,6 +597,38 @@ task automatic t_flush_done_unexpected_count();
   step(2, OP_LOAD, L(30));
 endtask
 
+// Reads whose setup phase follows a clear write at once: the error log and counts read empty after
+// ERR_CLEAR, and a counter reads zero after PERF_CTRL.CLEAR while no event arrives.
+task automatic t_clear_then_read();
+  logic [11:0] perf_lo;
+  logic [31:0] v;
+  perf_lo = REG_PERF_BASE + 12'(8 * PERF_AXI_READ);
+  configure_map();
+  step(1, OP_LOAD, L(40));
+  step(2, OP_LOAD, unmapped(3));
+  wait_idle();
+  wait_cycles(10);
+
+  // the log holds the decode error until the clear
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v != 32'h1) tb_error($sformatf("ERR_STATUS %h after a decode error", v));
+  expect_pair(1, REG_ERR_CLEAR, 32'h1, 0, 0, 0, REG_ERR_STATUS, 0, 32'h0, 0);
+  step(3, OP_LOAD, unmapped(4));
+  wait_cycles(10);
+  expect_pair(1, REG_ERR_CLEAR, 32'h1, 0, 0, 0, REG_ERR_COUNT, 0, 32'h0, 0);
+  step(4, OP_LOAD, unmapped(5));
+  wait_cycles(10);
+  expect_pair(1, REG_ERR_CLEAR, 32'h1, 0, 0, 0, REG_ERR_INFO, 0, 32'h0, 0);
+
+  // a load reads memory, and the idle home counts nothing after the clear
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_CLEAR_BIT);
+  step(5, OP_LOAD, L(41));
+  wait_idle();
+  wait_cycles(10);
+  expect_pair(1, REG_PERF_CTRL, 32'h1 << PERF_CTRL_CLEAR_BIT, 0, 0, 0, perf_lo, 0, 32'h0, 0);
+  step(6, OP_LOAD, L(40));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -611,6 +643,7 @@ task automatic run_cover_test(string name, output bit found);
     "timeout_limit_late": t_timeout_limit_late();
     "cmd_status_after_write": t_cmd_status_after_write();
     "flush_done_unexpected_count": t_flush_done_unexpected_count();
+    "clear_then_read": t_clear_then_read();
     default: found = 0;
   endcase
 endtask
