@@ -1361,16 +1361,22 @@ the interface specification.
        and a read of ``CMD_STATUS`` return 0x10 with ``REFUSED`` clear,
        although the last command written was refused. ``CMD_DIRECTED`` and
        a read of ``STATUS`` return ``BUSY`` clear, and the warm-up then
-       runs with ``BUSY`` set. Software that polls ``BUSY`` right after a
-       command sees the flow end before it starts.
+       runs with ``BUSY`` set, so software that polls ``BUSY`` right after
+       a command sees the flow end before it starts. Every other effect is
+       late in the same way: in directed mode ``CMD_SET_WAYS`` with 0x00ff
+       and a read of ``WAY_EN`` return 0xffff, and ``CMD_BROADCAST`` and a
+       read of ``STATUS`` return ``MODE`` directed, where the interface
+       specification (Reconfiguration commands) makes both take effect at
+       once.
      - medium
-     - The controller passes the decision of the command in flight to the
-       read path. ``CMD_STATUS`` shows ``REFUSED`` and ``OP`` of a command
-       decided in the read's setup cycle, and both ``BUSY`` fields and
-       ``reconfig_busy`` also show a flow accepted in that cycle (a new
-       ``rcfg_flow_start``, which the refusal rule leaves out). The register
-       checker's expected values take the same terms. Not yet applied.
-     - ``cmd_status_after_write`` (fails, a known issue)
+     - The register file hands the command to the controller in the access
+       phase of its write (``reg_cmd_valid``, the opcode and the argument
+       straight from the write decode and PWDATA, without the flop), so the
+       command is decided in that cycle and its effects are in place for a
+       read set up in the next. The register checker's command assertions
+       move to the same cycle. Not yet applied.
+     - ``cmd_status_after_write``, ``cmd_effect_after_write`` (both fail,
+       known issues)
    * - R114
      - Unexpected ``RSP_FLUSH_DONE`` answers arrive on ports 1, 2 and 3 in
        three cycles running, nine in all. The controller keeps one pending

@@ -21,3 +21,6 @@ $(eval $(call add_test,flush_done_unexpected_count,flush_done_unexpected_count,1
 
 # error log and counter reads in the cycle after their clear
 $(eval $(call add_test,clear_then_read,clear_then_read,1,,$(SMALL)))
+
+# way and mode reads in the cycle after the command write
+$(eval $(call add_test,cmd_effect_after_write,cmd_effect_after_write,1,,$(SMALL)))

@@ -629,6 +629,37 @@ task automatic t_clear_then_read();
   step(6, OP_LOAD, L(40));
 endtask
 
+// Reads whose setup phase follows a command write at once: WAY_EN and STATUS.MODE show the
+// command, whose effect the register description gives as immediate.
+task automatic t_cmd_effect_after_write();
+  logic [31:0] v;
+  bit ok;
+  configure_map();
+  step(1, OP_LOAD, L(50));
+  enter_directed();
+
+  // ways disabled in directed mode are swept, and victim choice stops using them at once
+  expect_pair(1, REG_CMD, {16'h00ff, 12'd0, CMD_SET_WAYS}, 0, 0, 0, REG_WAY_EN, 0, 32'h0000_00ff, 0);
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  if (!ok) tb_error("way-disable sweep never ended");
+  step(2, OP_LOAD, L(50));
+
+  // broadcast mode for the next lookup
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.read_ok(REG_STATUS, v);
+  v[STATUS_MODE_LSB+:2] = MODE_BROADCAST;
+  expect_pair(1, REG_CMD, {16'd0, 12'd0, CMD_BROADCAST}, 0, 0, 0, REG_STATUS, 0, v, 0);
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+
+  // newly enabled ways are used at once
+  expect_pair(1, REG_CMD, {16'hffff, 12'd0, CMD_SET_WAYS}, 0, 0, 0, REG_WAY_EN, 0, 32'h0000_ffff, 0);
+  step(3, OP_LOAD, L(50));
+  step_store(4, L(51), 3);
+  step(5, OP_LOAD, L(51));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -644,6 +675,7 @@ task automatic run_cover_test(string name, output bit found);
     "cmd_status_after_write": t_cmd_status_after_write();
     "flush_done_unexpected_count": t_flush_done_unexpected_count();
     "clear_then_read": t_clear_then_read();
+    "cmd_effect_after_write": t_cmd_effect_after_write();
     default: found = 0;
   endcase
 endtask
