@@ -1353,30 +1353,40 @@ the interface specification.
        applied.
      - ``timeout_limit_late`` (fails, a known issue)
    * - R113
-     - A command write is followed at once by a status read (the read's
-       setup phase in the cycle after the write's access phase). The
-       command reaches the controller a cycle after the write and is decided
-       in that cycle, while the read takes its data in its setup phase, the
-       same cycle. After an accepted ``CMD_BROADCAST``, reserved opcode 7
-       and a read of ``CMD_STATUS`` return 0x10 with ``REFUSED`` clear,
-       although the last command written was refused. ``CMD_DIRECTED`` and
-       a read of ``STATUS`` return ``BUSY`` clear, and the warm-up then
-       runs with ``BUSY`` set, so software that polls ``BUSY`` right after
-       a command sees the flow end before it starts. Every other effect is
-       late in the same way: in directed mode ``CMD_SET_WAYS`` with 0x00ff
-       and a read of ``WAY_EN`` return 0xffff, and ``CMD_BROADCAST`` and a
-       read of ``STATUS`` return ``MODE`` directed, where the interface
+     - A write whose effect is registered is followed at once by a read
+       (the read's setup phase in the cycle after the write's access
+       phase). The read takes its data in its setup phase, the cycle in
+       which a command is decided and a clear takes effect, so it returns
+       the state from before the write. After an accepted
+       ``CMD_BROADCAST``, reserved opcode 7 and a read of ``CMD_STATUS``
+       return 0x10 with ``REFUSED`` clear, although the last command written
+       was refused. ``CMD_DIRECTED`` and a read of ``STATUS`` return
+       ``BUSY`` clear, and the warm-up then runs with ``BUSY`` set, so
+       software that polls ``BUSY`` right after a command sees the flow end
+       before it starts. In directed mode ``CMD_SET_WAYS`` with 0x00ff and
+       a read of ``WAY_EN`` return 0xffff, and ``CMD_BROADCAST`` and a read
+       of ``STATUS`` return ``MODE`` directed, where the interface
        specification (Reconfiguration commands) makes both take effect at
-       once.
+       once. After a decode error, ``ERR_CLEAR`` and a read of
+       ``ERR_STATUS``, ``ERR_COUNT`` or ``ERR_INFO`` return the error, and
+       ``PERF_CTRL.CLEAR`` and a read of ``PERF_LO`` of ``AXI_READ`` return
+       the count from before the clear (interface specification, Fields and
+       Performance counters). Such a ``PERF_LO`` read takes no copy of the
+       high half either, so the next ``PERF_HI`` read returns the cleared
+       high half beside a low half from before the clear.
      - medium
      - The register file hands the command to the controller in the access
        phase of its write (``reg_cmd_valid``, the opcode and the argument
        straight from the write decode and PWDATA, without the flop), so the
        command is decided in that cycle and its effects are in place for a
-       read set up in the next. The register checker's command assertions
-       move to the same cycle. Not yet applied.
-     - ``cmd_status_after_write``, ``cmd_effect_after_write`` (both fail,
-       known issues)
+       read set up in the next. A read set up in the cycle in which
+       ``reg_err_clear`` is high returns the log registers and counts as
+       zero, and a counter read in the cycle in which ``reg_perf_clear`` is
+       high returns zero and takes a zero copy of the high half, which keeps
+       the specified cycles of the clears. The register, counter and
+       reconfiguration checkers expect the same. Not yet applied.
+     - ``cmd_status_after_write``, ``cmd_effect_after_write`` and
+       ``clear_then_read`` (all fail, known issues)
    * - R114
      - Unexpected ``RSP_FLUSH_DONE`` answers arrive on ports 1, 2 and 3 in
        three cycles running, nine in all. The controller keeps one pending
@@ -1392,24 +1402,27 @@ the interface specification.
        to 24 such responses in one cycle. Not yet applied.
      - ``flush_done_unexpected_count`` (fails, a known issue)
    * - R115
-     - A write of ``ERR_CLEAR`` is followed at once by a read of
-       ``ERR_STATUS``, ``ERR_COUNT`` or ``ERR_INFO``, or a write of
-       ``PERF_CTRL.CLEAR`` by a read of a ``PERF_LO`` register. The clear
-       reaches the RAS unit and the counters a cycle after the write and
-       takes effect at the end of that cycle, which is the read's setup
-       cycle, where its data is taken. After a decode error the reads return
-       1 (``VALID``, one error, ``ERR_DECODE``), and ``PERF_LO`` of
-       ``AXI_READ`` returns the count from before the clear, although the
-       interface specification (Fields, and Performance counters) has the
-       write empty the log and zero the counters. A ``PERF_LO`` read in that
-       cycle also takes no copy of the high half, so the next ``PERF_HI``
-       read returns the cleared high half beside a low half from before the
-       clear.
-     - low
-     - A read set up in the cycle in which ``reg_err_clear`` is high returns
-       the log registers, counts and per-code counts as zero, and a counter
-       read in the cycle in which ``reg_perf_clear`` is high returns zero
-       and takes its copy of the high half (zero). Errors and events of that
-       cycle are kept as now and show in later reads. The register and
-       counter checkers expect the same. Not yet applied.
-     - ``clear_then_read`` (fails, a known issue)
+     - The home leaves reset while socket 7's link is down (a socket not
+       fitted, or a link that trains after reset), and the link comes up
+       later. The link never fell, so the socket is not lost and nothing is
+       logged, but the RAS unit sets a port lost whenever ``link_up`` is low
+       and clears it only once the socket has left ``SOCKET_EN``, which
+       holds every socket after reset. In broadcast mode every read therefore
+       counts socket 7 as a target lost before its answer and returns
+       ``STS_POISON``, and writes its line to memory poisoned (the
+       ``RD_SHARED`` of port 1 at cycle 461 and ``RD_EXCL`` of port 3 at
+       cycle 555, and an ``ERR_POISON`` read after them). Once the link is
+       up, socket 7's requests are drained from its REQ buffer without an
+       answer, for ever, because no loss was reported and no removal runs.
+       The interface specification (Probe targets and grants, Loss of a
+       socket) counts a probe to a socket whose ``link_up`` is low as
+       answered with state I, and makes a socket lost only when its link
+       falls or a wait times out.
+     - high
+     - The RAS unit keeps a port absent from reset until its ``link_up`` is
+       first seen high. An absent port is not lost, and the probe engine
+       counts its socket as answered with state I without recording it in
+       ``prb_done_lost`` (a new ``ras_port_absent`` beside
+       ``ras_port_gone``). A port becomes lost only when its link falls
+       after it has been up, or on a timeout. Not yet applied.
+     - ``link_up_after_reset`` (fails, a known issue)

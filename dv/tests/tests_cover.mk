@@ -24,3 +24,6 @@ $(eval $(call add_test,clear_then_read,clear_then_read,1,,$(SMALL)))
 
 # way and mode reads in the cycle after the command write
 $(eval $(call add_test,cmd_effect_after_write,cmd_effect_after_write,1,,$(SMALL)))
+
+# a link that is down when the home leaves reset and comes up later
+$(eval $(call add_test,link_up_after_reset,link_up_after_reset,1,,$(SMALL)))

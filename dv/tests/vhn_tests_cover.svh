@@ -660,6 +660,45 @@ task automatic t_cmd_effect_after_write();
   step(5, OP_LOAD, L(51));
 endtask
 
+// The home restarts while socket 7's link is down, and the link comes up later. The link never
+// fell, so socket 7 is not lost: its probes count as answered with state I until the link is up,
+// and its requests are served once it is.
+task automatic t_link_up_after_reset();
+  logic [31:0] v;
+  configure_map();
+  step(1, OP_LOAD, L(60));
+  link_down[7] = 1;
+  reset_home(10);
+  configure_map();
+  idle_mask = 8'h7f;
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // broadcast reads while the link is down
+  step(1, OP_LOAD, L(61));
+  step(2, OP_NC_READ, L(61));
+  step_store(3, L(63), 4);
+  apb.read_ok(REG_STATUS, v);
+  if (v[STATUS_BUSY_BIT]) tb_error($sformatf("STATUS %h busy with no flow and no loss", v));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) begin
+    logic [31:0] info;
+    apb.read_ok(REG_ERR_INFO, info);
+    tb_error($sformatf("ERR_STATUS %h, ERR_INFO %h with no error", v, info));
+  end
+
+  // the link comes up and socket 7 takes part
+  link_down[7] = 0;
+  wait_cycles(50);
+  idle_mask = '1;
+  step(7, OP_LOAD, L(62));
+  step(7, OP_LOAD, L(61));
+  step(4, OP_LOAD, L(63));
+  step_store(7, L(63), 5);
+  step(5, OP_LOAD, L(63));
+  apb.read_ok(REG_SOCKET_EN, v);
+  if (v != 32'hff) tb_error($sformatf("SOCKET_EN %h, expected every socket", v));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -676,6 +715,7 @@ task automatic run_cover_test(string name, output bit found);
     "flush_done_unexpected_count": t_flush_done_unexpected_count();
     "clear_then_read": t_clear_then_read();
     "cmd_effect_after_write": t_cmd_effect_after_write();
+    "link_up_after_reset": t_link_up_after_reset();
     default: found = 0;
   endcase
 endtask
