@@ -1383,8 +1383,8 @@ the interface specification.
        ``reg_err_clear`` is high returns the log registers and counts as
        zero, and a counter read in the cycle in which ``reg_perf_clear`` is
        high returns zero and takes a zero copy of the high half, which keeps
-       the specified cycles of the clears. The register, counter and
-       reconfiguration checkers expect the same. Not yet applied.
+       the specified cycles of the clears. The register and counter checkers
+       expect the same. Not yet applied.
      - ``cmd_status_after_write``, ``cmd_effect_after_write`` and
        ``clear_then_read`` (all fail, known issues)
    * - R114
