@@ -27,8 +27,9 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R94 by further seeds
-of the loss stress.
+full load from the other sockets, rows R89 to R94 by further seeds
+of the loss stress, and rows from R112 by a reading of the RTL against
+the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -1335,3 +1336,93 @@ of the loss stress.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R112
+     - Every timeout limit is zero while socket 5 holds back its answer to
+       the broadcast probe of port 2's ``RD_SHARED``, so the entry's probe
+       age counts on to 15 and stays there. Software then writes a probe
+       limit of 4. An age expires only when it equals the limit minus one,
+       so an age already past the new limit never does, and the wait, which
+       the interface specification (Timeouts) bounds, never ends. The pull,
+       acknowledgment, credit and flush ages in ``vhn_ras_timer`` and
+       ``vhn_ras_age`` compare the same way, so any limit lowered below an
+       age in progress is missed.
+     - medium
+     - An age expires on a tick at which it is at or past the limit minus
+       one (``>=`` in place of ``==`` in the three comparisons), so a wait
+       whose age has passed a new limit ends on the next tick. Not yet
+       applied.
+     - ``timeout_limit_late`` (fails, a known issue)
+   * - R113
+     - A write whose effect is registered is followed at once by a read
+       (the read's setup phase in the cycle after the write's access
+       phase). The read takes its data in its setup phase, the cycle in
+       which a command is decided and a clear takes effect, so it returns
+       the state from before the write. After an accepted
+       ``CMD_BROADCAST``, reserved opcode 7 and a read of ``CMD_STATUS``
+       return 0x10 with ``REFUSED`` clear, although the last command written
+       was refused. ``CMD_DIRECTED`` and a read of ``STATUS`` return
+       ``BUSY`` clear, and the warm-up then runs with ``BUSY`` set, so
+       software that polls ``BUSY`` right after a command sees the flow end
+       before it starts. In directed mode ``CMD_SET_WAYS`` with 0x00ff and
+       a read of ``WAY_EN`` return 0xffff, and ``CMD_BROADCAST`` and a read
+       of ``STATUS`` return ``MODE`` directed, where the interface
+       specification (Reconfiguration commands) makes both take effect at
+       once. After a decode error, ``ERR_CLEAR`` and a read of
+       ``ERR_STATUS``, ``ERR_COUNT`` or ``ERR_INFO`` return the error, and
+       ``PERF_CTRL.CLEAR`` and a read of ``PERF_LO`` of ``AXI_READ`` return
+       the count from before the clear (interface specification, Fields and
+       Performance counters). Such a ``PERF_LO`` read takes no copy of the
+       high half either, so the next ``PERF_HI`` read returns the cleared
+       high half beside a low half from before the clear.
+     - medium
+     - The register file hands the command to the controller in the access
+       phase of its write (``reg_cmd_valid``, the opcode and the argument
+       straight from the write decode and PWDATA, without the flop), so the
+       command is decided in that cycle and its effects are in place for a
+       read set up in the next. A read set up in the cycle in which
+       ``reg_err_clear`` is high returns the log registers and counts as
+       zero, and a counter read in the cycle in which ``reg_perf_clear`` is
+       high returns zero and takes a zero copy of the high half, which keeps
+       the specified cycles of the clears. The register and counter checkers
+       expect the same. Not yet applied.
+     - ``cmd_status_after_write``, ``cmd_effect_after_write`` and
+       ``clear_then_read`` (all fail, known issues)
+   * - R114
+     - Unexpected ``RSP_FLUSH_DONE`` answers arrive on ports 1, 2 and 3 in
+       three cycles running, nine in all. The controller keeps one pending
+       bit per port and reports one port per cycle, and an answer on a port
+       whose bit is still pending merges into it, so only five are logged
+       and counted in ``ERR_COUNT`` and the ``ERR_UNEXPECTED`` count. The
+       interface specification (Errors) counts every unexpected response.
+     - low
+     - The controller gives the number of unexpected flush-done answers of
+       each cycle, which the RAS unit adds to the unexpected count as it
+       does the tracker's and the probe engine's, and its report is then
+       not counted again. ``SUM_W`` in the RAS unit grows to 6 bits for up
+       to 24 such responses in one cycle. Not yet applied.
+     - ``flush_done_unexpected_count`` (fails, a known issue)
+   * - R115
+     - The home leaves reset while socket 7's link is down (a socket not
+       fitted, or a link that trains after reset), and the link comes up
+       later. The link never fell, so the socket is not lost and nothing is
+       logged, but the RAS unit sets a port lost whenever ``link_up`` is low
+       and clears it only once the socket has left ``SOCKET_EN``, which
+       holds every socket after reset. In broadcast mode every read therefore
+       counts socket 7 as a target lost before its answer and returns
+       ``STS_POISON``, and writes its line to memory poisoned (the
+       ``RD_SHARED`` of port 1 at cycle 461 and ``RD_EXCL`` of port 3 at
+       cycle 555, and an ``ERR_POISON`` read after them). Once the link is
+       up, socket 7's requests are drained from its REQ buffer without an
+       answer, for ever, because no loss was reported and no removal runs.
+       The interface specification (Probe targets and grants, Loss of a
+       socket) counts a probe to a socket whose ``link_up`` is low as
+       answered with state I, and makes a socket lost only when its link
+       falls or a wait times out.
+     - high
+     - The RAS unit keeps a port absent from reset until its ``link_up`` is
+       first seen high. An absent port is not lost, and the probe engine
+       counts its socket as answered with state I without recording it in
+       ``prb_done_lost`` (a new ``ras_port_absent`` beside
+       ``ras_port_gone``). A port becomes lost only when its link falls
+       after it has been up, or on a timeout. Not yet applied.
+     - ``link_up_after_reset`` (fails, a known issue)

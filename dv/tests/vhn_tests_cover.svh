@@ -483,6 +483,222 @@ task automatic t_hammer_bank();
 `endif
 endtask
 
+// A probe wait that began while the probe timeout was off is bounded by the limit written later.
+// The limit is written once the wait has outlived 15 ticks, so its age has passed the new limit.
+task automatic t_timeout_limit_late();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  step(1, OP_LOAD, L(700));
+
+  // tick every 16 cycles, every limit off
+  apb.write_ok(REG_TIMEOUT, 32'h0);
+  link_cfg[5].rsp_hold = 1;
+  do_op(2, OP_LOAD, L(701));
+  wait_req_flit(2);
+  expect_poison_for(2, L(701));
+  wait_cycles(20 * 16);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) tb_error($sformatf("ERR_STATUS %h while every timeout is off", v));
+
+  // a limit of 4 ticks ends the wait within 4 ticks of the write
+  apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+  wait_cycles(4 * 16 + 32);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (!v[0]) begin
+    tb_error("the probe wait did not time out within 4 ticks of its limit being set");
+    link_cfg[5].rsp_hold = 0;
+    wait_ports(1 << 2);
+    return;
+  end
+  wait_ports(1 << 2);
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 5, 5, "probe timeout under a limit set late");
+
+  // the lost socket's late answers are dropped, and traffic goes on without it
+  link_cfg[5].rsp_hold = 0;
+  idle_mask = 8'hdf;
+  for (int i = 0; i < 8; i++) if (i != 5) step(i, OP_LOAD, L(702 + i));
+  step_store(3, L(700), 7);
+  step(4, OP_LOAD, L(700));
+  idle_mask = '1;
+  read_classes(classes);
+  if (class_of(classes, ERR_PROBE_TIMEOUT) != 1)
+    tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
+endtask
+
+// Status reads in the setup phase right after a command write: CMD_STATUS names the command just
+// written, and STATUS.BUSY shows the flow that it started.
+task automatic t_cmd_status_after_write();
+  logic [31:0] st;
+  logic [31:0] status_expect;
+  bit ok;
+  logic [1:0] mode;
+  configure_map();
+  expect_command(CMD_BROADCAST, 16'd0);
+  apb.read_ok(REG_CMD_STATUS, st);
+  if (st != 32'(CMD_BROADCAST) << CMDST_OP_LSB) tb_error($sformatf("CMD_STATUS %h after an accepted command", st));
+
+  // a reserved opcode is always refused
+  status_expect = 32'(CMD_BROADCAST) << CMDST_OP_LSB | 32'h1 << CMDST_REFUSED_BIT;
+  expect_pair(1, REG_CMD, 32'h7, 0, 0, 0, REG_CMD_STATUS, 0, status_expect, 0);
+  apb.read_ok(REG_CMD_STATUS, st);
+  if (st != status_expect) tb_error($sformatf("CMD_STATUS %h after a refused command", st));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // warm-up clears the filter for PF_SETS / PF_BANKS cycles, busy from its acceptance on
+  mode_uncertain = 1;
+  mode_epoch++;
+  begin
+    logic [31:0] seen;
+    logic [31:0] unused;
+    bit e0;
+    bit e1;
+    apb.pair(1, REG_CMD, {16'd0, 12'd0, CMD_DIRECTED}, unused, e0, 0, REG_STATUS, 0, seen, e1);
+    if (e0 || e1) tb_error("a command write and status read pair answered with PSLVERR");
+    if (!seen[STATUS_BUSY_BIT]) tb_error($sformatf("STATUS %h right after CMD_DIRECTED, BUSY expected", seen));
+  end
+  apb.read_ok(REG_CMD_STATUS, st);
+  if (st[CMDST_OP_LSB+:CMD_OP_W] != CMD_DIRECTED || st[CMDST_REFUSED_BIT])
+    tb_error($sformatf("CMD_STATUS %h while warm-up runs", st));
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  if (!ok) tb_error("warm-up never ended");
+  read_mode(mode);
+  if (mode != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up", mode));
+  ref_mode = MODE_DIRECTED;
+  mode_uncertain = 0;
+  step(2, OP_LOAD, L(20));
+  step_store(3, L(20), 9);
+  step(4, OP_LOAD, L(20));
+endtask
+
+// Unexpected RSP_FLUSH_DONE answers on three ports in three cycles running; each one is counted.
+task automatic t_flush_done_unexpected_count();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  longint due;
+  longint injected_before;
+  configure_map();
+  step(1, OP_LOAD, L(30));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  injected_before = stat_rsp_injected;
+  due = cycle + 4;
+  for (int k = 0; k < 3; k++) for (int p = 1; p < 4; p++) inject_unexpected(p, RSP_FLUSH_DONE, 0, 0, due + k);
+  wait_cycles(40);
+  if (stat_rsp_injected - injected_before != 9)
+    tb_error($sformatf("%0d of 9 flush-done answers left the links", stat_rsp_injected - injected_before));
+  read_classes(classes);
+  if (class_of(classes, ERR_UNEXPECTED) != 9)
+    tb_error($sformatf("%0d unexpected responses counted, expected 9", class_of(classes, ERR_UNEXPECTED)));
+  apb.read_ok(REG_ERR_COUNT, v);
+  if (v[15:0] != 16'd9) tb_error($sformatf("ERR_COUNT.ERRORS %0d, expected 9", v[15:0]));
+  expect_log(2'b01, ERR_UNEXPECTED, -1, 1, "unexpected flush done");
+  expect_overflow(1, "unexpected flush done");
+  step(2, OP_LOAD, L(30));
+endtask
+
+// Reads whose setup phase follows a clear write at once: the error log and counts read empty after
+// ERR_CLEAR, and a counter reads zero after PERF_CTRL.CLEAR while no event arrives.
+task automatic t_clear_then_read();
+  logic [11:0] perf_lo;
+  logic [31:0] v;
+  perf_lo = REG_PERF_BASE + 12'(8 * PERF_AXI_READ);
+  configure_map();
+  step(1, OP_LOAD, L(40));
+  step(2, OP_LOAD, unmapped(3));
+  wait_idle();
+  wait_cycles(10);
+
+  // the log holds the decode error until the clear
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v != 32'h1) tb_error($sformatf("ERR_STATUS %h after a decode error", v));
+  expect_pair(1, REG_ERR_CLEAR, 32'h1, 0, 0, 0, REG_ERR_STATUS, 0, 32'h0, 0);
+  step(3, OP_LOAD, unmapped(4));
+  wait_cycles(10);
+  expect_pair(1, REG_ERR_CLEAR, 32'h1, 0, 0, 0, REG_ERR_COUNT, 0, 32'h0, 0);
+  step(4, OP_LOAD, unmapped(5));
+  wait_cycles(10);
+  expect_pair(1, REG_ERR_CLEAR, 32'h1, 0, 0, 0, REG_ERR_INFO, 0, 32'h0, 0);
+
+  // a load reads memory, and the idle home counts nothing after the clear
+  apb.write_ok(REG_PERF_CTRL, 32'h1 << PERF_CTRL_CLEAR_BIT);
+  step(5, OP_LOAD, L(41));
+  wait_idle();
+  wait_cycles(10);
+  expect_pair(1, REG_PERF_CTRL, 32'h1 << PERF_CTRL_CLEAR_BIT, 0, 0, 0, perf_lo, 0, 32'h0, 0);
+  step(6, OP_LOAD, L(40));
+endtask
+
+// Reads whose setup phase follows a command write at once: WAY_EN and STATUS.MODE show the
+// command, whose effect the register description gives as immediate.
+task automatic t_cmd_effect_after_write();
+  logic [31:0] v;
+  bit ok;
+  configure_map();
+  step(1, OP_LOAD, L(50));
+  enter_directed();
+
+  // ways disabled in directed mode are swept, and victim choice stops using them at once
+  expect_pair(1, REG_CMD, {16'h00ff, 12'd0, CMD_SET_WAYS}, 0, 0, 0, REG_WAY_EN, 0, 32'h0000_00ff, 0);
+  apb.poll(REG_STATUS, 32'h1 << STATUS_BUSY_BIT, 32'h0, 10000, ok);
+  if (!ok) tb_error("way-disable sweep never ended");
+  step(2, OP_LOAD, L(50));
+
+  // broadcast mode for the next lookup
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.read_ok(REG_STATUS, v);
+  v[STATUS_MODE_LSB+:2] = MODE_BROADCAST;
+  expect_pair(1, REG_CMD, {16'd0, 12'd0, CMD_BROADCAST}, 0, 0, 0, REG_STATUS, 0, v, 0);
+  ref_mode = MODE_BROADCAST;
+  mode_uncertain = 0;
+
+  // newly enabled ways are used at once
+  expect_pair(1, REG_CMD, {16'hffff, 12'd0, CMD_SET_WAYS}, 0, 0, 0, REG_WAY_EN, 0, 32'h0000_ffff, 0);
+  step(3, OP_LOAD, L(50));
+  step_store(4, L(51), 3);
+  step(5, OP_LOAD, L(51));
+endtask
+
+// The home restarts while socket 7's link is down, and the link comes up later. The link never
+// fell, so socket 7 is not lost: its probes count as answered with state I until the link is up,
+// and its requests are served once it is.
+task automatic t_link_up_after_reset();
+  logic [31:0] v;
+  configure_map();
+  step(1, OP_LOAD, L(60));
+  link_down[7] = 1;
+  reset_home(10);
+  configure_map();
+  idle_mask = 8'h7f;
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // broadcast reads while the link is down
+  step(1, OP_LOAD, L(61));
+  step(2, OP_NC_READ, L(61));
+  step_store(3, L(63), 4);
+  apb.read_ok(REG_STATUS, v);
+  if (v[STATUS_BUSY_BIT]) tb_error($sformatf("STATUS %h busy with no flow and no loss", v));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) begin
+    logic [31:0] info;
+    apb.read_ok(REG_ERR_INFO, info);
+    tb_error($sformatf("ERR_STATUS %h, ERR_INFO %h with no error", v, info));
+  end
+
+  // the link comes up and socket 7 takes part
+  link_down[7] = 0;
+  wait_cycles(50);
+  idle_mask = '1;
+  step(7, OP_LOAD, L(62));
+  step(7, OP_LOAD, L(61));
+  step(4, OP_LOAD, L(63));
+  step_store(7, L(63), 5);
+  step(5, OP_LOAD, L(63));
+  apb.read_ok(REG_SOCKET_EN, v);
+  if (v != 32'hff) tb_error($sformatf("SOCKET_EN %h, expected every socket", v));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -494,6 +710,12 @@ task automatic run_cover_test(string name, output bit found);
     "cover_count_saturate": t_cover_count_saturate();
     "cover_apb_back_to_back": t_cover_apb_back_to_back();
     "hammer_bank": t_hammer_bank();
+    "timeout_limit_late": t_timeout_limit_late();
+    "cmd_status_after_write": t_cmd_status_after_write();
+    "flush_done_unexpected_count": t_flush_done_unexpected_count();
+    "clear_then_read": t_clear_then_read();
+    "cmd_effect_after_write": t_cmd_effect_after_write();
+    "link_up_after_reset": t_link_up_after_reset();
     default: found = 0;
   endcase
 endtask
