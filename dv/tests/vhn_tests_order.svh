@@ -538,6 +538,340 @@ task automatic t_epoch_double();
   accept_gap_check();
 endtask
 
+// epoch switches under saturated acceptance
+// Block 2 is placed at local block 2 by copy 0 and at local block 3 by copy 1 and is only read, so
+// the data of each read of it tells which copy decoded the read.
+localparam longint HOLD_BLOCK = 2;
+localparam int HOLD_LIMIT = 4;
+localparam int HOLD_AFTER = 8;
+localparam int HOLD_PAUSE = 60;
+
+function automatic longint hold_local(bit copy, longint line);
+  return line - HOLD_BLOCK * BLOCK_LINES + (copy ? 3 : 2) * BLOCK_LINES;
+endfunction
+
+bit hold_watch;
+bit hold_busy_seen;
+longint hold_cmd_at[$];
+longint hold_done_at[$];
+bit hold_accept[longint];
+bit hold_waiting[longint];
+
+// reads of block 2 by port and rtag until their data returns, then in the order of their data
+longint hold_open_line[NUM_PORTS][int];
+longint hold_open_at[NUM_PORTS][int];
+int hold_open_index[NUM_PORTS][int];
+int hold_read_port[$];
+longint hold_read_line[$];
+longint hold_read_at[$];
+int hold_read_index[$];
+line_t hold_read_data[$];
+logic [1:0] hold_read_status[$];
+
+always @(posedge clk)
+  if (hold_watch) begin
+    bit waiting;
+    waiting = 0;
+    for (int p = 0; p < NUM_PORTS; p++) if (req_txq[p].size() > 0) waiting = 1;
+    if (waiting) hold_waiting[cycle] = 1;
+    if (req_in_credit != '0) hold_accept[cycle] = 1;
+
+    // switch command and the fall of BUSY after it
+    if (psel && penable && pready && pwrite && paddr == REG_CMD && pwdata[CMD_OP_W-1:0] == CMD_EPOCH_SWITCH) begin
+      hold_cmd_at.push_back(cycle);
+      hold_busy_seen = 0;
+    end else if (hold_done_at.size() < hold_cmd_at.size()) begin
+      if (reconfig_busy) hold_busy_seen = 1;
+      else if (hold_busy_seen) hold_done_at.push_back(cycle);
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (req_in_valid[p]) begin
+        req_msg_t m;
+        m = unpack_req(req_in_flit[p*REQ_W+:REQ_W]);
+        if (m.opc == REQ_NC_READ && longint'(m.addr >> AMAP_BLOCK_LSB) == HOLD_BLOCK) begin
+          int t;
+          t = int'(m.rtag);
+          if (hold_open_line[p].exists(t))
+            tb_error($sformatf("port %0d sent rtag %0d again before its read of block 2 was answered", p, t));
+          hold_open_line[p][t] = longint'(line_of(m.addr));
+          hold_open_at[p][t] = cycle;
+          hold_open_index[p][t] = arrival_of[p][t];
+          unchecked[longint'(line_of(m.addr))] = 1;
+        end
+      end
+      if (rsp_out_valid[p]) begin
+        rsp_msg_t m;
+        int t;
+        m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+        t = int'(m.rtag);
+        if (hold_open_line[p].exists(t)) begin
+          if (m.opc != RSP_DATA)
+            tb_error($sformatf("port %0d rtag %0d: %s to a read of block 2", p, t, rsp_name(m.opc)));
+          hold_read_port.push_back(p);
+          hold_read_line.push_back(hold_open_line[p][t]);
+          hold_read_at.push_back(hold_open_at[p][t]);
+          hold_read_index.push_back(hold_open_index[p][t]);
+          hold_read_data.push_back(rsp_out_data[p*LINE_BITS+:LINE_BITS]);
+          hold_read_status.push_back(m.status);
+          hold_open_line[p].delete(t);
+          hold_open_at[p].delete(t);
+          hold_open_index[p].delete(t);
+        end
+      end
+    end
+  end
+
+bit hold_feed;
+longint hold_next[4];
+
+always @(posedge clk)
+  if (hold_feed)
+    for (int p = 0; p < 4; p++)
+      while (cmd_q[p].size() < 16) begin
+        do_op(p, OP_NC_READ, lineaddr_t'(HOLD_BLOCK * BLOCK_LINES + 4 * hold_next[p] + p));
+        hold_next[p]++;
+      end
+
+// both ranges of a copy that is not in use
+task automatic hold_program(bit copy);
+  logic [11:0] base;
+  logic [11:0] move;
+  base = copy ? REG_AMAP1_BASE : REG_AMAP0_BASE;
+  move = base + AMAP_RANGE_STRIDE;
+  apb.write_ok(base + AMAP_RANGE_BASE_OFS, 32'd1);
+  apb.write_ok(base + AMAP_RANGE_LIMIT_OFS, 32'd1);
+  apb.write_ok(base + AMAP_RANGE_LOCAL_OFS, 32'd0);
+  apb.write_ok(base + AMAP_RANGE_CTRL_OFS, 32'h1);
+  apb.write_ok(move + AMAP_RANGE_BASE_OFS, 32'(HOLD_BLOCK));
+  apb.write_ok(move + AMAP_RANGE_LIMIT_OFS, 32'(HOLD_BLOCK));
+  apb.write_ok(move + AMAP_RANGE_LOCAL_OFS, copy ? 32'd3 : 32'd2);
+  apb.write_ok(move + AMAP_RANGE_CTRL_OFS, 32'h1);
+endtask
+
+task automatic hold_switch();
+  logic [31:0] st;
+  bit epoch;
+  apb.read_ok(REG_STATUS, st);
+  epoch = st[STATUS_EPOCH_BIT];
+  order_epoch_begin();
+  expect_command(CMD_EPOCH_SWITCH, 16'd0);
+  order_epoch_end();
+  apb.read_ok(REG_STATUS, st);
+  if (st[STATUS_EPOCH_BIT] == epoch) tb_error("STATUS.EPOCH did not flip on the epoch switch");
+endtask
+
+// Each switch must show one run of cycles without a REQ credit between its command and a few cycles
+// after BUSY falls, which is its hold. A read accepted before that run was decoded under the old copy
+// and one accepted after it under the new. Where a switch shows several runs, the rule of the
+// interface specification alone applies: a read accepted before the command uses the old copy, one
+// that arrived after BUSY fell the new, and one waiting in between either.
+task automatic hold_check(bit first_copy);
+  longint gap_first[$];
+  longint gap_last[$];
+  int gap_count[int];
+  int busy_count[int];
+  int longest;
+  int clear;
+  int full;
+  int accepted;
+  int watched;
+  int old_reads;
+  int new_reads;
+  int free_reads;
+  int near_old;
+  int near_new;
+  string text;
+
+  if (hold_done_at.size() != hold_cmd_at.size())
+    tb_error($sformatf("%0d switch commands seen but BUSY fell after %0d", hold_cmd_at.size(), hold_done_at.size()));
+  longest = 0;
+  clear = 0;
+  full = 0;
+  foreach (hold_done_at[s]) begin
+    longint first;
+    longint last;
+    longint run_start;
+    int runs;
+    int waited;
+    int most;
+    first = -1;
+    last = -1;
+    runs = 0;
+    run_start = -1;
+    waited = 0;
+    most = 0;
+    for (longint e = hold_cmd_at[s] + 1; e <= hold_done_at[s] + HOLD_AFTER + 1; e++) begin
+      bit idle;
+      idle = !hold_accept.exists(e) && e <= hold_done_at[s] + HOLD_AFTER;
+      if (idle && run_start < 0) run_start = e;
+      if (!idle && run_start >= 0) begin
+        runs++;
+        first = run_start;
+        last = e - 1;
+        run_start = -1;
+      end
+      if (idle && hold_waiting.exists(e)) waited++;
+      else waited = 0;
+      if (waited > most) most = waited;
+    end
+    if (most > longest) longest = most;
+    if (most > HOLD_LIMIT)
+      tb_error($sformatf("epoch switch at cycle %0d: no request accepted for %0d cycles while requests waited",
+                         hold_cmd_at[s], most));
+    busy_count[int'(hold_done_at[s] - hold_cmd_at[s])]++;
+    if (runs == 1) begin
+      bit waited_through;
+      clear++;
+      gap_count[int'(last - first + 1)]++;
+      waited_through = 1;
+      for (longint e = first; e <= last; e++) if (!hold_waiting.exists(e)) waited_through = 0;
+      if (last - first + 1 == HOLD_LIMIT && waited_through && hold_accept.exists(first - 1)) full++;
+      gap_first.push_back(first);
+      gap_last.push_back(last);
+    end else begin
+      gap_first.push_back(-1);
+      gap_last.push_back(-1);
+    end
+  end
+
+  // reads of block 2 against the copies allowed for them
+  old_reads = 0;
+  new_reads = 0;
+  free_reads = 0;
+  near_old = 0;
+  near_new = 0;
+  foreach (hold_read_port[r]) begin
+    int p;
+    longint picked;
+    longint arrived;
+    int sure;
+    int maybe;
+    bit ok;
+    p = hold_read_port[r];
+    arrived = hold_read_at[r];
+    if (!pick_cycle[p].exists(hold_read_index[r])) begin
+      tb_error($sformatf("port %0d: read of line %h answered with no REQ credit returned for it", p, hold_read_line[r]));
+      continue;
+    end
+    picked = pick_cycle[p][hold_read_index[r]];
+    if (hold_read_status[r] != STS_OK)
+      tb_error($sformatf("port %0d: read of line %h got status %0d", p, hold_read_line[r], hold_read_status[r]));
+
+    // switches surely before the read, and those that may be
+    sure = 0;
+    maybe = 0;
+    foreach (hold_done_at[s]) begin
+      bit later;
+      bit earlier;
+      later = arrived > hold_done_at[s] || (gap_last[s] >= 0 && picked > gap_last[s]);
+      earlier = picked < hold_cmd_at[s] || (gap_first[s] >= 0 && picked < gap_first[s]);
+      if (later) sure++;
+      if (!earlier) maybe++;
+      if (gap_first[s] >= 0 && picked >= hold_cmd_at[s] && picked <= hold_done_at[s] + HOLD_AFTER) begin
+        if (picked < gap_first[s]) near_old++;
+        else near_new++;
+      end
+    end
+    ok = 0;
+    for (int j = sure; j <= maybe; j++)
+      if (hold_read_data[r] === line_init(hold_local(first_copy ^ j[0], hold_read_line[r]))) ok = 1;
+    if (!ok) begin
+      tb_error($sformatf("port %0d: read of line %h accepted at %0d returned data of neither allowed copy", p,
+                         hold_read_line[r], picked));
+      $display("  switches before it: %0d to %0d", sure, maybe);
+      $display("  seen %h", hold_read_data[r]);
+    end
+    if (sure != maybe) free_reads++;
+    else if (sure % 2 == 0) old_reads++;
+    else new_reads++;
+  end
+  foreach (hold_open_line[p]) if (hold_open_line[p].size() > 0) tb_error($sformatf("port %0d: reads of block 2 left unanswered", p));
+
+  if (hold_done_at.size() == 0) begin
+    tb_error("no epoch switch completed");
+    return;
+  end
+  accepted = 0;
+  watched = int'(hold_done_at[$] - hold_cmd_at[0]);
+  for (longint e = hold_cmd_at[0]; e < hold_done_at[$]; e++) if (hold_accept.exists(e)) accepted++;
+
+  $display("%0d epoch switches, %0d with one acceptance gap; %0d requests accepted in %0d cycles", hold_cmd_at.size(),
+           clear, accepted, watched);
+  text = "";
+  foreach (gap_count[n]) text = {text, $sformatf(" %0d:%0d", n, gap_count[n])};
+  $display("acceptance gaps by length (cycles:switches):%s", text);
+  text = "";
+  foreach (busy_count[n]) text = {text, $sformatf(" %0d:%0d", n, busy_count[n])};
+  $display("cycles from the command to the fall of BUSY (cycles:switches):%s", text);
+  $display("%0d switches stopped acceptance for exactly %0d cycles right after accepting a request", full, HOLD_LIMIT);
+  $display("longest run without acceptance while requests waited: %0d cycles (limit %0d)", longest, HOLD_LIMIT);
+  $display("%0d reads of the moved block checked: %0d under copy %0d, %0d under copy %0d, %0d free; %0d accepted after a command and before its gap, %0d after the gap",
+           hold_read_port.size(), old_reads, first_copy, new_reads, !first_copy, free_reads, near_old, near_new);
+  if (full == 0) tb_error("no switch stopped acceptance for the whole limit right after accepting a request");
+  if (near_old == 0 || near_new == 0) tb_error("no read was accepted on one side of a hold");
+endtask
+
+task automatic t_epoch_hold_limit();
+  logic [31:0] st;
+  bit first_copy;
+  int switches;
+  if (!$value$plusargs("SWITCHES=%d", switches)) switches = 48;
+
+  // both copies programmed, the one in use at reset last
+  apb.read_ok(REG_STATUS, st);
+  first_copy = st[STATUS_EPOCH_BIT];
+  hold_program(!first_copy);
+  hold_switch();
+  hold_program(first_copy);
+  hold_switch();
+  map_base_block = 1;
+  map_limit_block = HOLD_BLOCK;
+  map_local_block = 0;
+  map_valid = 1;
+  enter_directed();
+
+  // ports 4 to 7 run coherent traffic with posted writes and fences on block 1
+  random_knobs(40, 0);
+  for (int p = 0; p < NUM_PORTS; p++) link_cfg[p].lat_max = 1;
+  for (int p = 4; p < NUM_PORTS; p++) begin
+    sock_cfg[p].w_fence = 4;
+    sock_cfg[p].w_nc_write = 20;
+  end
+  // a fixed short read latency, because varied latencies stall acceptance at this size for up to
+  // three cycles at a time, which would merge with a hold
+  mem_cfg.rd_lat_min = 2;
+  mem_cfg.rd_lat_max = 2;
+  mem_cfg.wr_lat_min = 2;
+  mem_cfg.wr_lat_max = 8;
+
+  // ports 0 to 3 keep their REQ buffers full with reads of fresh lines of block 2
+  hold_watch = 1;
+  for (int p = 0; p < 4; p++) begin
+    sock_cfg[p].random_en = 0;
+    sock_cfg[p].max_outst = 32;
+    link_cfg[p].rsp_depth = 8;
+  end
+  hold_feed = 1;
+  wait_cycles(300);
+
+  // The wait before each command varies, so that switches meet the reads at every phase. The other
+  // ports pause around each switch, because their longer transactions can stop acceptance for a
+  // cycle or two beside the hold.
+  for (int s = 0; s < switches; s++) begin
+    wait_cycles(urange(120, 240) + s % 8);
+    for (int p = 4; p < NUM_PORTS; p++) sock_cfg[p].random_en = 0;
+    wait_cycles(HOLD_PAUSE);
+    hold_switch();
+    for (int p = 4; p < NUM_PORTS; p++) sock_cfg[p].random_en = 1;
+  end
+  wait_cycles(100);
+  hold_feed = 0;
+  wait_quiet(8'h0f);
+  hold_watch = 0;
+  hold_check(first_copy);
+endtask
+
 // AXI writes seen while a range moves, as local line and data tag
 bit move_watch;
 longint move_aw_q[$];
@@ -1041,6 +1375,7 @@ task automatic run_order_test(string name, output bit found);
     "epoch_fence": t_epoch_fence();
     "epoch_move": t_epoch_move();
     "epoch_double": t_epoch_double();
+    "epoch_hold_limit": t_epoch_hold_limit();
     "removal_broadcast": t_remove_broadcast();
     "removal_directed": t_remove_directed();
     "removal_warmup": t_remove_warmup();
