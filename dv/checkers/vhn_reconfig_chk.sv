@@ -473,6 +473,9 @@ module vhn_reconfig_chk #(
     mode_d == MODE_WARMUP && rcfg_mode == MODE_BROADCAST);
   c_epoch_flip :
   cover property (@(posedge clk) disable iff (!rst_n) started && rcfg_epoch != epoch_d);
+  c_epoch_hold_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    started && rcfg_epoch != epoch_d && hold_run == 3'd4);
   c_refuse_owed :
   cover property (@(posedge clk) disable iff (!rst_n) (rcfg_grant_refuse & owed) != '0);
   c_bcast_drop :
