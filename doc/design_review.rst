@@ -1157,11 +1157,14 @@ of the loss stress.
        acceptance may stop for 64 cycles. Flipping after the s1 and s2
        stages alone would let an old-epoch request be allocated after the
        flip, so the extra cycle stays.
-     - ``epoch_switch``, ``epoch_fence`` (assertion ``a_epoch_hold_limit``
-       of the reconfiguration checker). The 4-cycle hold was reached, and a
-       limit of 3 failed, in the runs of these tests when the row was written;
-       after later testbench changes their random traffic reaches holds of 2
-       and 3 cycles only, so no committed test now reaches the limit
+     - ``epoch_hold_limit`` (assertion ``a_epoch_hold_limit`` and cover
+       ``c_epoch_hold_limit`` of the reconfiguration checker). It keeps
+       acceptance saturated across 48 switches, so that most of them hold
+       the arbiter for the full 4 cycles (40 in the event simulator at
+       seed 1), and it fails on the assertion with a limit of 3. Each read of
+       a block that the two copies place apart is checked against the copy
+       that decoded it. ``epoch_switch`` and ``epoch_fence`` reach the 4-cycle
+       hold only as their random traffic allows.
    * - R85
      - Four ports keep the general pool full at the reduced size while the
        memory takes one read in 8 cycles, so entries retire one at a time.
