@@ -543,6 +543,7 @@ endtask
 // the data of each read of it tells which copy decoded the read.
 localparam longint HOLD_BLOCK = 2;
 localparam int HOLD_LIMIT = 4;
+// cycles after the fall of BUSY that belong to a switch
 localparam int HOLD_AFTER = 8;
 localparam int HOLD_PAUSE = 60;
 
@@ -661,11 +662,12 @@ task automatic hold_switch();
   if (st[STATUS_EPOCH_BIT] == epoch) tb_error("STATUS.EPOCH did not flip on the epoch switch");
 endtask
 
-// Each switch must show one run of cycles without a REQ credit between its command and a few cycles
-// after BUSY falls, which is its hold. A read accepted before that run was decoded under the old copy
-// and one accepted after it under the new. Where a switch shows several runs, the rule of the
-// interface specification alone applies: a read accepted before the command uses the old copy, one
-// that arrived after BUSY fell the new, and one waiting in between either.
+// Where a switch shows a single run of cycles without a REQ credit between its command and a few
+// cycles after BUSY falls, that run is its hold. A read accepted before the run was then decoded under
+// the old copy and one accepted after it under the new. Where a switch shows several runs, only the
+// rule of the interface specification is applied, by which a read accepted before the command uses
+// the old copy, one that arrived after BUSY fell uses the new, and one waiting in between may use
+// either.
 task automatic hold_check(bit first_copy);
   longint gap_first[$];
   longint gap_last[$];
