@@ -1,6 +1,7 @@
 #!/bin/sh
 # usage: covers.sh MERGED_DAT
-# lists every cover property of the bound checkers as hit or missed, with its instance and count
+# lists every cover property of the bound checkers as hit or missed, with its instance and count,
+# and fails when one is missed
 dat=$1
 [ -f "$dat" ] || { echo "covers: no coverage data"; exit 1; }
 awk '
@@ -19,4 +20,5 @@ awk '
   END {
     if (bad || total == 0) { print "covers: no cover points read"; exit 1 }
     printf "cover points: %d of %d hit\n", hit, total
+    if (hit < total) exit 1
   }' "$dat"
