@@ -20,4 +20,5 @@ prep -top vhn_aio_formal
 [files]
 rtl/include/vhn_msg.vh
 rtl/atomic_io/vhn_atomic_io.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_aio_formal.sv

@@ -29,4 +29,5 @@ rtl/include/vhn_msg.vh
 rtl/include/vhn_pf.vh
 rtl/include/vhn_regs.vh
 rtl/tracker/vhn_trk_alloc.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_alloc_formal.sv

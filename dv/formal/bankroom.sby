@@ -28,4 +28,5 @@ rtl/pf/vhn_pf_pend.v
 rtl/pf/vhn_pf_room.v
 rtl/bie/vhn_bie_victim.v
 rtl/pf/vhn_pf.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_bankroom_formal.sv

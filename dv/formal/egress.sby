@@ -21,4 +21,5 @@ prep -top vhn_egress_formal
 rtl/include/vhn_msg.vh
 rtl/common/vhn_fifo.v
 rtl/egress/vhn_egress.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_egress_formal.sv

@@ -24,4 +24,5 @@ rtl/common/vhn_ram_sp.v
 rtl/common/vhn_rr_arb.v
 rtl/ingress/vhn_ingress_rsp_buf.v
 rtl/ingress/vhn_ingress.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_ingress_formal.sv

@@ -22,4 +22,5 @@ prep -top vhn_order_formal
 rtl/include/vhn_msg.vh
 rtl/common/vhn_rr_arb.v
 rtl/tracker/vhn_trk_order.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_order_formal.sv

@@ -23,5 +23,6 @@ prep -top vhn_pick_formal
 rtl/common/vhn_rr_arb.v
 rtl/common/vhn_onehot_enc.v
 rtl/tracker/vhn_trk_pick_sweep.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_pick_formal.sv
 

@@ -32,4 +32,5 @@ bound: setundef -anyseq
 rtl/include/vhn_msg.vh
 rtl/include/vhn_pf.vh
 rtl/reconfig/vhn_rcfg_sweep.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_sweep_formal.sv

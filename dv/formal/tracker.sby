@@ -97,4 +97,5 @@ rtl/tracker/vhn_trk_outcome.v
 rtl/tracker/vhn_trk_result.v
 rtl/tracker/vhn_trk_rsp.v
 rtl/tracker/vhn_tracker.v
+dv/formal/vhn_formal_reset.svh
 dv/formal/vhn_tracker_formal.sv

@@ -94,16 +94,7 @@ module vhn_aio_formal #(
       .aio_cancel_ready   (aio_cancel_ready)
   );
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   // merges taken by the unit and not yet completed
   wire ing_go = ing_mw_valid && aio_ing_ready;

@@ -197,16 +197,8 @@ module vhn_alloc_formal #(
       .rcfg_sw_hold     (rcfg_sw_hold)
   );
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
+  `include "vhn_formal_reset.svh"
 
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire  check = rst_n && !first_q;
   wire  ev_take = bie_ev_valid && trk_ev_ready;
   wire  sw_take = bie_sw_valid && trk_sw_ready;
 

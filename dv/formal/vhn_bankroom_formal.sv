@@ -118,16 +118,7 @@ module vhn_bankroom_formal #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   // A bank is without room for at most ROOM_GAP cycles in a row outside a filter clear, because
   // its queue issues whenever its head is not held back by a lookup of its own set in P2 or P3.

@@ -94,16 +94,7 @@ module vhn_egress_formal (
       .egr_rsp_ready_both(egr_rsp_ready_both)
   );
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   // each link has a buffer of its own depth per channel, granted once home_ready is high
   logic [NUM_PORTS*COUNT_W-1:0] prb_link_depth_q;

@@ -95,16 +95,7 @@ module vhn_ingress_formal (
       .ing_rsp_idle    ()
   );
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   localparam integer RSP_LEVEL_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam integer RSP_PTR_W = $clog2(RSP_BUF_DEPTH);

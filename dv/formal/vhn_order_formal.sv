@@ -89,16 +89,7 @@ module vhn_order_formal #(
       .flip_ok      (flip_ok)
   );
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   // what the entries have done
   wire [3:0] alloc_opc = alloc_flit[REQ_OPC_LSB+:REQ_OPC_W];

@@ -36,16 +36,7 @@ module vhn_pick_formal #(
 
   wire [TRK_N-1:0] ev_pool = {{TRK_EV_N{1'b1}}, {(TRK_N - TRK_EV_N) {1'b0}}};
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   // entries: an op waits until it is taken, on the bank of its line
   logic [TRK_N-1:0] pending_q;

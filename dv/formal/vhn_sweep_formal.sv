@@ -68,16 +68,8 @@ module vhn_sweep_formal #(
       .bie_sv_ready  (bie_sv_ready)
   );
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
+  `include "vhn_formal_reset.svh"
 
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
   wire check_safe = check && ENV_BOUND == 0;
   wire issue = rcfg_sw_valid && pf_sw_ready;
   wire taken = rcfg_sv_valid && bie_sv_ready;

@@ -394,16 +394,7 @@ module vhn_tracker_formal #(
 
   localparam [4:0] S_LAST = S_ORD;
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   // ingress picks only when the pool has room, and lines come from a small set
   wire pick_writeback = pick_flit[REQ_OPC_LSB+:REQ_OPC_W] == REQ_WRITEBACK;
