@@ -56,9 +56,9 @@ harness                       unit       sizes                             envir
                                                                            a probe completion names lost sockets freely. The
                                                                            merge unit's cancel ready is free, and merge done
                                                                            comes only after the cancel was taken.
-``vhn_order_formal.sv``       order      ``TRK_N`` 4, three sources and    A request is allocated into a free index, in the
-                              unit       two streams, each write in the    current epoch, which flips only after ``flip_ok``
-                                         buffer line of its own index      and with no allocation around the flip. A posted
+``vhn_order_formal.sv``       order      ``TRK_N`` 4, every source and     A request is allocated into a free index, in the
+                              unit       stream, each write in the buffer  current epoch, which flips only after ``flip_ok``
+                                         line of its own index             and with no allocation around the flip. A posted
                                                                            write is performed once after its hold has fallen
                                                                            and gets one write response after that. It retires
                                                                            after its response, or unperformed once its hold
@@ -124,10 +124,9 @@ bounded one. They state their properties for k-induction, of depth 8 for
 induction close (T7 and T8 in the table below). The ``work`` job adds the
 work bound W1 (``WORK`` = 1). The ``retire`` and ``retirecover`` jobs build
 the harness as ``work`` does and add the retirement bound T9 (``RETIRE`` =
-1), with requests from two sources and two streams and the epoch rule of
-the order harness. Their script turns every assertion of the harness except those of T9
-into an assumption, so they take what ``work`` proves as given (see `Bound
-on retirement`_). The ``dwell``, ``work``, ``retire`` and ``retirecover``
+1), with the epoch rule of the order harness. Their script turns every
+assertion of the harness except those of T9 into an assumption, so they
+take what ``work`` proves as given (see `Bound on retirement`_). The ``dwell``, ``work``, ``retire`` and ``retirecover``
 jobs use the ``smtbmc`` engine with Yices, the other tracker jobs Bitwuzla.
 
 The way-disable sweep port of the tracker is tied off in every tracker job
@@ -211,9 +210,9 @@ timeouts, the order proof after 32 s of process time in 1,200 s, and three
 tracker jobs while their models were still being built. Run again two at a time afterwards, the order proof
 passed in 120 s (61 s of process time) and the order cover in 97 s (44 s).
 So the 10-minute aim for ``make formal`` is not shown at such loads.
-Once the harness used three sources, the order proof passed in 30 s (31 s of
-process time) and the order cover in 28 s (27 s), one at a time under a load
-average of about 56.
+Once the harness took requests from every source and stream, the order
+proof passed in 161 s (85 s of process time) and the order cover in 147 s
+(75 s), two at a time under a load average of about 40.
 
 After the cancel ready of the merge unit was made a free input and the
 ``line``, ``dwell`` and ``work`` jobs were added, the tracker jobs were run
@@ -224,8 +223,9 @@ eight cores. Their wall-clock times were 94 s (``order8``), 105 s
 (``dwell``) and 515 s (``work``). A full ``make formal`` has not been run
 with them, so its time on eight cores with these jobs is not shown.
 
-The ``retire`` job took 63 s of wall-clock time (39 s of process time) and
-``retirecover`` 179 s (110 s), each run alone beside two simulations. The order
+With requests from every source and stream, the ``retire`` job took 65 s
+of wall-clock time (30 s of process time) and ``retirecover`` 93 s (58 s),
+two at a time under a load average of about 40. The order
 proof was run again beside them and took 81 s (45 s), and the ``work`` job,
 whose properties ``retire`` assumes, 677 s (432 s). The atomics unit's proof
 and cover take about 2 s each. A full ``make formal`` was not run with these
@@ -343,7 +343,7 @@ longer than the 10-minute aim at such loads.
        becoming the oldest.
      - ``a_retire_bound`` and ``a_retire_lead``, with a period of
        21 x 4,096 + 5 cycles
-     - proved, k-induction of depth 4 at ``TRK_N`` 4 (``retire``), 63 s,
+     - proved, k-induction of depth 4 at ``TRK_N`` 4 (``retire``), 65 s,
        with the properties of ``work`` and O2 as assumptions (see `Bound
        on retirement`_)
    * - L1
@@ -366,8 +366,8 @@ longer than the 10-minute aim at such loads.
        source is performed, a flush until every one has retired, and both
        until the previous barrier of their kind has been released.
      - ``a_order_passed``
-     - proved, k-induction of depth 4 at ``TRK_N`` 4 with three sources,
-       31 s of process time (see `Order unit invariants`_)
+     - proved, k-induction of depth 4 at ``TRK_N`` 4 with every source
+       and stream, 85 s of process time (see `Order unit invariants`_)
    * - O2
      - Once nothing holds an entry by the rules of O1, its hold falls
        within 3 cycles, as long as its write has not been performed. The
@@ -584,15 +584,19 @@ entries. The proof takes two kinds of assumption, each proved in another
 job. All properties that the ``work`` job proves
 (T1 to T5, T7, T8, W1 and the invariants of their induction) are turned
 into assumptions by the job's script. O2 is proved by the order proof on
-the order unit alone. Retirements reach the order unit a cycle late, so the
-harness assumes that the hold of an unperformed entry in the order wait is
-low once it has been the oldest for 4 cycles, which is the limit that
-``a_order_lag`` checks in simulation. So that O2 applies, the job also keeps
-to the order proof's environment: requests come from two of its three
-sources and two streams, each is allocated in the current epoch, and the
-epoch flips only after ``trk_flip_ok`` and with no allocation in the cycle
-before or at the flip. The other assumptions of the order harness (see `Harnesses`_) are
-kept by the tracker's own logic, which this job does not check.
+the order unit alone, with requests from every source and stream.
+Retirements reach the order unit a cycle late, so the harness assumes that
+the hold of an unperformed entry in the order wait is low once it has been
+the oldest for 4 cycles, which is the limit that ``a_order_lag`` checks in
+simulation. So that O2 applies, the job also keeps to the epoch rule of the
+order proof: each request is allocated in the current epoch, and the epoch
+flips only after ``trk_flip_ok`` and with no allocation in the cycle before
+or at the flip. The order harness is in epoch 0 after a reset and the
+tracker harness in either epoch, which makes no difference because the
+order unit treats both epochs alike. The order harness has 4 write-buffer
+lines and the tracker harness 16, and the hold does not depend on the line
+of a write. The other assumptions of the order harness (see `Harnesses`_)
+are kept by the tracker's own logic, which this job does not check.
 
 On copies of the harness with the period one cycle shorter, with the hold
 of O2 allowed 6 cycles, and with no chain wait allowed for the oldest entry,
@@ -648,8 +652,7 @@ entry the harness records its allocation order, source, stream, epoch and
 kind, and whether it has been released, performed, answered and retired. The
 invariants state the following:
 
-* The allocation order is a total order of the live entries, and only the
-  three sources and two streams of the harness occur.
+* The allocation order is a total order of the live entries.
 * The posted, unperformed and response-due bits of the unit match the
   history, and a performed write has the buffer line of its own index.
 * The stream-last bit marks exactly the youngest unperformed in-stream write
@@ -801,8 +804,8 @@ What is not proved
   no lookup replay and no lost port. A replay waits for reservations held
   by other lines, which the harness does not model.
 * The posted-write order (O1 to O3) is proved on the order unit alone, at
-  ``TRK_N`` 4 with three sources and two streams, and with writes that never
-  move to another write-buffer line.
+  ``TRK_N`` 4 with requests from every source and stream, and with writes
+  that never move to another write-buffer line.
 * The order seen at the tracker's ports is checked in simulation by the
   bound checker ``vhn_trk_posted_chk``. Data values and the probe-filter
   contents are not covered. The socket protocol is model-checked

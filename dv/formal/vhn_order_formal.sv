@@ -21,12 +21,9 @@ module vhn_order_formal #(
   `include "vhn_msg.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Each entry has a write-buffer line of its own index. Three sources are used, so that barriers of
-  // more than two sources can be ready together, and two streams.
+  // each entry has a write-buffer line of its own index
   localparam integer WB_LINES = TRK_N;
   localparam integer LINE_W = $clog2(WB_LINES);
-  localparam integer SOURCES = 3;
-  localparam integer STREAMS = 2;
 
   input logic clk;
   input logic rst_n;
@@ -167,13 +164,11 @@ module vhn_order_formal #(
       | (REQ_W'(1) << REQ_POSTED_BIT);
   wire [REQ_W-1:0] flit_used = FLIT_USED;
 
-  // Entries are allocated free, from three sources and two streams, in the current epoch, which
-  // flips only while flip_ok has been high and nothing is allocated around the flip.
+  // Entries are allocated free, from any source and stream, in the current epoch, which flips only
+  // while flip_ok has been high and nothing is allocated around the flip.
   always_comb begin
     if (alloc_valid) begin
       assume (int'(alloc_tid) < TRK_N && (!live_q[alloc_tid] || rel_vec[alloc_tid]));
-      assume (int'(alloc_port) < SOURCES);
-      assume (int'(alloc_flit[REQ_STREAM_LSB+:STREAM_W]) < STREAMS);
       assume ((alloc_flit & ~flit_used) == '0);
     end
     if (!first_q && rcfg_epoch != epoch_q1) assume (flip_ok_q && !alloc_q && !alloc_valid);
@@ -349,7 +344,6 @@ module vhn_order_formal #(
       for (int i = 0; i < TRK_N; i++) begin
         // harness history
         if (live_q[i]) begin
-          assert (int'(port_q[i]) < SOURCES && int'(stream_q[i]) < STREAMS);
           assert (!(posted_q[i] && barrier_q[i]));
           assert (!fence_q[i] || barrier_q[i]);
           assert (!responded_q[i] || performed_q[i]);

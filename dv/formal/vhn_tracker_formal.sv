@@ -1084,8 +1084,8 @@ module vhn_tracker_formal #(
         logic [TRK_N-1:0] oldest;
         logic [LEAD_W-1:0] lead_q[TRK_N];
 
-        // O2 is proved for two sources and two streams, with requests allocated in the current
-        // epoch, which flips only after flip_ok and with no allocation around the flip
+        // O2 is proved with requests allocated in the current epoch, which flips only after flip_ok
+        // and with no allocation around the flip
         logic flip_ok_q;
         logic epoch_q;
         logic alloc_q;
@@ -1098,9 +1098,6 @@ module vhn_tracker_formal #(
 
         always_comb begin
           if (check) begin
-            if (amap_req_valid_s3) begin
-              assume (int'(amap_req_port_s3) < 2 && amap_req_flit_s3[REQ_STREAM_LSB+:STREAM_W] < 2);
-            end
             if (dut.req_valid) assume (dut.req_epoch == rcfg_epoch);
             if (rcfg_epoch != epoch_q) assume (flip_ok_q && !alloc_q && !dut.req_valid);
           end
