@@ -10,7 +10,9 @@ assumptions that model its neighbours, and states the properties as
 immediate assertions, because the SystemVerilog front end of Yosys takes no
 sequences. Every property of the design that a harness proves
 is also written as a concurrent assertion in a bound checker, so it is
-checked in every simulation as well.
+checked in every simulation as well. The exceptions are B3 and M1, whose
+limits hold only under a bound of their harness that the simulation does
+not keep, and the invariants that name a harness's own history.
 
 ``make formal`` runs every job in parallel, writes the job folders and logs
 to ``build/formal``, prints one status line per job and a count, and fails
@@ -142,11 +144,11 @@ allocation unit alone (``vhn_alloc_formal.sv``, jobs ``alloc-borrow``,
 the harness. The ``alloc-bound`` job builds the harness with
 ``RETIRE_MAX`` = 6, so that no general or write-back entry stays valid for
 more than 6 cycles, and asserts the wait against ``WAIT_LIMIT`` = 17. The
-proof closes by k-induction of depth 12 with invariants that tie the unit
-to the harness: the room of each pool against its idle entries, the picks
-in flight and the releases not yet counted (T8 with borrows), the stage
-registers, the one-hot next-free choices, the borrow count, and the wait as
-the unit counts it. While a borrow is owed, the unit has a candidate, the
+borrow job closes by k-induction of depth 12 and the bound job by depth 24,
+both with invariants that tie the unit to the harness: the room of each
+pool against its idle entries, the picks in flight and the releases not
+yet counted (T8 with borrows), the stage registers, the one-hot next-free
+choices, the borrow count, and the wait as the unit counts it. While a borrow is owed, the unit has a candidate, the
 room exceeds the pick of cycle 1, and an idle entry of the range is left
 after the allocation of the cycle.
 
@@ -154,83 +156,150 @@ after the allocation of the cycle.
 Properties and results
 ----------------------
 
-Run times are the wall-clock times of one ``make formal`` with the nine jobs
-of that time in parallel on a shared machine with eight cores. The tracker jobs were
-last run with the order unit in place, on the same machine under a load
-of 40 to 60 runnable processes, and their limit is 1,200 s. The cover jobs took 15 s
-(egress), 252 s (ingress, most of it spent writing the traces), 68 s
-(tracker) and 65 s (tracker hand-off). After the RSP buffer was rebuilt from
-flops, the ingress jobs were run again on a machine loaded far beyond its
-cores. The proof took between 33 s and 116 s and the cover 328 s. In a full
-``make formal`` at that load the ingress cover and the tracker progress job
-passed the 420-second timeout, and both passed when run again two at a time.
+Every job passed in the last run, in which ``make formal`` ran the jobs two
+at a time (``FORMAL_PAR`` = 2) on a shared machine with eight cores under
+a load average of about 60. The table gives the result of each job with
+its times in that run, in which the wall-clock times were about twice the
+process times. The process times of all jobs add up to 1,589 s, and the
+longest job, ``tracker-work``, took 350 s of them. On eight cores
+``make formal`` therefore lasts about as long as ``tracker-work`` alone. A
+full ``make formal`` on eight idle cores was not run.
 
-The sweep and lost jobs were run beside other work under a load
-average of 75 to 135 on the eight cores, so their times are far above those
-of an idle machine. The sweep proof took 56 s, the sweep bound 373 s, the
-sweep cover 22 s and the tracker cover, which now loses ports, 1,088 s. The
-lost job took 835 s. At that load the progress job with T5 added did not
-finish within 50 minutes, so T5 is checked in the lost job. A full ``make formal`` with all 15 jobs has not
-been run at that load, and the 8-minute aim for it is not shown.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
 
-The borrow proof and cover and the tracker jobs with T6 were run on their
-own, each with the same
-``.sby`` task that ``make formal`` runs, under a load average of about 100 to
-120 on the eight cores. At that load their wall-clock times were five to ten
-times their process times, so the results give process times for them. The
-borrow proof took 28 s and the borrow cover 47 s. The tracker jobs took 100 s (``order8``), 151 s
-(``order4``) and 61 s (``lost``). The progress job passed its 1,200-second
-limit twice at that load, with no failed assertion in the first 15 of its 16
-cycles, so T6 is shown by the other three. A full ``make formal`` has not
-been run with them, so the 5-minute limit for it on an idle machine is not
-shown.
+   * - job
+     - result
+     - wall-clock (s)
+     - process (s)
+   * - ``tracker-work``
+     - proved, k-induction of depth 10
+     - 792
+     - 350
+   * - ``tracker-dwell``
+     - proved, k-induction of depth 10
+     - 592
+     - 260
+   * - ``ingress-prove``
+     - proved, k-induction of depth 2
+     - 35
+     - 15
+   * - ``ingress-cover``
+     - cover of 24 steps, every point reached by step 12
+     - 144
+     - 66
+   * - ``egress-prove``
+     - proved, k-induction of depth 2
+     - 11
+     - 5
+   * - ``egress-cover``
+     - cover of 24 steps, every point reached by step 7
+     - 5
+     - 2
+   * - ``order-prove``
+     - proved, k-induction of depth 4
+     - 205
+     - 95
+   * - ``order-cover``
+     - cover of 24 steps, every point reached by step 10
+     - 171
+     - 84
+   * - ``tracker-order8``
+     - bounded, 11 cycles from reset
+     - 121
+     - 57
+   * - ``tracker-order4``
+     - bounded, 16 cycles from reset
+     - 195
+     - 93
+   * - ``tracker-progress``
+     - bounded, 16 cycles from reset
+     - 356
+     - 172
+   * - ``tracker-lost``
+     - bounded, 12 cycles from reset
+     - 94
+     - 46
+   * - ``tracker-cover``
+     - cover of 16 steps, every point reached by step 11
+     - 116
+     - 61
+   * - ``tracker-handoff``
+     - cover of 16 steps, every point reached by step 13
+     - 105
+     - 49
+   * - ``tracker-borrow``
+     - proved, k-induction of depth 4
+     - 43
+     - 21
+   * - ``tracker-borrowcover``
+     - cover of 12 steps, every point reached by step 8
+     - 68
+     - 33
+   * - ``tracker-line``
+     - proved, k-induction of depth 8
+     - 63
+     - 31
+   * - ``tracker-retire``
+     - proved, k-induction of depth 4
+     - 55
+     - 31
+   * - ``tracker-retirecover``
+     - cover of 12 steps, every point reached by step 9
+     - 110
+     - 66
+   * - ``sweep-prove``
+     - proved, k-induction of depth 4
+     - 3
+     - 2
+   * - ``sweep-bound``
+     - proved, property-directed reachability
+     - 15
+     - 8
+   * - ``sweep-cover``
+     - cover of 48 steps, every point reached by step 10
+     - 1
+     - 0
+   * - ``alloc-borrow``
+     - proved, k-induction of depth 12
+     - 6
+     - 3
+   * - ``alloc-bound``
+     - proved, k-induction of depth 24
+     - 30
+     - 18
+   * - ``alloc-cover``
+     - cover of 40 steps, every point reached by step 14
+     - 2
+     - 1
+   * - ``pick-update``
+     - proved, k-induction of depth 6
+     - 6
+     - 4
+   * - ``pick-lookup``
+     - proved, k-induction of depth 6
+     - 7
+     - 4
+   * - ``pick-updateroom``
+     - proved, k-induction of depth 12
+     - 5
+     - 3
+   * - ``bankroom-gap``
+     - proved, k-induction of depth 14
+     - 11
+     - 8
+   * - ``aio-prove``
+     - proved, k-induction of depth 4
+     - 3
+     - 1
+   * - ``aio-cover``
+     - cover of 8 steps, every point reached by step 3
+     - 1
+     - 0
 
-The filter port jobs were added later and run in a full ``make formal`` of
-all 20 jobs, under a load average of 80 to 135 on the eight cores. That run
-took about 23 minutes. Five jobs passed their timeouts at that load
-(ingress proof and cover, order cover, and the tracker jobs ``order4`` and
-``progress``), so the 10-minute aim for ``make formal`` is not shown. Run
-again two at a time, the ingress proof passed in 65 s.
+The table of properties below names the job that proves each property.
 
-The order jobs and the filter port jobs were run last, after the invariants
-for their induction were added, each with ``make formal-<job>``, two to
-four at a time under a load average of 55 to 70 on the eight cores. The
-order proof took 108 s of wall-clock time (50 s of process time), the order
-cover 49 s (31 s), the filter port jobs 40 s (update, 6 s), 38 s (lookup,
-6 s) and 29 s (update with room kept, 4 s), and the bank-room job 53 s
-(10 s). A full ``make formal`` run four jobs at a time at a load average
-of about 60, with the filter port jobs at G 3 and without the bank-room
-job, took 1,068 s. All jobs passed except the ingress cover,
-which passed its 420-second timeout as before. There the order proof took
-325 s and the order cover 242 s. A second full run with all 21 jobs, eight
-at a time under a load average of 70 to 80, ended after 1,889 s with 10
-jobs passed: the egress, sweep, filter port and bank-room jobs and the
-tracker borrow cover. The other ingress, order and tracker jobs passed their
-timeouts, the order proof after 32 s of process time in 1,200 s, and three
-tracker jobs while their models were still being built. Run again two at a time afterwards, the order proof
-passed in 120 s (61 s of process time) and the order cover in 97 s (44 s).
-So the 10-minute aim for ``make formal`` is not shown at such loads.
-Once the harness took requests from every source and stream, the order
-proof passed in 161 s (85 s of process time) and the order cover in 147 s
-(75 s), two at a time under a load average of about 40.
-
-After the cancel ready of the merge unit was made a free input and the
-``line``, ``dwell`` and ``work`` jobs were added, the tracker jobs were run
-again one or two at a time under a load average of about 15 to 60 on the
-eight cores. Their wall-clock times were 94 s (``order8``), 105 s
-(``order4``), 128 s (``progress``), 38 s (``lost``), 79 s (``cover``), 71 s (``handoff``), 26 s
-(``borrow``), 44 s (``borrowcover``), 23 s (``line``), 254 s
-(``dwell``) and 515 s (``work``). A full ``make formal`` has not been run
-with them, so its time on eight cores with these jobs is not shown.
-
-With requests from every source and stream, the ``retire`` job took 65 s
-of wall-clock time (30 s of process time) and ``retirecover`` 93 s (58 s),
-two at a time under a load average of about 40. The order
-proof was run again beside them and took 81 s (45 s), and the ``work`` job,
-whose properties ``retire`` assumes, 677 s (432 s). The atomics unit's proof
-and cover take about 2 s each. A full ``make formal`` was not run with these
-jobs, so its time on eight cores is not shown. The ``work`` job alone takes
-longer than the 10-minute aim at such loads.
 
 .. list-table::
    :header-rows: 1
@@ -246,7 +315,7 @@ longer than the 10-minute aim at such loads.
        exceed 8 (7 in the buffer, and the line register holds one response
        past it).
      - ``a_req_no_overflow``, ``a_rsp_no_overflow``
-     - proved, k-induction of depth 2, 69 s
+     - proved, k-induction of depth 2 (``ingress-prove``)
    * - I2
      - No request, response header or response line is pushed into a full
        buffer, and buffer levels and owed credits stay within the buffer
@@ -272,7 +341,7 @@ longer than the 10-minute aim at such loads.
      - A probe or response is sent only while the link's count of credits
        held by the home is above zero.
      - ``a_prb_credit``, ``a_rsp_credit``
-     - proved, k-induction of depth 2, 38 s
+     - proved, k-induction of depth 2 (``egress-prove``)
    * - E2
      - The home's credit counter plus the flit in its output register equals
        the link's count, which never exceeds 31, so the counter neither
@@ -283,9 +352,9 @@ longer than the 10-minute aim at such loads.
    * - T1
      - At most one entry of a line is the head (linked and not chained).
      - ``a_one_head``
-     - proved, k-induction of depth 8 at ``TRK_N`` 4 (``line``), 23 s.
-       Bounded: 11 cycles from reset at ``TRK_N`` 8, 479 s, and
-       16 cycles at ``TRK_N`` 4, 664 s
+     - proved, k-induction of depth 8 at ``TRK_N`` 4 (``tracker-line``).
+       Bounded: 11 cycles from reset at ``TRK_N`` 8 (``tracker-order8``)
+       and 16 cycles at ``TRK_N`` 4 (``tracker-order4``)
    * - T2
      - The head is the oldest linked entry of its line, so chained requests
        become head in allocation order. An eviction allocated in the same
@@ -320,8 +389,8 @@ longer than the 10-minute aim at such loads.
        ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
        the order wait.
      - ``a_dwell``, with a limit of 4,096 cycles
-     - proved, k-induction of depth 10 at ``TRK_N`` 4 (``dwell``), 254 s.
-       Bounded: 16 cycles from reset at ``TRK_N`` 4, 766 s
+     - proved, k-induction of depth 10 at ``TRK_N`` 4 (``tracker-dwell``).
+       Bounded: 16 cycles from reset at ``TRK_N`` 4 (``tracker-progress``)
    * - T5
      - An entry leaves the order wait in the cycle after its order hold
        (``ord_hold``) falls.
@@ -335,7 +404,7 @@ longer than the 10-minute aim at such loads.
      - ``a_state_order``, which allows a lookup replay and the memory
        write of a requester lost in its acknowledgment wait, and
        ``a_own_work`` with a limit of 21 x 4,096 cycles
-     - proved, k-induction of depth 10 at ``TRK_N`` 4 (``work``), 515 s
+     - proved, k-induction of depth 10 at ``TRK_N`` 4 (``tracker-work``)
    * - T9
      - With the bounded environment, every entry retires within
        ``TRK_N`` x (19 x (``TRK_N`` + 4) + 5) = 628 cycles of its
@@ -343,16 +412,16 @@ longer than the 10-minute aim at such loads.
        becoming the oldest.
      - ``a_retire_bound`` and ``a_retire_lead``, with a period of
        21 x 4,096 + 5 cycles
-     - proved, k-induction of depth 4 at ``TRK_N`` 4 (``retire``), 65 s,
-       with the properties of ``work`` and O2 as assumptions (see `Bound
-       on retirement`_)
+     - proved, k-induction of depth 4 at ``TRK_N`` 4 (``tracker-retire``),
+       with the properties of ``tracker-work`` and O2 as assumptions (see
+       `Bound on retirement`_)
    * - L1
      - With the bounded environment and ports lost at any time, an entry
        that waits on the pulled data or ``RSP_COMP_ACK`` of a lost port
        stops waiting within 3 cycles, and T4 and T5 still hold although a
        lost port answers nothing.
      - ``a_lost_terminated``, ``a_dwell``, ``a_order_exit``
-     - bounded: 12 cycles from reset at ``TRK_N`` 4, 835 s
+     - bounded: 12 cycles from reset at ``TRK_N`` 4 (``tracker-lost``)
    * - L2
      - An entry retires only while it is valid, so never twice for one
        allocation, also when its port is lost.
@@ -367,7 +436,7 @@ longer than the 10-minute aim at such loads.
        until the previous barrier of their kind has been released.
      - ``a_order_passed``
      - proved, k-induction of depth 4 at ``TRK_N`` 4 with every source
-       and stream, 85 s of process time (see `Order unit invariants`_)
+       and stream (``order-prove``, see `Order unit invariants`_)
    * - O2
      - Once nothing holds an entry by the rules of O1, its hold falls
        within 3 cycles, as long as its write has not been performed. The
@@ -385,7 +454,8 @@ longer than the 10-minute aim at such loads.
        performed, so the tracker never reads a hold that has risen again.
      - ``a_order_unperformed``
      - proved with T9 at ``TRK_N`` 4 with the bounded environment, as an
-       invariant of its induction. Bounded with T1, and with L1
+       invariant of its induction. Bounded with T1 at both sizes, with T4
+       and with L1
    * - B1
      - The sweep holds only entries among the top ``TRK_SWEEP_N`` of the
        general pool, as many as its borrow count, and the count never
@@ -394,8 +464,8 @@ longer than the 10-minute aim at such loads.
        that is free, and a request never into a held entry.
      - ``a_sweep_range``, ``a_sweep_count``, ``a_sweep_limit``,
        ``a_sweep_ev_held``, ``a_sweep_alloc``, ``a_sweep_held``
-     - proved, k-induction of depth 4 at ``TRK_N`` 8 and ``TRK_SWEEP_N`` 2,
-       28 s of process time
+     - proved, k-induction of depth 4 at ``TRK_N`` 8 and ``TRK_SWEEP_N`` 2
+       (``tracker-borrow``)
    * - B2
      - A sweep eviction that has waited 8 cycles for a new borrow, below the
        borrow limit, is given an entry in every cycle in which the eviction
@@ -404,7 +474,7 @@ longer than the 10-minute aim at such loads.
        allocated only into an idle entry that the sweep does not hold.
      - ``a_sweep_borrow_wait``, ``a_alloc_idle``, ``a_sweep_held``
      - proved, k-induction of depth 12 at ``TRK_N`` 8 and ``TRK_SWEEP_N``
-       2 (``alloc-borrow``), 9 s
+       2 (``alloc-borrow``)
    * - B3
      - With every general and write-back entry valid for at most R
        cycles, a sweep eviction waits for a new borrow at most 8 + R + 3
@@ -413,7 +483,7 @@ longer than the 10-minute aim at such loads.
      - none, because simulation has no retirement limit of R cycles.
        ``a_sweep_borrow_wait`` checks B2, from which B3 follows.
      - proved, k-induction of depth 24 at ``TRK_N`` 8 with R 6 and a limit
-       of 17 cycles (``alloc-bound``), 15 s. The limit is exact: a limit of
+       of 17 cycles (``alloc-bound``). The limit is exact: a limit of
        16 fails at step 27 of a bounded check, and with R 4 a limit of 15
        is proved and 14 fails at step 25
    * - P1
@@ -426,35 +496,35 @@ longer than the 10-minute aim at such loads.
      - ``a_filter_update_wait`` and ``a_filter_lookup_wait``, counted the
        same way with G 12, and ``a_bank_room_gap`` in the filter checker
        for F1
-     - proved, k-induction of depth 6, 6 s of process time for each
-       port (see `Filter port waits`_)
+     - proved, k-induction of depth 6 (``pick-update`` and
+       ``pick-lookup``, see `Filter port waits`_)
    * - P2
      - While every bank has room, an update is taken within 2 x 4 = 8
        cycles, two heads for each entry.
      - ``a_filter_update_room``, with a limit of 2 x ``TRK_N`` cycles and
        the cycles in which the filter refuses the port not counted
-     - proved, k-induction of depth 12, 4 s of process time
+     - proved, k-induction of depth 12 (``pick-updateroom``)
    * - F1
      - Outside a filter clear, a probe-filter bank is never without room
        (``pf_bank_room``) for more than 12 cycles in a row. A bank without
        room holds 3 or 4 ops and needs one or two issues. Each issue can
        wait 2 cycles behind a lookup of its set in P2 and P3 and 3 cycles
        behind the other banks in the issue round-robin.
-     - none
-     - proved, k-induction of depth 14 at 16 sets, 10 s of process time
+     - ``a_bank_room_gap`` in the filter checker, with the same limit
+     - proved, k-induction of depth 14 at 16 sets (``bankroom-gap``)
    * - M1
      - With at most 2 merges in the atomics unit or offered to it, the unit
        never fills, and it refuses an offered cancel for at most 2 cycles
        in a row, so a cancel is taken within 3 cycles. It refuses a cancel
        only in a cycle with pulled data, or in the first cycle after reset.
      - none, because the limit holds only for 2 merges
-     - proved, k-induction of depth 4 (``aio-prove``), 1 s
+     - proved, k-induction of depth 4 (``aio-prove``)
    * - S1
      - A sweep reads every set once, in order, and no set after a stop. A
        sweep that was not stopped has read every set when it ends.
      - ``a_sweep_set_order``, ``a_sweep_all_sets``, and
        ``a_sweep_start_idle`` for the harness assumption
-     - proved, k-induction of depth 4 at 4 sets, 56 s
+     - proved, k-induction of depth 4 at 4 sets (``sweep-prove``)
    * - S2
      - One read is in the filter at a time. Each report answers it, and
        arrives only when every victim of the last one has been taken.
@@ -472,7 +542,7 @@ longer than the 10-minute aim at such loads.
      - ``a_sweep_own_cycles`` counts the cycles in which the sweep waits on
        neither, which is the part of S4 that holds whatever the filter and
        engine do, against a limit of 18 cycles per set plus 2
-     - proved by property-directed reachability at 2 sets, 373 s
+     - proved by property-directed reachability at 2 sets (``sweep-bound``)
 
 The harness of the egress also proves two facts about its own link model,
 that the link's free space, buffered flits and granted credits add up to its
@@ -527,7 +597,9 @@ B2 itself at step 12 once the lemmas are left out. With B2 and its lemmas
 left out, the bound job's limit of 17 cycles fails at step 25 on the
 first copy. The order proof was also run on a copy of the order unit that
 picks one fence and one flush as done per cycle across all sources. Its
-induction step fails on O2, and its base case of 4 cycles passes. The lost,
+induction step fails on O2, and its base case of 4 cycles passes. This was
+repeated once the harness took requests from every source and stream, with
+the same result. The lost,
 dwell and sweep bound jobs have not been run against a planted fault.
 
 
@@ -600,7 +672,9 @@ are kept by the tracker's own logic, which this job does not check.
 
 On copies of the harness with the period one cycle shorter, with the hold
 of O2 allowed 6 cycles, and with no chain wait allowed for the oldest entry,
-the induction step fails. The ``retirecover`` job reaches, under the same
+the induction step fails. The copy with the shorter period was run again
+with requests from every source and stream, and its induction step fails
+at step 4. The ``retirecover`` job reaches, under the same
 assumptions, an oldest entry leaving the chain wait (step 9) and the order
 wait (step 8), and the retirement of an entry that waited behind an older
 one (step 7). A fault in the tracker's own logic is caught by the job that
@@ -761,17 +835,17 @@ copy of the filter whose issue round-robin never moves, its induction step
 fails. The queues do
 not depend on the filter size, so the limit holds at the shipped size.
 During a filter clear no queue issues at all, so the gap, and with it P1,
-holds only outside a clear. The simulator does not check F1.
+holds only outside a clear. In simulation ``a_bank_room_gap`` checks the
+same limit at every filter size.
 
 The ``hammer_bank`` test runs at ``TRK_N`` 32 with a filter of 16 sets. Four
 ports store to the lines of bank 0 that the others share, and three ports
 miss on new lines of bank 0, whose evictions then wait for its room. With
 seed 1, evictions waited for bank room in 383 cycles, and the longest wait
 of any op for a filter port was 30 cycles, refused cycles included. The
-simulator's limits at that size are 256 cycles for an update and 448 for a
-lookup. They come from the former formulas with G 3, and are tighter than
-the proved limits of 832 and 2,912 at G 12. The test fails when no eviction
-waits for bank room.
+simulator's limits at that size are those of P1 with G 12, 832 cycles for
+an update and 2,912 for a lookup. The test fails when no eviction waits for
+bank room.
 
 
 What is not proved
