@@ -28,6 +28,12 @@ Yices, and all other jobs use it with Bitwuzla.
 Harnesses
 ---------
 
+Every harness includes ``vhn_formal_reset.svh``, which asserts reset in the
+first cycle and leaves it free afterwards, so reset can come again in any
+later cycle. The include also gives the qualifier ``check``, high from the
+second cycle on while reset is released, under which the properties are
+stated.
+
 ============================  =========  ================================  =====================================================
 harness                       unit       sizes                             environment
 ============================  =========  ================================  =====================================================
