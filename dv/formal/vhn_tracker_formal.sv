@@ -394,16 +394,7 @@ module vhn_tracker_formal #(
 
   localparam [4:0] S_LAST = S_ORD;
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    if (first_q) assume (!rst_n);
-  end
-
-  wire check = rst_n && !first_q;
+  `include "vhn_formal_reset.svh"
 
   // ingress picks only when the pool has room, and lines come from a small set
   wire pick_writeback = pick_flit[REQ_OPC_LSB+:REQ_OPC_W] == REQ_WRITEBACK;
@@ -1093,8 +1084,8 @@ module vhn_tracker_formal #(
         logic [TRK_N-1:0] oldest;
         logic [LEAD_W-1:0] lead_q[TRK_N];
 
-        // O2 is proved for two sources and two streams, with requests allocated in the current
-        // epoch, which flips only after flip_ok and with no allocation around the flip
+        // O2 is proved with requests allocated in the current epoch, which flips only after flip_ok
+        // and with no allocation around the flip
         logic flip_ok_q;
         logic epoch_q;
         logic alloc_q;
@@ -1107,9 +1098,6 @@ module vhn_tracker_formal #(
 
         always_comb begin
           if (check) begin
-            if (amap_req_valid_s3) begin
-              assume (int'(amap_req_port_s3) < 2 && amap_req_flit_s3[REQ_STREAM_LSB+:STREAM_W] < 2);
-            end
             if (dut.req_valid) assume (dut.req_epoch == rcfg_epoch);
             if (rcfg_epoch != epoch_q) assume (flip_ok_q && !alloc_q && !dut.req_valid);
           end
