@@ -1317,8 +1317,8 @@ the interface specification.
        has at most one ready barrier of each kind, so the order unit forms a
        done index per source, and an entry's fence and barrier waits compare
        against the done index of their own source. The order harness now
-       uses three sources, and its induction step fails on O2 with the
-       single pick.
+       takes requests from every source and stream, and its induction step
+       fails on O2 with the single pick.
      - ``stress_ras_8``, ``order_random_mixed_1``, ``epoch_fence``, order
        proof
    * - R94

@@ -263,7 +263,8 @@ as known.
   fault (R93): the order unit released one fence or flush per cycle across
   all sources, so a barrier of one source could wait behind those of two
   others and be released 5 cycles after its order was free, against the
-  specified 4 (the order proof had used two sources and now uses three).
+  specified 4 (the order proof had used two sources and now takes every
+  source and stream).
   `stress_ras_11` found a fault of the model (R94), which poisoned its copy
   of a line after a poisoned read whose probe another socket had answered
   keeping the line in E, although that socket's later eviction is ordered
