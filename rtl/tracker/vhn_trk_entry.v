@@ -438,6 +438,9 @@ module vhn_trk_entry #(
   wire wb_owned = op_writeback &&
       (look_bcast || (((lst_state == PFS_EM) || (lst_state == PFS_O)) && (lst_owner == socket)));
 
+  // reads whose probes may leave another socket holding the line, as owner in E, M or O
+  wire op_read_kept = op_rd_shared || op_nc_read;
+
   // an upgrade that read memory, whose requester is lost while its acknowledgment is owed
   wire upg_late_loss = lost && !ack_in && look_bcast && op_upgrade && upg_data && !mwr_due_q &&
       !late_mwr_q;
@@ -588,8 +591,9 @@ module vhn_trk_entry #(
             mem_poison_d  = 1'b1;
             sock_poison_d = 1'b1;
           end
-          // dirty or poisoned data collected for a lost requester is written back, since nobody takes it
-          mwr_due_d = q_mwr_due || (lost && (q_dirty || q_poison));
+          // A lost requester's dirty or poisoned line is written back, since nobody takes it. A
+          // poisoned read that left another socket as owner writes nothing, as for a live one.
+          mwr_due_d = q_mwr_due || (lost && (q_dirty || (q_poison && !op_read_kept)));
           grant_d   = q_grant;
           if (op_posted) begin
             st_d = (pfon_q && has_way_q) ? S_UPD : S_ORD;
@@ -618,7 +622,7 @@ module vhn_trk_entry #(
           if (op_merge) begin
             st_d = S_RSV;
           end else begin
-            mwr_due_d = mwr_due_q || (lost && (dirty_q || sock_poison_q));
+            mwr_due_d = mwr_due_q || (lost && (dirty_q || (sock_poison_q && !op_read_kept)));
 
             // a lost upgrader may have held the line dirty, which no broadcast lookup can tell
             if (lost && look_bcast && op_upgrade && !dirty_q) begin
