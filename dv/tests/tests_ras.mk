@@ -35,3 +35,11 @@ $(eval $(call add_test,ras_lost_dirty_evict_probe_link_directed,ras_lost_dirty,1
 $(eval $(call add_test,ras_lost_dirty_evict_probe_timeout_directed,ras_lost_dirty,1,+OP=evict +AT=probe +KIND=timeout +MODE=directed,$(SMALL)))
 $(eval $(call add_test,ras_lost_given_writeback_directed,ras_lost_given_writeback,1,+MODE=directed,$(SMALL)))
 $(eval $(call add_test,ras_lost_given_writeback_broadcast,ras_lost_given_writeback,1,+MODE=broadcast,$(SMALL)))
+
+# a lost requester's read that owed its own probe answer, while socket 6 answered keeping the line in E
+$(eval $(call add_test,ras_lost_reader_kept_e_broadcast,ras_lost_reader_kept,1,+MODE=broadcast +AT=credit,$(SMALL)))
+$(eval $(call add_test,ras_lost_reader_kept_e_broadcast_seen,ras_lost_reader_kept,1,+MODE=broadcast +AT=seen,$(SMALL)))
+$(eval $(call add_test,ras_lost_reader_kept_e_broadcast_timeout,ras_lost_reader_kept,1,+MODE=broadcast +AT=credit +KIND=timeout,$(SMALL)))
+$(eval $(call add_test,ras_lost_reader_kept_e_warmup,ras_lost_reader_kept,1,+MODE=warmup +AT=credit,$(SMALL)))
+$(eval $(call add_test,ras_lost_reader_kept_e_uerr,ras_lost_reader_kept,1,+MODE=uerr,$(SMALL)))
+$(eval $(call add_test,ras_lost_reader_kept_e_directed,ras_lost_reader_kept,1,+MODE=directed,$(SMALL)))

@@ -644,6 +644,164 @@ task automatic t_ras_lost_owner_merge();
   idle_mask = '1;
 endtask
 
+// Socket 6 holds a line in E when socket 4's non-coherent read of it is looked up outside directed
+// mode. The read probes socket 4 itself, which holds its probes (+AT=seen) or has its probe credits
+// used up by earlier probes (+AT=credit), and socket 4 is lost by its link (+KIND=link) or a timeout
+// (+KIND=timeout) after socket 6 has answered keeping E. The read is poisoned for the lost target,
+// but socket 6 still holds the line, so nothing is written, and the line stays good in memory after
+// socket 6 evicts it. +MODE=uerr looks the read up in directed mode on a filter entry with a
+// double-bit error, so it is probed by broadcast. In +MODE=directed the lookup names socket 6 as
+// owner and only socket 6 is probed, with its answer held until socket 4 is lost.
+task automatic t_ras_lost_reader_kept();
+  localparam int REQUESTER = 4;
+  localparam int KEEPER = 6;
+  localparam int FILLER = 2;
+  localparam int HELD = 5;
+  string mode;
+  string at;
+  string kind;
+  lineaddr_t x;
+  lineaddr_t owned[$];
+  line_t value;
+  logic [31:0] v;
+  logic [1:0] now;
+  longint start;
+  int count;
+  bit own_probe;
+  bit keeper_probe;
+  bit got;
+  bit listed;
+  bit outside;
+  if (!$value$plusargs("MODE=%s", mode)) mode = "broadcast";
+  if (!$value$plusargs("AT=%s", at)) at = "credit";
+  if (!$value$plusargs("KIND=%s", kind)) kind = "link";
+  configure_map();
+  outside = mode == "broadcast" || mode == "warmup";
+  listed = mode == "directed" || mode == "warmup";
+  if (mode == "uerr") expect_command(CMD_SET_WAYS, 16'h0001);
+  if (mode == "directed" || mode == "uerr") enter_directed();
+
+  // warm-up is kept running by a socket that holds its flush answer
+  if (mode == "warmup") begin
+    sock_cfg[HELD].flush_hold = 1;
+    mode_uncertain = 1;
+    mode_epoch++;
+    apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+    apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, got);
+    if (!got) tb_error("mode never read warm-up");
+    wait_cycles(3000);
+  end
+
+  // the line is written back once, then socket 6 is its only holder, in E
+  x = L(1700);
+  step_store(FILLER, x, 9400);
+  step(FILLER, OP_EVICT, x);
+  step(KEEPER, OP_LOAD, x);
+  if (cache_state(KEEPER, x) != CST_E) tb_error("socket 6 does not hold the line in E");
+  value = golden_get(x);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  if (kind == "timeout") apb.write_ok(REG_TIMEOUT, SHORT_TIMEOUT);
+
+  // socket 4 answers no probe; four probes of other reads take every probe credit of its port
+  sock_cfg[REQUESTER].mute_probes = outside || mode == "uerr";
+  if (outside && at == "credit") begin
+    for (int k = 0; k < 4; k++) begin
+      do_op(FILLER, OP_NC_READ, L(1710 + k));
+      wait_req_flit(FILLER);
+      expect_poison_for(FILLER, L(1710 + k));
+    end
+    count = 0;
+    start = cycle;
+    while (count < 4 && cycle - start < 2000) begin
+      @(posedge clk);
+      if (prb_out_valid[REQUESTER]) count++;
+    end
+    if (count < 4) tb_error($sformatf("%0d probes reached socket 4, expected 4", count));
+  end
+  if (mode == "directed") link_cfg[KEEPER].rsp_hold = 1;
+  if (mode == "uerr") begin
+    pf_flip_tag(x);
+    mode_uncertain = 1;
+    mode_epoch++;
+  end
+
+  // the read, and the probes that it sends to sockets 4 and 6
+  do_op(REQUESTER, OP_NC_READ, x);
+  own_probe = 0;
+  keeper_probe = 0;
+  start = cycle;
+  while (cycle - start < 200) begin
+    @(posedge clk);
+    if (prb_out_valid[REQUESTER] && unpack_prb(prb_out_flit[REQUESTER*PRB_W+:PRB_W]).line == x) own_probe = 1;
+    if (prb_out_valid[KEEPER] && unpack_prb(prb_out_flit[KEEPER*PRB_W+:PRB_W]).line == x) keeper_probe = 1;
+  end
+  if (!keeper_probe) tb_error("the read did not probe socket 6");
+  if (own_probe != (mode == "uerr" || (outside && at == "seen")))
+    tb_error($sformatf("the read's probe of socket 4 was%s seen at its port", own_probe ? "" : " not"));
+  if (outst[REQUESTER].size() == 0) tb_error("the read finished before socket 4 was lost");
+  if (cache_state(KEEPER, x) != CST_E) tb_error("socket 6 no longer holds the line in E");
+  if (mode == "uerr") begin
+    apb.read_ok(REG_ERR_INFO, v);
+    if (v[3:0] != ERR_PF_UNCORRECTED) tb_error($sformatf("error code %0d, expected ERR_PF_UNCORRECTED", v[3:0]));
+    uerr_lookup(x);
+  end
+
+  // the loss
+  if (kind == "timeout") begin
+    count = 0;
+    start = cycle;
+    while (count == 0 && cycle - start < 3000) read_class(ERR_PROBE_TIMEOUT, count);
+    if (count == 0) tb_error("socket 4 did not time out");
+    give_up_socket(REQUESTER, listed);
+  end else begin
+    lose_link(REQUESTER, listed, owned);
+  end
+  sock_cfg[REQUESTER].mute_probes = 0;
+  link_cfg[KEEPER].rsp_hold = 0;
+  wait_cycles(50);
+  if (mode == "uerr") begin
+    read_mode(now);
+    if (now != MODE_BROADCAST) tb_error($sformatf("mode %0d after an uncorrectable filter error, expected broadcast", now));
+    ref_mode = MODE_BROADCAST;
+    mode_uncertain = 0;
+  end else if (kind == "timeout") begin
+    expect_error_log(ERR_PROBE_TIMEOUT, 1, "requester timed out with its own probe owed");
+  end else begin
+    expect_error_log(ERR_LINK_DOWN, mode != "directed", "requester lost with its own probe owed");
+  end
+  if (kind == "timeout") apb.write_ok(REG_TIMEOUT, TB_TIMEOUT_RESET);
+
+  // Warm-up ends in directed mode, because socket 4 had answered its flush.
+  if (mode == "warmup") begin
+    sock_cfg[HELD].flush_hold = 0;
+    wait_busy_clear("warm-up with a lost requester");
+    read_mode(now);
+    if (now != MODE_DIRECTED) tb_error($sformatf("mode %0d after warm-up with a lost requester, expected directed", now));
+    ref_mode = MODE_DIRECTED;
+    mode_uncertain = 0;
+  end
+  expect_socket_en(8'hef, "requester lost with its own probe owed");
+  wait_busy_clear("removal of the lost requester");
+  wait_ports(8'hef);
+
+  // socket 6 evicts the line clean, and memory keeps it unpoisoned
+  if (cache_state(KEEPER, x) != CST_E) tb_error("socket 6 lost the line in E");
+  step(KEEPER, OP_EVICT, x);
+  drain_memory();
+  expect_memory_poison(x, 0, "read of a lost requester whose probe another socket answered keeping E");
+  if (mem_read(sys_to_local(x)) !== value) tb_error("memory does not hold the line's value");
+
+  // later reads and an atomic are answered with the line, unpoisoned
+  step(5, OP_NC_READ, x);
+  do_atomic(7, addr_of(x) + 8, AOP_ADD, 1, 64'd3);
+  wait_ports(8'h80);
+  step(1, OP_LOAD, x);
+  step(3, OP_RD_EXCL, x);
+  link_down[REQUESTER] = 0;
+  link_discard[REQUESTER] = 0;
+  idle_mask = 8'hef;
+endtask
+
 task automatic run_ras_test(string name, output bit found);
   found = 1;
   case (name)
@@ -659,6 +817,7 @@ task automatic run_ras_test(string name, output bit found);
     "ras_upgrade_lost": t_ras_upgrade_lost();
     "ras_lost_dirty": t_ras_lost_dirty();
     "ras_lost_given_writeback": t_ras_lost_given_writeback();
+    "ras_lost_reader_kept": t_ras_lost_reader_kept();
     default: found = 0;
   endcase
 endtask
