@@ -27,8 +27,8 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R94 by further seeds
-of the loss stress.
+full load from the other sockets, and rows R89 to R94 and R116 by further
+seeds of the loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1335,3 +1335,26 @@ of the loss stress.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R116
+     - In broadcast mode port 4's ``NC_READ`` of line 0x100018 probes every
+       socket, its own included. Socket 6 answers keeping the line in E,
+       and the probe to port 4 still waits for a credit when socket 4 is
+       lost by a probe timeout. The read is poisoned for the lost target,
+       and because its requester was lost the entry wrote the line to
+       memory poisoned, although socket 6 still held it. Every later read of
+       the line got ``STS_POISON``, the first an ``ATOMIC`` of port 7 at
+       cycle 49,379 (``stress_ras_5`` with ``+LOSS_FLOW=1``, seed 259).
+     - medium
+     - The memory write that an entry adds for a lost requester covers
+       dirty data and poisoned lines of every request except a
+       ``RD_SHARED`` or ``NC_READ``, whose poisoned completion is written
+       only when the outcome finds no probed socket that kept the line in E,
+       M or O, as for a live requester. Read exclusives and upgrades leave
+       no other holder, so they keep their poisoned write.
+     - ``ras_lost_reader_kept_e_broadcast``,
+       ``ras_lost_reader_kept_e_broadcast_timeout``,
+       ``ras_lost_reader_kept_e_warmup``,
+       ``ras_lost_reader_kept_e_directed``,
+       ``ras_lost_reader_kept_e_broadcast_seen`` and
+       ``ras_lost_reader_kept_e_uerr`` (these two wait on the reference
+       model)

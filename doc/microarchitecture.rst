@@ -1353,9 +1353,12 @@ therefore owe their cancels for many cycles. They wait on the atomics unit,
 which drains at its fixed rate, and not on the socket, and their ages in the
 RAS unit are cleared. An entry whose requester is lost with
 dirty data collected, or with a completion poisoned for a lost owner, and
-its memory-write step not yet passed writes the data back. Responses to the
-lost port are dropped by egress, so an entry never waits for a credit of a
-lost port.
+its memory-write step not yet passed writes the data back. A poisoned
+``RD_SHARED`` or ``NC_READ`` is the exception (``op_read_kept``). It keeps
+the outcome's decision, as for a live requester, so it writes nothing when
+a probed socket kept the line in E, M or O (design review R116). Responses
+to the lost port are dropped by egress, so an entry never waits for a
+credit of a lost port.
 
 An entry granted M from such data makes no memory write, because the
 requester takes the line. Its response can still be dropped by egress if the

@@ -288,6 +288,11 @@ as known.
   must report the lost socket to the model itself, and the model drops the
   answers taken on the edge before `irq_error` rose, which is exact only
   when the timeout enters an empty error log.
+- `ras_lost_reader_kept_e_broadcast_seen` and `ras_lost_reader_kept_e_uerr`
+  fail on the reference model. The requester of a read is lost while it owes
+  the answer to its own probe, and another socket has answered keeping the
+  line in E. The read writes nothing (design review R116) and later reads
+  get `STS_OK`, but the model predicts the home's copy poisoned.
 - A read whose requester is lost before its data response leaves names the
   lost socket as owner in directed mode, so the next read of the line is
   poisoned although memory holds good data. The home cannot tell whether the
