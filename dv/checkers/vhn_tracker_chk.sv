@@ -920,6 +920,30 @@ module vhn_tracker_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
     mem_mrd_done_valid && dirty_seen[mem_mrd_done_tid[TID_W-1:0]]);
 
+  // A shared or non-coherent read whose probes left a socket holding the line in E, M or O without
+  // dirty data writes nothing, poisoned or not, also when its requester or a target is lost.
+  logic [TRK_N-1:0] read_class;
+  logic [TRK_N-1:0] read_kept;
+
+  for (genvar g = 0; g < TRK_N; g++) begin : g_read_class
+    assign read_class[g] = !vhn_tracker.g_ent[g].u_ent.ev &&
+        (vhn_tracker.g_ent[g].u_ent.opc == REQ_RD_SHARED || vhn_tracker.g_ent[g].u_ent.opc == REQ_NC_READ);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_kept <= '0;
+    end else begin
+      read_kept <= read_kept & ent_valid;
+      if (prb_done_valid && prb_done_owner_valid && !prb_done_dirty && read_class[prb_done_tid[TID_W-1:0]])
+        read_kept[prb_done_tid[TID_W-1:0]] <= 1'b1;
+    end
+  end
+
+  a_kept_read_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_mwr_valid |-> !read_kept[trk_mwr_tid[TID_W-1:0]])
+  else $error("read whose probe left a socket holding the line writes it to memory");
+
 endmodule
 
 bind vhn_tracker vhn_tracker_chk #(
