@@ -1350,7 +1350,9 @@ seeds of the loss stress.
        ``RD_SHARED`` or ``NC_READ``, whose poisoned completion is written
        only when the outcome finds no probed socket that kept the line in E,
        M or O, as for a live requester. Read exclusives and upgrades leave
-       no other holder, so they keep their poisoned write.
+       no other holder, so they keep their poisoned write. The tracker
+       checker asserts that such a read makes no memory write
+       (``a_kept_read_no_write``).
      - ``ras_lost_reader_kept_e_broadcast``,
        ``ras_lost_reader_kept_e_broadcast_timeout``,
        ``ras_lost_reader_kept_e_warmup``,
