@@ -877,51 +877,91 @@ int owned_poison_seen;
 int owned_overwritten;
 int owned_upgraded;
 int owned_answered_before;
+int owned_replayed;
+
+// Data responses, full-line write pulls and upgrade grants of every line are kept for a while. A
+// timeout is reported some cycles after it took effect, so its watch starts from the loss with what
+// the line saw since.
+typedef struct {
+  longint at;
+  int port;
+  logic [3:0] opc;
+  logic [1:0] status;
+  longint sent_at;
+  bit tracked;
+  htx_t record;
+} line_event_t;
+
+localparam longint LINE_EVENT_KEEP = 30000;
+line_event_t line_events[longint][$];
 
 // A read whose probe the lost owner answered before the loss was no longer waiting on it, and returns
 // the owner's dirty data, or the line from memory, unpoisoned. The line stays watched for the next read.
-function automatic bit answered_before_loss(int h, lineaddr_t line, longint sent_at);
-  if (!htx.exists(h) || htx[h].line != line) return 0;
+function automatic bit answered_before_loss(line_event_t e, lineaddr_t line);
+  if (!e.tracked || e.record.line != line) return 0;
   for (int q = 0; q < NUM_PORTS; q++) begin
-    if (lost_at[q] < 0 || !htx[h].answered[q] || htx[h].answered_at[q] > lost_at[q]) continue;
-    if (htx[h].dirty_from[q]) return 1;
-    if (htx[h].owner_probed[q] && htx[h].looked_up_at >= sent_at) return 1;
+    if (lost_at[q] < 0 || !e.record.answered[q] || e.record.answered_at[q] > lost_at[q]) continue;
+    if (e.record.dirty_from[q]) return 1;
+    if (e.record.owner_probed[q] && e.record.looked_up_at >= e.sent_at) return 1;
   end
   return 0;
 endfunction
 
+function automatic void owned_watch_step(longint line, line_event_t e);
+  if (!owned_watch.exists(line)) return;
+  case (e.opc)
+    RSP_DATA: begin
+      if (e.status != STS_POISON && answered_before_loss(e, lineaddr_t'(line))) owned_answered_before++;
+      else begin
+        if (e.status != STS_POISON)
+          tb_error($sformatf("line %h of a lost owner returned to port %0d with status %0d at cycle %0d", line,
+                             e.port, e.status, e.at));
+        else owned_poison_seen++;
+        owned_watch.delete(line);
+      end
+    end
+    RSP_PULL: begin
+      owned_overwritten++;
+      owned_watch.delete(line);
+    end
+
+    // a sharer granted its upgrade still holds the line's value, which was the lost owner's too
+    default: begin
+      owned_upgraded++;
+      owned_watch.delete(line);
+    end
+  endcase
+endfunction
+
 always @(posedge clk)
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_PORTS; p++) begin
     if (rsp_out_valid[p]) begin
       rsp_msg_t m;
+      outst_t o;
+      line_event_t e;
       longint line;
       m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
       if (outst[p].exists(int'(m.rtag)) && m.status != STS_ERROR) begin
-        line = longint'(outst[p][int'(m.rtag)].line);
-        if (owned_watch.exists(line) && m.opc == RSP_DATA) begin
-          if (m.status != STS_POISON &&
-              answered_before_loss(int'(m.htag), lineaddr_t'(line), outst[p][int'(m.rtag)].sent_at))
-            owned_answered_before++;
-          else begin
-            if (m.status != STS_POISON)
-              tb_error($sformatf("line %h of a lost owner returned to port %0d with status %0d", line, p, m.status));
-            else owned_poison_seen++;
-            owned_watch.delete(line);
-          end
-        end
-        if (owned_watch.exists(line) && m.opc == RSP_PULL && outst[p][int'(m.rtag)].req.opc == REQ_NC_WRITE &&
-            outst[p][int'(m.rtag)].req.full) begin
-          owned_overwritten++;
-          owned_watch.delete(line);
-        end
-
-        // a sharer granted its upgrade still holds the line's value, which was the lost owner's too
-        if (owned_watch.exists(line) && m.opc == RSP_UPG_GRANT) begin
-          owned_upgraded++;
-          owned_watch.delete(line);
+        o = outst[p][int'(m.rtag)];
+        line = longint'(o.line);
+        if (m.opc inside {RSP_DATA, RSP_UPG_GRANT} ||
+            (m.opc == RSP_PULL && o.req.opc == REQ_NC_WRITE && o.req.full)) begin
+          e.at = cycle;
+          e.port = p;
+          e.opc = m.opc;
+          e.status = m.status;
+          e.sent_at = o.sent_at;
+          e.tracked = htx.exists(int'(m.htag));
+          if (e.tracked) e.record = htx[int'(m.htag)];
+          if (line_events.exists(line))
+            while (line_events[line].size() > 0 && line_events[line][0].at < cycle - LINE_EVENT_KEEP)
+              void'(line_events[line].pop_front());
+          line_events[line].push_back(e);
+          owned_watch_step(line, e);
         end
       end
     end
+  end
 
 task automatic owned_untouched_check();
   int checked;
@@ -1022,6 +1062,7 @@ task automatic stress_flood_reset(string where);
   end
   stress_restore_links();
   owned_watch.delete();
+  line_events.delete();
   for (int p = 0; p < NUM_PORTS; p++) probe_out_at[p].delete();
   reset_home(10);
   idle_mask = '1;
@@ -1102,9 +1143,30 @@ endtask
 
 // Lines that the lost socket owned in directed mode, and lines whose write-back pull it owed, are
 // poisoned from the loss on. The model predicts each read of them, and the watch checks the first
-// answer or memory write of each.
-function automatic void loss_owned(lineaddr_t owned[$], bit given[longint]);
-  foreach (owned[i]) if (!given.exists(longint'(owned[i]))) owned_watch[longint'(owned[i])] = 1;
+// answer or memory write of each. What the other ports saw of a line from the loss (lost_from) to
+// this call is replayed first. The socket's own last grant of the line came before the loss, so the
+// replay starts after it when lost_from is only a bound.
+function automatic void loss_owned(int p, lineaddr_t owned[$], bit given[longint], longint lost_from);
+  if (lost_from < cycle - LINE_EVENT_KEEP)
+    tb_error($sformatf("port %0d lost at cycle %0d, before the kept history of its lines", p, lost_from));
+  foreach (owned[i]) begin
+    longint line;
+    int first;
+    line = longint'(owned[i]);
+    if (given.exists(line) || owned_watch.exists(line)) continue;
+    owned_watch[line] = 1;
+    if (!line_events.exists(line)) continue;
+    first = 0;
+    foreach (line_events[line][k])
+      if (line_events[line][k].at < lost_from || (line_events[line][k].port == p &&
+          line_events[line][k].opc inside {RSP_DATA, RSP_UPG_GRANT}))
+        first = k + 1;
+    for (int k = first; k < line_events[line].size(); k++)
+      if (line_events[line][k].port != p) begin
+        owned_replayed++;
+        owned_watch_step(line, line_events[line][k]);
+      end
+  end
 endfunction
 
 // With +LOSS_FLOW=1 a loss waits until the lost socket is in the middle of a transaction of a chosen
@@ -1247,7 +1309,7 @@ task automatic stress_link_loss(int p);
   at = cycle;
   given_writebacks(p, given);
   lose_link(p, directed, owned);
-  loss_owned(owned, given);
+  loss_owned(p, owned, given, at);
   sock_cfg[p].flush_hold = 0;
   wait_cycles(20);
   expect_loss_log(ERR_LINK_DOWN, p, fatal, at, where);
@@ -1301,6 +1363,7 @@ task automatic stress_timeout(int p);
   longint start;
   longint fired;
   longint deadline;
+  longint lost_from;
   logic [31:0] v;
   int saved_delay[NUM_PORTS];
   int saved_credit[NUM_PORTS];
@@ -1418,8 +1481,14 @@ task automatic stress_timeout(int p);
   irq_rise_other = ruser_first >= 0 && irq_rose_at >= 0 && ruser_first <= irq_rose_at;
   given_writebacks(p, given);
   loss_window(p, fired - 24);
+
+  // The model dates the loss two cycles before irq_error rose. When the rise may have come from
+  // another error, the loss is bounded below by the rise and by the wait's last tick period.
+  lost_from = timeout_from[p];
+  if (irq_rose_at - 2 > lost_from) lost_from = irq_rose_at - 2;
   give_up_socket_owned(p, directed, owned);
-  loss_owned(owned, given);
+  if (!loss_blurred[p] && lost_at[p] < cycle) lost_from = lost_at[p];
+  loss_owned(p, owned, given, lost_from);
   sock_cfg[p].mute_probes = 0;
   sock_cfg[p].mute_pulls = 0;
   sock_cfg[p].mute_acks = 0;
@@ -1592,6 +1661,7 @@ task automatic t_stress_ras();
   $display("%0d lines of lost owners seen poisoned, %0d replaced by a full-line write, %0d upgraded by a sharer",
            owned_poison_seen, owned_overwritten, owned_upgraded);
   $display("%0d reads of such lines answered by the owner before the loss", owned_answered_before);
+  $display("%0d answers of such lines between a timeout and its report replayed", owned_replayed);
   $display("%0d answers to departing sockets served, %0d error responses", depart_normal_rsp, depart_error_rsp);
   $display("%0d flows completed, %0d commands refused while a flow ran", stress_flows, stress_busy_refused);
 endtask
