@@ -933,8 +933,52 @@ function automatic void owned_watch_step(longint line, line_event_t e);
   endcase
 endfunction
 
+// The socket model retires a posted write as soon as its data leaves, so the line, mask and send
+// cycle of each are kept here for loss_window.
+typedef struct {
+  int rtag;
+  lineaddr_t line;
+  mask_t mask;
+  longint sent;
+} posted_write_t;
+
+posted_write_t posted_pulled[NUM_PORTS][int];
+posted_write_t posted_sent[NUM_PORTS][$];
+
+// one port's response flits, for loss_window
+function automatic void posted_note(int p);
+  rsp_msg_t m;
+  posted_write_t w;
+  if (rsp_out_valid[p]) begin
+    m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+    if (m.opc == RSP_PULL) begin
+      if (outst[p].exists(int'(m.rtag)) && outst[p][int'(m.rtag)].req.opc == REQ_NC_WRITE &&
+          outst[p][int'(m.rtag)].req.posted) begin
+        w.rtag = int'(m.rtag);
+        w.line = outst[p][w.rtag].line;
+        w.mask = outst[p][w.rtag].mask;
+        w.sent = -1;
+        posted_pulled[p][int'(m.htag)] = w;
+      end else posted_pulled[p].delete(int'(m.htag));
+    end
+  end
+  if (rsp_in_valid[p]) begin
+    m = unpack_rsp(rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+    if (m.opc == RSP_WR_DATA && posted_pulled[p].exists(int'(m.htag))) begin
+      w = posted_pulled[p][int'(m.htag)];
+      w.sent = wr_data_sent[p].exists(w.rtag) ? wr_data_sent[p][w.rtag] : cycle - 1;
+      posted_pulled[p].delete(int'(m.htag));
+      while (posted_sent[p].size() > 0 && posted_sent[p][0].sent < cycle - 1000) void'(posted_sent[p].pop_front());
+      posted_sent[p].push_back(w);
+    end
+  end
+endfunction
+
+// The watch and the record of posted writes share one process, so that the processes and their
+// random streams stay as the committed seeds found them.
 always @(posedge clk)
   for (int p = 0; p < NUM_PORTS; p++) begin
+    posted_note(p);
     if (rsp_out_valid[p]) begin
       rsp_msg_t m;
       outst_t o;
@@ -1087,7 +1131,7 @@ endtask
 
 // A timeout is seen only when it is logged, a few cycles after the home gave the socket up, so pulled
 // data that left the socket just before may have been taken or dropped. Such lines may hold either
-// value, and the home's copy may be poisoned or not.
+// value, and the home's copy may be poisoned or not. A posted write leaves only its own bytes unknown.
 function automatic void loss_window(int p, longint since);
   int keys[$];
   outst_keys(p, keys);
@@ -1098,6 +1142,15 @@ function automatic void loss_window(int p, longint since);
       home_poison_free[longint'(outst[p][keys[k]].line)] = 1;
       $display("%0d port %0d %s of line %h sent its data %0d cycles before the timeout was seen", cycle, p,
                req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, cycle - wr_data_sent[p][keys[k]]);
+    end
+  foreach (posted_sent[p][k])
+    if (posted_sent[p][k].sent >= since) begin
+      longint line;
+      line = longint'(posted_sent[p][k].line);
+      unknown_bytes[line] = (unknown_bytes.exists(line) ? unknown_bytes[line] : '0) | posted_sent[p][k].mask;
+      home_poison_free[line] = 1;
+      $display("%0d port %0d posted NC_WRITE of line %h sent its data %0d cycles before the timeout was seen", cycle,
+               p, posted_sent[p][k].line, cycle - posted_sent[p][k].sent);
     end
 endfunction
 
