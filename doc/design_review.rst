@@ -1335,3 +1335,47 @@ of the loss stress.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R119
+     - In directed mode socket 6 owns line 0x100012 in M and holds back
+       its probe answers. Port 4's full-line ``NC_WRITE`` of the line
+       probes socket 6, the wait times out, and ``irq_error`` rises at
+       cycle 17,105. The home pulls port 4's data at cycle 17,111 and
+       writes the whole line unpoisoned, which is correct. The loss stress
+       starts its watch of socket 6's owned lines only when it reports the
+       loss after reading the error log, so the pull that ends the watch of
+       the line came before the watch began. The watch then took port 7's
+       ``RD_SHARED`` at cycle 17,391 for the first read after the loss and
+       expected ``STS_POISON`` where ``STS_OK`` is right (stress_ras seed
+       249). Seed 264 fails the same way on line 0x100009.
+     - low
+     - The loss stress keeps the data responses, full-line write pulls and
+       upgrade grants of every line. When a watch starts, the events of the
+       other ports on the line since the loss are replayed first, from two
+       cycles before ``irq_error`` rose for a timeout and from the fall of
+       ``link_up`` for a link loss. Where the rise may come from another
+       error, the replay starts at a lower bound of the loss, after the lost
+       socket's own last grant of the line. A first read after the loss
+       that returns good data for a line nobody rewrote still fails the
+       watch, replayed or not.
+     - stress_ras seed 249, stress_ras seed 264
+   * - R120
+     - In directed mode socket 1 holds back its probe answers. Port 1 sends
+       a posted partial ``NC_WRITE`` of line 0x10001f, whose lookup takes
+       port 3's dirty data, and the link delivers port 1's ``WR_DATA`` on
+       the edge of cycle 45,137, the first at which ``irq_error`` is sampled
+       high. The home drops it, as the interface specification (Loss of a
+       socket) requires, and writes port 3's dirty data unpoisoned. The
+       reference model merges a write when its data is sent, and the loss
+       stress makes the bytes of a write unknown when its data was sent
+       within 24 cycles of the timeout being seen. It looked only at the
+       outstanding requests, from which the socket model retires a posted
+       write as soon as its data leaves, so port 7's ``RD_SHARED`` at cycle
+       45,431 was reported as differing from the last value written
+       (stress_ras seed 232).
+     - low
+     - The loss stress keeps the line, byte mask and send cycle of every
+       posted write's data per port. A posted write whose data was sent
+       within the same window leaves its written bytes unknown, and the
+       home's copy of the line free to be poisoned or not, as for the other
+       writes.
+     - stress_ras seed 232
