@@ -1215,9 +1215,12 @@ function automatic void loss_owned(int p, lineaddr_t owned[$], bit given[longint
           line_events[line][k].opc inside {RSP_DATA, RSP_UPG_GRANT}))
         first = k + 1;
     for (int k = first; k < line_events[line].size(); k++)
-      if (line_events[line][k].port != p) begin
+      if (line_events[line][k].port != p && owned_watch.exists(line)) begin
         owned_replayed++;
         owned_watch_step(line, line_events[line][k]);
+        if (!owned_watch.exists(line))
+          $display("%0d line %h: %s of port %0d at cycle %0d, between the loss and its report, ends the watch", cycle,
+                   line, rsp_name(line_events[line][k].opc), line_events[line][k].port, line_events[line][k].at);
       end
   end
 endfunction
