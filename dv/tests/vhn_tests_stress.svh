@@ -939,13 +939,32 @@ typedef struct {
   int rtag;
   lineaddr_t line;
   mask_t mask;
+  int epoch;
+  longint pulled_at;
   longint sent;
 } posted_write_t;
 
 posted_write_t posted_pulled[NUM_PORTS][int];
 posted_write_t posted_sent[NUM_PORTS][$];
 
-// one port's response flits, for loss_window
+// A pulled write's data has left once the link has noted its send after the pull. A pull to a port
+// that has restarted since is forgotten.
+function automatic void posted_sweep(int p);
+  int htags[$];
+  foreach (posted_pulled[p][h]) htags.push_back(h);
+  foreach (htags[i]) begin
+    posted_write_t w;
+    w = posted_pulled[p][htags[i]];
+    if (w.epoch != port_epoch[p]) posted_pulled[p].delete(htags[i]);
+    else if (wr_data_sent[p].exists(w.rtag) && wr_data_sent[p][w.rtag] >= w.pulled_at) begin
+      w.sent = wr_data_sent[p][w.rtag];
+      while (posted_sent[p].size() > 0 && posted_sent[p][0].sent < cycle - 1000) void'(posted_sent[p].pop_front());
+      posted_sent[p].push_back(w);
+      posted_pulled[p].delete(htags[i]);
+    end
+  end
+endfunction
+
 function automatic void posted_note(int p);
   rsp_msg_t m;
   posted_write_t w;
@@ -957,21 +976,14 @@ function automatic void posted_note(int p);
         w.rtag = int'(m.rtag);
         w.line = outst[p][w.rtag].line;
         w.mask = outst[p][w.rtag].mask;
+        w.epoch = port_epoch[p];
+        w.pulled_at = cycle;
         w.sent = -1;
         posted_pulled[p][int'(m.htag)] = w;
       end else posted_pulled[p].delete(int'(m.htag));
     end
   end
-  if (rsp_in_valid[p]) begin
-    m = unpack_rsp(rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
-    if (m.opc == RSP_WR_DATA && posted_pulled[p].exists(int'(m.htag))) begin
-      w = posted_pulled[p][int'(m.htag)];
-      w.sent = wr_data_sent[p].exists(w.rtag) ? wr_data_sent[p][w.rtag] : cycle - 1;
-      posted_pulled[p].delete(int'(m.htag));
-      while (posted_sent[p].size() > 0 && posted_sent[p][0].sent < cycle - 1000) void'(posted_sent[p].pop_front());
-      posted_sent[p].push_back(w);
-    end
-  end
+  posted_sweep(p);
 endfunction
 
 // The watch and the record of posted writes share one process, so that the processes and their
@@ -1143,6 +1155,7 @@ function automatic void loss_window(int p, longint since);
       $display("%0d port %0d %s of line %h sent its data %0d cycles before the timeout was seen", cycle, p,
                req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, cycle - wr_data_sent[p][keys[k]]);
     end
+  posted_sweep(p);
   foreach (posted_sent[p][k])
     if (posted_sent[p][k].sent >= since) begin
       longint line;
@@ -1830,11 +1843,13 @@ task automatic t_lost_writer_offsets();
   localparam int P = 7;
   int rounds;
   int count;
+  int posted;
   longint granted;
   lineaddr_t x;
   logic [31:0] v;
   bit ok;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+  if (!$value$plusargs("POSTED=%d", posted)) posted = 0;
   configure_map();
   apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
   for (int i = 0; i < rounds; i++) begin
@@ -1851,7 +1866,7 @@ task automatic t_lost_writer_offsets();
     while (first_grant < 0) @(posedge clk);
     first_port = -1;
     wait_cycles(2 * i % 70);
-    do_nc_write(P, x, pattern(8400 + i), 64'h0f0f_0f0f_0f0f_0f0f, 0, 0);
+    do_nc_write(P, x, pattern(8400 + i), 64'h0f0f_0f0f_0f0f_0f0f, posted != 0, 0);
     count = 0;
     while (count == 0 && cycle - first_grant < 2000) read_class(ERR_PROBE_TIMEOUT, count);
     if (count == 0) tb_error($sformatf("round %0d: no acknowledgment timeout", i));
