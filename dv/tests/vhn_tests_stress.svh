@@ -1888,6 +1888,84 @@ task automatic t_lost_writer_offsets();
   end
 endtask
 
+// In directed mode socket 7 owns two lines and holds back its probe answers. Another socket's
+// full-line write, or with +KIND=upgrade a sharer's upgrade, of one of them goes out between the
+// timeout and the test's report of it. The watch must take it for the end of that line's poison, and
+// still expect the first read of the other line poisoned.
+task automatic t_lost_owner_rewritten();
+  localparam int P = 7;
+  string kind;
+  lineaddr_t x;
+  lineaddr_t y;
+  lineaddr_t owned[$];
+  bit given[longint];
+  link_cfg_t saved_link;
+  longint issued;
+  longint granted;
+  int count;
+  int writer;
+  if (!$value$plusargs("KIND=%s", kind)) kind = "write";
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  enter_directed();
+  x = L(1500);
+  y = L(1501);
+  step_store(P, x, 8500);
+  step_store(P, y, 8501);
+
+  // a sharer of the line leaves socket 7 its owner in O
+  writer = kind == "upgrade" ? 3 : 4;
+  if (kind == "upgrade") step(writer, OP_LOAD, x);
+  if (cache_state(P, x) != (kind == "upgrade" ? CST_O : CST_M))
+    tb_error($sformatf("socket %0d holds line %h in state %0d", P, x, cache_state(P, x)));
+
+  // The socket goes silent, and the write or upgrade waits on its probe until the timeout. The
+  // writer's link is slowed, so that its data or store comes well after the report.
+  errors_begin();
+  apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_PROBE_LSB);
+  saved_link = link_cfg[writer];
+  link_cfg[writer].lat_min = 40;
+  link_cfg[writer].lat_max = 40;
+  sock_cfg[P].mute_probes = 1;
+  timeout_suspect[P] = 1;
+  first_watch(writer);
+  issued = cycle;
+  if (kind == "upgrade") do_store(writer, x, pattern(8502));
+  else do_nc_write(writer, x, pattern(8502), '1, 0, 1);
+
+  // the report waits for the grant, so that the grant falls between the loss and the report
+  count = 0;
+  while (count == 0 && cycle - issued < 5000) read_class(ERR_PROBE_TIMEOUT, count);
+  granted = -1;
+  while (granted < 0 && cycle - issued < 5000) begin
+    @(posedge clk);
+    granted = kind == "upgrade" ? first_grant : first_pull;
+  end
+  first_port = -1;
+  if (granted < 0 || count == 0) tb_error($sformatf("%s: grant at %0d, %0d timeouts", kind, granted, count));
+  $display("%0d %s of line %h granted at %0d, irq_error rose at %0d", cycle, kind, x, granted, irq_rose_at);
+  give_up_socket_owned(P, 1, owned);
+  if (loss_blurred[P] || lost_at[P] > granted)
+    tb_error($sformatf("%s: loss dated %0d, after the grant at %0d", kind, lost_at[P], granted));
+  loss_owned(P, owned, given, lost_at[P]);
+  if (owned_watch.exists(longint'(x))) tb_error($sformatf("%s: the grant did not end the watch of line %h", kind, x));
+  if (!owned_watch.exists(longint'(y))) tb_error($sformatf("%s: line %h of the lost owner is not watched", kind, y));
+  sock_cfg[P].mute_probes = 0;
+  link_cfg[writer] = saved_link;
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  expect_error_log(ERR_PROBE_TIMEOUT, 1, "probe timeout");
+  expect_socket_en(8'h7f, "probe timeout");
+  wait_ports(8'h7f);
+
+  // the rewritten line reads back good, the other poisoned
+  step(1, OP_RD_EXCL, x);
+  step(1, OP_NC_READ, y);
+  if (owned_watch.exists(longint'(y)) || owned_poison_seen != 1)
+    tb_error($sformatf("%s: %0d poisoned reads of the lost owner's lines seen, expected 1", kind, owned_poison_seen));
+  link_discard[P] = 0;
+  idle_mask = '1;
+endtask
+
 task automatic run_stress_test(string name, output bit found);
   found = 1;
   if (!$value$plusargs("ORDER_CHECKS=%d", order_checks)) order_checks = 1;
@@ -1898,6 +1976,7 @@ task automatic run_stress_test(string name, output bit found);
     "stress_ras": t_stress_ras();
     "lost_writer_dirty": t_lost_writer_dirty();
     "lost_writer_offsets": t_lost_writer_offsets();
+    "lost_owner_rewritten": t_lost_owner_rewritten();
     default: found = 0;
   endcase
 endtask
