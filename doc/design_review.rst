@@ -1356,8 +1356,10 @@ of the loss stress.
        error, the replay starts at a lower bound of the loss, after the lost
        socket's own last grant of the line. A first read after the loss
        that returns good data for a line nobody rewrote still fails the
-       watch, replayed or not.
-     - stress_ras seed 249, stress_ras seed 264
+       watch, replayed or not. The test ``lost_owner_rewritten_write``
+       reports the timeout only after the write's pull has gone out.
+     - stress_ras seed 249, stress_ras seed 264,
+       ``lost_owner_rewritten_write``
    * - R120
      - In directed mode socket 1 holds back its probe answers. Port 1 sends
        a posted partial ``NC_WRITE`` of line 0x10001f, whose lookup takes
@@ -1377,5 +1379,7 @@ of the loss stress.
        posted write's data per port. A posted write whose data was sent
        within the same window leaves its written bytes unknown, and the
        home's copy of the line free to be poisoned or not, as for the other
-       writes.
-     - stress_ras seed 232
+       writes. A send counts from the link's record of it, so a send in the
+       cycle of the report is covered. The test ``lost_writer_offsets``
+       takes ``+POSTED=1`` to run its writes posted.
+     - stress_ras seed 232, ``lost_writer_offsets_posted``
