@@ -1920,7 +1920,8 @@ task automatic t_lost_owner_rewritten();
     tb_error($sformatf("socket %0d holds line %h in state %0d", P, x, cache_state(P, x)));
 
   // The socket goes silent, and the write or upgrade waits on its probe until the timeout. The
-  // writer's link is slowed, so that its data or store comes well after the report.
+  // writer's link is slowed, so that its data or store comes after the report, which is when the
+  // model learns of the loss.
   errors_begin();
   apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_PROBE_LSB);
   saved_link = link_cfg[writer];
