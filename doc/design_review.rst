@@ -1373,7 +1373,10 @@ of the loss stress.
        outstanding requests, from which the socket model retires a posted
        write as soon as its data leaves, so port 7's ``RD_SHARED`` at cycle
        45,431 was reported as differing from the last value written
-       (stress_ras seed 232).
+       (stress_ras seed 232). Seed 312 fails the same way with a posted
+       full-line write whose data reached the home in the last tick period
+       of an acknowledgment wait that timed out into a log already holding
+       an error, where taking the data is free.
      - low
      - The loss stress keeps the line, byte mask and send cycle of every
        posted write's data per port. A posted write whose data was sent
@@ -1382,4 +1385,5 @@ of the loss stress.
        writes. A send counts from the link's record of it, so a send in the
        cycle of the report is covered. The test ``lost_writer_offsets``
        takes ``+POSTED=1`` to run its writes posted.
-     - stress_ras seed 232, ``lost_writer_offsets_posted``
+     - stress_ras seed 232, stress_ras seed 312,
+       ``lost_writer_offsets_posted``
