@@ -1211,7 +1211,7 @@ endtask
 // poisoned from the loss on. The model predicts each read of them, and the watch checks the first
 // answer or memory write of each. What the other ports saw of a line from the loss (lost_from) to
 // this call is replayed first. The socket's own last grant of the line came before the loss, so the
-// replay starts after it when lost_from is only a bound.
+// replay starts after it, which matters when lost_from is only a lower bound.
 function automatic void loss_owned(int p, lineaddr_t owned[$], bit given[longint], longint lost_from);
   if (lost_from < cycle - LINE_EVENT_KEEP)
     tb_error($sformatf("port %0d lost at cycle %0d, before the kept history of its lines", p, lost_from));
