@@ -1454,3 +1454,55 @@ against the interface specification.
        ``ras_lost_reader_kept_e_broadcast_seen`` and
        ``ras_lost_reader_kept_e_uerr`` (these two wait on the reference
        model)
+   * - R119
+     - In directed mode socket 6 owns line 0x100012 in M and holds back
+       its probe answers. Port 4's full-line ``NC_WRITE`` of the line
+       probes socket 6, the wait times out, and ``irq_error`` rises at
+       cycle 17,105. The home pulls port 4's data at cycle 17,111 and
+       writes the whole line unpoisoned, which is correct. The loss stress
+       starts its watch of socket 6's owned lines only when it reports the
+       loss after reading the error log, so the pull that ends the watch of
+       the line came before the watch began. The watch then took port 7's
+       ``RD_SHARED`` at cycle 17,391 for the first read after the loss and
+       expected ``STS_POISON`` where ``STS_OK`` is right (stress_ras seed
+       249). Seed 264 fails the same way on line 0x100009.
+     - low
+     - The loss stress keeps the data responses, full-line write pulls and
+       upgrade grants of every line. When a watch starts, the events of the
+       other ports on the line since the loss are replayed first, from two
+       cycles before ``irq_error`` rose for a timeout and from the fall of
+       ``link_up`` for a link loss. Where the rise may come from another
+       error, the replay starts at a lower bound of the loss, after the lost
+       socket's own last grant of the line. A first read after the loss
+       that returns good data for a line nobody rewrote still fails the
+       watch, replayed or not. The test ``lost_owner_rewritten_write``
+       reports the timeout only after the write's pull has gone out.
+     - stress_ras seed 249, stress_ras seed 264,
+       ``lost_owner_rewritten_write``
+   * - R120
+     - In directed mode socket 1 holds back its probe answers. Port 1 sends
+       a posted partial ``NC_WRITE`` of line 0x10001f, whose lookup takes
+       port 3's dirty data, and the link delivers port 1's ``WR_DATA`` on
+       the edge of cycle 45,137, the first at which ``irq_error`` is sampled
+       high. The home drops it, as the interface specification (Loss of a
+       socket) requires, and writes port 3's dirty data unpoisoned. The
+       reference model merges a write when its data is sent, and the loss
+       stress makes the bytes of a write unknown when its data was sent
+       within 24 cycles of the timeout being seen. It looked only at the
+       outstanding requests, from which the socket model retires a posted
+       write as soon as its data leaves, so port 7's ``RD_SHARED`` at cycle
+       45,431 was reported as differing from the last value written
+       (stress_ras seed 232). Seed 312 fails the same way with a posted
+       full-line write whose data reached the home in the last tick period
+       of an acknowledgment wait that timed out into a log already holding
+       an error, where taking the data is free.
+     - low
+     - The loss stress keeps the line, byte mask and send cycle of every
+       posted write's data per port. A posted write whose data was sent
+       within the same window leaves its written bytes unknown, and the
+       home's copy of the line free to be poisoned or not, as for the other
+       writes. A send counts from the link's record of it, so a send in the
+       cycle of the report is covered. The test ``lost_writer_offsets``
+       takes ``+POSTED=1`` to run its writes posted.
+     - stress_ras seed 232, stress_ras seed 312,
+       ``lost_writer_offsets_posted``

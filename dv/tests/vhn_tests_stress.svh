@@ -877,51 +877,147 @@ int owned_poison_seen;
 int owned_overwritten;
 int owned_upgraded;
 int owned_answered_before;
+int owned_replayed;
+
+// Data responses, full-line write pulls and upgrade grants of every line are kept for a while. A
+// timeout is reported some cycles after it took effect, so its watch starts from the loss with what
+// the line saw since.
+typedef struct {
+  longint at;
+  int port;
+  logic [3:0] opc;
+  logic [1:0] status;
+  longint sent_at;
+  bit tracked;
+  htx_t record;
+} line_event_t;
+
+localparam longint LINE_EVENT_KEEP = 30000;
+line_event_t line_events[longint][$];
 
 // A read whose probe the lost owner answered before the loss was no longer waiting on it, and returns
 // the owner's dirty data, or the line from memory, unpoisoned. The line stays watched for the next read.
-function automatic bit answered_before_loss(int h, lineaddr_t line, longint sent_at);
-  if (!htx.exists(h) || htx[h].line != line) return 0;
+function automatic bit answered_before_loss(line_event_t e, lineaddr_t line);
+  if (!e.tracked || e.record.line != line) return 0;
   for (int q = 0; q < NUM_PORTS; q++) begin
-    if (lost_at[q] < 0 || !htx[h].answered[q] || htx[h].answered_at[q] > lost_at[q]) continue;
-    if (htx[h].dirty_from[q]) return 1;
-    if (htx[h].owner_probed[q] && htx[h].looked_up_at >= sent_at) return 1;
+    if (lost_at[q] < 0 || !e.record.answered[q] || e.record.answered_at[q] > lost_at[q]) continue;
+    if (e.record.dirty_from[q]) return 1;
+    if (e.record.owner_probed[q] && e.record.looked_up_at >= e.sent_at) return 1;
   end
   return 0;
 endfunction
 
+function automatic void owned_watch_step(longint line, line_event_t e);
+  if (!owned_watch.exists(line)) return;
+  case (e.opc)
+    RSP_DATA: begin
+      if (e.status != STS_POISON && answered_before_loss(e, lineaddr_t'(line))) owned_answered_before++;
+      else begin
+        if (e.status != STS_POISON)
+          tb_error($sformatf("line %h of a lost owner returned to port %0d with status %0d at cycle %0d", line,
+                             e.port, e.status, e.at));
+        else owned_poison_seen++;
+        owned_watch.delete(line);
+      end
+    end
+    RSP_PULL: begin
+      owned_overwritten++;
+      owned_watch.delete(line);
+    end
+
+    // a sharer granted its upgrade still holds the line's value, which was the lost owner's too
+    default: begin
+      owned_upgraded++;
+      owned_watch.delete(line);
+    end
+  endcase
+endfunction
+
+// The socket model retires a posted write as soon as its data leaves, so the line, mask and send
+// cycle of each are kept here for loss_window.
+typedef struct {
+  int rtag;
+  lineaddr_t line;
+  mask_t mask;
+  int epoch;
+  longint pulled_at;
+  longint sent;
+} posted_write_t;
+
+posted_write_t posted_pulled[NUM_PORTS][int];
+posted_write_t posted_sent[NUM_PORTS][$];
+
+// A pulled write's data has left once the link has noted its send after the pull. A pull to a port
+// that has restarted since is forgotten.
+function automatic void posted_sweep(int p);
+  int htags[$];
+  foreach (posted_pulled[p][h]) htags.push_back(h);
+  foreach (htags[i]) begin
+    posted_write_t w;
+    w = posted_pulled[p][htags[i]];
+    if (w.epoch != port_epoch[p]) posted_pulled[p].delete(htags[i]);
+    else if (wr_data_sent[p].exists(w.rtag) && wr_data_sent[p][w.rtag] >= w.pulled_at) begin
+      w.sent = wr_data_sent[p][w.rtag];
+      while (posted_sent[p].size() > 0 && posted_sent[p][0].sent < cycle - 1000) void'(posted_sent[p].pop_front());
+      posted_sent[p].push_back(w);
+      posted_pulled[p].delete(htags[i]);
+    end
+  end
+endfunction
+
+function automatic void posted_note(int p);
+  rsp_msg_t m;
+  posted_write_t w;
+  if (rsp_out_valid[p]) begin
+    m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+    if (m.opc == RSP_PULL) begin
+      if (outst[p].exists(int'(m.rtag)) && outst[p][int'(m.rtag)].req.opc == REQ_NC_WRITE &&
+          outst[p][int'(m.rtag)].req.posted) begin
+        w.rtag = int'(m.rtag);
+        w.line = outst[p][w.rtag].line;
+        w.mask = outst[p][w.rtag].mask;
+        w.epoch = port_epoch[p];
+        w.pulled_at = cycle;
+        w.sent = -1;
+        posted_pulled[p][int'(m.htag)] = w;
+      end else posted_pulled[p].delete(int'(m.htag));
+    end
+  end
+  posted_sweep(p);
+endfunction
+
+// The watch and the record of posted writes share one process, so that the processes and their
+// random streams stay as the committed seeds found them.
 always @(posedge clk)
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    posted_note(p);
     if (rsp_out_valid[p]) begin
       rsp_msg_t m;
+      outst_t o;
+      line_event_t e;
       longint line;
       m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
       if (outst[p].exists(int'(m.rtag)) && m.status != STS_ERROR) begin
-        line = longint'(outst[p][int'(m.rtag)].line);
-        if (owned_watch.exists(line) && m.opc == RSP_DATA) begin
-          if (m.status != STS_POISON &&
-              answered_before_loss(int'(m.htag), lineaddr_t'(line), outst[p][int'(m.rtag)].sent_at))
-            owned_answered_before++;
-          else begin
-            if (m.status != STS_POISON)
-              tb_error($sformatf("line %h of a lost owner returned to port %0d with status %0d", line, p, m.status));
-            else owned_poison_seen++;
-            owned_watch.delete(line);
-          end
-        end
-        if (owned_watch.exists(line) && m.opc == RSP_PULL && outst[p][int'(m.rtag)].req.opc == REQ_NC_WRITE &&
-            outst[p][int'(m.rtag)].req.full) begin
-          owned_overwritten++;
-          owned_watch.delete(line);
-        end
-
-        // a sharer granted its upgrade still holds the line's value, which was the lost owner's too
-        if (owned_watch.exists(line) && m.opc == RSP_UPG_GRANT) begin
-          owned_upgraded++;
-          owned_watch.delete(line);
+        o = outst[p][int'(m.rtag)];
+        line = longint'(o.line);
+        if (m.opc inside {RSP_DATA, RSP_UPG_GRANT} ||
+            (m.opc == RSP_PULL && o.req.opc == REQ_NC_WRITE && o.req.full)) begin
+          e.at = cycle;
+          e.port = p;
+          e.opc = m.opc;
+          e.status = m.status;
+          e.sent_at = o.sent_at;
+          e.tracked = htx.exists(int'(m.htag));
+          if (e.tracked) e.record = htx[int'(m.htag)];
+          if (line_events.exists(line))
+            while (line_events[line].size() > 0 && line_events[line][0].at < cycle - LINE_EVENT_KEEP)
+              void'(line_events[line].pop_front());
+          line_events[line].push_back(e);
+          owned_watch_step(line, e);
         end
       end
     end
+  end
 
 task automatic owned_untouched_check();
   int checked;
@@ -1022,6 +1118,7 @@ task automatic stress_flood_reset(string where);
   end
   stress_restore_links();
   owned_watch.delete();
+  line_events.delete();
   for (int p = 0; p < NUM_PORTS; p++) probe_out_at[p].delete();
   reset_home(10);
   idle_mask = '1;
@@ -1046,7 +1143,7 @@ endtask
 
 // A timeout is seen only when it is logged, a few cycles after the home gave the socket up, so pulled
 // data that left the socket just before may have been taken or dropped. Such lines may hold either
-// value, and the home's copy may be poisoned or not.
+// value, and the home's copy may be poisoned or not. A posted write leaves only its own bytes unknown.
 function automatic void loss_window(int p, longint since);
   int keys[$];
   outst_keys(p, keys);
@@ -1057,6 +1154,16 @@ function automatic void loss_window(int p, longint since);
       home_poison_free[longint'(outst[p][keys[k]].line)] = 1;
       $display("%0d port %0d %s of line %h sent its data %0d cycles before the timeout was seen", cycle, p,
                req_name(outst[p][keys[k]].req.opc), outst[p][keys[k]].line, cycle - wr_data_sent[p][keys[k]]);
+    end
+  posted_sweep(p);
+  foreach (posted_sent[p][k])
+    if (posted_sent[p][k].sent >= since) begin
+      longint line;
+      line = longint'(posted_sent[p][k].line);
+      unknown_bytes[line] = (unknown_bytes.exists(line) ? unknown_bytes[line] : '0) | posted_sent[p][k].mask;
+      home_poison_free[line] = 1;
+      $display("%0d port %0d posted NC_WRITE of line %h sent its data %0d cycles before the timeout was seen", cycle,
+               p, posted_sent[p][k].line, cycle - posted_sent[p][k].sent);
     end
 endfunction
 
@@ -1102,9 +1209,33 @@ endtask
 
 // Lines that the lost socket owned in directed mode, and lines whose write-back pull it owed, are
 // poisoned from the loss on. The model predicts each read of them, and the watch checks the first
-// answer or memory write of each.
-function automatic void loss_owned(lineaddr_t owned[$], bit given[longint]);
-  foreach (owned[i]) if (!given.exists(longint'(owned[i]))) owned_watch[longint'(owned[i])] = 1;
+// answer or memory write of each. What the other ports saw of a line from the loss (lost_from) to
+// this call is replayed first. The socket's own last grant of the line came before the loss, so the
+// replay starts after it, which matters when lost_from is only a lower bound.
+function automatic void loss_owned(int p, lineaddr_t owned[$], bit given[longint], longint lost_from);
+  if (lost_from < cycle - LINE_EVENT_KEEP)
+    tb_error($sformatf("port %0d lost at cycle %0d, before the kept history of its lines", p, lost_from));
+  foreach (owned[i]) begin
+    longint line;
+    int first;
+    line = longint'(owned[i]);
+    if (given.exists(line) || owned_watch.exists(line)) continue;
+    owned_watch[line] = 1;
+    if (!line_events.exists(line)) continue;
+    first = 0;
+    foreach (line_events[line][k])
+      if (line_events[line][k].at < lost_from || (line_events[line][k].port == p &&
+          line_events[line][k].opc inside {RSP_DATA, RSP_UPG_GRANT}))
+        first = k + 1;
+    for (int k = first; k < line_events[line].size(); k++)
+      if (line_events[line][k].port != p && owned_watch.exists(line)) begin
+        owned_replayed++;
+        owned_watch_step(line, line_events[line][k]);
+        if (!owned_watch.exists(line))
+          $display("%0d line %h: %s of port %0d at cycle %0d, between the loss and its report, ends the watch", cycle,
+                   line, rsp_name(line_events[line][k].opc), line_events[line][k].port, line_events[line][k].at);
+      end
+  end
 endfunction
 
 // With +LOSS_FLOW=1 a loss waits until the lost socket is in the middle of a transaction of a chosen
@@ -1247,7 +1378,7 @@ task automatic stress_link_loss(int p);
   at = cycle;
   given_writebacks(p, given);
   lose_link(p, directed, owned);
-  loss_owned(owned, given);
+  loss_owned(p, owned, given, at);
   sock_cfg[p].flush_hold = 0;
   wait_cycles(20);
   expect_loss_log(ERR_LINK_DOWN, p, fatal, at, where);
@@ -1301,6 +1432,7 @@ task automatic stress_timeout(int p);
   longint start;
   longint fired;
   longint deadline;
+  longint lost_from;
   logic [31:0] v;
   int saved_delay[NUM_PORTS];
   int saved_credit[NUM_PORTS];
@@ -1418,8 +1550,14 @@ task automatic stress_timeout(int p);
   irq_rise_other = ruser_first >= 0 && irq_rose_at >= 0 && ruser_first <= irq_rose_at;
   given_writebacks(p, given);
   loss_window(p, fired - 24);
+
+  // The model dates the loss two cycles before irq_error rose. When the rise may have come from
+  // another error, the loss is bounded below by the rise and by the wait's last tick period.
+  lost_from = timeout_from[p];
+  if (irq_rose_at - 2 > lost_from) lost_from = irq_rose_at - 2;
   give_up_socket_owned(p, directed, owned);
-  loss_owned(owned, given);
+  if (!loss_blurred[p] && lost_at[p] < cycle) lost_from = lost_at[p];
+  loss_owned(p, owned, given, lost_from);
   sock_cfg[p].mute_probes = 0;
   sock_cfg[p].mute_pulls = 0;
   sock_cfg[p].mute_acks = 0;
@@ -1592,6 +1730,7 @@ task automatic t_stress_ras();
   $display("%0d lines of lost owners seen poisoned, %0d replaced by a full-line write, %0d upgraded by a sharer",
            owned_poison_seen, owned_overwritten, owned_upgraded);
   $display("%0d reads of such lines answered by the owner before the loss", owned_answered_before);
+  $display("%0d answers of such lines between a timeout and its report replayed", owned_replayed);
   $display("%0d answers to departing sockets served, %0d error responses", depart_normal_rsp, depart_error_rsp);
   $display("%0d flows completed, %0d commands refused while a flow ran", stress_flows, stress_busy_refused);
 endtask
@@ -1704,11 +1843,13 @@ task automatic t_lost_writer_offsets();
   localparam int P = 7;
   int rounds;
   int count;
+  int posted;
   longint granted;
   lineaddr_t x;
   logic [31:0] v;
   bit ok;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+  if (!$value$plusargs("POSTED=%d", posted)) posted = 0;
   configure_map();
   apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
   for (int i = 0; i < rounds; i++) begin
@@ -1725,7 +1866,7 @@ task automatic t_lost_writer_offsets();
     while (first_grant < 0) @(posedge clk);
     first_port = -1;
     wait_cycles(2 * i % 70);
-    do_nc_write(P, x, pattern(8400 + i), 64'h0f0f_0f0f_0f0f_0f0f, 0, 0);
+    do_nc_write(P, x, pattern(8400 + i), 64'h0f0f_0f0f_0f0f_0f0f, posted != 0, 0);
     count = 0;
     while (count == 0 && cycle - first_grant < 2000) read_class(ERR_PROBE_TIMEOUT, count);
     if (count == 0) tb_error($sformatf("round %0d: no acknowledgment timeout", i));
@@ -1747,6 +1888,85 @@ task automatic t_lost_writer_offsets();
   end
 endtask
 
+// In directed mode socket 7 owns two lines and holds back its probe answers. Another socket's
+// full-line write, or with +KIND=upgrade a sharer's upgrade, of one of them goes out between the
+// timeout and the test's report of it. The watch must take it for the end of that line's poison, and
+// still expect the first read of the other line poisoned.
+task automatic t_lost_owner_rewritten();
+  localparam int P = 7;
+  string kind;
+  lineaddr_t x;
+  lineaddr_t y;
+  lineaddr_t owned[$];
+  bit given[longint];
+  link_cfg_t saved_link;
+  longint issued;
+  longint granted;
+  int count;
+  int writer;
+  if (!$value$plusargs("KIND=%s", kind)) kind = "write";
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  enter_directed();
+  x = L(1500);
+  y = L(1501);
+  step_store(P, x, 8500);
+  step_store(P, y, 8501);
+
+  // a sharer of the line leaves socket 7 its owner in O
+  writer = kind == "upgrade" ? 3 : 4;
+  if (kind == "upgrade") step(writer, OP_LOAD, x);
+  if (cache_state(P, x) != (kind == "upgrade" ? CST_O : CST_M))
+    tb_error($sformatf("socket %0d holds line %h in state %0d", P, x, cache_state(P, x)));
+
+  // The socket goes silent, and the write or upgrade waits on its probe until the timeout. The
+  // writer's link is slowed, so that its data or store comes after the report, which is when the
+  // model learns of the loss.
+  errors_begin();
+  apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_PROBE_LSB);
+  saved_link = link_cfg[writer];
+  link_cfg[writer].lat_min = 40;
+  link_cfg[writer].lat_max = 40;
+  sock_cfg[P].mute_probes = 1;
+  timeout_suspect[P] = 1;
+  first_watch(writer);
+  issued = cycle;
+  if (kind == "upgrade") do_store(writer, x, pattern(8502));
+  else do_nc_write(writer, x, pattern(8502), '1, 0, 1);
+
+  // the report waits for the grant, so that the grant falls between the loss and the report
+  count = 0;
+  while (count == 0 && cycle - issued < 5000) read_class(ERR_PROBE_TIMEOUT, count);
+  granted = -1;
+  while (granted < 0 && cycle - issued < 5000) begin
+    @(posedge clk);
+    granted = kind == "upgrade" ? first_grant : first_pull;
+  end
+  first_port = -1;
+  if (granted < 0 || count == 0) tb_error($sformatf("%s: grant at %0d, %0d timeouts", kind, granted, count));
+  $display("%0d %s of line %h granted at %0d, irq_error rose at %0d", cycle, kind, x, granted, irq_rose_at);
+  give_up_socket_owned(P, 1, owned);
+  if (loss_blurred[P] || lost_at[P] > granted)
+    tb_error($sformatf("%s: loss dated %0d, after the grant at %0d", kind, lost_at[P], granted));
+  loss_owned(P, owned, given, lost_at[P]);
+  if (owned_watch.exists(longint'(x))) tb_error($sformatf("%s: the grant did not end the watch of line %h", kind, x));
+  if (!owned_watch.exists(longint'(y))) tb_error($sformatf("%s: line %h of the lost owner is not watched", kind, y));
+  sock_cfg[P].mute_probes = 0;
+  link_cfg[writer] = saved_link;
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  expect_error_log(ERR_PROBE_TIMEOUT, 1, "probe timeout");
+  expect_socket_en(8'h7f, "probe timeout");
+  wait_ports(8'h7f);
+
+  // the rewritten line reads back good, the other poisoned
+  step(1, OP_RD_EXCL, x);
+  step(1, OP_NC_READ, y);
+  if (owned_watch.exists(longint'(y)) || owned_poison_seen != 1)
+    tb_error($sformatf("%s: %0d poisoned reads of the lost owner's lines seen, expected 1", kind, owned_poison_seen));
+  link_discard[P] = 0;
+  idle_mask = '1;
+endtask
+
 task automatic run_stress_test(string name, output bit found);
   found = 1;
   if (!$value$plusargs("ORDER_CHECKS=%d", order_checks)) order_checks = 1;
@@ -1757,6 +1977,7 @@ task automatic run_stress_test(string name, output bit found);
     "stress_ras": t_stress_ras();
     "lost_writer_dirty": t_lost_writer_dirty();
     "lost_writer_offsets": t_lost_writer_offsets();
+    "lost_owner_rewritten": t_lost_owner_rewritten();
     default: found = 0;
   endcase
 endtask
