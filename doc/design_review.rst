@@ -1420,9 +1420,15 @@ the interface specification.
        falls or a wait times out.
      - high
      - The RAS unit keeps a port absent from reset until its ``link_up`` is
-       first seen high. An absent port is not lost, and the probe engine
+       first sampled high. An absent port is not lost and never times out,
+       its flits are dropped as a lost port's are, and the probe engine
        counts its socket as answered with state I without recording it in
-       ``prb_done_lost`` (a new ``ras_port_absent`` beside
-       ``ras_port_gone``). A port becomes lost only when its link falls
-       after it has been up, or on a timeout. Not yet applied.
-     - ``link_up_after_reset`` (fails, a known issue)
+       ``prb_done_lost`` (``ras_port_absent`` beside ``ras_port_gone``). A
+       port becomes lost only when its link falls while its socket is
+       enabled, or on a timeout. A lost port whose socket leaves
+       ``SOCKET_EN`` with its link down becomes absent, so a socket removed
+       that way can be added again and takes part once its link is up. The
+       interface specification (Loss of a socket, Reset of the home alone)
+       states the absent port and requires a socket whose link comes up
+       late to hold no line of this home.
+     - ``link_up_after_reset``

@@ -1567,9 +1567,9 @@ Loss of a socket
 ~~~~~~~~~~~~~~~~
 
 A socket is lost when ``link_up`` of its port falls or when one of its waits
-times out. A lost port stays lost until its ``link_up`` is high and its socket
-is no longer in ``SOCKET_EN``. The responses that the home received from it
-before the loss are still taken. Once they have been passed on, the
+times out. A lost port stays lost until its socket is no longer in
+``SOCKET_EN``. The responses that the home received from it before the loss
+are still taken. Once they have been passed on, the
 transactions waiting on the lost socket complete at once:
 
 * its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
@@ -1668,6 +1668,19 @@ the hold. A request picked after ``BUSY`` has fallen does not probe the
 socket. Where these bounds do not decide it, whether a line is poisoned is
 free.
 
+A port whose ``link_up`` has been low since the home left reset is absent,
+not lost. Nothing is logged or poisoned for it, a probe to its socket counts
+as answered with state I (see `Probe targets and grants`_), and the flits
+that arrive on it are dropped and their credits returned. It takes part from
+the edge after the first edge at which its ``link_up`` is sampled high. A
+lost port becomes absent when its socket leaves ``SOCKET_EN`` while its link
+is down, and so does a port of a socket not in ``SOCKET_EN`` whose link
+falls. A socket removed while its link is down can therefore be added again
+with ``CMD_ADD_SOCKET`` and takes part once its link is up. The home cannot
+tell an absent socket from one that is not fitted, so a socket whose link
+comes up while the home is out of reset must hold no line of this home, as
+for ``CMD_ADD_SOCKET``.
+
 When an enabled socket becomes lost, the reconfiguration controller is told
 once, and removes the socket as in `Socket removal`_ without flush as soon as
 no other flow is running. In directed mode that removal poisons the lines
@@ -1756,6 +1769,11 @@ controller are reset. The restart handshake above discards all messages of
 the old transactions. The home comes back in broadcast mode, so lines held in
 the sockets' caches stay coherent without a probe-filter entry. Directed mode
 returns only through warm-up.
+
+A socket whose link is down when the home leaves reset is absent until its
+link comes up (see `Loss of a socket`_). Its probes count as answered with
+state I meanwhile, so it must hold no line of this home when its link comes
+up. A socket whose link stays up keeps its lines through the reset.
 
 The transactions in flight at the reset are lost. A line that had write data,
 write-back data or dirty probe data inside the home at the reset has an

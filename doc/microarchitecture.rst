@@ -1304,12 +1304,20 @@ enable set, ``sync_flood_req`` until reset. Fatal codes are
 ``ERR_PF_UNCORRECTED``, ``ERR_PROBE_TIMEOUT``, and ``ERR_LINK_DOWN`` outside
 directed mode.
 
-``ras_port_lost`` is the per-port loss state. A port becomes lost when its
-``link_up`` is low or its socket times out, and stays lost until its link is
-up and its socket is no longer enabled. Ingress and egress read it directly,
-and the reconfiguration controller ends a flush wait on it. The probe engine
-and the tracker read ``ras_port_gone``, which follows once the port's RSP
-buffer has passed on what it held. The reconfiguration controller sees a
+``ras_port_lost`` is the per-port loss state. A port leaves reset absent
+(``absent_q``), and stays absent until its ``link_up`` is first sampled high.
+It becomes lost when its ``link_up`` falls while its socket is enabled, or
+when its socket times out, and stays lost until its socket is no longer
+enabled. It is then absent while its link stays down, as is a port of a
+disabled socket whose link falls. ``ras_port_lost`` is high for lost and for
+absent ports. Ingress and egress read it directly, so the flits of an absent
+port are dropped as a lost port's are, and the reconfiguration controller
+ends a flush wait on it. The probe engine and the tracker read
+``ras_port_gone``, which follows for a lost port once its RSP buffer has
+passed on what it held, and is high for an absent port. The probe engine
+also reads ``ras_port_absent``, and counts a target whose ports are all
+absent as answered with state I without recording it in
+``prb_done_lost``, so such a target poisons nothing. The reconfiguration controller sees a
 falling ``link_up`` itself. A socket that times out while enabled is named to
 it once on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle,
 for the removal.

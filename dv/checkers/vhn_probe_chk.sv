@@ -5,6 +5,7 @@ module vhn_probe_chk #(
     rst_n,
     reg_port_socket,
     ras_port_gone,
+    ras_port_absent,
     trk_prb_valid,
     trk_prb_tid,
     trk_prb_opc,
@@ -32,7 +33,8 @@ module vhn_probe_chk #(
     active_q,
     done_q,
     ack_valid,
-    ack_expected
+    ack_expected,
+    lost_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,6 +49,7 @@ module vhn_probe_chk #(
   input logic rst_n;
   input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
   input logic [NUM_PORTS-1:0] ras_port_gone;
+  input logic [NUM_PORTS-1:0] ras_port_absent;
   input logic trk_prb_valid;
   input logic [HTAG_W-1:0] trk_prb_tid;
   input logic [2:0] trk_prb_opc;
@@ -75,6 +78,7 @@ module vhn_probe_chk #(
   input logic [TRK_N-1:0] done_q;
   input logic [NUM_PORTS-1:0] ack_valid;
   input logic [NUM_PORTS-1:0] ack_expected;
+  input logic [NUM_SOCKETS-1:0] lost_q[TRK_N];
 
   // probe jobs from the tracker and from reconfiguration
   a_trk_hold :
@@ -130,6 +134,30 @@ module vhn_probe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (ack_valid & ~ack_expected) != '0 |=> ##1 prb_err_valid && (prb_err_code == 4'd6))
   else $error("unexpected ack not reported");
+
+  // a socket whose every port is absent is answered for without being recorded as lost
+  logic [NUM_SOCKETS-1:0] quiet;
+
+  always_comb begin
+    logic [NUM_SOCKETS-1:0] heard;
+    quiet = '0;
+    heard = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ras_port_absent[p]) quiet[reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
+      else heard[reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
+    end
+    quiet = quiet & ~heard;
+  end
+
+  a_absent_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_prb_valid && prb_trk_ready |=>
+      (lost_q[$past(trk_prb_tid[TID_W-1:0])] & $past(quiet & trk_prb_targets)) == '0)
+  else $error("probe target recorded as lost while its link had not come up");
+
+  c_absent_target :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    trk_prb_valid && prb_trk_ready && (quiet & trk_prb_targets) != '0);
 
   // completions
   a_done_source :

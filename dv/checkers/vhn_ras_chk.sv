@@ -36,7 +36,15 @@ module vhn_ras_chk (
     timeout_valid,
     timeout_addr,
     ras_log_overflow,
-    ras_class_count
+    ras_class_count,
+    link_up,
+    rcfg_socket_en,
+    reg_port_socket,
+    lost_q,
+    absent_q,
+    port_timeout,
+    ras_port_lost,
+    ras_port_gone
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -83,6 +91,14 @@ module vhn_ras_chk (
   input logic [LINE_ADDR_W-1:0] timeout_addr;
   input logic ras_log_overflow;
   input logic [ERR_CLASSES*ERR_CLASS_W-1:0] ras_class_count;
+  input logic [NUM_PORTS-1:0] link_up;
+  input logic [NUM_SOCKETS-1:0] rcfg_socket_en;
+  input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
+  input logic [NUM_PORTS-1:0] lost_q;
+  input logic [NUM_PORTS-1:0] absent_q;
+  input logic [NUM_PORTS-1:0] port_timeout;
+  input logic [NUM_PORTS-1:0] ras_port_lost;
+  input logic [NUM_PORTS-1:0] ras_port_gone;
 
 
   typedef struct packed {
@@ -259,6 +275,50 @@ module vhn_ras_chk (
   cover property (@(posedge clk) disable iff (!rst_n) ras_log_valid && ras_log_code == ERR_LINK_DOWN);
   c_logged_refused :
   cover property (@(posedge clk) disable iff (!rst_n) ras_log_valid && ras_log_code == ERR_REFUSED);
+
+  // absent and lost ports
+  logic [NUM_PORTS-1:0] port_enabled;
+  logic [NUM_PORTS-1:0] link_before;
+  logic [NUM_PORTS-1:0] lost_before;
+  logic [NUM_PORTS-1:0] enabled_before;
+  logic [NUM_PORTS-1:0] absent_before;
+  logic [NUM_PORTS-1:0] timeout_before;
+
+  always_comb
+    for (int p = 0; p < NUM_PORTS; p++)
+      port_enabled[p] = rcfg_socket_en[reg_port_socket[p*SOCKET_W+:SOCKET_W]];
+
+  always_ff @(posedge clk) begin
+    link_before <= link_up;
+    lost_before <= lost_q;
+    enabled_before <= port_enabled;
+    absent_before <= absent_q;
+    timeout_before <= port_timeout;
+  end
+
+  a_absent_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) (absent_q & lost_q) == '0);
+
+  a_absent_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> (absent_q & link_before) == '0);
+
+  a_absent_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ras_port_lost == (lost_q | absent_q) && (absent_q & ~ras_port_gone) == '0);
+
+  a_lost_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> (lost_before & enabled_before & ~lost_q) == '0);
+
+  // a loss needs a falling link or a timeout, and an absent port is never lost at once
+  a_lost_needs_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> (lost_q & ~lost_before & ((link_before & ~timeout_before) | absent_before)) == '0);
+
+  c_absent_comes_up :
+  cover property (@(posedge clk) disable iff (!rst_n) started && (absent_q & link_up) != '0);
+  c_removed_link_down :
+  cover property (@(posedge clk) disable iff (!rst_n) started && (lost_before & absent_q) != '0);
 
   // verilator lint_on SYNCASYNCNET
 

@@ -5,6 +5,7 @@ module vhn_probe #(
     rst_n,
     reg_port_socket,
     ras_port_gone,
+    ras_port_absent,
     ras_tick,
     reg_probe_limit,
     trk_prb_valid,
@@ -49,6 +50,7 @@ module vhn_probe #(
   // configuration
   input wire [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
   input wire [NUM_PORTS-1:0] ras_port_gone;
+  input wire [NUM_PORTS-1:0] ras_port_absent;
   input wire ras_tick;
   input wire [TIMEOUT_LIMIT_W-1:0] reg_probe_limit;
 
@@ -105,18 +107,30 @@ module vhn_probe #(
   wire [NUM_PORTS-1:0] port_live = ~ras_port_gone;
   reg [NUM_SOCKETS-1:0] port_socket_hot[0:NUM_PORTS-1];
   reg [NUM_SOCKETS-1:0] live_sockets;
+  reg [NUM_SOCKETS-1:0] absent_sockets;
+  reg [NUM_SOCKETS-1:0] gone_sockets;
   integer p;
 
   always @* begin
     live_sockets = {NUM_SOCKETS{1'b0}};
+    absent_sockets = {NUM_SOCKETS{1'b0}};
+    gone_sockets = {NUM_SOCKETS{1'b0}};
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       port_socket_hot[p] = {NUM_SOCKETS{1'b0}};
       port_socket_hot[p][reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
       if (port_live[p]) begin
         live_sockets = live_sockets | port_socket_hot[p];
       end
+      if (ras_port_absent[p]) begin
+        absent_sockets = absent_sockets | port_socket_hot[p];
+      end else if (!port_live[p]) begin
+        gone_sockets = gone_sockets | port_socket_hot[p];
+      end
     end
   end
+
+  // a socket whose link has not come up answers with state I and is not recorded as lost
+  wire [NUM_SOCKETS-1:0] lost_sockets = ~live_sockets & ~(absent_sockets & ~gone_sockets);
 
   // job acceptance; a flush goes first
   reg [SLOTS-1:0] slot_valid_q;
@@ -399,11 +413,11 @@ module vhn_probe #(
       timeout_q <= expired_sockets;
       for (t = 0; t < TRK_N; t = t + 1) begin
         if (take_trk && (job_row == t[TID_W-1:0])) begin
-          lost_q[t] <= trk_prb_targets & ~live_sockets;
+          lost_q[t] <= trk_prb_targets & lost_sockets;
           age_q[t] <= {TIMEOUT_LIMIT_W{1'b0}};
         end else begin
           if (active_q[t]) begin
-            lost_q[t] <= lost_q[t] | (pending_q[t] & ~ack_clear[t] & ~live_sockets);
+            lost_q[t] <= lost_q[t] | (pending_q[t] & ~ack_clear[t] & lost_sockets);
           end
           if (!active_q[t]) begin
             age_q[t] <= {TIMEOUT_LIMIT_W{1'b0}};

@@ -39,6 +39,7 @@ module vhn_ras #(
     ras_tick,
     ras_port_lost,
     ras_port_gone,
+    ras_port_absent,
     ras_lost_valid,
     ras_lost_socket,
     ras_log_valid,
@@ -106,6 +107,7 @@ module vhn_ras #(
   output wire ras_tick;
   output wire [NUM_PORTS-1:0] ras_port_lost;
   output wire [NUM_PORTS-1:0] ras_port_gone;
+  output wire [NUM_PORTS-1:0] ras_port_absent;
   output wire ras_lost_valid;
   output wire [SOCKET_W-1:0] ras_lost_socket;
 
@@ -157,6 +159,7 @@ module vhn_ras #(
 
   // per-port view of sockets, links and timeouts
   reg [  NUM_PORTS-1:0] lost_q;
+  reg [  NUM_PORTS-1:0] absent_q;
   reg [  NUM_PORTS-1:0] port_enabled;
   reg [  NUM_PORTS-1:0] port_timeout;
   reg [NUM_SOCKETS-1:0] timeout_rise;
@@ -164,15 +167,19 @@ module vhn_ras #(
   always @(*) begin
     for (i = 0; i < NUM_PORTS; i = i + 1) begin
       port_enabled[i] = rcfg_socket_en[reg_port_socket[i*SOCKET_W+:SOCKET_W]];
-      port_timeout[i] = !lost_q[i] && (pull_expired[i] || credit_expired[i] ||
+      port_timeout[i] = !lost_q[i] && !absent_q[i] && (pull_expired[i] || credit_expired[i] ||
           prb_timeout_sockets[reg_port_socket[i*SOCKET_W+:SOCKET_W]] ||
           flush_expired[reg_port_socket[i*SOCKET_W+:SOCKET_W]]);
     end
   end
 
-  // a port stays lost until its link is up and its socket has been removed
-  wire [NUM_PORTS-1:0] lost_set = ~link_up | port_timeout;
-  wire [NUM_PORTS-1:0] lost_d = (lost_q | lost_set) & ~(lost_q & link_up & ~port_enabled);
+  // A port is absent, not lost, until its link is first seen up, so that a socket that is not
+  // fitted or trains late poisons nothing. A lost port stays lost until its socket has been
+  // removed, and is then absent while its link stays down.
+  wire [NUM_PORTS-1:0] went_down = ~link_up & ~lost_q & ~absent_q;
+  wire [NUM_PORTS-1:0] lost_end = lost_q & ~port_enabled;
+  wire [NUM_PORTS-1:0] lost_d = (lost_q | (went_down & port_enabled) | port_timeout) & ~lost_end;
+  wire [NUM_PORTS-1:0] absent_d = (absent_q | lost_end | (went_down & ~port_enabled)) & ~link_up;
 
   // the reconfiguration controller sees a link fall itself, so it is told only of timeouts
   always @(*) begin
@@ -221,12 +228,14 @@ module vhn_ras #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_q <= {NUM_PORTS{1'b0}};
+      absent_q <= {NUM_PORTS{1'b1}};
       tell_pending_q <= {NUM_SOCKETS{1'b0}};
       tell_valid_q <= 1'b0;
       tell_socket_q <= {SOCKET_W{1'b0}};
       timeout_pending_q <= {NUM_PORTS{1'b0}};
     end else begin
       lost_q <= lost_d;
+      absent_q <= absent_d;
       tell_pending_q <= (tell_pending_q & ~tell_pick) | timeout_rise;
       tell_valid_q <= |tell_pending_q;
       if (|tell_pending_q) begin
@@ -236,10 +245,12 @@ module vhn_ras #(
     end
   end
 
-  assign ras_port_lost   = lost_q;
+  // an absent port's flits are dropped as a lost port's are
+  assign ras_port_lost   = lost_q | absent_q;
+  assign ras_port_absent = absent_q;
 
   // waits on a lost port end once the responses it sent before the loss have been passed on
-  assign ras_port_gone   = lost_q & ing_rsp_idle;
+  assign ras_port_gone   = (lost_q & ing_rsp_idle) | absent_q;
   assign ras_lost_valid  = tell_valid_q;
   assign ras_lost_socket = tell_socket_q;
 

@@ -365,6 +365,7 @@ module vhn_top #(
   wire ras_tick;
   wire [NUM_PORTS-1:0] ras_port_lost;
   wire [NUM_PORTS-1:0] ras_port_gone;
+  wire [NUM_PORTS-1:0] ras_port_absent;
   wire [NUM_PORTS-1:0] ing_rsp_idle;
   wire ras_lost_valid;
   wire [SOCKET_W-1:0] ras_lost_socket;
@@ -779,6 +780,7 @@ module vhn_top #(
       .rst_n(rst_sync_n),
       .reg_port_socket(reg_port_socket),
       .ras_port_gone(ras_port_gone),
+      .ras_port_absent(ras_port_absent),
       .ras_tick(ras_tick),
       .reg_probe_limit(reg_timeout[TIMEOUT_PROBE_LSB+:TIMEOUT_LIMIT_W]),
       .trk_prb_valid(trk_prb_valid),
@@ -1077,6 +1079,7 @@ module vhn_top #(
       .ras_tick(ras_tick),
       .ras_port_lost(ras_port_lost),
       .ras_port_gone(ras_port_gone),
+      .ras_port_absent(ras_port_absent),
       .ras_lost_valid(ras_lost_valid),
       .ras_lost_socket(ras_lost_socket),
       .ras_log_overflow(ras_log_overflow),
