@@ -1348,10 +1348,11 @@ the interface specification.
        age in progress is missed.
      - medium
      - An age expires on a tick at which it is at or past the limit minus
-       one (``>=`` in place of ``==`` in the three comparisons), so a wait
-       whose age has passed a new limit ends on the next tick. Not yet
-       applied.
-     - ``timeout_limit_late`` (fails, a known issue)
+       one (``>=`` in place of ``==`` in the probe engine, in the pull ages
+       of ``vhn_ras_timer`` and in ``vhn_ras_age`` for the credit and flush
+       ages), so a wait whose age has passed a new limit ends on the next
+       tick. The interface specification (Timeouts) states this.
+     - ``timeout_limit_late`` (a probe wait)
    * - R113
      - A write whose effect is registered is followed at once by a read
        (the read's setup phase in the cycle after the write's access

@@ -1705,8 +1705,12 @@ A shared tick pulses once every 2^(``TIMEOUT.PRESCALE`` + 4) cycles, which
 is the tick period T. Each tracker entry keeps a 4-bit age for its waits on a
 socket, and each port keeps one for its egress. An age counts ticks while
 its wait lasts and restarts at zero when the wait ends. A wait times out on
-the tick that brings its age to its limit, so it lasts between (LIMIT - 1) x
-T + 1 and LIMIT x T cycles. A limit of zero turns that timeout off.
+the first tick that finds its age at LIMIT - 1 or more, so under a steady
+limit it lasts between (LIMIT - 1) x T + 1 and LIMIT x T cycles. A limit of
+zero turns that timeout off. A limit written while a wait runs applies to it
+at once, and a wait whose age has already reached the new LIMIT - 1 times out
+on the next tick. An age stops at 15, so a wait that began while its timeout
+was off is bounded as soon as a limit is written.
 
 .. list-table::
    :header-rows: 1

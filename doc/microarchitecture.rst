@@ -1329,7 +1329,9 @@ data or ``RSP_COMP_ACK``) and for each port whose egress waits on a credit
 ``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the probe
 engine takes the flush-cache probe). It counts a coarse tick that pulses once
 every 256 shared ticks, against the probe limit. Probe ages are kept in the
-probe engine. An age that reaches its limit names a port or a socket, and each
+probe engine. Every age saturates at 15 and expires on a tick at which it is
+at or past its limit minus one, so a limit lowered below an age in progress
+still ends its wait. An expired age names a port or a socket, and each
 port of that socket is logged as ``ERR_PROBE_TIMEOUT``, one per cycle through
 a pending vector.
 

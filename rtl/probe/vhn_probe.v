@@ -396,7 +396,7 @@ module vhn_probe #(
     expired_sockets = {NUM_SOCKETS{1'b0}};
     for (t = 0; t < TRK_N; t = t + 1) begin
       if (active_q[t] && ras_tick && (reg_probe_limit != {TIMEOUT_LIMIT_W{1'b0}}) &&
-          (age_q[t] == reg_probe_limit - 1'b1)) begin
+          (age_q[t] >= reg_probe_limit - 1'b1)) begin
         expired_sockets = expired_sockets | pending_q[t];
       end
     end

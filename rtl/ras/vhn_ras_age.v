@@ -18,13 +18,13 @@ module vhn_ras_age #(
 
   reg [AGE_W-1:0] age_q;
 
-  // expires on the tick that brings the age to the limit, and a zero limit never does
+  // expires on any tick at or past the limit, and a zero limit never does
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_q   <= {AGE_W{1'b0}};
       expired <= 1'b0;
     end else begin
-      expired <= wait_valid && tick && (limit != {AGE_W{1'b0}}) && (age_q == limit - 1'b1);
+      expired <= wait_valid && tick && (limit != {AGE_W{1'b0}}) && (age_q >= limit - 1'b1);
       if (!wait_valid) begin
         age_q <= {AGE_W{1'b0}};
       end else if (tick && (age_q != {AGE_W{1'b1}})) begin

@@ -85,7 +85,7 @@ module vhn_ras_timer #(
     end
   end
 
-  // a wait expires on the tick that brings its age to the limit, and a zero limit never does
+  // a wait expires on a tick at or past its limit, and a zero limit never does
   wire [TRK_N-1:0] entry_expired;
   reg [NUM_PORTS-1:0] pull_expired_q;
   reg [NUM_PORTS-1:0] pull_ports;
@@ -97,7 +97,7 @@ module vhn_ras_timer #(
       reg [AGE_W-1:0] age_q;
 
       assign entry_expired[g] = trk_sock_wait[g] && tick_q && (pull_limit != {AGE_W{1'b0}}) &&
-          (age_q == pull_limit - 1'b1);
+          (age_q >= pull_limit - 1'b1);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
