@@ -1397,11 +1397,13 @@ the interface specification.
        interface specification (Errors) counts every unexpected response.
      - low
      - The controller gives the number of unexpected flush-done answers of
-       each cycle, which the RAS unit adds to the unexpected count as it
-       does the tracker's and the probe engine's, and its report is then
-       not counted again. ``SUM_W`` in the RAS unit grows to 6 bits for up
-       to 24 such responses in one cycle. Not yet applied.
-     - ``flush_done_unexpected_count`` (fails, a known issue)
+       each cycle (``rcfg_unexp_count``), delayed to arrive with the first
+       report of that cycle, which the RAS unit adds to the unexpected count
+       as it does the tracker's and the probe engine's, and its report is
+       then not counted again. ``SUM_W`` in the RAS unit grows to 6 bits for
+       up to 24 such responses in one cycle. The RAS checker counts the
+       same way.
+     - ``flush_done_unexpected_count``
    * - R115
      - The home leaves reset while socket 7's link is down (a socket not
        fitted, or a link that trains after reset), and the link comes up

@@ -1299,7 +1299,11 @@ keep, and counts all errors, corrected ECC errors and each code in
 saturating 16-bit counters. The tracker and the probe engine give the number
 of unexpected responses of each cycle (``trk_unexp_count``,
 ``prb_unexp_count``) beside the one they log, so several in one cycle are
-all counted. The unit drives ``irq_error`` and, on a fatal error with the
+all counted. The reconfiguration controller does the same for unexpected
+``RSP_FLUSH_DONE`` answers (``rcfg_unexp_count``), because it reports one
+port per cycle and an answer on a port whose report is still pending is
+merged into that report. Its count is delayed by two cycles, so that it
+reaches the RAS unit with the first report of its cycle. The unit drives ``irq_error`` and, on a fatal error with the
 enable set, ``sync_flood_req`` until reset. Fatal codes are
 ``ERR_PF_UNCORRECTED``, ``ERR_PROBE_TIMEOUT``, and ``ERR_LINK_DOWN`` outside
 directed mode.

@@ -33,6 +33,7 @@ module vhn_ras_chk (
     rcfg_mode,
     trk_unexp_count,
     prb_unexp_count,
+    rcfg_unexp_count,
     timeout_valid,
     timeout_addr,
     ras_log_overflow,
@@ -87,6 +88,7 @@ module vhn_ras_chk (
   input logic [1:0] rcfg_mode;
   input logic [PORT_W:0] trk_unexp_count;
   input logic [PORT_W:0] prb_unexp_count;
+  input logic [PORT_W:0] rcfg_unexp_count;
   input logic timeout_valid;
   input logic [LINE_ADDR_W-1:0] timeout_addr;
   input logic ras_log_overflow;
@@ -112,9 +114,9 @@ module vhn_ras_chk (
         (code == ERR_LINK_DOWN && rcfg_mode != MODE_DIRECTED);
   endfunction
 
-  // unexpected responses of the tracker and probe engine are counted from their counts
+  // unexpected responses of the tracker, probe engine and controller are counted from their counts
   function automatic bit self_counted(input int k, input logic [3:0] code);
-    return (k == 1 || k == 3) && code == ERR_UNEXPECTED;
+    return (k == 1 || k == 3 || k == 5) && code == ERR_UNEXPECTED;
   endfunction
 
   // this cycle's events, uncorrectable ECC first and corrected ECC last
@@ -162,11 +164,11 @@ module vhn_ras_chk (
       automatic logic [LINE_ADDR_W-1:0] addr = reg_err_clear ? '0 : model_addr;
       automatic int unsigned count = reg_err_clear ? 0 : model_count;
       automatic int unsigned cerr = reg_err_clear ? 0 : model_cerr;
-      automatic int unsigned arrived = trk_unexp_count + prb_unexp_count;
+      automatic int unsigned arrived = trk_unexp_count + prb_unexp_count + rcfg_unexp_count;
       automatic bit was_empty = !valid;
       automatic int unsigned klass[ERR_CLASSES];
       for (int c = 0; c < ERR_CLASSES; c++) klass[c] = reg_err_clear ? 0 : model_class[c];
-      klass[ERR_UNEXPECTED-1] += trk_unexp_count + prb_unexp_count;
+      klass[ERR_UNEXPECTED-1] += trk_unexp_count + prb_unexp_count + rcfg_unexp_count;
       started <= 1'b1;
       for (int pass = 0; pass < 2; pass++) begin
         for (int k = 0; k < REPORTS; k++) begin

@@ -34,6 +34,7 @@ module vhn_ras #(
     rcfg_err_valid,
     rcfg_err_code,
     rcfg_err_addr,
+    rcfg_unexp_count,
     egr_credit_wait,
     ing_rsp_idle,
     ras_tick,
@@ -100,6 +101,7 @@ module vhn_ras #(
   input wire rcfg_err_valid;
   input wire [3:0] rcfg_err_code;
   input wire [LINE_ADDR_W-1:0] rcfg_err_addr;
+  input wire [PORT_W:0] rcfg_unexp_count;
   input wire [NUM_PORTS-1:0] egr_credit_wait;
   input wire [NUM_PORTS-1:0] ing_rsp_idle;
 
@@ -130,7 +132,7 @@ module vhn_ras #(
 
   localparam integer SOURCES = 8;
   localparam integer COUNT_W = 16;
-  localparam integer SUM_W = 5;
+  localparam integer SUM_W = 6;
   localparam integer UNEXP_HTAG_LSB = 6 + RSP_HTAG_LSB;
 
   integer i;
@@ -289,8 +291,8 @@ module vhn_ras #(
     ecc_addr
   };
 
-  // unexpected responses of the tracker and probe engine are counted from their own counts,
-  // because each reports only one of a cycle's lanes
+  // unexpected responses of the tracker, probe engine and reconfiguration controller are counted
+  // from their own counts, because each reports only one of several
   wire [SOURCES-1:0] event_counted;
   wire [SOURCES-1:0] event_fatal;
 
@@ -298,7 +300,7 @@ module vhn_ras #(
   generate
     for (e = 0; e < SOURCES; e = e + 1) begin : g_event
       wire [3:0] code = event_code[e*4+:4];
-      wire own_count = (e == 1 || e == 3) && code == ERR_UNEXPECTED;
+      wire own_count = (e == 1 || e == 3 || e == 5) && code == ERR_UNEXPECTED;
 
       assign event_counted[e] = event_valid[e] && !own_count;
       assign event_fatal[e] = event_valid[e] && (code == ERR_PF_UNCORRECTED ||
@@ -317,7 +319,8 @@ module vhn_ras #(
   reg [SUM_W-1:0] class_sum[0:ERR_CLASSES-1];
 
   wire [SUM_W-1:0] unexp_sum = {{(SUM_W - PORT_W - 1) {1'b0}}, trk_unexp_count} +
-      {{(SUM_W - PORT_W - 1) {1'b0}}, prb_unexp_count};
+      {{(SUM_W - PORT_W - 1) {1'b0}}, prb_unexp_count} +
+      {{(SUM_W - PORT_W - 1) {1'b0}}, rcfg_unexp_count};
 
   always @(*) begin
     pick_code = ERR_NONE;

@@ -9,7 +9,8 @@ module vhn_rcfg_err (
     ing_rsp_hdr,
     rcfg_err_valid,
     rcfg_err_code,
-    rcfg_err_addr
+    rcfg_err_addr,
+    rcfg_unexp_count
 );
 
   // the shared include files define more names than one unit uses
@@ -32,10 +33,12 @@ module vhn_rcfg_err (
   output wire rcfg_err_valid;
   output wire [3:0] rcfg_err_code;
   output wire [LINE_ADDR_W-1:0] rcfg_err_addr;
+  output wire [PORT_W:0] rcfg_unexp_count;
 
   localparam integer CMD_WORD_W = 32;
 
   genvar p;
+  integer u;
 
   // refusals, link losses and unexpected flush-done answers, one report per cycle
   reg refuse_pending_q;
@@ -131,6 +134,30 @@ module vhn_rcfg_err (
     end
   endgenerate
 
+  // Unexpected answers are counted as they arrive, because one still pending on a port takes a
+  // later one into its report. The count is delayed to leave with the first report of its cycle.
+  reg [PORT_W:0] unexpected_count;
+  reg [PORT_W:0] arrived_q;
+  reg [PORT_W:0] unexpected_count_q;
+
+  always @(*) begin
+    unexpected_count = {(PORT_W + 1) {1'b0}};
+    for (u = 0; u < NUM_PORTS; u = u + 1) begin
+      unexpected_count = unexpected_count + {{PORT_W{1'b0}}, unexpected[u]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived_q <= {(PORT_W + 1) {1'b0}};
+      unexpected_count_q <= {(PORT_W + 1) {1'b0}};
+    end else begin
+      arrived_q <= unexpected_count;
+      unexpected_count_q <= arrived_q;
+    end
+  end
+
+  assign rcfg_unexp_count = unexpected_count_q;
   assign rcfg_err_valid = err_valid_q;
   assign rcfg_err_code  = err_code_q;
   assign rcfg_err_addr  = err_addr_q;

@@ -32,6 +32,7 @@ module vhn_reconfig #(
     rcfg_err_valid,
     rcfg_err_code,
     rcfg_err_addr,
+    rcfg_unexp_count,
     trk_flip_ok,
     sync_flood_req,
     rcfg_sw_valid,
@@ -112,6 +113,7 @@ module vhn_reconfig #(
   output wire rcfg_err_valid;
   output wire [3:0] rcfg_err_code;
   output wire [LINE_ADDR_W-1:0] rcfg_err_addr;
+  output wire [PORT_W:0] rcfg_unexp_count;
 
   // every command is refused after a sync flood
   input wire sync_flood_req;
@@ -620,7 +622,8 @@ module vhn_reconfig #(
       .ing_rsp_hdr(ing_rsp_hdr),
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
-      .rcfg_err_addr(rcfg_err_addr)
+      .rcfg_err_addr(rcfg_err_addr),
+      .rcfg_unexp_count(rcfg_unexp_count)
   );
 
   assign rcfg_busy = home_ready_q && (!idle || |lost_live);

@@ -352,6 +352,7 @@ module vhn_top #(
   wire rcfg_err_valid;
   wire [3:0] rcfg_err_code;
   wire [LINE_ADDR_W-1:0] rcfg_err_addr;
+  wire [PORT_W:0] rcfg_unexp_count;
 
   // ras
   wire ras_log_valid;
@@ -1029,6 +1030,7 @@ module vhn_top #(
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
       .rcfg_err_addr(rcfg_err_addr),
+      .rcfg_unexp_count(rcfg_unexp_count),
       .trk_flip_ok(trk_flip_ok),
       .sync_flood_req(sync_flood_req),
       .rcfg_sw_valid(rcfg_sw_valid),
@@ -1104,6 +1106,7 @@ module vhn_top #(
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
       .rcfg_err_addr(rcfg_err_addr),
+      .rcfg_unexp_count(rcfg_unexp_count),
       .ras_log_valid(ras_log_valid),
       .ras_log_fatal(ras_log_fatal),
       .ras_log_code(ras_log_code),
