@@ -1376,18 +1376,19 @@ the interface specification.
        high half either, so the next ``PERF_HI`` read returns the cleared
        high half beside a low half from before the clear.
      - medium
-     - The register file hands the command to the controller in the access
-       phase of its write (``reg_cmd_valid``, the opcode and the argument
-       straight from the write decode and PWDATA, without the flop), so the
-       command is decided in that cycle and its effects are in place for a
-       read set up in the next. A read set up in the cycle in which
-       ``reg_err_clear`` is high returns the log registers and counts as
-       zero, and a counter read in the cycle in which ``reg_perf_clear`` is
-       high returns zero and takes a zero copy of the high half, which keeps
-       the specified cycles of the clears. The register and counter checkers
-       expect the same. Not yet applied.
+     - A write to ``CMD``, ``ERR_CLEAR`` or ``PERF_CTRL`` takes one APB wait
+       state and is performed in it, so ``reg_cmd_valid``, ``reg_err_clear``
+       and ``reg_perf_clear`` are high in the last access-phase cycle, and
+       the command is decided and the clears done before a read set up in
+       the next cycle. This keeps the command, its opcode and argument in
+       flops, where handing them over combinationally in the access phase
+       would put PWDATA and the write decode in front of the controller's
+       decision. The interface specification (APB rules) states the wait
+       state and what a read right after a write returns. The register
+       checker expects the wait state, and the testbench's back-to-back
+       transfers allow it.
      - ``cmd_status_after_write``, ``cmd_effect_after_write`` and
-       ``clear_then_read`` (all fail, known issues)
+       ``clear_then_read``
    * - R114
      - Unexpected ``RSP_FLUSH_DONE`` answers arrive on ports 1, 2 and 3 in
        three cycles running, nine in all. The controller keeps one pending

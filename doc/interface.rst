@@ -203,7 +203,7 @@ port            dir    width  use
 ``paddr``       in     12     byte address of a 32-bit register
 ``pwdata``      in     32
 ``prdata``      out    32     zero on writes and on refused reads
-``pready``      out    1      high in each access phase
+``pready``      out    1      low in the wait state of a command or clear write
 ``pslverr``     out    1      the access was refused
 ==============  =====  =====  ==============================================
 
@@ -993,8 +993,17 @@ as zero and ignore writes.
 APB rules
 ~~~~~~~~~
 
-Every access completes in its first access-phase cycle (no wait states). An
-access is refused with PSLVERR, no effect and PRDATA zero in these cases:
+Every access completes in its first access-phase cycle, except an accepted
+write to ``CMD``, ``ERR_CLEAR`` or ``PERF_CTRL``. Such a write takes one wait
+state (``pready`` low in its first access-phase cycle) and is performed in
+that cycle, so that its effects are in place when the access completes. A
+read returns the registers as they stand in its setup phase. A read whose
+setup phase follows the end of a write therefore returns the state after the
+write, including the command's status, ``STATUS.BUSY`` of a flow it started,
+the immediate effects listed in `Reconfiguration commands`_, and the empty
+log, counts and counters after a clear.
+
+An access is refused with PSLVERR, no effect and PRDATA zero in these cases:
 
 * while the block is in reset, any access,
 * from reset until ``home_ready`` rises, any access other than a read of
@@ -1213,8 +1222,8 @@ and the current bits 47:32 otherwise. Reading ``PERF_LO``\ n and then
 from one instant.
 
 An event is counted two cycles after the cycle in which it occurs. A write to
-``PERF_CTRL`` takes effect as follows, where A is the access phase of the
-write:
+``PERF_CTRL`` takes effect as follows, where A is the first access-phase
+cycle of the write (its wait state):
 
 * Setting ``FREEZE`` leaves out every event of cycle A and later until
   ``FREEZE`` is cleared. Clearing it counts events again from cycle A on.
@@ -1472,7 +1481,7 @@ index, and a fatal error replaces a non-fatal one that is already logged.
 ``ERR_STATUS.OVERFLOW`` is set when an error arrives that the log does not
 keep, whether it replaces the logged one or not. A clear empties the log,
 the overflow bit and all counts. Errors that arrive in the cycle of the clear
-are kept, so a clear never hides an error that arrives while it takes effect.
+(the last access-phase cycle of the ``ERR_CLEAR`` write) are kept, so a clear never hides an error that arrives while it takes effect.
 ``irq_error`` is high while the log holds an error and ``CTRL.IRQ_EN`` is set.
 A fatal error with ``CTRL.SYNC_FLOOD_EN`` set raises ``sync_flood_req``,
 which stays high until reset.

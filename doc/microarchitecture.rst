@@ -1412,13 +1412,20 @@ queues in egress stop.
 Registers
 ---------
 
-The register file decodes APB accesses with no wait states. It holds
-``CTRL``, ``PORT_SOCKET``, ``TIMEOUT``, ``PERF_CTRL`` and both address-map
-copies, refuses writes to the copy that ``rcfg_epoch`` selects, and turns a
-``CMD`` write into a one-cycle ``reg_cmd_valid`` with the opcode and
-argument. ``ERR_CLEAR`` becomes a
-one-cycle ``reg_err_clear``. Status fields are read directly from the
-reconfiguration controller and the RAS unit.
+The register file decodes APB accesses in the setup phase, so that PRDATA,
+PSLVERR and PREADY leave flops. It holds ``CTRL``, ``PORT_SOCKET``,
+``TIMEOUT``, ``PERF_CTRL`` and both address-map copies, refuses writes to the
+copy that ``rcfg_epoch`` selects, and turns a ``CMD`` write into a one-cycle
+``reg_cmd_valid`` with the opcode and argument. ``ERR_CLEAR`` becomes a
+one-cycle ``reg_err_clear`` and ``PERF_CTRL.CLEAR`` a one-cycle
+``reg_perf_clear``. These pulses are registered, so the units act on them
+a cycle after the write is performed. A write to ``CMD``, ``ERR_CLEAR`` or
+``PERF_CTRL`` is therefore performed in a wait state (``wait_q``), and the
+pulse is high in the last access-phase cycle, which lets a read set up in
+the next cycle see the command decided and the clear done. Handing the
+command over combinationally instead would put PWDATA and the write decode
+in front of the controller's decision. Status fields are read directly from
+the reconfiguration controller and the RAS unit.
 
 The performance counters are kept in ``vhn_perf`` beside the register file.
 Every event is taken into a flop in the cycle in which it occurs, and the

@@ -103,10 +103,16 @@ module vhn_regs_chk (
   wire done_ok = done && !pslverr;
   wire amap_access = paddr[11:8] == REG_AMAP0_BASE[11:8] || paddr[11:8] == REG_AMAP1_BASE[11:8];
   wire perf_access = paddr >= REG_PERF_BASE && int'(paddr) < int'(REG_PERF_BASE) + 8 * PERF_NUM;
+  wire slow_access = paddr == REG_CMD || paddr == REG_ERR_CLEAR || paddr == REG_PERF_CTRL;
+
+  // a write is performed in its first access cycle, which for a command or clear is a wait state
+  wire wait_state = access && !pready;
 
   // previous cycle, for the protocol and for effects that show a cycle later
   logic started;
   logic setup_d;
+  logic ready_d;
+  logic wait_d;
   logic write_d;
   logic [APB_ADDR_W-1:0] paddr_d;
   logic pwrite_d;
@@ -121,11 +127,15 @@ module vhn_regs_chk (
     if (!rst_n) begin
       started <= 1'b0;
       setup_d <= 1'b0;
+      ready_d <= 1'b0;
+      wait_d <= 1'b0;
       write_d <= 1'b0;
     end else begin
       started <= 1'b1;
       setup_d <= setup;
-      write_d <= done_ok && pwrite;
+      ready_d <= rcfg_home_ready;
+      wait_d <= wait_state;
+      write_d <= (done_ok && pwrite && setup_d) || wait_state;
     end
   end
 
@@ -211,15 +221,23 @@ module vhn_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
 
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) started && access |-> setup_d);
+  assert property (@(posedge clk) disable iff (!rst_n) started && access |-> setup_d || wait_d);
 
   a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     access && setup_d |-> paddr == paddr_d && pwrite == pwrite_d && (!pwrite || pwdata == pwdata_d));
 
-  // zero wait states and the completion
-  a_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready);
+  // one wait state for an accepted command or clear write, none for other accesses
+  a_wait_only_slow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wait_state |-> setup_d && pwrite && slow_access && ready_d);
+
+  a_slow_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && setup_d && pwrite && slow_access && ready_d |-> !pready);
+
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !setup_d |-> pready);
 
   a_refused_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n) done && (pwrite || pslverr) |-> prdata == '0);
@@ -306,6 +324,9 @@ module vhn_regs_chk (
   cover property (@(posedge clk) disable iff (!rst_n) done_ok && pwrite && amap_access);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) done && setup_d && $past(done, 2));
+  c_read_after_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done && !pwrite && setup_d && $past(done, 2) && $past(wait_state, 3));
 
   // verilator lint_on SYNCASYNCNET
 

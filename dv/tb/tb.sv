@@ -243,9 +243,11 @@ module tb #(
   );
 
   // a removal with flush starts refusing the departing socket's cache reads as its command is
-  // written, in every mode; a test that sees the command refused cancels the window
+  // written (the wait state of the write), in every mode; a test that sees the command refused
+  // cancels the window
   always @(posedge clk)
-    if (psel && penable && pwrite && paddr == REG_CMD && pwdata[CMD_OP_W-1:0] == CMD_REMOVE_SOCKET &&
+    if (psel && penable && !pready && pwrite && paddr == REG_CMD &&
+        pwdata[CMD_OP_W-1:0] == CMD_REMOVE_SOCKET &&
         reconfig_busy === 1'b0)
       grants_refused_begin(int'(pwdata[16+:3]), cycle);
 

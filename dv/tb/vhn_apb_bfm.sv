@@ -51,6 +51,7 @@ module vhn_apb_bfm (
   endtask
 
   // two transfers with psel held, the second setup phase in the cycle after the first access phase
+  // ends; a command or clear write takes one wait state
   task automatic pair(input bit write0, input logic [APB_ADDR_W-1:0] addr0, input logic [31:0] wdata0,
                       output logic [31:0] rdata0, output bit err0, input bit write1,
                       input logic [APB_ADDR_W-1:0] addr1, input logic [31:0] wdata1, output logic [31:0] rdata1,
@@ -64,7 +65,12 @@ module vhn_apb_bfm (
     @(posedge clk);
     penable <= 1;
     @(posedge clk);
-    if (!pready) tb_error($sformatf("APB access to %h took a wait state", addr0));
+    if (!pready) begin
+      if (!(write0 && (addr0 == REG_CMD || addr0 == REG_ERR_CLEAR || addr0 == REG_PERF_CTRL)))
+        tb_error($sformatf("APB access to %h took a wait state", addr0));
+      @(posedge clk);
+      if (!pready) tb_error($sformatf("APB access to %h took two wait states", addr0));
+    end
     rdata0 = prdata;
     err0 = pslverr;
 
@@ -75,7 +81,12 @@ module vhn_apb_bfm (
     @(posedge clk);
     penable <= 1;
     @(posedge clk);
-    if (!pready) tb_error($sformatf("APB access to %h took a wait state", addr1));
+    if (!pready) begin
+      if (!(write1 && (addr1 == REG_CMD || addr1 == REG_ERR_CLEAR || addr1 == REG_PERF_CTRL)))
+        tb_error($sformatf("APB access to %h took a wait state", addr1));
+      @(posedge clk);
+      if (!pready) tb_error($sformatf("APB access to %h took two wait states", addr1));
+    end
     rdata1 = prdata;
     err1 = pslverr;
     if (trace)

@@ -100,7 +100,8 @@ module vhn_global_chk #(
         warmup_written_at = -1;
         warmup_running = 1;
       end else if (warmup_written_at >= 0 && cycle - warmup_written_at > 4) warmup_written_at = -1;
-      if (tb.psel && tb.penable && tb.pwrite && tb.paddr == REG_CMD && tb.pwdata[CMD_OP_W-1:0] == CMD_DIRECTED &&
+      if (tb.psel && tb.penable && !tb.pready && tb.pwrite && tb.paddr == REG_CMD &&
+          tb.pwdata[CMD_OP_W-1:0] == CMD_DIRECTED &&
           tb.reconfig_busy === 1'b0)
         warmup_written_at = cycle;
     end

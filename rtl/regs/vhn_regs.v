@@ -252,6 +252,10 @@ module vhn_regs (
   wire status_read = !pwrite && aligned && word_addr == REG_STATUS;
   wire refuse_setup = !mapped || (!rcfg_home_ready && !status_read) || (pwrite && !writable);
 
+  // the units act on these writes a cycle after the write is performed
+  wire slow_write = pwrite && aligned &&
+      (word_addr == REG_CMD || word_addr == REG_ERR_CLEAR || word_addr == REG_PERF_CTRL);
+
   // setup phase: decide and fetch, so that PRDATA and PSLVERR leave flops.
   // the active-copy check repeats in the access phase, because an epoch switch
   // can flip rcfg_epoch between the two phases.
@@ -262,6 +266,8 @@ module vhn_regs (
   reg amap_write_q;
   reg amap_copy_q;
   reg [31:0] rdata_q;
+  reg wait_q;
+  reg held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,11 +283,23 @@ module vhn_regs (
     end
   end
 
+  // A command or clear is performed in a wait state, so that its effect is in place when the
+  // access completes and a read set up in the next cycle returns it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 1'b0;
+      held_q <= 1'b0;
+    end else begin
+      wait_q <= setup && slow_write && !refuse_setup;
+      held_q <= wait_q;
+    end
+  end
+
   wire active_copy_write = amap_write_q && (amap_copy_q == rcfg_epoch);
   wire refuse = refuse_q || active_copy_write;
-  wire write_ok = access && pwrite && !refuse;
+  wire write_ok = access && pwrite && !refuse && !held_q;
 
-  assign pready  = 1'b1;
+  assign pready  = !wait_q;
   assign pslverr = access && refuse;
   assign prdata  = rdata_q;
 
