@@ -1435,4 +1435,5 @@ the interface specification.
        interface specification (Loss of a socket, Reset of the home alone)
        states the absent port and requires a socket whose link comes up
        late to hold no line of this home.
-     - ``link_up_after_reset``
+     - ``link_up_after_reset``, ``link_up_after_remove`` (a socket removed
+       after its link fell and added back before the link comes up)

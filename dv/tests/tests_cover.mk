@@ -27,3 +27,6 @@ $(eval $(call add_test,cmd_effect_after_write,cmd_effect_after_write,1,,$(SMALL)
 
 # a link that is down when the home leaves reset and comes up later
 $(eval $(call add_test,link_up_after_reset,link_up_after_reset,1,,$(SMALL)))
+
+# a socket removed after its link went down, added back before its link comes up
+$(eval $(call add_test,link_up_after_remove,link_up_after_remove,1,,$(SMALL)))

@@ -699,6 +699,52 @@ task automatic t_link_up_after_reset();
   if (v != 32'hff) tb_error($sformatf("SOCKET_EN %h, expected every socket", v));
 endtask
 
+// Socket 6 is lost by its link and removed, then added back while its link is still down. The
+// port is no longer lost once the socket has left SOCKET_EN, so the added socket's probes count as
+// answered with state I until its link comes up, and it takes part from then on.
+task automatic t_link_up_after_remove();
+  logic [31:0] v;
+  configure_map();
+  step(1, OP_LOAD, L(70));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  link_down[6] = 1;
+  idle_mask = 8'hbf;
+  wait_cycles(20);
+  wait_busy_clear("removal of socket 6 after its link went down");
+  expect_socket_en(8'hbf, "removal of socket 6 after its link went down");
+  expect_log(2'b11, ERR_LINK_DOWN, 6, -1, "link of socket 6 down");
+  socket_removed(6);
+
+  // added back with the link still down
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  socket_added(6);
+  expect_command(CMD_ADD_SOCKET, 16'd6);
+  expect_socket_en(8'hff, "socket 6 added back with its link down");
+  step(1, OP_LOAD, L(71));
+  step(2, OP_NC_READ, L(71));
+  step_store(3, L(72), 6);
+  apb.read_ok(REG_STATUS, v);
+  if (v[STATUS_BUSY_BIT]) tb_error($sformatf("STATUS %h busy with no flow and no loss", v));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) begin
+    logic [31:0] info;
+    apb.read_ok(REG_ERR_INFO, info);
+    tb_error($sformatf("ERR_STATUS %h, ERR_INFO %h with no error", v, info));
+  end
+
+  // the link comes up and socket 6 takes part
+  link_down[6] = 0;
+  wait_cycles(50);
+  idle_mask = '1;
+  step(6, OP_LOAD, L(71));
+  step(6, OP_LOAD, L(72));
+  step_store(6, L(73), 7);
+  step(4, OP_LOAD, L(73));
+  step(5, OP_LOAD, L(70));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) tb_error($sformatf("ERR_STATUS %h after socket 6 came back", v));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -716,6 +762,7 @@ task automatic run_cover_test(string name, output bit found);
     "clear_then_read": t_clear_then_read();
     "cmd_effect_after_write": t_cmd_effect_after_write();
     "link_up_after_reset": t_link_up_after_reset();
+    "link_up_after_remove": t_link_up_after_remove();
     default: found = 0;
   endcase
 endtask
