@@ -267,11 +267,16 @@ as known.
   `stress_ras_11` found a fault of the model (R94), which poisoned its copy
   of a line after a poisoned read whose probe another socket had answered
   keeping the line in E, although that socket's later eviction is ordered
-  behind the read. Every `stress_ras` test passes in the event simulator
-  on this revision.
-- `stress_ras_1` fails on the coverage build and passes in the event
-  simulator, so CI runs it in the event simulator only. In the coverage
-  build's random run a `RD_EXCL` of port 0 in broadcast mode gets
+  behind the read. Every `stress_ras` test but `stress_ras_1` passes in
+  the event simulator on this revision.
+- `stress_ras_1` fails in the event simulator since command and clear
+  writes take an APB wait state (design review R113), which shifts its
+  random run. Two reads of a lost socket's own broadcast `NC_READ` whose
+  probe to that socket was owed write their lines poisoned, as the
+  interface specification (Loss of a socket) requires, and the reference
+  model, which does not count that owed answer, expects the later reads of
+  those lines to get `STS_OK`. It also fails on the coverage build, whose
+  random run differs. There a `RD_EXCL` of port 0 in broadcast mode gets
   `STS_OK` ten cycles after socket 1, one of its targets, timed out without
   answering, and the reference model expects `STS_POISON`. The data
   matched the model and came from the dirty answer of port 2, which held
