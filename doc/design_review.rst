@@ -1352,7 +1352,8 @@ the interface specification.
        of ``vhn_ras_timer`` and in ``vhn_ras_age`` for the credit and flush
        ages), so a wait whose age has passed a new limit ends on the next
        tick. The interface specification (Timeouts) states this.
-     - ``timeout_limit_late`` (a probe wait)
+     - ``timeout_limit_late`` (a probe wait), ``timeout_limit_late_pull``
+       (the pull wait of a write-back, with only the pull limit written)
    * - R113
      - A write whose effect is registered is followed at once by a read
        (the read's setup phase in the cycle after the write's access

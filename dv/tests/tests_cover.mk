@@ -12,6 +12,7 @@ $(eval $(call add_test,hammer_bank,hammer_bank,1,,-GTRK_N=32 -GTRK_WB_N=2 -GTRK_
 
 # a wait whose age has passed a limit written after it began
 $(eval $(call add_test,timeout_limit_late,timeout_limit_late,1,,$(SMALL)))
+$(eval $(call add_test,timeout_limit_late_pull,timeout_limit_late_pull,1,,$(SMALL)))
 
 # command status read in the cycle after the command write
 $(eval $(call add_test,cmd_status_after_write,cmd_status_after_write,1,,$(SMALL)))

@@ -527,6 +527,41 @@ task automatic t_timeout_limit_late();
     tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
 endtask
 
+// The same for the pull wait of a write-back whose data socket 4 holds back: only the pull limit is
+// written, so no other wait can end it.
+task automatic t_timeout_limit_late_pull();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  configure_map();
+  step_store(4, L(790), 3);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // tick every 16 cycles, every limit off
+  apb.write_ok(REG_TIMEOUT, 32'h0);
+  link_cfg[4].rsp_hold = 1;
+  do_op(4, OP_EVICT, L(790));
+  wait_req_flit(4);
+  wait_cycles(20 * 16);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) tb_error($sformatf("ERR_STATUS %h while every timeout is off", v));
+
+  // a pull limit of 4 ticks ends the wait within 4 ticks of the write
+  apb.write_ok(REG_TIMEOUT, 32'h4 << TIMEOUT_PULL_LSB);
+  wait_cycles(4 * 16 + 32);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (!v[0]) tb_error("the pull wait did not time out within 4 ticks of its limit being set");
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 4, 4, "pull timeout under a limit set late");
+  read_classes(classes);
+  if (class_of(classes, ERR_PROBE_TIMEOUT) != 1)
+    tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
+
+  // the lost write-back writes its line poisoned, and the others go on without socket 4
+  give_up_socket(4, 0);
+  link_cfg[4].rsp_hold = 0;
+  step(1, OP_LOAD, L(790));
+  step(2, OP_LOAD, L(791));
+endtask
+
 // Status reads in the setup phase right after a command write: CMD_STATUS names the command just
 // written, and STATUS.BUSY shows the flow that it started.
 task automatic t_cmd_status_after_write();
@@ -757,6 +792,7 @@ task automatic run_cover_test(string name, output bit found);
     "cover_apb_back_to_back": t_cover_apb_back_to_back();
     "hammer_bank": t_hammer_bank();
     "timeout_limit_late": t_timeout_limit_late();
+    "timeout_limit_late_pull": t_timeout_limit_late_pull();
     "cmd_status_after_write": t_cmd_status_after_write();
     "flush_done_unexpected_count": t_flush_done_unexpected_count();
     "clear_then_read": t_clear_then_read();
