@@ -815,12 +815,15 @@ with the completion (``prb_done_lost``), so that the tracker can poison a line
 whose listed owner was lost. ``prb_done_dropped`` is the OR of these bits. It
 is set whether the socket had gone before the probe was accepted or went while
 its answer was owed, because in both cases a target that may hold the line
-dirty did not answer.
+dirty did not answer. A socket whose ports are all absent (``ras_port_absent``)
+is answered for without a bit here, because its link has not come up since
+reset or since its removal.
 
-Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
-tick that brings it to the probe limit the entry's pending sockets are
-reported on ``prb_timeout_sockets``. All lanes that carry an unexpected
-acknowledgment in one cycle are counted (``prb_unexp_count``), and the
+Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On
+every tick that finds it at or past the probe limit minus one, the entry's
+pending sockets are reported on ``prb_timeout_sockets``. All lanes that
+carry an unexpected acknowledgment in one cycle are counted
+(``prb_unexp_count``), and the
 lowest is logged. The lanes and their headers are registered before the
 lowest is chosen, so the report follows the acknowledgment by two cycles.
 
