@@ -823,9 +823,9 @@ Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On
 every tick that finds it at or past the probe limit minus one, the entry's
 pending sockets are reported on ``prb_timeout_sockets``. All lanes that
 carry an unexpected acknowledgment in one cycle are counted
-(``prb_unexp_count``), and the
-lowest is logged. The lanes and their headers are registered before the
-lowest is chosen, so the report follows the acknowledgment by two cycles.
+(``prb_unexp_count``), and the lowest is logged. The lanes and their headers
+are registered before the lowest is chosen, so the report follows the
+acknowledgment by two cycles.
 
 Each entry has an 8-bit pending vector. Each ingress lane clears only its own
 socket's bit, so eight acknowledgments to one entry land in one cycle. The
