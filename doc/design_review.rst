@@ -1348,9 +1348,9 @@ the interface specification.
        age in progress is missed.
      - medium
      - An age expires on a tick at which it is at or past the limit minus
-       one (``>=`` in place of ``==`` in the probe engine, in the pull ages
-       of ``vhn_ras_timer`` and in ``vhn_ras_age`` for the credit and flush
-       ages), so a wait whose age has passed a new limit ends on the next
+       one (``>=`` in place of ``==`` in the probe engine, in the pull and
+       acknowledgment ages of ``vhn_ras_timer`` and in ``vhn_ras_age`` for
+       the credit and flush ages), so a wait whose age has passed a new limit ends on the next
        tick. The interface specification (Timeouts) states this.
      - ``timeout_limit_late`` (a probe wait), ``timeout_limit_late_pull``
        (the pull wait of a write-back, with only the pull limit written)
