@@ -1686,9 +1686,9 @@ lost port becomes absent when its socket leaves ``SOCKET_EN`` while its link
 is down, and so does a port of a socket not in ``SOCKET_EN`` whose link
 falls. A socket removed while its link is down can therefore be added again
 with ``CMD_ADD_SOCKET`` and takes part once its link is up. The home cannot
-tell an absent socket from one that is not fitted, so a socket whose link
-comes up while the home is out of reset must hold no line of this home, as
-for ``CMD_ADD_SOCKET``.
+tell an absent socket from one that is not fitted, so a socket must hold no
+line of this home when the link of its absent port comes up, as for
+``CMD_ADD_SOCKET``.
 
 When an enabled socket becomes lost, the reconfiguration controller is told
 once, and removes the socket as in `Socket removal`_ without flush as soon as
