@@ -1351,10 +1351,12 @@ against the interface specification.
        age in progress is missed.
      - medium
      - An age expires on a tick at which it is at or past the limit minus
-       one (``>=`` in place of ``==`` in the three comparisons), so a wait
-       whose age has passed a new limit ends on the next tick. Not yet
-       applied.
-     - ``timeout_limit_late`` (fails, a known issue)
+       one (``>=`` in place of ``==`` in the probe engine, in the pull and
+       acknowledgment ages of ``vhn_ras_timer`` and in ``vhn_ras_age`` for
+       the credit and flush ages), so a wait whose age has passed a new limit ends on the next
+       tick. The interface specification (Timeouts) states this.
+     - ``timeout_limit_late`` (a probe wait), ``timeout_limit_late_pull``
+       (the pull wait of a write-back, with only the pull limit written)
    * - R113
      - A write whose effect is registered is followed at once by a read
        (the read's setup phase in the cycle after the write's access
@@ -1378,18 +1380,19 @@ against the interface specification.
        high half either, so the next ``PERF_HI`` read returns the cleared
        high half beside a low half from before the clear.
      - medium
-     - The register file hands the command to the controller in the access
-       phase of its write (``reg_cmd_valid``, the opcode and the argument
-       straight from the write decode and PWDATA, without the flop), so the
-       command is decided in that cycle and its effects are in place for a
-       read set up in the next. A read set up in the cycle in which
-       ``reg_err_clear`` is high returns the log registers and counts as
-       zero, and a counter read in the cycle in which ``reg_perf_clear`` is
-       high returns zero and takes a zero copy of the high half, which keeps
-       the specified cycles of the clears. The register and counter checkers
-       expect the same. Not yet applied.
+     - A write to ``CMD``, ``ERR_CLEAR`` or ``PERF_CTRL`` takes one APB wait
+       state and is performed in it, so ``reg_cmd_valid``, ``reg_err_clear``
+       and ``reg_perf_clear`` are high in the last access-phase cycle, and
+       the command is decided and the clears done before a read set up in
+       the next cycle. This keeps the command, its opcode and argument in
+       flops, where handing them over combinationally in the access phase
+       would put PWDATA and the write decode in front of the controller's
+       decision. The interface specification (APB rules) states the wait
+       state and what a read right after a write returns. The register
+       checker expects the wait state, and the testbench's back-to-back
+       transfers allow it.
      - ``cmd_status_after_write``, ``cmd_effect_after_write`` and
-       ``clear_then_read`` (all fail, known issues)
+       ``clear_then_read``
    * - R114
      - Unexpected ``RSP_FLUSH_DONE`` answers arrive on ports 1, 2 and 3 in
        three cycles running, nine in all. The controller keeps one pending
@@ -1399,11 +1402,13 @@ against the interface specification.
        interface specification (Errors) counts every unexpected response.
      - low
      - The controller gives the number of unexpected flush-done answers of
-       each cycle, which the RAS unit adds to the unexpected count as it
-       does the tracker's and the probe engine's, and its report is then
-       not counted again. ``SUM_W`` in the RAS unit grows to 6 bits for up
-       to 24 such responses in one cycle. Not yet applied.
-     - ``flush_done_unexpected_count`` (fails, a known issue)
+       each cycle (``rcfg_unexp_count``), delayed to arrive with the first
+       report of that cycle, which the RAS unit adds to the unexpected count
+       as it does the tracker's and the probe engine's, and its report is
+       then not counted again. ``SUM_W`` in the RAS unit grows to 6 bits for
+       up to 24 such responses in one cycle. The RAS checker counts the
+       same way.
+     - ``flush_done_unexpected_count``
    * - R115
      - The home leaves reset while socket 7's link is down (a socket not
        fitted, or a link that trains after reset), and the link comes up
@@ -1423,12 +1428,19 @@ against the interface specification.
        falls or a wait times out.
      - high
      - The RAS unit keeps a port absent from reset until its ``link_up`` is
-       first seen high. An absent port is not lost, and the probe engine
+       first sampled high. An absent port is not lost and never times out,
+       its flits are dropped as a lost port's are, and the probe engine
        counts its socket as answered with state I without recording it in
-       ``prb_done_lost`` (a new ``ras_port_absent`` beside
-       ``ras_port_gone``). A port becomes lost only when its link falls
-       after it has been up, or on a timeout. Not yet applied.
-     - ``link_up_after_reset`` (fails, a known issue)
+       ``prb_done_lost`` (``ras_port_absent`` beside ``ras_port_gone``). A
+       port becomes lost only when its link falls while its socket is
+       enabled, or on a timeout. A lost port whose socket leaves
+       ``SOCKET_EN`` with its link down becomes absent, so a socket removed
+       that way can be added again and takes part once its link is up. The
+       interface specification (Loss of a socket, Reset of the home alone)
+       states the absent port and requires a socket whose link comes up
+       late to hold no line of this home.
+     - ``link_up_after_reset``, ``link_up_after_remove`` (a socket removed
+       after its link fell and added back before the link comes up)
    * - R116
      - In broadcast mode port 4's ``NC_READ`` of line 0x100018 probes every
        socket, its own included. Socket 6 answers keeping the line in E,

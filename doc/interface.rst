@@ -203,7 +203,7 @@ port            dir    width  use
 ``paddr``       in     12     byte address of a 32-bit register
 ``pwdata``      in     32
 ``prdata``      out    32     zero on writes and on refused reads
-``pready``      out    1      high in each access phase
+``pready``      out    1      low in the wait state of a command or clear write
 ``pslverr``     out    1      the access was refused
 ==============  =====  =====  ==============================================
 
@@ -993,8 +993,17 @@ as zero and ignore writes.
 APB rules
 ~~~~~~~~~
 
-Every access completes in its first access-phase cycle (no wait states). An
-access is refused with PSLVERR, no effect and PRDATA zero in these cases:
+Every access completes in its first access-phase cycle, except an accepted
+write to ``CMD``, ``ERR_CLEAR`` or ``PERF_CTRL``. Such a write takes one wait
+state (``pready`` low in its first access-phase cycle) and is performed in
+that cycle, so that its effects are in place when the access completes. A
+read returns the registers as they stand in its setup phase. A read whose
+setup phase follows the end of a write therefore returns the state after the
+write, including the command's status, ``STATUS.BUSY`` of a flow it started,
+the immediate effects listed in `Reconfiguration commands`_, and the empty
+log, counts and counters after a clear.
+
+An access is refused with PSLVERR, no effect and PRDATA zero in these cases:
 
 * while the block is in reset, any access,
 * from reset until ``home_ready`` rises, any access other than a read of
@@ -1213,8 +1222,8 @@ and the current bits 47:32 otherwise. Reading ``PERF_LO``\ n and then
 from one instant.
 
 An event is counted two cycles after the cycle in which it occurs. A write to
-``PERF_CTRL`` takes effect as follows, where A is the access phase of the
-write:
+``PERF_CTRL`` takes effect as follows, where A is the first access-phase
+cycle of the write (its wait state):
 
 * Setting ``FREEZE`` leaves out every event of cycle A and later until
   ``FREEZE`` is cleared. Clearing it counts events again from cycle A on.
@@ -1472,7 +1481,7 @@ index, and a fatal error replaces a non-fatal one that is already logged.
 ``ERR_STATUS.OVERFLOW`` is set when an error arrives that the log does not
 keep, whether it replaces the logged one or not. A clear empties the log,
 the overflow bit and all counts. Errors that arrive in the cycle of the clear
-are kept, so a clear never hides an error that arrives while it takes effect.
+(the last access-phase cycle of the ``ERR_CLEAR`` write) are kept, so a clear never hides an error that arrives while it takes effect.
 ``irq_error`` is high while the log holds an error and ``CTRL.IRQ_EN`` is set.
 A fatal error with ``CTRL.SYNC_FLOOD_EN`` set raises ``sync_flood_req``,
 which stays high until reset.
@@ -1567,9 +1576,9 @@ Loss of a socket
 ~~~~~~~~~~~~~~~~
 
 A socket is lost when ``link_up`` of its port falls or when one of its waits
-times out. A lost port stays lost until its ``link_up`` is high and its socket
-is no longer in ``SOCKET_EN``. The responses that the home received from it
-before the loss are still taken. Once they have been passed on, the
+times out. A lost port stays lost until its socket is no longer in
+``SOCKET_EN``. The responses that the home received from it before the loss
+are still taken. Once they have been passed on, the
 transactions waiting on the lost socket complete at once:
 
 * its outstanding probe answers count as ``RSP_PRB_ACK`` with state I,
@@ -1668,6 +1677,19 @@ the hold. A request picked after ``BUSY`` has fallen does not probe the
 socket. Where these bounds do not decide it, whether a line is poisoned is
 free.
 
+A port whose ``link_up`` has been low since the home left reset is absent,
+not lost. Nothing is logged or poisoned for it, a probe to its socket counts
+as answered with state I (see `Probe targets and grants`_), and the flits
+that arrive on it are dropped and their credits returned. It takes part from
+the edge after the first edge at which its ``link_up`` is sampled high. A
+lost port becomes absent when its socket leaves ``SOCKET_EN`` while its link
+is down, and so does a port of a socket not in ``SOCKET_EN`` whose link
+falls. A socket removed while its link is down can therefore be added again
+with ``CMD_ADD_SOCKET`` and takes part once its link is up. The home cannot
+tell an absent socket from one that is not fitted, so a socket must hold no
+line of this home when the link of its absent port comes up, as for
+``CMD_ADD_SOCKET``.
+
 When an enabled socket becomes lost, the reconfiguration controller is told
 once, and removes the socket as in `Socket removal`_ without flush as soon as
 no other flow is running. In directed mode that removal poisons the lines
@@ -1692,8 +1714,12 @@ A shared tick pulses once every 2^(``TIMEOUT.PRESCALE`` + 4) cycles, which
 is the tick period T. Each tracker entry keeps a 4-bit age for its waits on a
 socket, and each port keeps one for its egress. An age counts ticks while
 its wait lasts and restarts at zero when the wait ends. A wait times out on
-the tick that brings its age to its limit, so it lasts between (LIMIT - 1) x
-T + 1 and LIMIT x T cycles. A limit of zero turns that timeout off.
+the first tick that finds its age at LIMIT - 1 or more, so under a steady
+limit it lasts between (LIMIT - 1) x T + 1 and LIMIT x T cycles. A limit of
+zero turns that timeout off. A limit written while a wait runs applies to it
+at once, and a wait whose age has already reached the new LIMIT - 1 times out
+on the next tick. An age stops at 15, so a wait that began while its timeout
+was off is bounded as soon as a limit is written.
 
 .. list-table::
    :header-rows: 1
@@ -1756,6 +1782,11 @@ controller are reset. The restart handshake above discards all messages of
 the old transactions. The home comes back in broadcast mode, so lines held in
 the sockets' caches stay coherent without a probe-filter entry. Directed mode
 returns only through warm-up.
+
+A socket whose link is down when the home leaves reset is absent until its
+link comes up (see `Loss of a socket`_). Its probes count as answered with
+state I meanwhile, so it must hold no line of this home when its link comes
+up. A socket whose link stays up keeps its lines through the reset.
 
 The transactions in flight at the reset are lost. A line that had write data,
 write-back data or dirty probe data inside the home at the reset has an

@@ -815,14 +815,17 @@ with the completion (``prb_done_lost``), so that the tracker can poison a line
 whose listed owner was lost. ``prb_done_dropped`` is the OR of these bits. It
 is set whether the socket had gone before the probe was accepted or went while
 its answer was owed, because in both cases a target that may hold the line
-dirty did not answer.
+dirty did not answer. A socket whose ports are all absent (``ras_port_absent``)
+is answered for without a bit here, because its link has not come up since
+reset or since its removal.
 
-Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On the
-tick that brings it to the probe limit the entry's pending sockets are
-reported on ``prb_timeout_sockets``. All lanes that carry an unexpected
-acknowledgment in one cycle are counted (``prb_unexp_count``), and the
-lowest is logged. The lanes and their headers are registered before the
-lowest is chosen, so the report follows the acknowledgment by two cycles.
+Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On
+every tick that finds it at or past the probe limit minus one, the entry's
+pending sockets are reported on ``prb_timeout_sockets``. All lanes that
+carry an unexpected acknowledgment in one cycle are counted
+(``prb_unexp_count``), and the lowest is logged. The lanes and their headers
+are registered before the lowest is chosen, so the report follows the
+acknowledgment by two cycles.
 
 Each entry has an 8-bit pending vector. Each ingress lane clears only its own
 socket's bit, so eight acknowledgments to one entry land in one cycle. The
@@ -1299,17 +1302,29 @@ keep, and counts all errors, corrected ECC errors and each code in
 saturating 16-bit counters. The tracker and the probe engine give the number
 of unexpected responses of each cycle (``trk_unexp_count``,
 ``prb_unexp_count``) beside the one they log, so several in one cycle are
-all counted. The unit drives ``irq_error`` and, on a fatal error with the
+all counted. The reconfiguration controller does the same for unexpected
+``RSP_FLUSH_DONE`` answers (``rcfg_unexp_count``), because it reports one
+port per cycle and an answer on a port whose report is still pending is
+merged into that report. Its count is delayed by two cycles, so that it
+reaches the RAS unit with the first report of its cycle. The unit drives ``irq_error`` and, on a fatal error with the
 enable set, ``sync_flood_req`` until reset. Fatal codes are
 ``ERR_PF_UNCORRECTED``, ``ERR_PROBE_TIMEOUT``, and ``ERR_LINK_DOWN`` outside
 directed mode.
 
-``ras_port_lost`` is the per-port loss state. A port becomes lost when its
-``link_up`` is low or its socket times out, and stays lost until its link is
-up and its socket is no longer enabled. Ingress and egress read it directly,
-and the reconfiguration controller ends a flush wait on it. The probe engine
-and the tracker read ``ras_port_gone``, which follows once the port's RSP
-buffer has passed on what it held. The reconfiguration controller sees a
+``ras_port_lost`` is the per-port loss state. A port leaves reset absent
+(``absent_q``), and stays absent until its ``link_up`` is first sampled high.
+It becomes lost when its ``link_up`` falls while its socket is enabled, or
+when its socket times out, and stays lost until its socket is no longer
+enabled. It is then absent while its link stays down, as is a port of a
+disabled socket whose link falls. ``ras_port_lost`` is high for lost and for
+absent ports. Ingress and egress read it directly, so the flits of an absent
+port are dropped as a lost port's are, and the reconfiguration controller
+ends a flush wait on it. The probe engine and the tracker read
+``ras_port_gone``, which follows for a lost port once its RSP buffer has
+passed on what it held, and is high for an absent port. The probe engine
+also reads ``ras_port_absent``, and counts a target whose ports are all
+absent as answered with state I without recording it in
+``prb_done_lost``, so such a target poisons nothing. The reconfiguration controller sees a
 falling ``link_up`` itself. A socket that times out while enabled is named to
 it once on ``ras_lost_valid`` and ``ras_lost_socket``, one socket per cycle,
 for the removal.
@@ -1321,7 +1336,9 @@ data or ``RSP_COMP_ACK``) and for each port whose egress waits on a credit
 ``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the probe
 engine takes the flush-cache probe). It counts a coarse tick that pulses once
 every 256 shared ticks, against the probe limit. Probe ages are kept in the
-probe engine. An age that reaches its limit names a port or a socket, and each
+probe engine. Every age saturates at 15 and expires on a tick at which it is
+at or past its limit minus one, so a limit lowered below an age in progress
+still ends its wait. An expired age names a port or a socket, and each
 port of that socket is logged as ``ERR_PROBE_TIMEOUT``, one per cycle through
 a pending vector.
 
@@ -1401,13 +1418,20 @@ queues in egress stop.
 Registers
 ---------
 
-The register file decodes APB accesses with no wait states. It holds
-``CTRL``, ``PORT_SOCKET``, ``TIMEOUT``, ``PERF_CTRL`` and both address-map
-copies, refuses writes to the copy that ``rcfg_epoch`` selects, and turns a
-``CMD`` write into a one-cycle ``reg_cmd_valid`` with the opcode and
-argument. ``ERR_CLEAR`` becomes a
-one-cycle ``reg_err_clear``. Status fields are read directly from the
-reconfiguration controller and the RAS unit.
+The register file decodes APB accesses in the setup phase, so that PRDATA,
+PSLVERR and PREADY leave flops. It holds ``CTRL``, ``PORT_SOCKET``,
+``TIMEOUT``, ``PERF_CTRL`` and both address-map copies, refuses writes to the
+copy that ``rcfg_epoch`` selects, and turns a ``CMD`` write into a one-cycle
+``reg_cmd_valid`` with the opcode and argument. ``ERR_CLEAR`` becomes a
+one-cycle ``reg_err_clear`` and ``PERF_CTRL.CLEAR`` a one-cycle
+``reg_perf_clear``. These pulses are registered, so the units act on them
+a cycle after the write is performed. A write to ``CMD``, ``ERR_CLEAR`` or
+``PERF_CTRL`` is therefore performed in a wait state (``wait_q``), and the
+pulse is high in the last access-phase cycle, which lets a read set up in
+the next cycle see the command decided and the clear done. Handing the
+command over combinationally instead would put PWDATA and the write decode
+in front of the controller's decision. Status fields are read directly from
+the reconfiguration controller and the RAS unit.
 
 The performance counters are kept in ``vhn_perf`` beside the register file.
 Every event is taken into a flop in the cycle in which it occurs, and the

@@ -12,6 +12,7 @@ $(eval $(call add_test,hammer_bank,hammer_bank,1,,-GTRK_N=32 -GTRK_WB_N=2 -GTRK_
 
 # a wait whose age has passed a limit written after it began
 $(eval $(call add_test,timeout_limit_late,timeout_limit_late,1,,$(SMALL)))
+$(eval $(call add_test,timeout_limit_late_pull,timeout_limit_late_pull,1,,$(SMALL)))
 
 # command status read in the cycle after the command write
 $(eval $(call add_test,cmd_status_after_write,cmd_status_after_write,1,,$(SMALL)))
@@ -27,3 +28,6 @@ $(eval $(call add_test,cmd_effect_after_write,cmd_effect_after_write,1,,$(SMALL)
 
 # a link that is down when the home leaves reset and comes up later
 $(eval $(call add_test,link_up_after_reset,link_up_after_reset,1,,$(SMALL)))
+
+# a socket removed after its link went down, added back before its link comes up
+$(eval $(call add_test,link_up_after_remove,link_up_after_remove,1,,$(SMALL)))

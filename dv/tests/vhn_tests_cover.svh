@@ -527,6 +527,41 @@ task automatic t_timeout_limit_late();
     tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
 endtask
 
+// The same for the pull wait of a write-back whose data socket 4 holds back: only the pull limit is
+// written, so no other wait can end it.
+task automatic t_timeout_limit_late_pull();
+  logic [31:0] v;
+  logic [31:0] classes[ERR_CLASS_REGS];
+  configure_map();
+  step_store(4, L(790), 3);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+
+  // tick every 16 cycles, every limit off
+  apb.write_ok(REG_TIMEOUT, 32'h0);
+  link_cfg[4].rsp_hold = 1;
+  do_op(4, OP_EVICT, L(790));
+  wait_req_flit(4);
+  wait_cycles(20 * 16);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) tb_error($sformatf("ERR_STATUS %h while every timeout is off", v));
+
+  // a pull limit of 4 ticks ends the wait within 4 ticks of the write
+  apb.write_ok(REG_TIMEOUT, 32'h4 << TIMEOUT_PULL_LSB);
+  wait_cycles(4 * 16 + 32);
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (!v[0]) tb_error("the pull wait did not time out within 4 ticks of its limit being set");
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 4, 4, "pull timeout under a limit set late");
+  read_classes(classes);
+  if (class_of(classes, ERR_PROBE_TIMEOUT) != 1)
+    tb_error($sformatf("%0d timeouts counted, expected one", class_of(classes, ERR_PROBE_TIMEOUT)));
+
+  // the lost write-back writes its line poisoned, and the others go on without socket 4
+  give_up_socket(4, 0);
+  link_cfg[4].rsp_hold = 0;
+  step(1, OP_LOAD, L(790));
+  step(2, OP_LOAD, L(791));
+endtask
+
 // Status reads in the setup phase right after a command write: CMD_STATUS names the command just
 // written, and STATUS.BUSY shows the flow that it started.
 task automatic t_cmd_status_after_write();
@@ -699,6 +734,52 @@ task automatic t_link_up_after_reset();
   if (v != 32'hff) tb_error($sformatf("SOCKET_EN %h, expected every socket", v));
 endtask
 
+// Socket 6 is lost by its link and removed, then added back while its link is still down. The
+// port is no longer lost once the socket has left SOCKET_EN, so the added socket's probes count as
+// answered with state I until its link comes up, and it takes part from then on.
+task automatic t_link_up_after_remove();
+  logic [31:0] v;
+  configure_map();
+  step(1, OP_LOAD, L(70));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  link_down[6] = 1;
+  idle_mask = 8'hbf;
+  wait_cycles(20);
+  wait_busy_clear("removal of socket 6 after its link went down");
+  expect_socket_en(8'hbf, "removal of socket 6 after its link went down");
+  expect_log(2'b11, ERR_LINK_DOWN, 6, -1, "link of socket 6 down");
+  socket_removed(6);
+
+  // added back with the link still down
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  socket_added(6);
+  expect_command(CMD_ADD_SOCKET, 16'd6);
+  expect_socket_en(8'hff, "socket 6 added back with its link down");
+  step(1, OP_LOAD, L(71));
+  step(2, OP_NC_READ, L(71));
+  step_store(3, L(72), 6);
+  apb.read_ok(REG_STATUS, v);
+  if (v[STATUS_BUSY_BIT]) tb_error($sformatf("STATUS %h busy with no flow and no loss", v));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) begin
+    logic [31:0] info;
+    apb.read_ok(REG_ERR_INFO, info);
+    tb_error($sformatf("ERR_STATUS %h, ERR_INFO %h with no error", v, info));
+  end
+
+  // the link comes up and socket 6 takes part
+  link_down[6] = 0;
+  wait_cycles(50);
+  idle_mask = '1;
+  step(6, OP_LOAD, L(71));
+  step(6, OP_LOAD, L(72));
+  step_store(6, L(73), 7);
+  step(4, OP_LOAD, L(73));
+  step(5, OP_LOAD, L(70));
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v[0]) tb_error($sformatf("ERR_STATUS %h after socket 6 came back", v));
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -711,11 +792,13 @@ task automatic run_cover_test(string name, output bit found);
     "cover_apb_back_to_back": t_cover_apb_back_to_back();
     "hammer_bank": t_hammer_bank();
     "timeout_limit_late": t_timeout_limit_late();
+    "timeout_limit_late_pull": t_timeout_limit_late_pull();
     "cmd_status_after_write": t_cmd_status_after_write();
     "flush_done_unexpected_count": t_flush_done_unexpected_count();
     "clear_then_read": t_clear_then_read();
     "cmd_effect_after_write": t_cmd_effect_after_write();
     "link_up_after_reset": t_link_up_after_reset();
+    "link_up_after_remove": t_link_up_after_remove();
     default: found = 0;
   endcase
 endtask

@@ -352,6 +352,7 @@ module vhn_top #(
   wire rcfg_err_valid;
   wire [3:0] rcfg_err_code;
   wire [LINE_ADDR_W-1:0] rcfg_err_addr;
+  wire [PORT_W:0] rcfg_unexp_count;
 
   // ras
   wire ras_log_valid;
@@ -365,6 +366,7 @@ module vhn_top #(
   wire ras_tick;
   wire [NUM_PORTS-1:0] ras_port_lost;
   wire [NUM_PORTS-1:0] ras_port_gone;
+  wire [NUM_PORTS-1:0] ras_port_absent;
   wire [NUM_PORTS-1:0] ing_rsp_idle;
   wire ras_lost_valid;
   wire [SOCKET_W-1:0] ras_lost_socket;
@@ -779,6 +781,7 @@ module vhn_top #(
       .rst_n(rst_sync_n),
       .reg_port_socket(reg_port_socket),
       .ras_port_gone(ras_port_gone),
+      .ras_port_absent(ras_port_absent),
       .ras_tick(ras_tick),
       .reg_probe_limit(reg_timeout[TIMEOUT_PROBE_LSB+:TIMEOUT_LIMIT_W]),
       .trk_prb_valid(trk_prb_valid),
@@ -1027,6 +1030,7 @@ module vhn_top #(
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
       .rcfg_err_addr(rcfg_err_addr),
+      .rcfg_unexp_count(rcfg_unexp_count),
       .trk_flip_ok(trk_flip_ok),
       .sync_flood_req(sync_flood_req),
       .rcfg_sw_valid(rcfg_sw_valid),
@@ -1077,6 +1081,7 @@ module vhn_top #(
       .ras_tick(ras_tick),
       .ras_port_lost(ras_port_lost),
       .ras_port_gone(ras_port_gone),
+      .ras_port_absent(ras_port_absent),
       .ras_lost_valid(ras_lost_valid),
       .ras_lost_socket(ras_lost_socket),
       .ras_log_overflow(ras_log_overflow),
@@ -1101,6 +1106,7 @@ module vhn_top #(
       .rcfg_err_valid(rcfg_err_valid),
       .rcfg_err_code(rcfg_err_code),
       .rcfg_err_addr(rcfg_err_addr),
+      .rcfg_unexp_count(rcfg_unexp_count),
       .ras_log_valid(ras_log_valid),
       .ras_log_fatal(ras_log_fatal),
       .ras_log_code(ras_log_code),
