@@ -35,7 +35,8 @@ $(eval $(call add_test,stress_ras_5,stress_ras,111,+COMMANDS=10 +LINES=64 +GAP=8
 $(eval $(call add_test,stress_ras_6,stress_ras,112,+COMMANDS=10 +LINES=64 +GAP=800 +FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_7,stress_ras,113,+COMMANDS=12 +LINES=24 +GAP=1000,$(SMALL)))
 
-# seeds of the loss stress that still fail, with their reasons in the known issues
+# seeds of the loss stress that found design faults (design review R63, R66 and R93) and model faults
+# (R77, R94); seed 110 once read wrong data after a sync-flood reset, which was not traced or seen again
 $(eval $(call add_test,stress_ras_8,stress_ras,103,+COMMANDS=10 +LINES=64 +GAP=1000,$(SMALL)))
 $(eval $(call add_test,stress_ras_9,stress_ras,110,+COMMANDS=10 +LINES=32 +GAP=1200 +FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_10,stress_ras,107,+COMMANDS=10 +LINES=48 +GAP=700,$(SMALL)))
@@ -48,7 +49,8 @@ $(eval $(call add_test,stress_ras_14,stress_ras,127,+COMMANDS=8 +LINES=32 +GAP=7
 $(eval $(call add_test,stress_ras_15,stress_ras,134,+COMMANDS=11 +LINES=64 +GAP=1400 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_16,stress_ras,138,+COMMANDS=10 +LINES=80 +GAP=1000 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 
-# seeds of the loss stress that fail after the tracker changes, with their reasons in the known issues
+# seeds of the loss stress that found model faults after the tracker changes (design review R78 to
+# R80, R87) and the design's poisoned write of a lost write-back whose data a probe had taken (R82)
 $(eval $(call add_test,stress_ras_17,stress_ras,122,+COMMANDS=10 +LINES=32 +GAP=800 +FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_18,stress_ras,123,+COMMANDS=12 +LINES=48 +GAP=1000,$(SMALL)))
 $(eval $(call add_test,stress_ras_19,stress_ras,132,+COMMANDS=12 +LINES=48 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
