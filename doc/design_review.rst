@@ -27,8 +27,8 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R94 by further seeds
-of the loss stress.
+full load from the other sockets, rows R89 to R94 by further seeds
+of the loss stress, and rows R97 to R100 by its seeds from 201 on.
 
 .. list-table::
    :header-rows: 1
@@ -1335,3 +1335,78 @@ of the loss stress.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R97
+     - In broadcast mode socket 6's ``RD_EXCL`` of line 0x100004 is picked
+       and waits behind port 3's ``RD_EXCL``, whose probe to socket 6 waits
+       for a credit, when socket 6 is given up by a credit timeout. Port 3 is
+       granted M with ``STS_POISON``. Socket 6's read then reaches the head of
+       the line, takes port 3's poisoned dirty answer and, with its requester
+       lost, writes the line to memory poisoned (cycle 28,956), as the
+       interface specification requires (Loss of a socket, Poison). Port 7's
+       ``RD_EXCL`` reads the line from memory and gets ``STS_POISON`` at cycle
+       29,368. The reference model gives a lost socket's picked read the
+       lookup record of its line only when the record exists at the loss
+       report. This read was looked up after the report, so the model took
+       the poisoned answer as a live requester's and expected ``STS_OK``
+       (``stress_ras_25``, seed 216).
+     - low
+     - Open. The model is to keep a lost socket's picked and unanswered cache
+       reads at the loss, and give each the next record of its line that does
+       not probe the socket, so that the record's dirty answer sets the
+       poison of the home's copy.
+     - ``stress_ras_25`` (a known issue until the model is fixed)
+   * - R98
+     - In broadcast mode port 6's ``RD_EXCL`` of line 0x100024 probes every
+       socket but socket 3, whose probe waits for a credit that socket 3
+       withholds, and takes socket 5's dirty answer. Socket 3 is given up by
+       its credit timeout, and the read gets ``STS_OK`` with the dirty data,
+       which is correct because the dirty answer replaces the poison. Socket 3
+       had a ``RD_SHARED`` of the line picked before the loss. By the rule of
+       R78 the reference model made that read the requester of the line's
+       latest record, because the record showed no probe to socket 3, then
+       dropped socket 5's answer as an earlier transaction's and expected
+       ``STS_POISON`` (``stress_ras_26``, seed 207, cycle 11,298). Seed 208
+       failed in the same way after a probe timeout of socket 0
+       (``stress_ras_27``, cycle 2,589).
+     - low
+     - Open. A record that shows no probe to the lost socket is to be taken
+       as that socket's read only when no other port has a request on the
+       line sent before the record's lookup, because a probe to a socket
+       that is timing out can still wait for a credit.
+     - ``stress_ras_26``, ``stress_ras_27`` (known issues until the model is
+       fixed)
+   * - R99
+     - In directed mode socket 1's posted partial ``NC_WRITE`` of line
+       0x10001f takes socket 3's dirty answer, and its ``RSP_WR_DATA`` reaches
+       the home on the edge at which ``irq_error`` is first sampled high for
+       socket 1's probe timeout (cycle 45,137). The home drops it, as the
+       interface specification requires (Loss of a socket), and writes socket
+       3's dirty data to memory without the write. The reference model merges
+       write data when the link sends it. The loss stress makes the bytes of
+       a write unknown when its data was sent just before the timeout was
+       seen, but it looks only at outstanding requests, and the socket model
+       retires a posted write once its data is sent. The model kept the
+       merged value, and port 7's ``RD_SHARED`` failed the data check at cycle
+       45,431 (``stress_ras_28``, seed 232).
+     - low
+     - Open. The loss stress is to record the line, byte mask and send cycle
+       of every posted write's data, so that its window before a timeout
+       covers posted writes as well.
+     - ``stress_ras_28`` (a known issue until the loss stress is fixed)
+   * - R100
+     - In directed mode socket 6 holds line 0x100012 in M and stops
+       answering probes. Port 4's full-line ``NC_WRITE`` names socket 6 as
+       owner and waits on its probe. At the probe timeout (``irq_error``
+       rises at cycle 17,105) the home pulls the write's data at cycle 17,111
+       and writes the whole line unpoisoned, which is correct because only
+       the new data remains. The loss stress ends its watch of a lost owner's
+       line at such a pull, but it starts the watch only when it reports the
+       loss, after the pull here. It then took port 7's ``RD_SHARED`` at
+       cycle 17,391 for the first read after the loss and failed its
+       ``STS_OK``, which the reference model predicts (``stress_ras_29``, seed
+       249).
+     - low
+     - Open. The watch is not to start for a line whose full-line write was
+       pulled, or whose sharer was granted its upgrade (R91), at or after the
+       loss.
+     - ``stress_ras_29`` (a known issue until the loss stress is fixed)

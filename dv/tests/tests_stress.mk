@@ -61,3 +61,12 @@ $(eval $(call add_test,stress_ras_21,stress_ras,150,+COMMANDS=12 +LINES=48 +GAP=
 $(eval $(call add_test,stress_ras_22,stress_ras,151,+COMMANDS=8 +LINES=80 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_23,stress_ras,145,+LINES=80 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_24,stress_ras,143,+COMMANDS=9 +LINES=24 +GAP=1500 +FLOOD=1,$(SMALL)))
+
+# seeds of the loss stress from 201 on that found model faults
+$(eval $(call add_test,stress_ras_25,stress_ras,216,+COMMANDS=10 +LINES=64 +GAP=800,$(SMALL)))
+$(eval $(call add_test,stress_ras_26,stress_ras,207,+FLOOD=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_27,stress_ras,208,+FLOOD=1,$(SMALL)))
+
+# seeds of the loss stress from 201 on that found faults of its own checks after a timeout
+$(eval $(call add_test,stress_ras_28,stress_ras,232,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_29,stress_ras,249,+LINES=32,$(SMALL)))
