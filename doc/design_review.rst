@@ -1348,13 +1348,22 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        lookup record of its line only when the record exists at the loss
        report. This read was looked up after the report, so the model took
        the poisoned answer as a live requester's and expected ``STS_OK``
-       (``stress_ras_25``, seed 216).
+       (``stress_ras_25``, seed 216). In seed 277 socket 7's own ``NC_READ``
+       of line 0x10003f waits for its probe of socket 7 itself, which waits
+       for a credit, when socket 7 times out. No other socket keeps the line
+       in E, M or O, so the read writes the line poisoned, and a later
+       ``RD_EXCL`` gets ``STS_POISON`` (cycle 39,712). The model counts a lost
+       socket as owing an answer only from a probe seen at its port, and
+       expected ``STS_OK`` (``stress_ras_33``).
      - low
-     - Open. The model is to keep a lost socket's picked and unanswered cache
-       reads at the loss, and give each the next record of its line that does
-       not probe the socket, so that the record's dirty answer sets the
-       poison of the home's copy.
-     - ``stress_ras_25`` (a known issue until the model is fixed)
+     - Open. The model is to keep a lost socket's picked and unanswered reads
+       at the loss, give each the next record of its line that does not probe
+       the socket, so that the record's dirty answer sets the poison of the
+       home's copy, and count the socket as an owed target of its own
+       ``NC_READ`` outside directed mode, as it already does for its own
+       ``NC_WRITE`` and ``ATOMIC``.
+     - ``stress_ras_25``, ``stress_ras_33`` (known issues until the model is
+       fixed)
    * - R98
      - In broadcast mode port 6's ``RD_EXCL`` of line 0x100024 probes every
        socket but socket 3, whose probe waits for a credit that socket 3
@@ -1367,46 +1376,59 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        dropped socket 5's answer as an earlier transaction's and expected
        ``STS_POISON`` (``stress_ras_26``, seed 207, cycle 11,298). Seed 208
        failed in the same way after a probe timeout of socket 0
-       (``stress_ras_27``, cycle 2,589).
+       (``stress_ras_27``, cycle 2,589), and seed 268 after a link loss
+       reported between a read's memory read and its probes
+       (``stress_ras_32``, cycle 2,280).
      - low
      - Open. A record that shows no probe to the lost socket is to be taken
        as that socket's read only when no other port has a request on the
-       line sent before the record's lookup, because a probe to a socket
-       that is timing out can still wait for a credit.
-     - ``stress_ras_26``, ``stress_ras_27`` (known issues until the model is
-       fixed)
+       line sent before the record's lookup, because the probe may still
+       wait for a credit or not have been sent when the loss is reported.
+     - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32`` (known issues
+       until the model is fixed)
    * - R99
-     - In directed mode socket 1's posted partial ``NC_WRITE`` of line
-       0x10001f takes socket 3's dirty answer, and its ``RSP_WR_DATA`` reaches
-       the home on the edge at which ``irq_error`` is first sampled high for
-       socket 1's probe timeout (cycle 45,137). The home drops it, as the
-       interface specification requires (Loss of a socket), and writes socket
-       3's dirty data to memory without the write. The reference model merges
-       write data when the link sends it. The loss stress makes the bytes of
-       a write unknown when its data was sent just before the timeout was
-       seen, but it looks only at outstanding requests, and the socket model
-       retires a posted write once its data is sent. The model kept the
-       merged value, and port 7's ``RD_SHARED`` failed the data check at cycle
-       45,431 (``stress_ras_28``, seed 232).
+     - The loss stress begins its checks of a timeout when it reports the
+       loss, some cycles after the home gave the socket up, and two of them
+       missed what the home did in between. In directed mode socket 1's
+       posted partial ``NC_WRITE`` of line 0x10001f takes socket 3's dirty
+       answer, and its ``RSP_WR_DATA`` reaches the home on the edge at which
+       ``irq_error`` is first sampled high (cycle 45,137). The home drops it,
+       as the interface specification requires (Loss of a socket), and writes
+       socket 3's dirty data without the write. The reference model merges
+       write data when the link sends it, and the stress makes a write's bytes
+       unknown when its data was sent just before the timeout was seen, but
+       it looks only at outstanding requests, and the socket model retires a
+       posted write once its data is sent. A later read failed the data check
+       (``stress_ras_28``, seed 232, cycle 45,431). In seed 249 a full-line
+       ``NC_WRITE`` waits on the lost owner of line 0x100012 and is pulled
+       at cycle 17,111, after the loss and before the report, and writes the
+       line unpoisoned. The watch of lost owners' lines, which such a pull
+       ends, began after it and took a later ``STS_OK`` read, which the model
+       predicts, for the first read after the loss (``stress_ras_29``, cycle
+       17,391). Seed 264 met the same watch case (``stress_ras_31``).
      - low
-     - Open. The loss stress is to record the line, byte mask and send cycle
-       of every posted write's data, so that its window before a timeout
-       covers posted writes as well.
-     - ``stress_ras_28`` (a known issue until the loss stress is fixed)
+     - Open. The stress is to record the line, byte mask and send cycle of
+       every posted write's data, so that its window before a timeout covers
+       posted writes, and is not to start the watch of a line whose full-line
+       write was pulled, or whose sharer was granted its upgrade (R91), at or
+       after the loss.
+     - ``stress_ras_28``, ``stress_ras_29``, ``stress_ras_31`` (known issues
+       until the stress is fixed)
    * - R100
-     - In directed mode socket 6 holds line 0x100012 in M and stops
-       answering probes. Port 4's full-line ``NC_WRITE`` names socket 6 as
-       owner and waits on its probe. At the probe timeout (``irq_error``
-       rises at cycle 17,105) the home pulls the write's data at cycle 17,111
-       and writes the whole line unpoisoned, which is correct because only
-       the new data remains. The loss stress ends its watch of a lost owner's
-       line at such a pull, but it starts the watch only when it reports the
-       loss, after the pull here. It then took port 7's ``RD_SHARED`` at
-       cycle 17,391 for the first read after the loss and failed its
-       ``STS_OK``, which the reference model predicts (``stress_ras_29``, seed
-       249).
-     - low
-     - Open. The watch is not to start for a line whose full-line write was
-       pulled, or whose sharer was granted its upgrade (R91), at or after the
-       loss.
-     - ``stress_ras_29`` (a known issue until the loss stress is fixed)
+     - In broadcast mode socket 4's ``NC_READ`` of line 0x100018 sends
+       ``PRB_READ`` to the other sockets while socket 4 is silenced, and no
+       probe of socket 4 itself is seen at its port. Socket 6 answers
+       keeping the line in E, and socket 4 then times out. The read is
+       poisoned, because its own requester is a lost target, but it must
+       write nothing, because socket 6 still holds the line (interface
+       specification, Loss of a socket). The home wrote the line to memory
+       with ``m_axi_wuser`` high at cycle 48,381, just after socket 6 had sent
+       ``EVICT_CLEAN`` for it, so an ``ATOMIC`` of port 7 and every read after
+       it got ``STS_POISON`` for a line whose value was good
+       (``stress_ras_30``, seed 259, cycle 49,379). With a live requester the
+       home writes nothing in the same case (R94).
+     - medium
+     - Open. A poisoned read whose requester is the lost socket is to keep
+       the rule of any other poisoned read and write nothing when another
+       socket's answer kept the line in E, M or O.
+     - ``stress_ras_30`` (a known issue until the design is fixed)

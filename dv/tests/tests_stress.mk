@@ -70,3 +70,11 @@ $(eval $(call add_test,stress_ras_27,stress_ras,208,+FLOOD=1,$(SMALL)))
 # seeds of the loss stress from 201 on that found faults of its own checks after a timeout
 $(eval $(call add_test,stress_ras_28,stress_ras,232,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_29,stress_ras,249,+LINES=32,$(SMALL)))
+
+# a seed of the loss stress from 201 on that found a design fault
+$(eval $(call add_test,stress_ras_30,stress_ras,259,+LOSS_FLOW=1,$(SMALL)))
+
+# further seeds of the loss stress from 201 on that found faults of its checks and of the model
+$(eval $(call add_test,stress_ras_31,stress_ras,264,+LINES=32,$(SMALL)))
+$(eval $(call add_test,stress_ras_32,stress_ras,268,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_33,stress_ras,277,,$(SMALL)))
