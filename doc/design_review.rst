@@ -1354,7 +1354,9 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        in E, M or O, so the read writes the line poisoned, and a later
        ``RD_EXCL`` gets ``STS_POISON`` (cycle 39,712). The model counts a lost
        socket as owing an answer only from a probe seen at its port, and
-       expected ``STS_OK`` (``stress_ras_33``).
+       expected ``STS_OK`` (``stress_ras_33``). Seeds 201 and 209 of
+       ``link_down_broadcast`` met the same case with socket 7's link
+       (cycles 7,073 and 7,136).
      - low
      - Open. The model is to keep a lost socket's picked and unanswered reads
        at the loss, give each the next record of its line that does not probe
@@ -1362,8 +1364,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        home's copy, and count the socket as an owed target of its own
        ``NC_READ`` outside directed mode, as it already does for its own
        ``NC_WRITE`` and ``ATOMIC``.
-     - ``stress_ras_25``, ``stress_ras_33`` (known issues until the model is
-       fixed)
+     - ``stress_ras_25``, ``stress_ras_33``, ``link_down_broadcast_2``,
+       ``link_down_broadcast_3`` (known issues until the model is fixed)
    * - R98
      - In broadcast mode port 6's ``RD_EXCL`` of line 0x100024 probes every
        socket but socket 3, whose probe waits for a credit that socket 3

@@ -78,3 +78,7 @@ $(eval $(call add_test,stress_ras_30,stress_ras,259,+LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_31,stress_ras,264,+LINES=32,$(SMALL)))
 $(eval $(call add_test,stress_ras_32,stress_ras,268,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_33,stress_ras,277,,$(SMALL)))
+
+# seeds of the link loss in broadcast mode from 201 on that found a model fault
+$(eval $(call add_test,link_down_broadcast_2,link_down_broadcast,201,,$(SMALL)))
+$(eval $(call add_test,link_down_broadcast_3,link_down_broadcast,209,,$(SMALL)))
