@@ -1380,14 +1380,21 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        failed in the same way after a probe timeout of socket 0
        (``stress_ras_27``, cycle 2,589), and seed 268 after a link loss
        reported between a read's memory read and its probes
-       (``stress_ras_32``, cycle 2,280).
+       (``stress_ras_32``, cycle 2,280). In seed 320 the model took a record
+       that had probed the lost socket 0 for socket 0's pending
+       ``RD_EXCL``, which never probes its requester, and poisoned its copy
+       at the report, one cycle before socket 0's answer, which the home
+       still takes on the first edge with ``link_up`` low (``stress_ras_35``,
+       cycle 2,732).
      - low
      - Open. A record that shows no probe to the lost socket is to be taken
        as that socket's read only when no other port has a request on the
        line sent before the record's lookup, because the probe may still
-       wait for a credit or not have been sent when the loss is reported.
-     - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32`` (known issues
-       until the model is fixed)
+       wait for a credit or not have been sent when the loss is reported. A
+       record that probed the socket is never its cache read, and an answer
+       taken on the edge of the link fall is to count as received.
+     - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
+       ``stress_ras_35`` (known issues until the model is fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and two of them
@@ -1407,15 +1414,19 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        line unpoisoned. The watch of lost owners' lines, which such a pull
        ends, began after it and took a later ``STS_OK`` read, which the model
        predicts, for the first read after the loss (``stress_ras_29``, cycle
-       17,391). Seed 264 met the same watch case (``stress_ras_31``).
+       17,391). Seed 264 met the same watch case (``stress_ras_31``), and
+       seed 312 the posted write case with a full-line write whose data came
+       in the last tick period of an ack timeout that entered a log already
+       holding an error, where either outcome is allowed (``stress_ras_34``,
+       cycle 54,058).
      - low
      - Open. The stress is to record the line, byte mask and send cycle of
        every posted write's data, so that its window before a timeout covers
        posted writes, and is not to start the watch of a line whose full-line
        write was pulled, or whose sharer was granted its upgrade (R91), at or
        after the loss.
-     - ``stress_ras_28``, ``stress_ras_29``, ``stress_ras_31`` (known issues
-       until the stress is fixed)
+     - ``stress_ras_28``, ``stress_ras_29``, ``stress_ras_31``,
+       ``stress_ras_34`` (known issues until the stress is fixed)
    * - R100
      - In broadcast mode socket 4's ``NC_READ`` of line 0x100018 sends
        ``PRB_READ`` to the other sockets while socket 4 is silenced, and no
@@ -1428,9 +1439,19 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        ``EVICT_CLEAN`` for it, so an ``ATOMIC`` of port 7 and every read after
        it got ``STS_POISON`` for a line whose value was good
        (``stress_ras_30``, seed 259, cycle 49,379). With a live requester the
-       home writes nothing in the same case (R94).
+       home writes nothing in the same case (R94). In seed 324 socket 7's
+       ``NC_READ`` takes port 1's poisoned dirty answer, port 1 keeping the
+       line in M, and the home writes that data to memory poisoned, so port
+       1's later ``UPGRADE`` gets ``STS_POISON`` where the model expects
+       ``STS_OK`` (``stress_ras_36``, cycle 102,600). The specification
+       (Loss of a socket) writes the dirty data that a lost requester's
+       transaction collected, and (Data and grants) keeps a read probe's
+       dirty data in an owner that kept the line, and does not say which
+       holds here.
      - medium
      - Open. A poisoned read whose requester is the lost socket is to keep
        the rule of any other poisoned read and write nothing when another
-       socket's answer kept the line in E, M or O.
-     - ``stress_ras_30`` (a known issue until the design is fixed)
+       socket's answer kept the line in E, M or O. The specification is to
+       state whether such a read writes dirty data that the owner kept.
+     - ``stress_ras_30``, ``stress_ras_36`` (known issues until the design
+       and the specification are settled)

@@ -82,3 +82,8 @@ $(eval $(call add_test,stress_ras_33,stress_ras,277,,$(SMALL)))
 # seeds of the link loss in broadcast mode from 201 on that found a model fault
 $(eval $(call add_test,link_down_broadcast_2,link_down_broadcast,201,,$(SMALL)))
 $(eval $(call add_test,link_down_broadcast_3,link_down_broadcast,209,,$(SMALL)))
+
+# seeds of the loss stress from 309 on that met the faults above
+$(eval $(call add_test,stress_ras_34,stress_ras,312,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
+$(eval $(call add_test,stress_ras_35,stress_ras,320,+COMMANDS=9 +LINES=24 +GAP=1500,$(SMALL)))
+$(eval $(call add_test,stress_ras_36,stress_ras,324,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
