@@ -1385,16 +1385,23 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        ``RD_EXCL``, which never probes its requester, and poisoned its copy
        at the report, one cycle before socket 0's answer, which the home
        still takes on the first edge with ``link_up`` low (``stress_ras_35``,
-       cycle 2,732).
+       cycle 2,732). In seed 334 a timed-out owner's answer keeping the line,
+       sent in the last tick period of a wait that timed out into a log
+       already holding an error, may be dropped, and the home granted the
+       read E with ``STS_POISON``. The model left the status free for such an
+       answer but still required S (``stress_ras_37``, cycle 21,870).
      - low
      - Open. A record that shows no probe to the lost socket is to be taken
        as that socket's read only when no other port has a request on the
        line sent before the record's lookup, because the probe may still
        wait for a credit or not have been sent when the loss is reported. A
-       record that probed the socket is never its cache read, and an answer
-       taken on the edge of the link fall is to count as received.
+       record that probed the socket is never its cache read, an answer
+       taken on the edge of the link fall is to count as received, and an
+       answer that may have been dropped is to leave the granted state free
+       as well as the status.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
-       ``stress_ras_35`` (known issues until the model is fixed)
+       ``stress_ras_35``, ``stress_ras_37`` (known issues until the model is
+       fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and two of them
