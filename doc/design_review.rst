@@ -1389,7 +1389,10 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        sent in the last tick period of a wait that timed out into a log
        already holding an error, may be dropped, and the home granted the
        read E with ``STS_POISON``. The model left the status free for such an
-       answer but still required S (``stress_ras_37``, cycle 21,870).
+       answer but still required S (``stress_ras_37``, cycle 21,870). Seed
+       351 met the same with a dirty answer (``stress_ras_38``, cycle 3,946),
+       and seed 355 the case of seed 207 with an ``UPGRADE``
+       (``stress_ras_39``, cycle 41,886).
      - low
      - Open. A record that shows no probe to the lost socket is to be taken
        as that socket's read only when no other port has a request on the
@@ -1400,8 +1403,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        answer that may have been dropped is to leave the granted state free
        as well as the status.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
-       ``stress_ras_35``, ``stress_ras_37`` (known issues until the model is
-       fixed)
+       ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
+       ``stress_ras_39`` (known issues until the model is fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and two of them
@@ -1425,15 +1428,21 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        seed 312 the posted write case with a full-line write whose data came
        in the last tick period of an ack timeout that entered a log already
        holding an error, where either outcome is allowed (``stress_ras_34``,
-       cycle 54,058).
+       cycle 54,058). In seed 363 the model's check that every cached copy
+       holds the line's value ran when a full-line write's data arrived, one
+       cycle before the report, and found the timed-out socket's S copy
+       stale (``stress_ras_40``, cycle 9,082).
      - low
      - Open. The stress is to record the line, byte mask and send cycle of
        every posted write's data, so that its window before a timeout covers
        posted writes, and is not to start the watch of a line whose full-line
        write was pulled, or whose sharer was granted its upgrade (R91), at or
-       after the loss.
+       after the loss. The model's copy check is to leave out a socket that
+       a test is silencing once ``irq_error`` has risen, as the inclusion
+       check does (R64).
      - ``stress_ras_28``, ``stress_ras_29``, ``stress_ras_31``,
-       ``stress_ras_34`` (known issues until the stress is fixed)
+       ``stress_ras_34``, ``stress_ras_40`` (known issues until the stress
+       and the model are fixed)
    * - R100
      - In broadcast mode socket 4's ``NC_READ`` of line 0x100018 sends
        ``PRB_READ`` to the other sockets while socket 4 is silenced, and no
@@ -1445,8 +1454,10 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        with ``m_axi_wuser`` high at cycle 48,381, just after socket 6 had sent
        ``EVICT_CLEAN`` for it, so an ``ATOMIC`` of port 7 and every read after
        it got ``STS_POISON`` for a line whose value was good
-       (``stress_ras_30``, seed 259, cycle 49,379). With a live requester the
-       home writes nothing in the same case (R94). In seed 324 socket 7's
+       (``stress_ras_30``, seed 259, cycle 49,379). Seed 354 shows the same
+       after a credit timeout, with the socket's probe of itself waiting for
+       the withheld credit (``stress_ras_41``, cycle 61,839). With a live
+       requester the home writes nothing in the same case (R94). In seed 324 socket 7's
        ``NC_READ`` takes port 1's poisoned dirty answer, port 1 keeping the
        line in M, and the home writes that data to memory poisoned, so port
        1's later ``UPGRADE`` gets ``STS_POISON`` where the model expects
@@ -1460,5 +1471,5 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        the rule of any other poisoned read and write nothing when another
        socket's answer kept the line in E, M or O. The specification is to
        state whether such a read writes dirty data that the owner kept.
-     - ``stress_ras_30``, ``stress_ras_36`` (known issues until the design
-       and the specification are settled)
+     - ``stress_ras_30``, ``stress_ras_41``, ``stress_ras_36`` (known issues
+       until the design and the specification are settled)

@@ -88,3 +88,7 @@ $(eval $(call add_test,stress_ras_34,stress_ras,312,+COMMANDS=40 +LINES=48 +GAP=
 $(eval $(call add_test,stress_ras_35,stress_ras,320,+COMMANDS=9 +LINES=24 +GAP=1500,$(SMALL)))
 $(eval $(call add_test,stress_ras_36,stress_ras,324,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
 $(eval $(call add_test,stress_ras_37,stress_ras,334,+FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_38,stress_ras,351,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
+$(eval $(call add_test,stress_ras_39,stress_ras,355,+COMMANDS=40 +LINES=32 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_40,stress_ras,363,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
+$(eval $(call add_test,stress_ras_41,stress_ras,354,+LINES=80 +GAP=700,$(SMALL)))
