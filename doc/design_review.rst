@@ -1356,16 +1356,24 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        socket as owing an answer only from a probe seen at its port, and
        expected ``STS_OK`` (``stress_ras_33``). Seeds 201 and 209 of
        ``link_down_broadcast`` met the same case with socket 7's link
-       (cycles 7,073 and 7,136).
+       (cycles 7,073 and 7,136). In seed 367 an eviction of a way-disable
+       sweep took a socket's poisoned dirty answer, which the loss of the
+       line's owner had left, and wrote the line poisoned, and the model,
+       which sets the poison of its copy from such an answer only for a
+       merge or a lost requester, expected ``STS_OK`` from the next read
+       (``stress_ras_42``, cycle 14,688).
      - low
      - Open. The model is to keep a lost socket's picked and unanswered reads
        at the loss, give each the next record of its line that does not probe
        the socket, so that the record's dirty answer sets the poison of the
        home's copy, and count the socket as an owed target of its own
        ``NC_READ`` outside directed mode, as it already does for its own
-       ``NC_WRITE`` and ``ATOMIC``.
-     - ``stress_ras_25``, ``stress_ras_33``, ``link_down_broadcast_2``,
-       ``link_down_broadcast_3`` (known issues until the model is fixed)
+       ``NC_WRITE`` and ``ATOMIC``. Every transaction without a live
+       requester that writes poisoned dirty data it collected is to poison
+       the model's copy.
+     - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``,
+       ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
+       until the model is fixed)
    * - R98
      - In broadcast mode port 6's ``RD_EXCL`` of line 0x100024 probes every
        socket but socket 3, whose probe waits for a credit that socket 3
