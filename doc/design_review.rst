@@ -1361,7 +1361,9 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        line's owner had left, and wrote the line poisoned, and the model,
        which sets the poison of its copy from such an answer only for a
        merge or a lost requester, expected ``STS_OK`` from the next read
-       (``stress_ras_42``, cycle 14,688).
+       (``stress_ras_42``, cycle 14,688). Seed 372 met the same with good
+       dirty data, which an eviction wrote over the line that the model had
+       poisoned for a lost owner (``stress_ras_43``, cycle 8,084).
      - low
      - Open. The model is to keep a lost socket's picked and unanswered reads
        at the loss, give each the next record of its line that does not probe
@@ -1369,9 +1371,9 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        home's copy, and count the socket as an owed target of its own
        ``NC_READ`` outside directed mode, as it already does for its own
        ``NC_WRITE`` and ``ATOMIC``. Every transaction without a live
-       requester that writes poisoned dirty data it collected is to poison
-       the model's copy.
-     - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``,
+       requester that writes dirty data it collected is to set the poison of
+       the model's copy to that of the data.
+     - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``, ``stress_ras_43``,
        ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
        until the model is fixed)
    * - R98
@@ -1464,7 +1466,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        it got ``STS_POISON`` for a line whose value was good
        (``stress_ras_30``, seed 259, cycle 49,379). Seed 354 shows the same
        after a credit timeout, with the socket's probe of itself waiting for
-       the withheld credit (``stress_ras_41``, cycle 61,839). With a live
+       the withheld credit (``stress_ras_41``, cycle 61,839), and seed 378
+       after another probe timeout (``stress_ras_44``, cycle 64,396). With a live
        requester the home writes nothing in the same case (R94). In seed 324 socket 7's
        ``NC_READ`` takes port 1's poisoned dirty answer, port 1 keeping the
        line in M, and the home writes that data to memory poisoned, so port
@@ -1479,5 +1482,6 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        the rule of any other poisoned read and write nothing when another
        socket's answer kept the line in E, M or O. The specification is to
        state whether such a read writes dirty data that the owner kept.
-     - ``stress_ras_30``, ``stress_ras_41``, ``stress_ras_36`` (known issues
+     - ``stress_ras_30``, ``stress_ras_41``, ``stress_ras_44``,
+       ``stress_ras_36`` (known issues
        until the design and the specification are settled)

@@ -93,3 +93,5 @@ $(eval $(call add_test,stress_ras_39,stress_ras,355,+COMMANDS=40 +LINES=32 +GAP=
 $(eval $(call add_test,stress_ras_40,stress_ras,363,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
 $(eval $(call add_test,stress_ras_41,stress_ras,354,+LINES=80 +GAP=700,$(SMALL)))
 $(eval $(call add_test,stress_ras_42,stress_ras,367,+COMMANDS=40 +LINES=32 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_43,stress_ras,372,+LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_44,stress_ras,378,,$(SMALL)))
