@@ -1356,7 +1356,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        socket as owing an answer only from a probe seen at its port, and
        expected ``STS_OK`` (``stress_ras_33``). Seeds 201 and 209 of
        ``link_down_broadcast`` met the same case with socket 7's link
-       (cycles 7,073 and 7,136). In seed 367 an eviction of a way-disable
+       (cycles 7,073 and 7,136), and seed 388 in warm-up after a credit
+       timeout (``stress_ras_46``, cycle 5,392). In seed 367 an eviction of a way-disable
        sweep took a socket's poisoned dirty answer, which the loss of the
        line's owner had left, and wrote the line poisoned, and the model,
        which sets the poison of its copy from such an answer only for a
@@ -1374,6 +1375,7 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        requester that writes dirty data it collected is to set the poison of
        the model's copy to that of the data.
      - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``, ``stress_ras_43``,
+       ``stress_ras_46``,
        ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
        until the model is fixed)
    * - R98
@@ -1402,7 +1404,9 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        answer but still required S (``stress_ras_37``, cycle 21,870). Seed
        351 met the same with a dirty answer (``stress_ras_38``, cycle 3,946),
        and seed 355 the case of seed 207 with an ``UPGRADE``
-       (``stress_ras_39``, cycle 41,886).
+       (``stress_ras_39``, cycle 41,886). Seed 387 met the case of seed 207
+       again (``stress_ras_45``, cycle 13,294), and seed 390 that of seed 320
+       with another port's ``NC_READ`` (``stress_ras_47``, cycle 25,472).
      - low
      - Open. A record that shows no probe to the lost socket is to be taken
        as that socket's read only when no other port has a request on the
@@ -1414,7 +1418,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        as well as the status.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
        ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
-       ``stress_ras_39`` (known issues until the model is fixed)
+       ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47`` (known issues
+       until the model is fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and two of them
