@@ -1405,8 +1405,14 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        351 met the same with a dirty answer (``stress_ras_38``, cycle 3,946),
        and seed 355 the case of seed 207 with an ``UPGRADE``
        (``stress_ras_39``, cycle 41,886). Seed 387 met the case of seed 207
-       again (``stress_ras_45``, cycle 13,294), and seed 390 that of seed 320
+       again (``stress_ras_45``, cycle 13,294, and ``stress_ras_49``, seed
+       402, cycle 17,630), and seed 390 that of seed 320
        with another port's ``NC_READ`` (``stress_ras_47``, cycle 25,472).
+       In seed 396 the model began a new record for a reused htag only at
+       the probe of a port that the old record had probed, so the new
+       transaction's probe of the previous requester, handled first, stayed
+       in the old record, and that socket's dirty answer was ignored after a
+       flush timeout (``stress_ras_48``, cycle 79,040).
      - low
      - Open. A record that shows no probe to the lost socket is to be taken
        as that socket's read only when no other port has a request on the
@@ -1415,11 +1421,13 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        record that probed the socket is never its cache read, an answer
        taken on the edge of the link fall is to count as received, and an
        answer that may have been dropped is to leave the granted state free
-       as well as the status.
+       as well as the status. A record is to begin with the first probe of a
+       new transaction, whichever port it goes to.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
        ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
-       ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47`` (known issues
-       until the model is fixed)
+       ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47``,
+       ``stress_ras_48``, ``stress_ras_49`` (known issues until the model is
+       fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and two of them
