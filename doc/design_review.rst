@@ -1374,8 +1374,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        ``NC_WRITE`` and ``ATOMIC``. Every transaction without a live
        requester that writes dirty data it collected is to set the poison of
        the model's copy to that of the data.
-     - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``, ``stress_ras_43``,
-       ``stress_ras_46``,
+     - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``,
+       ``stress_ras_43``, ``stress_ras_46``,
        ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
        until the model is fixed)
    * - R98
@@ -1404,10 +1404,10 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        answer but still required S (``stress_ras_37``, cycle 21,870). Seed
        351 met the same with a dirty answer (``stress_ras_38``, cycle 3,946),
        and seed 355 the case of seed 207 with an ``UPGRADE``
-       (``stress_ras_39``, cycle 41,886). Seed 387 met the case of seed 207
-       again (``stress_ras_45``, cycle 13,294, and ``stress_ras_49``, seed
-       402, cycle 17,630), and seed 390 that of seed 320
-       with another port's ``NC_READ`` (``stress_ras_47``, cycle 25,472).
+       (``stress_ras_39``, cycle 41,886). Seeds 387 and 402 met the case of
+       seed 207 again (``stress_ras_45`` and ``stress_ras_49``), and seed 390
+       that of seed 320 with another port's ``NC_READ`` (``stress_ras_47``,
+       cycle 25,472).
        In seed 396 the model began a new record for a reused htag only at
        the probe of a port that the old record had probed, so the new
        transaction's probe of the previous requester, handled first, stayed
@@ -1430,8 +1430,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
-       loss, some cycles after the home gave the socket up, and two of them
-       missed what the home did in between. In directed mode socket 1's
+       loss, some cycles after the home gave the socket up, and three of
+       them missed what the home did in between. In directed mode socket 1's
        posted partial ``NC_WRITE`` of line 0x10001f takes socket 3's dirty
        answer, and its ``RSP_WR_DATA`` reaches the home on the edge at which
        ``irq_error`` is first sampled high (cycle 45,137). The home drops it,
@@ -1480,9 +1480,9 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        (``stress_ras_30``, seed 259, cycle 49,379). Seed 354 shows the same
        after a credit timeout, with the socket's probe of itself waiting for
        the withheld credit (``stress_ras_41``, cycle 61,839), and seed 378
-       after another probe timeout (``stress_ras_44``, cycle 64,396). With a live
-       requester the home writes nothing in the same case (R94). In seed 324 socket 7's
-       ``NC_READ`` takes port 1's poisoned dirty answer, port 1 keeping the
+       after another probe timeout (``stress_ras_44``, cycle 64,396). With a
+       live requester the home writes nothing in the same case (R94). In
+       seed 324 socket 7's ``NC_READ`` takes port 1's poisoned dirty answer, port 1 keeping the
        line in M, and the home writes that data to memory poisoned, so port
        1's later ``UPGRADE`` gets ``STS_POISON`` where the model expects
        ``STS_OK`` (``stress_ras_36``, cycle 102,600). The specification
@@ -1496,5 +1496,5 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        socket's answer kept the line in E, M or O. The specification is to
        state whether such a read writes dirty data that the owner kept.
      - ``stress_ras_30``, ``stress_ras_41``, ``stress_ras_44``,
-       ``stress_ras_36`` (known issues
-       until the design and the specification are settled)
+       ``stress_ras_36`` (known issues until the design and the
+       specification are settled)
