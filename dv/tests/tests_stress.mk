@@ -62,41 +62,39 @@ $(eval $(call add_test,stress_ras_22,stress_ras,151,+COMMANDS=8 +LINES=80 +GAP=7
 $(eval $(call add_test,stress_ras_23,stress_ras,145,+LINES=80 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_24,stress_ras,143,+COMMANDS=9 +LINES=24 +GAP=1500 +FLOOD=1,$(SMALL)))
 
-# seeds of the loss stress from 201 on that found model faults
+# seeds of the loss stress from 201 on that found a design fault (design review R100)
+$(eval $(call add_test,stress_ras_30,stress_ras,259,+LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_41,stress_ras,354,+LINES=80 +GAP=700,$(SMALL)))
+$(eval $(call add_test,stress_ras_44,stress_ras,378,,$(SMALL)))
+
+# a seed of the loss stress that found a case the specification leaves open (design review R100)
+$(eval $(call add_test,stress_ras_36,stress_ras,324,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
+
+# seeds of the loss stress from 201 on that found model faults (design review R97 and R98)
 $(eval $(call add_test,stress_ras_25,stress_ras,216,+COMMANDS=10 +LINES=64 +GAP=800,$(SMALL)))
 $(eval $(call add_test,stress_ras_26,stress_ras,207,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_27,stress_ras,208,+FLOOD=1,$(SMALL)))
-
-# seeds of the loss stress from 201 on that found faults of its own checks after a timeout
-$(eval $(call add_test,stress_ras_28,stress_ras,232,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
-$(eval $(call add_test,stress_ras_29,stress_ras,249,+LINES=32,$(SMALL)))
-
-# a seed of the loss stress from 201 on that found a design fault
-$(eval $(call add_test,stress_ras_30,stress_ras,259,+LOSS_FLOW=1,$(SMALL)))
-
-# further seeds of the loss stress from 201 on that found faults of its checks and of the model
-$(eval $(call add_test,stress_ras_31,stress_ras,264,+LINES=32,$(SMALL)))
 $(eval $(call add_test,stress_ras_32,stress_ras,268,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_33,stress_ras,277,,$(SMALL)))
-
-# seeds of the link loss in broadcast mode from 201 on that found a model fault
-$(eval $(call add_test,link_down_broadcast_2,link_down_broadcast,201,,$(SMALL)))
-$(eval $(call add_test,link_down_broadcast_3,link_down_broadcast,209,,$(SMALL)))
-
-# seeds of the loss stress from 309 on that met the faults above
-$(eval $(call add_test,stress_ras_34,stress_ras,312,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
 $(eval $(call add_test,stress_ras_35,stress_ras,320,+COMMANDS=9 +LINES=24 +GAP=1500,$(SMALL)))
-$(eval $(call add_test,stress_ras_36,stress_ras,324,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
 $(eval $(call add_test,stress_ras_37,stress_ras,334,+FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_38,stress_ras,351,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
 $(eval $(call add_test,stress_ras_39,stress_ras,355,+COMMANDS=40 +LINES=32 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
-$(eval $(call add_test,stress_ras_40,stress_ras,363,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
-$(eval $(call add_test,stress_ras_41,stress_ras,354,+LINES=80 +GAP=700,$(SMALL)))
 $(eval $(call add_test,stress_ras_42,stress_ras,367,+COMMANDS=40 +LINES=32 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_43,stress_ras,372,+LOSS_FLOW=1,$(SMALL)))
-$(eval $(call add_test,stress_ras_44,stress_ras,378,,$(SMALL)))
 $(eval $(call add_test,stress_ras_45,stress_ras,387,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_46,stress_ras,388,+LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_47,stress_ras,390,+LINES=32,$(SMALL)))
 $(eval $(call add_test,stress_ras_48,stress_ras,396,+LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_49,stress_ras,402,,$(SMALL)))
+
+# seeds of the loss stress from 201 on that found faults of its own checks after a timeout (design review R99)
+$(eval $(call add_test,stress_ras_28,stress_ras,232,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_29,stress_ras,249,+LINES=32,$(SMALL)))
+$(eval $(call add_test,stress_ras_31,stress_ras,264,+LINES=32,$(SMALL)))
+$(eval $(call add_test,stress_ras_34,stress_ras,312,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
+$(eval $(call add_test,stress_ras_40,stress_ras,363,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
+
+# seeds of the link loss in broadcast mode from 201 on that found a model fault (design review R97)
+$(eval $(call add_test,link_down_broadcast_2,link_down_broadcast,201,,$(SMALL)))
+$(eval $(call add_test,link_down_broadcast_3,link_down_broadcast,209,,$(SMALL)))
