@@ -1403,6 +1403,7 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        read E with ``STS_POISON``. The model left the status free for such an
        answer but still required S (``stress_ras_37``, cycle 21,870). Seed
        351 met the same with a dirty answer (``stress_ras_38``, cycle 3,946),
+       and seed 348 after a pull timeout (``stress_ras_50``, cycle 15,410),
        and seed 355 the case of seed 207 with an ``UPGRADE``
        (``stress_ras_39``, cycle 41,886). Seeds 387 and 402 met the case of
        seed 207 again (``stress_ras_45`` and ``stress_ras_49``), and seed 390
@@ -1426,8 +1427,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
        ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
        ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47``,
-       ``stress_ras_48``, ``stress_ras_49`` (known issues until the model is
-       fixed)
+       ``stress_ras_48``, ``stress_ras_49``, ``stress_ras_50`` (known issues
+       until the model is fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and three of

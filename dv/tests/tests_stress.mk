@@ -87,6 +87,7 @@ $(eval $(call add_test,stress_ras_46,stress_ras,388,+LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_47,stress_ras,390,+LINES=32,$(SMALL)))
 $(eval $(call add_test,stress_ras_48,stress_ras,396,+LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_49,stress_ras,402,,$(SMALL)))
+$(eval $(call add_test,stress_ras_50,stress_ras,348,+COMMANDS=40 +LINES=48 +GAP=900,$(SMALL)))
 
 # seeds of the loss stress from 201 on that found faults of its own checks after a timeout (design review R99)
 $(eval $(call add_test,stress_ras_28,stress_ras,232,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
