@@ -1364,7 +1364,10 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        merge or a lost requester, expected ``STS_OK`` from the next read
        (``stress_ras_42``, cycle 14,688). Seed 372 met the same with good
        dirty data, which an eviction wrote over the line that the model had
-       poisoned for a lost owner (``stress_ras_43``, cycle 8,084).
+       poisoned for a lost owner (``stress_ras_43``, cycle 8,084). Seed 414
+       met the first case in directed mode, where a later read took over
+       the lost read's htag and was predicted from the dirty answer that the
+       lost read had taken (``stress_ras_52``, cycle 46,871).
      - low
      - Open. The model is to keep a lost socket's picked and unanswered reads
        at the loss, give each the next record of its line that does not probe
@@ -1375,7 +1378,7 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        requester that writes dirty data it collected is to set the poison of
        the model's copy to that of the data.
      - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``,
-       ``stress_ras_43``, ``stress_ras_46``,
+       ``stress_ras_43``, ``stress_ras_46``, ``stress_ras_52``,
        ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
        until the model is fixed)
    * - R98
@@ -1408,7 +1411,12 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        (``stress_ras_39``, cycle 41,886). Seeds 387 and 402 met the case of
        seed 207 again (``stress_ras_45`` and ``stress_ras_49``), and seed 390
        that of seed 320 with another port's ``NC_READ`` (``stress_ras_47``,
-       cycle 25,472).
+       cycle 25,472). Seed 413 met the case of seed 207 after a link loss
+       (``stress_ras_51``), seed 424 that of seed 320 with an ``UPGRADE``'s
+       ``RSP_COMP_ACK`` on the edge of the link fall (``stress_ras_55``,
+       cycle 36,976), and seed 417 the late answer of seed 334 to a partial
+       write's probe after a flush timeout, where the model kept the line
+       unpoisoned (``stress_ras_53``, cycle 96,276).
        In seed 396 the model began a new record for a reused htag only at
        the probe of a port that the old record had probed, so the new
        transaction's probe of the previous requester, handled first, stayed
@@ -1421,13 +1429,14 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        wait for a credit or not have been sent when the loss is reported. A
        record that probed the socket is never its cache read, an answer
        taken on the edge of the link fall is to count as received, and an
-       answer that may have been dropped is to leave the granted state free
-       as well as the status. A record is to begin with the first probe of a
+       answer that may have been dropped is to leave the granted state and
+       the line's poison free as well as the status. A record is to begin with the first probe of a
        new transaction, whichever port it goes to.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
        ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
        ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47``,
-       ``stress_ras_48``, ``stress_ras_49``, ``stress_ras_50`` (known issues
+       ``stress_ras_48``, ``stress_ras_49``, ``stress_ras_50``,
+       ``stress_ras_51``, ``stress_ras_53``, ``stress_ras_55`` (known issues
        until the model is fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
@@ -1455,7 +1464,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        cycle 54,058). In seed 363 the model's check that every cached copy
        holds the line's value ran when a full-line write's data arrived, one
        cycle before the report, and found the timed-out socket's S copy
-       stale (``stress_ras_40``, cycle 9,082).
+       stale (``stress_ras_40``, cycle 9,082). Seed 421 met the watch case
+       again (``stress_ras_54``, cycle 51,517).
      - low
      - Open. The stress is to record the line, byte mask and send cycle of
        every posted write's data, so that its window before a timeout covers
@@ -1465,8 +1475,8 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        a test is silencing once ``irq_error`` has risen, as the inclusion
        check does (R64).
      - ``stress_ras_28``, ``stress_ras_29``, ``stress_ras_31``,
-       ``stress_ras_34``, ``stress_ras_40`` (known issues until the stress
-       and the model are fixed)
+       ``stress_ras_34``, ``stress_ras_40``, ``stress_ras_54`` (known issues
+       until the stress and the model are fixed)
    * - R100
      - In broadcast mode socket 4's ``NC_READ`` of line 0x100018 sends
        ``PRB_READ`` to the other sockets while socket 4 is silenced, and no
