@@ -1367,7 +1367,10 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        poisoned for a lost owner (``stress_ras_43``, cycle 8,084). Seed 414
        met the first case in directed mode, where a later read took over
        the lost read's htag and was predicted from the dirty answer that the
-       lost read had taken (``stress_ras_52``, cycle 46,871).
+       lost read had taken (``stress_ras_52``, cycle 46,871). Seed 433 met
+       the own ``NC_READ`` case after a link loss (``stress_ras_56``, cycle
+       36,597), and seed 435 the eviction case of seed 372 (``stress_ras_57``,
+       cycle 39,505).
      - low
      - Open. The model is to keep a lost socket's picked and unanswered reads
        at the loss, give each the next record of its line that does not probe
@@ -1379,6 +1382,7 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        the model's copy to that of the data.
      - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``,
        ``stress_ras_43``, ``stress_ras_46``, ``stress_ras_52``,
+       ``stress_ras_56``, ``stress_ras_57``,
        ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
        until the model is fixed)
    * - R98

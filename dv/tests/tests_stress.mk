@@ -92,6 +92,8 @@ $(eval $(call add_test,stress_ras_51,stress_ras,413,+COMMANDS=40 +LINES=32 +GAP=
 $(eval $(call add_test,stress_ras_52,stress_ras,414,+COMMANDS=12 +LINES=24 +GAP=1000 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,stress_ras_53,stress_ras,417,,$(SMALL)))
 $(eval $(call add_test,stress_ras_55,stress_ras,424,+LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,stress_ras_56,stress_ras,433,+LINES=96 +GAP=900,$(SMALL)))
+$(eval $(call add_test,stress_ras_57,stress_ras,435,,$(SMALL)))
 
 # seeds of the loss stress from 201 on that found faults of its own checks after a timeout (design review R99)
 $(eval $(call add_test,stress_ras_28,stress_ras,232,+COMMANDS=12 +LINES=48 +GAP=700 +LOSS_FLOW=1,$(SMALL)))
