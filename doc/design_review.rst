@@ -1420,7 +1420,14 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        ``RSP_COMP_ACK`` on the edge of the link fall (``stress_ras_55``,
        cycle 36,976), and seed 417 the late answer of seed 334 to a partial
        write's probe after a flush timeout, where the model kept the line
-       unpoisoned (``stress_ras_53``, cycle 96,276).
+       unpoisoned (``stress_ras_53``, cycle 96,276). Seed 450 met the case of
+       seed 207 (``stress_ras_58``) and seed 458 that of seed 396
+       (``stress_ras_61``). In seed 455 the model took a write-back that
+       never reached the home for one picked before a link loss and expected
+       its line poisoned (``stress_ras_59``, cycle 3,702), and in seed 456 it
+       took a departing socket's clean eviction, sent before the loss, as
+       performed ahead of a read allocated before the loss and required E
+       where the home granted S (``stress_ras_60``, cycle 73,763).
        In seed 396 the model began a new record for a reused htag only at
        the probe of a port that the old record had probed, so the new
        transaction's probe of the previous requester, handled first, stayed
@@ -1435,13 +1442,16 @@ of the loss stress, and rows R97 to R100 by its seeds from 201 on.
        taken on the edge of the link fall is to count as received, and an
        answer that may have been dropped is to leave the granted state and
        the line's poison free as well as the status. A record is to begin with the first probe of a
-       new transaction, whichever port it goes to.
+       new transaction, whichever port it goes to. A request counts as
+       picked only once it has reached the home, and a clean eviction of the
+       lost socket leaves the grant of a read allocated before the loss free.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
        ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
        ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47``,
        ``stress_ras_48``, ``stress_ras_49``, ``stress_ras_50``,
-       ``stress_ras_51``, ``stress_ras_53``, ``stress_ras_55`` (known issues
-       until the model is fixed)
+       ``stress_ras_51``, ``stress_ras_53``, ``stress_ras_55``,
+       ``stress_ras_58`` to ``stress_ras_61`` (known issues until the model
+       is fixed)
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and three of
