@@ -28,8 +28,9 @@ under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
 full load from the other sockets, rows R89 to R94 and R116 by further
-seeds of the loss stress, and rows R112 to R115 by a reading of the RTL
-against the interface specification.
+seeds of the loss stress, rows R97 to R100 by its seeds from 201 on, and
+rows R112 to R115 by a reading of the RTL against the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -1339,6 +1340,194 @@ against the interface specification.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R97
+     - In broadcast mode socket 6's ``RD_EXCL`` of line 0x100004 is picked
+       and waits behind port 3's ``RD_EXCL``, whose probe to socket 6 waits
+       for a credit, when socket 6 is given up by a credit timeout. Port 3 is
+       granted M with ``STS_POISON``. Socket 6's read then reaches the head of
+       the line, takes port 3's poisoned dirty answer and, with its requester
+       lost, writes the line to memory poisoned (cycle 28,956), as the
+       interface specification requires (Loss of a socket, Poison). Port 7's
+       ``RD_EXCL`` reads the line from memory and gets ``STS_POISON`` at cycle
+       29,368. The reference model gives a lost socket's picked read the
+       lookup record of its line only when the record exists at the loss
+       report. This read was looked up after the report, so the model took
+       the poisoned answer as a live requester's and expected ``STS_OK``
+       (``stress_ras_25``, seed 216). In seed 277 socket 7's own ``NC_READ``
+       of line 0x10003f waits for its probe of socket 7 itself, which waits
+       for a credit, when socket 7 times out. No other socket keeps the line
+       in E, M or O, so the read writes the line poisoned, and a later
+       ``RD_EXCL`` gets ``STS_POISON`` (cycle 39,712). The model counts a lost
+       socket as owing an answer only from a probe seen at its port, and
+       expected ``STS_OK`` (``stress_ras_33``). Seeds 201 and 209 of
+       ``link_down_broadcast`` met the same case with socket 7's link
+       (cycles 7,073 and 7,136), and seed 388 in warm-up after a credit
+       timeout (``stress_ras_46``, cycle 5,392). In seed 367 an eviction of a way-disable
+       sweep took a socket's poisoned dirty answer, which the loss of the
+       line's owner had left, and wrote the line poisoned, and the model,
+       which sets the poison of its copy from such an answer only for a
+       merge or a lost requester, expected ``STS_OK`` from the next read
+       (``stress_ras_42``, cycle 14,688). Seed 372 met the same with good
+       dirty data, which an eviction wrote over the line that the model had
+       poisoned for a lost owner (``stress_ras_43``, cycle 8,084). Seed 414
+       met the first case in directed mode, where a later read took over
+       the lost read's htag and was predicted from the dirty answer that the
+       lost read had taken (``stress_ras_52``, cycle 46,871). Seed 433 met
+       the own ``NC_READ`` case after a link loss (``stress_ras_56``, cycle
+       36,597), and seed 435 the eviction case of seed 372 (``stress_ras_57``,
+       cycle 39,505).
+     - low
+     - Open. The model is to keep a lost socket's picked and unanswered reads
+       at the loss, give each the next record of its line that does not probe
+       the socket, so that the record's dirty answer sets the poison of the
+       home's copy, and count the socket as an owed target of its own
+       ``NC_READ`` outside directed mode, as it already does for its own
+       ``NC_WRITE`` and ``ATOMIC``. Every transaction without a live
+       requester that writes dirty data it collected is to set the poison of
+       the model's copy to that of the data.
+     - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``,
+       ``stress_ras_43``, ``stress_ras_46``, ``stress_ras_52``,
+       ``stress_ras_56``, ``stress_ras_57``,
+       ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
+       until the model is fixed)
+   * - R98
+     - In broadcast mode port 6's ``RD_EXCL`` of line 0x100024 probes every
+       socket but socket 3, whose probe waits for a credit that socket 3
+       withholds, and takes socket 5's dirty answer. Socket 3 is given up by
+       its credit timeout, and the read gets ``STS_OK`` with the dirty data,
+       which is correct because the dirty answer replaces the poison. Socket 3
+       had a ``RD_SHARED`` of the line picked before the loss. By the rule of
+       R78 the reference model made that read the requester of the line's
+       latest record, because the record showed no probe to socket 3, then
+       dropped socket 5's answer as an earlier transaction's and expected
+       ``STS_POISON`` (``stress_ras_26``, seed 207, cycle 11,298). Seed 208
+       failed in the same way after a probe timeout of socket 0
+       (``stress_ras_27``, cycle 2,589), and seed 268 after a link loss
+       reported between a read's memory read and its probes
+       (``stress_ras_32``, cycle 2,280). In seed 320 the model took a record
+       that had probed the lost socket 0 for socket 0's pending
+       ``RD_EXCL``, which never probes its requester, and poisoned its copy
+       at the report, one cycle before socket 0's answer, which the home
+       still takes on the first edge with ``link_up`` low (``stress_ras_35``,
+       cycle 2,732). In seed 334 a timed-out owner's answer keeping the line,
+       sent in the last tick period of a wait that timed out into a log
+       already holding an error, may be dropped, and the home granted the
+       read E with ``STS_POISON``. The model left the status free for such an
+       answer but still required S (``stress_ras_37``, cycle 21,870). Seed
+       351 met the same with a dirty answer (``stress_ras_38``, cycle 3,946),
+       and seed 348 after a pull timeout (``stress_ras_50``, cycle 15,410),
+       and seed 355 the case of seed 207 with an ``UPGRADE``
+       (``stress_ras_39``, cycle 41,886). Seeds 387 and 402 met the case of
+       seed 207 again (``stress_ras_45`` and ``stress_ras_49``), and seed 390
+       that of seed 320 with another port's ``NC_READ`` (``stress_ras_47``,
+       cycle 25,472). Seed 413 met the case of seed 207 after a link loss
+       (``stress_ras_51``), seed 424 that of seed 320 with an ``UPGRADE``'s
+       ``RSP_COMP_ACK`` on the edge of the link fall (``stress_ras_55``,
+       cycle 36,976), and seed 417 the late answer of seed 334 to a partial
+       write's probe after a flush timeout, where the model kept the line
+       unpoisoned (``stress_ras_53``, cycle 96,276). Seed 450 met the case of
+       seed 207 (``stress_ras_58``) and seed 458 that of seed 396
+       (``stress_ras_61``). In seed 455 the model took a write-back that
+       never reached the home for one picked before a link loss and expected
+       its line poisoned (``stress_ras_59``, cycle 3,702), and in seed 456 it
+       took a departing socket's clean eviction, sent before the loss, as
+       performed ahead of a read allocated before the loss and required E
+       where the home granted S (``stress_ras_60``, cycle 73,763).
+       In seed 396 the model began a new record for a reused htag only at
+       the probe of a port that the old record had probed, so the new
+       transaction's probe of the previous requester, handled first, stayed
+       in the old record, and that socket's dirty answer was ignored after a
+       flush timeout (``stress_ras_48``, cycle 79,040).
+     - low
+     - Open. A record that shows no probe to the lost socket is to be taken
+       as that socket's read only when no other port has a request on the
+       line sent before the record's lookup, because the probe may still
+       wait for a credit or not have been sent when the loss is reported. A
+       record that probed the socket is never its cache read, an answer
+       taken on the edge of the link fall is to count as received, and an
+       answer that may have been dropped is to leave the granted state and
+       the line's poison free as well as the status. A record is to begin with the first probe of a
+       new transaction, whichever port it goes to. A request counts as
+       picked only once it has reached the home, and a clean eviction of the
+       lost socket leaves the grant of a read allocated before the loss free.
+     - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
+       ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
+       ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47``,
+       ``stress_ras_48``, ``stress_ras_49``, ``stress_ras_50``,
+       ``stress_ras_51``, ``stress_ras_53``, ``stress_ras_55``,
+       ``stress_ras_58`` to ``stress_ras_61`` (known issues until the model
+       is fixed)
+   * - R99
+     - The loss stress begins its checks of a timeout when it reports the
+       loss, some cycles after the home gave the socket up, and three of
+       them missed what the home did in between. In directed mode socket 1's
+       posted partial ``NC_WRITE`` of line 0x10001f takes socket 3's dirty
+       answer, and its ``RSP_WR_DATA`` reaches the home on the edge at which
+       ``irq_error`` is first sampled high (cycle 45,137). The home drops it,
+       as the interface specification requires (Loss of a socket), and writes
+       socket 3's dirty data without the write. The reference model merges
+       write data when the link sends it, and the stress makes a write's bytes
+       unknown when its data was sent just before the timeout was seen, but
+       it looks only at outstanding requests, and the socket model retires a
+       posted write once its data is sent. A later read failed the data check
+       (``stress_ras_28``, seed 232, cycle 45,431). In seed 249 a full-line
+       ``NC_WRITE`` waits on the lost owner of line 0x100012 and is pulled
+       at cycle 17,111, after the loss and before the report, and writes the
+       line unpoisoned. The watch of lost owners' lines, which such a pull
+       ends, began after it and took a later ``STS_OK`` read, which the model
+       predicts, for the first read after the loss (``stress_ras_29``, cycle
+       17,391). Seed 264 met the same watch case (``stress_ras_31``), and
+       seed 312 the posted write case with a full-line write whose data came
+       in the last tick period of an ack timeout that entered a log already
+       holding an error, where either outcome is allowed (``stress_ras_34``,
+       cycle 54,058). In seed 363 the model's check that every cached copy
+       holds the line's value ran when a full-line write's data arrived, one
+       cycle before the report, and found the timed-out socket's S copy
+       stale (``stress_ras_40``, cycle 9,082). Seed 421 met the watch case
+       again (``stress_ras_54``, cycle 51,517).
+     - low
+     - Open. The stress is to record the line, byte mask and send cycle of
+       every posted write's data, so that its window before a timeout covers
+       posted writes, and is not to start the watch of a line whose full-line
+       write was pulled, or whose sharer was granted its upgrade (R91), at or
+       after the loss. The model's copy check is to leave out a socket that
+       a test is silencing once ``irq_error`` has risen, as the inclusion
+       check does (R64).
+     - ``stress_ras_28``, ``stress_ras_29``, ``stress_ras_31``,
+       ``stress_ras_34``, ``stress_ras_40``, ``stress_ras_54`` (known issues
+       until the stress and the model are fixed)
+   * - R100
+     - In broadcast mode socket 4's ``NC_READ`` of line 0x100018 sends
+       ``PRB_READ`` to the other sockets while socket 4 is silenced, and no
+       probe of socket 4 itself is seen at its port. Socket 6 answers
+       keeping the line in E, and socket 4 then times out. The read is
+       poisoned, because its own requester is a lost target, but it must
+       write nothing, because socket 6 still holds the line (interface
+       specification, Loss of a socket). The home wrote the line to memory
+       with ``m_axi_wuser`` high at cycle 48,381, just after socket 6 had sent
+       ``EVICT_CLEAN`` for it, so an ``ATOMIC`` of port 7 and every read after
+       it got ``STS_POISON`` for a line whose value was good
+       (``stress_ras_30``, seed 259, cycle 49,379). Seed 354 shows the same
+       after a credit timeout, with the socket's probe of itself waiting for
+       the withheld credit (``stress_ras_41``, cycle 61,839), and seed 378
+       after another probe timeout (``stress_ras_44``, cycle 64,396). With a
+       live requester the home writes nothing in the same case (R94). In
+       seed 324 socket 7's ``NC_READ`` takes port 1's poisoned dirty answer, port 1 keeping the
+       line in M, and the home writes that data to memory poisoned, so port
+       1's later ``UPGRADE`` gets ``STS_POISON`` where the model expects
+       ``STS_OK`` (``stress_ras_36``, cycle 102,600). The specification
+       (Loss of a socket) writes the dirty data that a lost requester's
+       transaction collected, and (Data and grants) keeps a read probe's
+       dirty data in an owner that kept the line, and does not say which
+       holds here.
+     - medium
+     - Open. A poisoned read whose requester is the lost socket is to keep
+       the rule of any other poisoned read and write nothing when another
+       socket's answer kept the line in E, M or O. The specification is to
+       state whether such a read writes dirty data that the owner kept.
+     - ``stress_ras_30``, ``stress_ras_41``, ``stress_ras_44``,
+       ``stress_ras_36`` (known issues until the design and the
+       specification are settled)
    * - R112
      - Every timeout limit is zero while socket 5 holds back its answer to
        the broadcast probe of port 2's ``RD_SHARED``, so the entry's probe
