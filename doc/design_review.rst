@@ -27,7 +27,7 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, rows R89 to R94 and R116 by further
+full load from the other sockets, rows R89 to R94 by further
 seeds of the loss stress, rows R97 to R100 by its seeds from 201 on, and
 rows R112 to R115 by a reading of the RTL against the interface
 specification.
@@ -1486,16 +1486,12 @@ specification.
        stale (``stress_ras_40``, cycle 9,082). Seed 421 met the watch case
        again (``stress_ras_54``, cycle 51,517).
      - low
-     - Open. The stress is to record the line, byte mask and send cycle of
-       every posted write's data, so that its window before a timeout covers
-       posted writes, and is not to start the watch of a line whose full-line
-       write was pulled, or whose sharer was granted its upgrade (R91), at or
-       after the loss. The model's copy check is to leave out a socket that
+     - The watch and the posted-write window are fixed as rows R119 and
+       R120 describe. The model's copy check is to leave out a socket that
        a test is silencing once ``irq_error`` has risen, as the inclusion
        check does (R64).
      - ``stress_ras_28``, ``stress_ras_29``, ``stress_ras_31``,
-       ``stress_ras_34``, ``stress_ras_40``, ``stress_ras_54`` (known issues
-       until the stress and the model are fixed)
+       ``stress_ras_34``, ``stress_ras_40``, ``stress_ras_54``
    * - R100
      - In broadcast mode socket 4's ``NC_READ`` of line 0x100018 sends
        ``PRB_READ`` to the other sockets while socket 4 is silenced, and no
@@ -1521,13 +1517,24 @@ specification.
        dirty data in an owner that kept the line, and does not say which
        holds here.
      - medium
-     - Open. A poisoned read whose requester is the lost socket is to keep
-       the rule of any other poisoned read and write nothing when another
-       socket's answer kept the line in E, M or O. The specification is to
-       state whether such a read writes dirty data that the owner kept.
-     - ``stress_ras_30``, ``stress_ras_41``, ``stress_ras_44``,
-       ``stress_ras_36`` (known issues until the design and the
-       specification are settled)
+     - The memory write that an entry adds for a lost requester covers
+       dirty data and poisoned lines of every request except a
+       ``RD_SHARED`` or ``NC_READ``, whose poisoned completion is written
+       only when the outcome finds no probed socket that kept the line in E,
+       M or O, as for a live requester. Read exclusives and upgrades leave
+       no other holder, so they keep their poisoned write. The tracker
+       checker asserts that such a read makes no memory write
+       (``a_kept_read_no_write``). Dirty data that a lost requester's read
+       collected is still written, also when the socket that supplied it
+       kept the line in M or O (seed 324), and the interface specification
+       (Loss of a socket) now says so.
+     - ``ras_lost_reader_kept_e_broadcast``,
+       ``ras_lost_reader_kept_e_broadcast_timeout``,
+       ``ras_lost_reader_kept_e_warmup``,
+       ``ras_lost_reader_kept_e_directed``,
+       ``ras_lost_reader_kept_e_broadcast_seen``,
+       ``ras_lost_reader_kept_e_uerr``, ``stress_ras_30``,
+       ``stress_ras_41``, ``stress_ras_44``, ``stress_ras_36``
    * - R112
      - Every timeout limit is zero while socket 5 holds back its answer to
        the broadcast probe of port 2's ``RD_SHARED``, so the entry's probe
@@ -1630,31 +1637,6 @@ specification.
        late to hold no line of this home.
      - ``link_up_after_reset``, ``link_up_after_remove`` (a socket removed
        after its link fell and added back before the link comes up)
-   * - R116
-     - In broadcast mode port 4's ``NC_READ`` of line 0x100018 probes every
-       socket, its own included. Socket 6 answers keeping the line in E,
-       and the probe to port 4 still waits for a credit when socket 4 is
-       lost by a probe timeout. The read is poisoned for the lost target,
-       and because its requester was lost the entry wrote the line to
-       memory poisoned, although socket 6 still held it. Every later read of
-       the line got ``STS_POISON``, the first an ``ATOMIC`` of port 7 at
-       cycle 49,379 (``stress_ras_5`` with ``+LOSS_FLOW=1``, seed 259).
-     - medium
-     - The memory write that an entry adds for a lost requester covers
-       dirty data and poisoned lines of every request except a
-       ``RD_SHARED`` or ``NC_READ``, whose poisoned completion is written
-       only when the outcome finds no probed socket that kept the line in E,
-       M or O, as for a live requester. Read exclusives and upgrades leave
-       no other holder, so they keep their poisoned write. The tracker
-       checker asserts that such a read makes no memory write
-       (``a_kept_read_no_write``).
-     - ``ras_lost_reader_kept_e_broadcast``,
-       ``ras_lost_reader_kept_e_broadcast_timeout``,
-       ``ras_lost_reader_kept_e_warmup``,
-       ``ras_lost_reader_kept_e_directed``,
-       ``ras_lost_reader_kept_e_broadcast_seen`` and
-       ``ras_lost_reader_kept_e_uerr`` (these two wait on the reference
-       model)
    * - R119
      - In directed mode socket 6 owns line 0x100012 in M and holds back
        its probe answers. Port 4's full-line ``NC_WRITE`` of the line

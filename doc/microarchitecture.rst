@@ -1373,7 +1373,7 @@ dirty data collected, or with a completion poisoned for a lost owner, and
 its memory-write step not yet passed writes the data back. A poisoned
 ``RD_SHARED`` or ``NC_READ`` is the exception (``op_read_kept``). It keeps
 the outcome's decision, as for a live requester, so it writes nothing when
-a probed socket kept the line in E, M or O (design review R116). Responses
+a probed socket kept the line in E, M or O (design review R100). Responses
 to the lost port are dropped by egress, so an entry never waits for a
 credit of a lost port.
 

@@ -110,3 +110,8 @@ $(eval $(call add_test,stress_ras_54,stress_ras,421,+LINES=96 +GAP=900,$(SMALL))
 # seeds of the link loss in broadcast mode from 201 on that found a model fault (design review R97)
 $(eval $(call add_test,link_down_broadcast_2,link_down_broadcast,201,,$(SMALL)))
 $(eval $(call add_test,link_down_broadcast_3,link_down_broadcast,209,,$(SMALL)))
+
+# a lost owner's line rewritten between the loss and its report, and posted writes sent just before a timeout
+$(eval $(call add_test,lost_owner_rewritten_write,lost_owner_rewritten,1,+KIND=write,$(SMALL)))
+$(eval $(call add_test,lost_owner_rewritten_upgrade,lost_owner_rewritten,1,+KIND=upgrade,$(SMALL)))
+$(eval $(call add_test,lost_writer_offsets_posted,lost_writer_offsets,1,+POSTED=1,$(SMALL)))

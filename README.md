@@ -297,7 +297,7 @@ as known.
 - `ras_lost_reader_kept_e_broadcast_seen` and `ras_lost_reader_kept_e_uerr`
   fail on the reference model. The requester of a read is lost while it owes
   the answer to its own probe, and another socket has answered keeping the
-  line in E. The read writes nothing (design review R116) and later reads
+  line in E. The read writes nothing (design review R100) and later reads
   get `STS_OK`, but the model predicts the home's copy poisoned.
 - A read whose requester is lost before its data response leaves names the
   lost socket as owner in directed mode, so the next read of the line is
