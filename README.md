@@ -267,16 +267,23 @@ as known.
   `stress_ras_11` found a fault of the model (R94), which poisoned its copy
   of a line after a poisoned read whose probe another socket had answered
   keeping the line in E, although that socket's later eviction is ordered
-  behind the read. Every `stress_ras` test but `stress_ras_1` passes in
-  the event simulator on this revision.
-- `stress_ras_1` fails in the event simulator since command and clear
-  writes take an APB wait state (design review R113), which shifts its
-  random run. Two reads of a lost socket's own broadcast `NC_READ` whose
-  probe to that socket was owed write their lines poisoned, as the
-  interface specification (Loss of a socket) requires, and the reference
-  model, which does not count that owed answer, expects the later reads of
-  those lines to get `STS_OK`. It also fails on the coverage build, whose
-  random run differs. There a `RD_EXCL` of port 0 in broadcast mode gets
+  behind the read. Of `stress_ras_1` to `stress_ras_16`, run in the
+  event simulator on this revision, all but `stress_ras_1`,
+  `stress_ras_10` and `stress_ras_13` pass.
+- `stress_ras_1`, `stress_ras_10` and `stress_ras_13` fail in the event
+  simulator since command and clear writes take an APB wait state (design
+  review R113), which shifts their random runs. Each passes with a later
+  revision of the reference model's loss rules. In `stress_ras_1` two
+  reads of a lost socket's own broadcast `NC_READ` whose probe to that
+  socket was owed write their lines poisoned, as the interface
+  specification (Loss of a socket) requires, and the reference model, which
+  does not count that owed answer, expects the later reads of those lines
+  to get `STS_OK`. `stress_ras_10` fails the same way and was not traced.
+  In `stress_ras_13` an `NC_READ` gets `STS_OK` while socket 6, which held
+  the line in M, is lost by a credit timeout, and the model expects
+  `STS_POISON`. It was not traced, because a traced run draws another
+  random run. `stress_ras_1` also fails on the coverage build, whose random
+  run differs. There a `RD_EXCL` of port 0 in broadcast mode gets
   `STS_OK` ten cycles after socket 1, one of its targets, timed out without
   answering, and the reference model expects `STS_POISON`. The data
   matched the model and came from the dirty answer of port 2, which held
