@@ -278,7 +278,7 @@ as known.
   socket was owed write their lines poisoned, as the interface
   specification (Loss of a socket) requires, and the reference model, which
   does not count that owed answer, expects the later reads of those lines
-  to get `STS_OK`. `stress_ras_10` fails the same way and was not traced.
+  to get `STS_OK`. `stress_ras_10` shows the same symptom and was not traced.
   In `stress_ras_13` an `NC_READ` gets `STS_OK` while socket 6, which held
   the line in M, is lost by a credit timeout, and the model expects
   `STS_POISON`. It was not traced, because a traced run draws another
