@@ -267,9 +267,9 @@ as known.
   `stress_ras_11` found a fault of the model (R94), which poisoned its copy
   of a line after a poisoned read whose probe another socket had answered
   keeping the line in E, although that socket's later eviction is ordered
-  behind the read. Of `stress_ras_1` to `stress_ras_16`, run in the
-  event simulator on this revision, all but `stress_ras_1`,
-  `stress_ras_10` and `stress_ras_13` pass.
+  behind the read. Every `stress_ras` test but `stress_ras_1`,
+  `stress_ras_10` and `stress_ras_13` passes in the event simulator on this
+  revision.
 - `stress_ras_1`, `stress_ras_10` and `stress_ras_13` fail in the event
   simulator since command and clear writes take an APB wait state (design
   review R113), which shifts their random runs. Each passes with a later
