@@ -27,8 +27,9 @@ specification against the RTL, rows R85 and R86 by a test of sweeps
 under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
-full load from the other sockets, and rows R89 to R94 by further seeds
-of the loss stress.
+full load from the other sockets, rows R89 to R94 by further seeds
+of the loss stress, and row R105 by ``stress_ras_1`` on the coverage build
+and by seeds of the loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1335,3 +1336,40 @@ of the loss stress.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R105
+     - In broadcast mode port 0's ``RD_EXCL`` of line 0x100012 probes every
+       enabled socket. Socket 1 has stopped answering probes, so its probe
+       waits for a PRB credit, and socket 2, the line's M owner, answers
+       with dirty data. Socket 1 times out at cycle 13,721 without an
+       answer, and the read gets ``STS_OK`` with socket 2's data at cycle
+       13,731, which is correct because a dirty answer replaces the poison
+       of the loss. Socket 1's own ``RD_SHARED`` of the line, picked before
+       the loss, waited behind the read. At the loss the reference model
+       made that read the requester of the line's latest lookup record
+       (R78), because the record showed no probe to socket 1, so it dropped
+       the record's dirty answer as an earlier transaction's and expected
+       ``STS_POISON`` (``stress_ras_1``, seed 11, on the coverage build
+       only). Seeds 207, 208 and 317 of the loss stress show the same case
+       with a credit or a probe timeout, and seed 268 with a link loss
+       reported before the read's probes had left. In seed 216 the lost
+       socket's ``RD_EXCL`` waited behind another transaction, took a
+       poisoned line after the loss, and the home wrote it poisoned because
+       the requester was lost, which is correct. The model looked for a
+       lost read's record only when the loss was reported, so it missed the
+       write and expected ``STS_OK`` for a later read.
+     - low
+     - The model gives a lost read a lookup record only when the record's
+       probes are those of the read (``PRB_DOWNGRADE`` for ``RD_SHARED``,
+       ``PRB_INV`` for ``RD_EXCL`` and ``UPGRADE``) and no waiting request
+       of a live socket fits the record as well. A record that fits both is
+       settled by the response that uses it. It is that request's when a
+       broadcast request would have probed again a live socket that the
+       record shows probed, and otherwise either status is accepted. A lost
+       upgrade poisons its record's line under the same test. A lost read
+       whose own lookup has not been seen is kept until the removal of its
+       socket ends, and the first data answer to a later record that fits
+       it alone makes the record its own, with a lost requester, so the
+       answer's data and poison reach the home's copy.
+     - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
+       ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
+       ``ras2_stress_268``

@@ -37,6 +37,18 @@ package vhn_ref_pkg;
   int arrival_of[NUM_PORTS][int];
   longint pick_cycle[NUM_PORTS][int];
 
+  // cycle in which the home answered a request with data, a grant or a pull
+  longint served_at[NUM_PORTS][int];
+
+  // Cache reads of lost sockets that left their REQ buffers before the loss and whose own lookup was
+  // not seen by then, by line. Such a read still completes, and writes the dirty data that it collects.
+  typedef struct {
+    int port;
+    int rtag;
+    outst_t req;
+  } lost_read_t;
+  lost_read_t lost_reads_waiting[longint][$];
+
   // probe mode as the testbench knows it
   logic [1:0] ref_mode = MODE_BROADCAST;
   bit mode_uncertain = 0;
@@ -394,6 +406,7 @@ package vhn_ref_pkg;
 
   // last line each port read, for tests that observe the order of other ports' writes
   line_t read_value[NUM_PORTS][longint];
+  logic [1:0] read_status[NUM_PORTS][longint];
 
   // The carry of an add and the compare of a compare-and-swap reach every byte of the operand, so one
   // unknown byte of the old value leaves all of them unknown.
@@ -638,6 +651,7 @@ package vhn_ref_pkg;
         outst[p][int'(m.rtag)].maybe_error = 1;
     end
     arrival_of[p][int'(m.rtag)] = arrivals[p];
+    served_at[p].delete(int'(m.rtag));
     stat_req_in++;
     stat_req_in_port[p]++;
     last_req_in_cycle = cycle;
@@ -694,6 +708,9 @@ package vhn_ref_pkg;
     bit partial_write;
     bit dirty_released;
     bit broadcast;
+    longint claimed_at;
+    int claimed_by;
+    bit owner_unsure;
   } htx_t;
 
   htx_t htx[int];
@@ -800,6 +817,9 @@ package vhn_ref_pkg;
     r.comp_ack_seen = 0;
     r.partial_write = 0;
     r.dirty_released = 0;
+    r.claimed_at = -1;
+    r.claimed_by = -1;
+    r.owner_unsure = 0;
     r.broadcast = r.lookup == LOOKUP_OUTSIDE && ref_mode == MODE_BROADCAST && !warmup_running && uerr_epoch != mode_epoch;
     htx[h] = r;
   endfunction
@@ -822,7 +842,9 @@ package vhn_ref_pkg;
   // a response that arrives after its port was lost is dropped by the home
   function automatic void port_answer(int p, rsp_msg_t m);
     int h;
+    int lost_lookup;
     h = int'(m.htag);
+    lost_lookup = 0;
     if (htx.exists(h))
       trace(htx[h].line, $sformatf("home takes %s htag %0d from port %0d, lost at %0d, irq rose at %0d", rsp_name(m.opc),
                                    m.htag, p, lost_at[p], irq_rose_at));
@@ -830,6 +852,7 @@ package vhn_ref_pkg;
     if (m.opc == RSP_COMP_ACK && htx.exists(h) && htx[h].requester == p) htx[h].comp_ack_seen = 1;
     if (!(m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA})) return;
     if (!htx.exists(h) || !htx[h].probed[p] || htx[h].answered[p]) return;
+    if (m.opc == RSP_PRB_ACK_DATA) lost_lookup = lost_read_lookup(h);
     htx[h].answered[p] = 1'b1;
     htx[h].answered_at[p] = cycle;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
@@ -855,6 +878,7 @@ package vhn_ref_pkg;
       end
       // a merge, or a transaction whose requester is lost, writes the dirty data unpoisoned
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
+      else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
     end
 
     // poisoned probe data keeps its poison through every merge and write of the line
@@ -866,6 +890,7 @@ package vhn_ref_pkg;
         home_poison_free.delete(longint'(htx[h].line));
       end
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 1);
+      else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
     end
   endfunction
 
@@ -902,8 +927,16 @@ package vhn_ref_pkg;
   endfunction
 
   function automatic void port_busy_fell();
+    longint line;
     for (int p = 0; p < NUM_PORTS; p++) if (lost_at[p] >= 0 && gone_at[p] < 0) gone_at[p] = cycle;
     warmup_running = 0;
+
+    // a removal ends only after the lost socket's reads have completed
+    if (lost_reads_waiting.first(line))
+      do
+        for (int i = lost_reads_waiting[line].size() - 1; i >= 0; i--)
+          if (gone_at[lost_reads_waiting[line][i].port] >= 0) lost_reads_waiting[line].delete(i);
+      while (lost_reads_waiting.next(line));
   endfunction
 
   // a partial write on a line that a lost target may have held dirty: certain once the target is lost
@@ -940,8 +973,30 @@ package vhn_ref_pkg;
     return mem_poison.exists(local_line) || mem_rresp.exists(local_line);
   endfunction
 
+  // answers taken up to a cycle belong to an earlier transaction on the htag
+  function automatic void htx_drop_answers(int h, longint upto);
+    if (htx[h].poisoned_data && htx[h].poisoned_at <= upto) htx[h].poisoned_data = 0;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (htx[h].answered_at[q] <= upto) begin
+        htx[h].dirty_from[q] = 1'b0;
+        htx[h].kept_owner[q] = 1'b0;
+      end
+    htx[h].dirty = htx[h].dirty_from != 0;
+    htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
+  endfunction
+
   function automatic void htx_answered(int p, outst_t o, int h, logic [2:0] granted);
+    served_at[p][int'(o.req.rtag)] = cycle;
     if (!htx.exists(h) || htx[h].line != o.line) return;
+
+    // A record that socket_lost could not give to the lost read alone goes to this request when it
+    // fits it, and is otherwise the lost read's, taken over. A request that took over the htag would
+    // have probed again a live socket that the record shows probed, which would have begun a new record.
+    if (htx[h].requester < 0 && htx[h].claimed_at >= 0) begin
+      if (!record_fits(p, o, htx[h])) htx_drop_answers(h, htx[h].claimed_at);
+      else if (!reprobed_by(p, htx[h])) htx[h].owner_unsure = 1;
+      if (!htx[h].owner_unsure) htx[h].claimed_at = -1;
+    end
 
     // A later request to the line can reuse the htag without a memory read or a probe of its own, so
     // the record still holds the earlier transaction's poisoned or dirty answers. They are dropped here.
@@ -951,21 +1006,57 @@ package vhn_ref_pkg;
     // purpose. The merge test of a write and the dirty-release rule after a read also use these fields
     // without the test.
     if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
-      if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
-      for (int q = 0; q < NUM_PORTS; q++)
-        if (htx[h].answered_at[q] <= htx[h].answered_cycle) begin
-          htx[h].dirty_from[q] = 1'b0;
-          htx[h].kept_owner[q] = 1'b0;
-        end
-      htx[h].dirty = htx[h].dirty_from != 0;
-      htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
+      htx_drop_answers(h, htx[h].answered_cycle);
       htx[h].answered_cycle = -1;
+      htx[h].owner_unsure = 0;
+      htx[h].claimed_at = -1;
+      htx[h].claimed_by = -1;
     end
     if (htx[h].answered_cycle < 0) htx[h].answered_cycle = cycle;
     htx[h].requester_rtag = int'(o.req.rtag);
     htx[h].requester = p;
     htx[h].granted = granted;
     htx[h].upgrade = o.req.opc == REQ_UPGRADE;
+  endfunction
+
+  // the probe that a request's transaction sends, or -1 for a request that probes nothing
+  function automatic int probe_of(logic [3:0] opc);
+    case (opc)
+      REQ_RD_SHARED: return int'(PRB_DOWNGRADE);
+      REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_WRITE, REQ_ATOMIC: return int'(PRB_INV);
+      REQ_NC_READ: return int'(PRB_READ);
+      default: return -1;
+    endcase
+  endfunction
+
+  // A lookup record may be the request's own when it began after the request reached the home, its
+  // probes are those of the request, and a cache read did not probe its own requester.
+  function automatic bit record_fits(int p, outst_t o, htx_t r);
+    if (r.line != o.line || !o.sent || r.looked_up_at < o.sent_at || probe_of(o.req.opc) < 0) return 0;
+    if (cache_read(o.req.opc) && r.probed[p]) return 0;
+    return r.probed == '0 || int'(r.probe_opc) == probe_of(o.req.opc);
+  endfunction
+
+  // a broadcast request of port p would probe a live socket that the record shows probed
+  function automatic bit reprobed_by(int p, htx_t r);
+    if (!r.broadcast || ref_mode != MODE_BROADCAST || mode_uncertain) return 0;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (r.probed[q] && q != p && q != r.claimed_by && lost_at[q] < 0 && socket_enabled[q] && !socket_leaving[q])
+        return 1;
+    return 0;
+  endfunction
+
+  // another socket's request, not yet answered, that the record may belong to as well
+  function automatic bit record_contested(int p, htx_t r);
+    int keys[$];
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p) continue;
+      outst_keys(q, keys);
+      foreach (keys[k])
+        if (!served_at[q].exists(keys[k]) && !outst[q][keys[k]].expect_error && record_fits(q, outst[q][keys[k]], r))
+          return 1;
+    end
+    return 0;
   endfunction
 
   // a lost socket whose answer kept the line counts as a holder for the grant, though its copy is gone
@@ -1097,7 +1188,7 @@ package vhn_ref_pkg;
   // it is poisoned when its probe to the line's owner went unanswered, and the home's copy of a line that
   // a lost socket owned is poisoned from the loss. A dirty answer from another socket clears the poison
   // in both modes.
-  function automatic status_pred_t predict_status(int p, outst_t o, int h);
+  function automatic status_pred_t predict_status_of(int p, outst_t o, int h);
     status_pred_t s;
     htx_t r;
     bit have;
@@ -1177,6 +1268,24 @@ package vhn_ref_pkg;
       s.may_ok = 0;
       s.why = "expected by the test";
     end
+    return s;
+  endfunction
+
+  // A record that may be a lost read's as well as this request's is judged both ways.
+  function automatic status_pred_t predict_status(int p, outst_t o, int h);
+    status_pred_t s;
+    status_pred_t other;
+    htx_t saved;
+    s = predict_status_of(p, o, h);
+    if (!htx.exists(h) || htx[h].line != o.line || !htx[h].owner_unsure) return s;
+    saved = htx[h];
+    htx_drop_answers(h, saved.claimed_at);
+    other = predict_status_of(p, o, h);
+    htx[h] = saved;
+    if ((other.may_ok && !s.may_ok) || (other.may_poison && !s.may_poison))
+      s.why = $sformatf("%s, or %s if the record was a lost read's", s.why, other.why);
+    s.may_ok |= other.may_ok;
+    s.may_poison |= other.may_poison;
     return s;
   endfunction
 
@@ -1271,6 +1380,7 @@ package vhn_ref_pkg;
           tb_error($sformatf("%s: DATA for an upgrade whose copy is still held, expected UPG_GRANT", where));
 
         read_value[p][longint'(o.line)] = data;
+        read_status[p][longint'(o.line)] = m.status;
 
         // data in the line's serialization order
         if (o.req.opc == REQ_ATOMIC) expect_data = o.old_line;
@@ -1631,7 +1741,73 @@ package vhn_ref_pkg;
       timeout_suspect[p] = 0;
       arrival_of[p].delete();
       pick_cycle[p].delete();
+      served_at[p].delete();
     end
+    lost_reads_waiting.delete();
+  endfunction
+
+  // The home drops the response of a cache read picked before the loss, so the record of the latest
+  // lookup on its line gets no requester, and a later request that takes over its htag without a
+  // memory read would be predicted from the dirty answers the lost read took. The record is given
+  // the lost read as requester, so that those answers are dropped as for any other takeover.
+  // A record whose probes do not fit the read is another request's. One that fits another waiting
+  // request as well, such as a read whose probe to the lost socket still waited for a credit, is
+  // settled by the response that uses it. A read that may have been dropped claims no record, and its
+  // lookup, if one comes, shows that it was picked.
+  function automatic void lost_read_record(int p, int rtag, outst_t o, bit picked);
+    int h;
+    bit fits;
+    bit known;
+    longint line;
+    lost_read_t w;
+    line = longint'(o.line);
+    h = htx_of_line(o.line);
+    fits = h >= 0 && htx[h].requester < 0 && record_fits(p, o, htx[h]);
+
+    // a read whose own lookup may still come
+    known = 0;
+    if (lost_reads_waiting.exists(line))
+      for (int i = 0; i < lost_reads_waiting[line].size(); i++)
+        if (lost_reads_waiting[line][i].port == p && lost_reads_waiting[line][i].rtag == rtag) known = 1;
+    if (!known && (!fits || record_contested(p, htx[h]))) begin
+      w.port = p;
+      w.rtag = rtag;
+      w.req = o;
+      lost_reads_waiting[line].push_back(w);
+    end
+    if (!picked || !fits) return;
+    if (record_contested(p, htx[h])) begin
+      htx[h].claimed_at = cycle;
+      htx[h].claimed_by = p;
+    end else begin
+      htx[h].requester = p;
+      htx[h].requester_rtag = rtag;
+      htx[h].answered_cycle = cycle;
+    end
+  endfunction
+
+  // A record that gets its first data answer after the loss may be the lookup of a waiting lost read:
+  // 1 when it is, and the record takes the read as its lost requester, 2 when another request may own
+  // it as well, 0 when it is not.
+  function automatic int lost_read_lookup(int h);
+    longint line;
+    line = longint'(htx[h].line);
+    if (!lost_reads_waiting.exists(line) || htx[h].requester >= 0 || htx[h].requester_lost) return 0;
+    for (int i = 0; i < lost_reads_waiting[line].size(); i++) begin
+      lost_read_t w;
+      w = lost_reads_waiting[line][i];
+      if (!record_fits(w.port, w.req, htx[h])) continue;
+      if (record_contested(w.port, htx[h])) return 2;
+      htx[h].requester = w.port;
+      htx[h].requester_rtag = w.rtag;
+      htx[h].answered_cycle = cycle;
+      htx[h].requester_lost = 1;
+      trace(htx[h].line, $sformatf("htag %0d is the lookup of lost port %0d's %s", h, w.port, req_name(w.req.req.opc)));
+      lost_reads_waiting[line].delete(i);
+      if (lost_reads_waiting[line].size() == 0) lost_reads_waiting.delete(line);
+      return 1;
+    end
+    return 0;
   endfunction
 
   // Whether a request of a lost port left its REQ buffer before the loss: 2 when its credit came back
@@ -1783,24 +1959,18 @@ package vhn_ref_pkg;
         lost_read_at[longint'(o.line)] = lost_at[p];
       end
 
+      // An upgrade's record that another request may own as well leaves the line's poison free.
       if (o.req.opc == REQ_UPGRADE) begin
         h = htx_of_line(o.line);
-        if (h >= 0 && htx[h].requester < 0 && o.sent && htx[h].looked_up_at >= o.sent_at && !htx[h].probed[p])
-          upgrade_requester_lost(h);
-      end
-
-      // The home drops the response of a cache read picked before the loss, so the record of the latest
-      // lookup on its line gets no requester, and a later request that takes over its htag without a
-      // memory read would be predicted from the dirty answers the lost read took. The record is given
-      // the lost read as requester, so that those answers are dropped as for any other takeover.
-      if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 2) begin
-        h = htx_of_line(o.line);
-        if (h >= 0 && htx[h].requester < 0 && htx[h].looked_up_at >= o.sent_at && !htx[h].probed[p]) begin
-          htx[h].requester = p;
-          htx[h].requester_rtag = keys[k];
-          htx[h].answered_cycle = cycle;
+        if (h >= 0 && htx[h].requester < 0 && record_fits(p, o, htx[h])) begin
+          if (!record_contested(p, htx[h])) upgrade_requester_lost(h);
+          else if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+            home_poison_free[longint'(o.line)] = 1;
         end
       end
+
+      if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) != 0)
+        lost_read_record(p, keys[k], o, picked_before_loss(p, keys[k], sure) == 2);
     end
     for (int h = 0; h < TRK_N_MAX; h++) begin
       if (!htx.exists(h)) continue;

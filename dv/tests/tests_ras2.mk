@@ -16,3 +16,11 @@ $(eval $(call add_test,ras2_lost_writer_owed_full_directed,ras2_lost_writer_owed
 $(eval $(call add_test,ras2_lost_writer_owed_unheld_broadcast,ras2_lost_writer_owed,1,+FULL=1 +MODE=broadcast +HELD=0,$(SMALL)))
 # acknowledgments taken in before a loss and still buffered when it reaches the ingress
 $(eval $(call add_test,ras2_lost_acks_buffered,ras2_lost_acks_buffered,1,,$(SMALL)))
+# a broadcast target lost before its probe left, with a dirty answer from the line's owner
+$(eval $(call add_test,ras2_lost_target_dirty_link,ras2_lost_target_dirty,1,+KIND=link,$(SMALL)))
+$(eval $(call add_test,ras2_lost_target_dirty_timeout,ras2_lost_target_dirty,1,+KIND=timeout,$(SMALL)))
+# loss campaign seeds: a lost socket's cache read and the lookup records of its line
+$(eval $(call add_test,ras2_stress_207,stress_ras,207,+FLOOD=1,$(SMALL)))
+$(eval $(call add_test,ras2_stress_208,stress_ras,208,+FLOOD=1,$(SMALL)))
+$(eval $(call add_test,ras2_stress_216,stress_ras,216,+COMMANDS=10 +LINES=64 +GAP=800,$(SMALL)))
+$(eval $(call add_test,ras2_stress_268,stress_ras,268,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))

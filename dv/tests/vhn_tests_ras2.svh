@@ -536,6 +536,131 @@ task automatic t_ras2_lost_acks_buffered();
   idle_mask = '1;
 endtask
 
+// A broadcast RD_EXCL probes a socket that has no probe credit left and is lost before the probe
+// leaves, while the line's M owner answers with dirty data. The dirty answer replaces the poison of
+// the loss, so the read is answered STS_OK with the owner's data. The lost socket's own RD_SHARED of
+// the line, picked before the loss, waits behind the read and must not be taken for the read's
+// owner. With +KIND=timeout the probe wait times out instead, and the read's data response waits for
+// a response credit until the test has seen the timeout.
+task automatic t_ras2_lost_target_dirty();
+  localparam int REQUESTER = 0;
+  localparam int LOST = 1;
+  localparam int OWNER = 2;
+  localparam int BLOCKER = 3;
+  localparam int READER = 4;
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  line_t owner_value;
+  string kind;
+  prb_msg_t probe;
+  longint start;
+  int k;
+  int count;
+  bit first_seen;
+  bit lost_probed;
+  if (!$value$plusargs("KIND=%s", kind)) kind = "link";
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1320);
+  read_status[REQUESTER].delete(longint'(line));
+  step_store(OWNER, line, 50);
+  if (cache_state(OWNER, line) != CST_M) tb_error("socket 2 does not hold the line in M");
+  owner_value = golden_get(line);
+
+  // for a timeout, no response credit is left at the requester's port
+  if (kind == "timeout") begin
+    link_cfg[REQUESTER].rsp_depth = 0;
+    k = 0;
+    while (g_port[REQUESTER].link.rsp_home_credits > 0 && k < 8) begin
+      step(REQUESTER, OP_NC_READ, L(1330 + k));
+      k++;
+    end
+    if (g_port[REQUESTER].link.rsp_home_credits > 0) tb_error("the requester's port still has response credits");
+  end
+
+  // one probe credit is left at the lost socket's port, for the blocker's read
+  link_cfg[LOST].prb_depth = 0;
+  k = 0;
+  while (g_port[LOST].link.prb_home_credits > 1 && k < 8) begin
+    step(BLOCKER, OP_LOAD, L(1340 + k));
+    k++;
+  end
+  if (g_port[LOST].link.prb_home_credits != 1)
+    tb_error($sformatf("%0d probe credits at port 1, expected 1", g_port[LOST].link.prb_home_credits));
+
+  // the blocker's non-coherent read holds the line while its own probe answer is held at its link
+  if (kind == "timeout") apb.write_ok(TB_REG_TIMEOUT, 32'hf << TB_TIMEOUT_PROBE_LSB);
+  link_cfg[BLOCKER].rsp_hold = 1;
+  do_op(BLOCKER, OP_NC_READ, line);
+  wait_req_flit(BLOCKER);
+  wait_cycles(20);
+  do_op(REQUESTER, OP_RD_EXCL, line);
+  wait_req_flit(REQUESTER);
+  wait_cycles(5);
+  do_op(LOST, OP_RD_SHARED, line);
+  wait_req_flit(LOST);
+  wait_cycles(20);
+  if (g_port[LOST].link.prb_home_credits != 0) tb_error("the blocker's read did not take the last probe credit");
+
+  // The read takes the line next. Its probe to socket 1 waits for a credit, and socket 2 answers
+  // with its dirty line.
+  link_cfg[BLOCKER].rsp_hold = 0;
+  first_seen = 0;
+  lost_probed = 0;
+  start = cycle;
+  while (holds(OWNER, line) && cycle - start < 2000) begin
+    @(posedge clk);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      probe = unpack_prb(prb_out_flit[q*PRB_W+:PRB_W]);
+      if (!prb_out_valid[q] || probe.line != line) continue;
+      if (!first_seen && probe.opc != PRB_INV) tb_error("the lost socket's read took the line before the RD_EXCL");
+      first_seen = 1;
+      if (q == LOST) lost_probed = 1;
+    end
+  end
+  if (holds(OWNER, line)) tb_error("socket 2 never gave up its line");
+  wait_cycles(30);
+  if (lost_probed) tb_error("the probe to socket 1 left without a credit");
+  if (outst[REQUESTER].size() != 1 || holds(REQUESTER, line))
+    tb_error("the RD_EXCL was answered before socket 1 was lost");
+
+  // the loss
+  if (kind == "timeout") begin
+    count = 0;
+    start = cycle;
+    while (count == 0 && cycle - start < 3000) read_class(ERR_PROBE_TIMEOUT, count);
+    if (count == 0) tb_error("no timeout of socket 1");
+    give_up_socket(LOST, 0);
+    apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+    expect_error_log(ERR_PROBE_TIMEOUT, 1, "probe target timed out");
+    link_cfg[REQUESTER].rsp_depth = 4;
+  end else begin
+    lose_link(LOST, 0, owned);
+    wait_cycles(20);
+    expect_error_log(ERR_LINK_DOWN, 1, "probe target lost");
+  end
+  link_cfg[LOST].prb_depth = 4;
+
+  // The read is answered with the owner's dirty line, unpoisoned. The lost socket's read, which the
+  // home serves next, leaves the requester in O.
+  wait_ports(1 << REQUESTER);
+  if (!read_status[REQUESTER].exists(longint'(line))) tb_error("the RD_EXCL got no data after the loss");
+  else if (read_status[REQUESTER][longint'(line)] != STS_OK)
+    tb_error($sformatf("the RD_EXCL got status %0d, expected OK from the dirty answer",
+                       read_status[REQUESTER][longint'(line)]));
+  if (!holds(REQUESTER, line) || caches[REQUESTER][line].data !== owner_value)
+    tb_error("the requester does not hold the owner's line");
+
+  wait_busy_clear("removal of socket 1");
+  expect_socket_en(8'hfd, "probe target lost");
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+  step(READER, OP_NC_READ, line);
+  link_down[LOST] = 0;
+  link_discard[LOST] = 0;
+  idle_mask = 8'hfd;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -547,6 +672,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_loss_uerr_before_sweep": t_ras2_loss_uerr_before_sweep();
     "ras2_lost_writer_owed": t_ras2_lost_writer_owed();
     "ras2_lost_acks_buffered": t_ras2_lost_acks_buffered();
+    "ras2_lost_target_dirty": t_ras2_lost_target_dirty();
     default: found = 0;
   endcase
 endtask
