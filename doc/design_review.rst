@@ -28,8 +28,9 @@ under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
 full load from the other sockets, rows R89 to R94 by further seeds
-of the loss stress, and row R105 by ``stress_ras_1`` on the coverage build
-and by seeds of the loss stress.
+of the loss stress, row R105 by ``stress_ras_1`` on the coverage build and
+by seeds of the loss stress, and row R107 by a review of the reference
+model's rules after a loss against the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -1373,3 +1374,21 @@ and by seeds of the loss stress.
      - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
        ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
        ``ras2_stress_268``
+   * - R107
+     - Socket 5 holds a line in M and stops answering probes. A broadcast
+       ``NC_READ`` of the line gets ``STS_POISON`` when the socket's probe
+       wait times out, and the home writes the line poisoned, because no
+       socket answered keeping the line. The read is answered before the
+       test has seen the timeout, and the reference model, which still
+       showed socket 5's copy, took it for an owner left after the read, so
+       it expected a later read of the line clean. The interface
+       specification counts only a probe answer that kept the line in E, M
+       or O. The removal of the socket had also ended before the test
+       reported the loss, so the model still counted the socket as a
+       possible target and left the status of later reads free, which hid
+       the fault.
+     - low
+     - The model decides from the probe answers alone whether a poisoned
+       read leaves its line unpoisoned. A fall of ``BUSY`` between a
+       timeout and its report ends the lost socket's removal in the model.
+     - ``ras2_lost_owner_unreported``

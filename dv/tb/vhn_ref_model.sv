@@ -31,6 +31,7 @@ package vhn_ref_pkg;
   // the socket out of SOCKET_EN at the first fall of reconfig_busy.
   longint lost_at[NUM_PORTS];
   longint gone_at[NUM_PORTS];
+  longint busy_fell_at = -1;
   bit link_fall_seen[NUM_PORTS];
 
   // arrival index of each request, and the cycle in which each arrival's REQ credit came back
@@ -928,6 +929,7 @@ package vhn_ref_pkg;
 
   function automatic void port_busy_fell();
     longint line;
+    busy_fell_at = cycle;
     for (int p = 0; p < NUM_PORTS; p++) if (lost_at[p] >= 0 && gone_at[p] < 0) gone_at[p] = cycle;
     warmup_running = 0;
 
@@ -1078,16 +1080,15 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
-  // A poisoned read is written back poisoned unless a socket still owns the line after it. A socket
-  // whose answer kept the line in E, M or O counts even when it has evicted the line since, because
-  // its eviction is ordered behind the read.
+  // A poisoned read is written back poisoned unless a socket answered its probe keeping the line in E,
+  // M or O. The answer decides, not the caches at the response: a socket that has evicted the line
+  // since still counts, because its eviction is ordered behind the read, and a lost socket that the
+  // test has not yet reported still shows the copy that went with it.
   function automatic bit owner_left(int p, outst_t o, int h);
-    bit have;
-    have = htx.exists(h) && htx[h].line == o.line && htx[h].looked_up_at >= o.sent_at;
+    if (!htx.exists(h) || htx[h].line != o.line || htx[h].looked_up_at < o.sent_at) return 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p && cache_read(o.req.opc)) continue;
-      if (cache_state(q, o.line) inside {CST_E, CST_M, CST_O}) return 1;
-      if (have && htx[h].answered[q] && htx[h].kept_owner[q]) return 1;
+      if (htx[h].answered[q] && htx[h].kept_owner[q]) return 1;
     end
     return 0;
   endfunction
@@ -1732,6 +1733,7 @@ package vhn_ref_pkg;
     irq_rose_at = -1;
     irq_rise_other = 0;
     poison_beat_at = -1;
+    busy_fell_at = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
@@ -1854,6 +1856,10 @@ package vhn_ref_pkg;
       else if (by_timeout) begin
         lost_at[p] = irq_rose_at - 2;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
+
+        // BUSY reads 1 from a loss until the removal of the lost socket ends, so a fall of BUSY since
+        // the loss, before the test reported it, ended that removal
+        if (busy_fell_at > lost_at[p] + 1) gone_at[p] = busy_fell_at;
       end else begin
         lost_at[p] = cycle;
         loss_blurred[p] = 1;

@@ -19,6 +19,8 @@ $(eval $(call add_test,ras2_lost_acks_buffered,ras2_lost_acks_buffered,1,,$(SMAL
 # a broadcast target lost before its probe left, with a dirty answer from the line's owner
 $(eval $(call add_test,ras2_lost_target_dirty_link,ras2_lost_target_dirty,1,+KIND=link,$(SMALL)))
 $(eval $(call add_test,ras2_lost_target_dirty_timeout,ras2_lost_target_dirty,1,+KIND=timeout,$(SMALL)))
+# a read that a timed-out owner owed an answer, answered before the timeout is reported
+$(eval $(call add_test,ras2_lost_owner_unreported,ras2_lost_owner_unreported,1,,$(SMALL)))
 # loss campaign seeds: a lost socket's cache read and the lookup records of its line
 $(eval $(call add_test,ras2_stress_207,stress_ras,207,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,ras2_stress_208,stress_ras,208,+FLOOD=1,$(SMALL)))

@@ -661,6 +661,60 @@ task automatic t_ras2_lost_target_dirty();
   idle_mask = 8'hfd;
 endtask
 
+// A socket holds a line in M and stops answering probes. A broadcast NC_READ of the line is answered
+// STS_POISON once the socket's probe wait times out, and the home writes the line poisoned, because
+// no socket answered keeping the line. The read is answered before the test has seen the timeout, so
+// the model still shows the lost socket's copy at that time and must go by the answers alone. The line
+// is first written whole, so that only the read's write can have poisoned it.
+task automatic t_ras2_lost_owner_unreported();
+  localparam int WRITER = 3;
+  localparam int LOST = 5;
+  localparam int READER = 2;
+  localparam int CHECKER = 4;
+  lineaddr_t line;
+  longint start;
+  int count;
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1350);
+  do_nc_write(WRITER, line, pattern(60), '1, 0, 1);
+  wait_ports(1 << WRITER);
+  step_store(LOST, line, 61);
+  if (cache_state(LOST, line) != CST_M) tb_error("socket 5 does not hold the line in M");
+
+  // the read, answered once socket 5 has timed out
+  apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_PROBE_LSB);
+  sock_cfg[LOST].mute_probes = 1;
+  read_status[READER].delete(longint'(line));
+  do_op(READER, OP_NC_READ, line);
+  wait_ports(1 << READER);
+  if (!read_status[READER].exists(longint'(line))) tb_error("the read got no data");
+  else if (read_status[READER][longint'(line)] != STS_POISON)
+    tb_error($sformatf("the read got status %0d, expected POISON", read_status[READER][longint'(line)]));
+  if (!holds(LOST, line)) tb_error("the model no longer shows the lost socket's copy");
+
+  // the timeout is seen and reported
+  count = 0;
+  start = cycle;
+  while (count == 0 && cycle - start < 3000) read_class(ERR_PROBE_TIMEOUT, count);
+  if (count == 0) tb_error("no timeout of socket 5");
+  give_up_socket(LOST, 0);
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  sock_cfg[LOST].mute_probes = 0;
+  expect_error_log(ERR_PROBE_TIMEOUT, 1, "owner timed out");
+  wait_busy_clear("removal of socket 5");
+  expect_socket_en(8'hdf, "owner timed out");
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+
+  // the line was written poisoned, and a later read returns the poison
+  drain_memory();
+  expect_memory_poison(line, 1, "read that a lost owner owed an answer");
+  step(CHECKER, OP_NC_READ, line);
+  link_discard[LOST] = 0;
+  idle_mask = 8'hdf;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -673,6 +727,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_lost_writer_owed": t_ras2_lost_writer_owed();
     "ras2_lost_acks_buffered": t_ras2_lost_acks_buffered();
     "ras2_lost_target_dirty": t_ras2_lost_target_dirty();
+    "ras2_lost_owner_unreported": t_ras2_lost_owner_unreported();
     default: found = 0;
   endcase
 endtask
