@@ -29,8 +29,8 @@ R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
 full load from the other sockets, rows R89 to R94 by further seeds
 of the loss stress, row R105 by ``stress_ras_1`` on the coverage build and
-by seeds of the loss stress, and row R107 by a review of the reference
-model's rules after a loss against the interface specification.
+by seeds of the loss stress, and rows R107 and R108 by a review of the
+reference model's rules after a loss against the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -1392,3 +1392,24 @@ model's rules after a loss against the interface specification.
        read leaves its line unpoisoned. A fall of ``BUSY`` between a
        timeout and its report ends the lost socket's removal in the model.
      - ``ras2_lost_owner_unreported``
+   * - R108
+     - The reference model was told of a link loss in the cycle in which
+       the test set the link down, one or two edges before ``link_up`` is
+       first sampled low, and took every request of the socket whose REQ
+       credit had not yet come back as perhaps picked. A write-back, clean
+       eviction or cache read that the home picked in the cycles before the
+       loss took effect therefore left its line's poison free where the
+       interface specification decides it, and a response that the home
+       took on the edge after that call was dropped in the model. A timeout
+       took the credit returned on the edge on which the loss takes effect
+       as perhaps dropped.
+     - low
+     - The model dates a link loss at the first edge at which ``link_up``
+       is sampled low, and settles the requests that may still be picked
+       once their credits can have come back. A request whose credit is
+       returned on or before the edge on which the loss takes effect left
+       its buffer before the loss, one returned on the next edge may have
+       done either, and a later one was dropped. The same boundary holds
+       for a timeout. The interface specification (Loss of a socket) now
+       states how the ports show it.
+     - ``ras2_lost_writeback_pick``, ``ras2_lost_writeback_pick_late``

@@ -1655,6 +1655,12 @@ sampled high (with ``CTRL.IRQ_EN`` set). When the log already holds an
 error, the loss is not seen at the ports, and whether a response that the
 socket sends in the last tick period of the wait is taken is free.
 
+At the ports a request is seen to leave its REQ buffer by the return of its
+credit. A request of the lost socket whose credit is returned on or before
+the edge on which the loss takes effect left the buffer before the loss.
+Whether one whose credit is returned on the next edge left it before the
+loss or was dropped is free.
+
 Outside directed mode a lost socket stays a broadcast target until its
 removal holds its ports. Every transaction that chooses its targets before
 then is poisoned as described above, unless the socket answered it before

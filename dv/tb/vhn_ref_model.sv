@@ -50,6 +50,21 @@ package vhn_ref_pkg;
   } lost_read_t;
   lost_read_t lost_reads_waiting[longint][$];
 
+  // A request of a socket whose link fell that may have left its REQ buffer before the loss, kept until
+  // its credit can have come back. It was taken as possibly picked, and is settled by its credit.
+  typedef struct {
+    int port;
+    int rtag;
+    int index;
+    outst_t req;
+    bit owner_evicted;
+    bit freed;
+  } loss_pick_t;
+  loss_pick_t loss_picks[$];
+
+  // the lost_at that socket_lost assumed for a link whose fall it had not seen, or -1
+  longint loss_settle_at[NUM_PORTS] = '{default: -1};
+
   // probe mode as the testbench knows it
   logic [1:0] ref_mode = MODE_BROADCAST;
   bit mode_uncertain = 0;
@@ -237,6 +252,7 @@ package vhn_ref_pkg;
 
   function automatic void check_touched();
     while (touched.size() > 0) check_line(touched.pop_front(), touched_where.pop_front());
+    loss_settle();
   endfunction
 
   // cache updates from the socket models
@@ -398,6 +414,8 @@ package vhn_ref_pkg;
   int flush_late_grants[NUM_PORTS];
 
   function automatic void socket_added(int p);
+    for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
+    loss_settle_at[p] = -1;
     socket_enabled[p] = 1;
     grants_refused_after[p] = -1;
     lost_at[p] = -1;
@@ -1744,7 +1762,9 @@ package vhn_ref_pkg;
       arrival_of[p].delete();
       pick_cycle[p].delete();
       served_at[p].delete();
+      loss_settle_at[p] = -1;
     end
+    loss_picks.delete();
     lost_reads_waiting.delete();
   endfunction
 
@@ -1812,17 +1832,64 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  function automatic void loss_pick_settle(loss_pick_t w);
+    int p;
+    outst_t o;
+    longint line;
+    p = w.port;
+    o = w.req;
+    line = longint'(o.line);
+
+    // a write-back dropped from the buffer writes nothing
+    if (!pick_cycle[p].exists(w.index) || pick_cycle[p][w.index] > lost_at[p] + 2) begin
+      if (o.req.opc == REQ_WRITEBACK && w.freed) home_poison_free.delete(line);
+      return;
+    end
+    if (pick_cycle[p][w.index] > lost_at[p] + 1) begin
+      if (cache_read(o.req.opc)) lost_read_record(p, w.rtag, o, 0);
+      return;
+    end
+    trace(o.line, $sformatf("%s of lost port %0d left its REQ buffer before the loss", req_name(o.req.opc), p));
+    case (o.req.opc)
+      REQ_WRITEBACK: begin
+        set_home_poison(line, 1);
+        lost_writeback_pick[line] = pick_cycle[p][w.index];
+      end
+      REQ_EVICT_CLEAN: begin
+        lost_held[p].delete(line);
+        if (w.owner_evicted) lost_read_at[line] = lost_at[p];
+      end
+      default: lost_read_record(p, w.rtag, o, 1);
+    endcase
+  endfunction
+
+  // Once the fall of a lost link has been seen and the credits up to the edge on which the loss takes
+  // effect have come back, the requests kept by socket_lost are settled, and the reads it timed by its
+  // assumed loss take the edge seen.
+  function automatic void loss_settle();
+    longint line;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (loss_settle_at[p] < 0 || !link_fall_seen[p] || cycle < lost_at[p] + 2) continue;
+      foreach (loss_picks[i]) if (loss_picks[i].port == p) loss_pick_settle(loss_picks[i]);
+      for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
+      if (lost_read_at.first(line))
+        do if (lost_read_at[line] == loss_settle_at[p]) lost_read_at[line] = lost_at[p]; while (lost_read_at.next(line));
+      loss_settle_at[p] = -1;
+    end
+  endfunction
+
   // Whether a request of a lost port left its REQ buffer before the loss: 2 when its credit came back
-  // by the last cycle the socket was surely served, 1 when it came back so close to the loss that it
-  // may have been dropped, 0 when it was dropped. Credits of dropped requests also come back.
+  // by the edge on which the loss took effect, 1 when it came back on the edge after, which a credit
+  // returned a cycle late for a request picked before the loss shares with one of a dropped request, 0
+  // when it was dropped. Credits of dropped requests also come back.
   function automatic int picked_before_loss(int p, int rtag, longint sure);
     int index;
     // an rtag's arrival record is left from an earlier request until the request reaches the home
     if (!outst[p].exists(rtag) || !outst[p][rtag].sent || !arrival_of[p].exists(rtag)) return 0;
     index = arrival_of[p][rtag];
 
-    // A link loss is told to the model in its own cycle, before the credits of the last requests picked
-    // ahead of it have come back, so the next ones in the buffer may still have been picked.
+    // A link loss is told to the model before the home has sampled the link low, so the next ones in
+    // the buffer may still be picked. loss_settle decides them once their credits can have come back.
     if (!pick_cycle[p].exists(index))
       return cycle <= lost_at[p] + 2 && index < req_removed(p) + (lost_at[p] + 3 - cycle) ? 1 : 0;
     if (pick_cycle[p][index] <= sure) return 2;
@@ -1840,6 +1907,7 @@ package vhn_ref_pkg;
     int keys[$];
     longint sure;
     bit by_timeout;
+    bit settle_later;
     owned.delete();
     timeout_suspect[p] = 0;
 
@@ -1852,7 +1920,10 @@ package vhn_ref_pkg;
     if (lost_at[p] < 0) begin
       loss_blurred[p] = 0;
       leaving_at_loss[p] = socket_leaving[p];
-      if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
+      // The link is driven low on the next edge at the latest, and the home takes a response on the
+      // first edge at which it samples the link low. port_link_fell sets the edge it sees.
+      if (link_down[p]) lost_at[p] = cycle + 1;
+      else if (irq_rose_at <= 1) lost_at[p] = cycle;
       else if (by_timeout) begin
         lost_at[p] = irq_rose_at - 2;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
@@ -1866,8 +1937,14 @@ package vhn_ref_pkg;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_maybe_dropped(h, p);
       end
     end
-    sure = lost_at[p];
-    if (!link_down[p] && timeout_from[p] >= 0 && !by_timeout) sure = timeout_from[p] - 1;
+    // A request whose REQ credit came back by the edge on which the loss takes effect left its buffer
+    // before the loss. Until the fall of a link is seen, only the credits seen so far are sure, and the
+    // requests that may still follow are settled once their credits can have come back.
+    settle_later = link_down[p] && (!link_fall_seen[p] || cycle <= lost_at[p] + 1);
+    if (settle_later) sure = cycle;
+    else if (link_down[p] || by_timeout) sure = lost_at[p] + 1;
+    else if (timeout_from[p] >= 0) sure = timeout_from[p] - 1;
+    else sure = lost_at[p];
     irq_rise_other = 0;
     timeout_from[p] = -1;
     lost_held[p].delete();
@@ -1893,7 +1970,9 @@ package vhn_ref_pkg;
     foreach (keys[k]) begin
       outst_t o;
       int h;
+      bit was_free;
       o = outst[p][keys[k]];
+      was_free = home_poison_free.exists(longint'(o.line));
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
         // A write-back whose data a probe took writes nothing in directed mode, where its lookup does
@@ -1975,9 +2054,35 @@ package vhn_ref_pkg;
         end
       end
 
-      if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) != 0)
-        lost_read_record(p, keys[k], o, picked_before_loss(p, keys[k], sure) == 2);
+      if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 2)
+        lost_read_record(p, keys[k], o, 1);
+      else if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 1 && !settle_later)
+        lost_read_record(p, keys[k], o, 0);
+
+      // requests whose credits may still come back before the loss takes effect
+      if (settle_later && picked_before_loss(p, keys[k], sure) == 1 &&
+          (cache_read(o.req.opc) || o.req.opc == REQ_EVICT_CLEAN ||
+           (o.req.opc == REQ_WRITEBACK && !o.wrote &&
+            (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given) || !owned_poisoned)))) begin
+        loss_pick_t w;
+        w.port = p;
+        w.rtag = keys[k];
+        w.index = arrival_of[p][keys[k]];
+        w.req = o;
+        w.freed = !was_free && home_poison_free.exists(longint'(o.line));
+        w.owner_evicted = 0;
+        if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN) begin
+          w.owner_evicted = o.prior_state == CST_E;
+          for (h = 0; h < TRK_N_MAX; h++)
+            if (htx.exists(h) && htx[h].line == o.line && htx[h].requester == p &&
+                htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen)
+              w.owner_evicted = 1;
+          if (home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]) w.owner_evicted = 0;
+        end
+        loss_picks.push_back(w);
+      end
     end
+    if (settle_later) loss_settle_at[p] = lost_at[p];
     for (int h = 0; h < TRK_N_MAX; h++) begin
       if (!htx.exists(h)) continue;
       // E or M sent to it but not yet acknowledged: the entry names it as owner once its acknowledgment

@@ -21,6 +21,9 @@ $(eval $(call add_test,ras2_lost_target_dirty_link,ras2_lost_target_dirty,1,+KIN
 $(eval $(call add_test,ras2_lost_target_dirty_timeout,ras2_lost_target_dirty,1,+KIND=timeout,$(SMALL)))
 # a read that a timed-out owner owed an answer, answered before the timeout is reported
 $(eval $(call add_test,ras2_lost_owner_unreported,ras2_lost_owner_unreported,1,,$(SMALL)))
+# a write-back picked in the cycles before its socket's link loss takes effect
+$(eval $(call add_test,ras2_lost_writeback_pick,ras2_lost_writeback_pick,1,+DELAY=1,$(SMALL)))
+$(eval $(call add_test,ras2_lost_writeback_pick_late,ras2_lost_writeback_pick,1,+DELAY=2,$(SMALL)))
 # loss campaign seeds: a lost socket's cache read and the lookup records of its line
 $(eval $(call add_test,ras2_stress_207,stress_ras,207,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,ras2_stress_208,stress_ras,208,+FLOOD=1,$(SMALL)))

@@ -715,6 +715,58 @@ task automatic t_ras2_lost_owner_unreported();
   idle_mask = 8'hdf;
 endtask
 
+// A socket's write-back reaches the home and the socket's link falls at once, so the home picks the
+// write-back from its REQ buffer within a cycle or two of the loss. The write-back left the buffer
+// before the loss when its REQ credit is returned by the edge on which the loss takes effect (one
+// edge after link_up is first sampled low), and the line is then written poisoned. A credit returned
+// on the next edge may belong to either case, and a later one to a dropped request, which writes
+// nothing. +DELAY gives the cycles between the flit and the fall.
+task automatic t_ras2_lost_writeback_pick();
+  localparam int LOST = 6;
+  localparam int READER = 2;
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  longint fall;
+  longint credit;
+  int delay;
+  if (!$value$plusargs("DELAY=%d", delay)) delay = 0;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1360);
+  step_store(LOST, line, 70);
+  if (cache_state(LOST, line) != CST_M) tb_error("socket 6 does not hold the line in M");
+  drain_memory();
+
+  // the write-back, and the fall of the link
+  do_op(LOST, OP_EVICT, line);
+  wait_req_flit(LOST);
+  fall = -1;
+  credit = -1;
+  for (int i = 0; i < delay; i++) begin
+    @(posedge clk);
+    if (credit < 0 && req_in_credit[LOST]) credit = cycle;
+  end
+  lose_link(LOST, 0, owned);
+  for (int i = 0; i < 20; i++) begin
+    @(posedge clk);
+    if (fall < 0 && !link_up[LOST]) fall = cycle;
+    if (credit < 0 && req_in_credit[LOST]) credit = cycle;
+  end
+  if (fall < 0) tb_error("link_up of port 6 did not fall");
+  $display("%0d write-back credit at %0d, link_up first sampled low at %0d", cycle, credit, fall);
+
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, 1, "writer lost with a write-back in flight");
+  wait_busy_clear("removal of socket 6");
+  expect_socket_en(8'hbf, "writer lost with a write-back in flight");
+  drain_memory();
+  if (credit >= 0 && credit <= fall + 1) expect_memory_poison(line, 1, "write-back picked before the loss");
+  else if (credit < 0 || credit > fall + 2) expect_memory_poison(line, 0, "write-back dropped at the loss");
+  step(READER, OP_NC_READ, line);
+  link_down[LOST] = 0;
+  idle_mask = 8'hbf;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -728,6 +780,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_lost_acks_buffered": t_ras2_lost_acks_buffered();
     "ras2_lost_target_dirty": t_ras2_lost_target_dirty();
     "ras2_lost_owner_unreported": t_ras2_lost_owner_unreported();
+    "ras2_lost_writeback_pick": t_ras2_lost_writeback_pick();
     default: found = 0;
   endcase
 endtask
