@@ -29,8 +29,9 @@ R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
 full load from the other sockets, rows R89 to R94 by further seeds
 of the loss stress, row R105 by ``stress_ras_1`` on the coverage build and
-by seeds of the loss stress, and rows R107 and R108 by a review of the
-reference model's rules after a loss against the interface specification.
+by seeds of the loss stress, rows R107 and R108 by a review of the
+reference model's rules after a loss against the interface specification,
+and row R109 by further seeds of the loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1413,3 +1414,26 @@ reference model's rules after a loss against the interface specification.
        for a timeout. The interface specification (Loss of a socket) now
        states how the ports show it.
      - ``ras2_lost_writeback_pick``, ``ras2_lost_writeback_pick_late``
+   * - R109
+     - In broadcast mode socket 7 stops answering probes, and its own
+       ``NC_READ`` of line 0x10003f probes every other socket. Its probe to
+       socket 7 itself, a target because the host bridge does not see the
+       socket's caches, waits for a PRB credit. The other sockets answer
+       without data, none keeping the line in E, M or O. Socket 7 times out,
+       and the home writes the line poisoned, which is correct, so port 4's
+       later ``RD_EXCL`` gets ``STS_POISON`` at cycle 39,712. The reference
+       model counted a lost socket as owing an answer to a transaction
+       without a requester only from a probe seen at its port, so it set no
+       poison and expected ``STS_OK`` (loss stress, seed 277). Seeds 201 and
+       209 of ``link_down_broadcast`` fail the same way when the link falls
+       before the probe of the socket's own read has left. The same rule
+       poisoned the home's copy for a lost requester's read that another
+       socket answered keeping the line in E, which writes nothing.
+     - low
+     - A lost socket owes the answer to its own ``NC_READ``, looked up
+       before the loss, as it already did for its own ``NC_WRITE`` and
+       ``ATOMIC``, unless another request on the line may own the record,
+       which leaves the poison free. A read of a lost requester whose probe
+       another socket answered keeping the line in E, M or O writes nothing.
+     - ``ras2_stress_277``, ``ras2_link_down_broadcast_201``,
+       ``ras2_link_down_broadcast_209``

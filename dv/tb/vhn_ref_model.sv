@@ -1670,6 +1670,18 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // the lost socket's own NC_READ of the line, or with nc clear its cache read, sent by the transaction's
+  // lookup
+  function automatic bit own_read_pending(int p, lineaddr_t line, longint looked_up_at, bit nc);
+    int keys[$];
+    outst_keys(p, keys);
+    foreach (keys[k])
+      if (outst[p][keys[k]].line == line && outst[p][keys[k]].sent && outst[p][keys[k]].sent_at <= looked_up_at &&
+          (nc ? outst[p][keys[k]].req.opc == REQ_NC_READ : cache_read(outst[p][keys[k]].req.opc)))
+        return 1;
+    return 0;
+  endfunction
+
   // a request of a port other than p on the line, to which a record without a requester may belong
   function automatic bit other_request(int p, lineaddr_t line);
     int keys[$];
@@ -1702,11 +1714,13 @@ package vhn_ref_pkg;
   // socket as well, and that probe may still wait for a credit at the loss. It is owed all the same once
   // the write's transaction was seen before the loss and no other request on the line can own the record.
   // Otherwise the write may wait behind another transaction and choose its targets after the hold, so
-  // the line's poison is left free.
+  // the line's poison is left free. A lost socket's own NC_READ probes the socket in the same way. A read
+  // whose probe another socket answered keeping the line in E, M or O writes nothing.
   function automatic void owed_without_requester(int h, int p);
     htx_t r;
     bit owed;
     bit writer;
+    bit reader;
     r = htx[h];
     if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
     writer = r.requester < 0 && write_pending(p, r.line, r.looked_up_at);
@@ -1719,11 +1733,21 @@ package vhn_ref_pkg;
     if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] &&
         !read_pending(p, r.line, r.looked_up_at) && !other_request(p, r.line))
       owed = 1;
+    // a record with no probe yet is the NC_READ's when the socket has no cache read of the line
+    reader = r.requester < 0 && !writer && own_read_pending(p, r.line, r.looked_up_at, 1) &&
+        (r.probed != '0 ? r.probe_opc == PRB_READ : !own_read_pending(p, r.line, r.looked_up_at, 0));
+    if (reader && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] && !other_request(p, r.line))
+      owed = 1;
+    if (!writer && (r.answered & r.kept_owner) != '0) begin
+      owed = 0;
+      reader = 0;
+    end
     // a live socket's dirty answer that comes after the loss is still written, unpoisoned
     if (owed) begin
       set_home_poison(longint'(r.line), 1);
       if (!writer) htx[h].requester_lost = 1;
-    end else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
+    end else if ((writer || reader) && !r.answered[p] &&
+                 !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
       home_poison_free[longint'(r.line)] = 1;
   endfunction
 

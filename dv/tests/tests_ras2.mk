@@ -29,3 +29,7 @@ $(eval $(call add_test,ras2_stress_207,stress_ras,207,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,ras2_stress_208,stress_ras,208,+FLOOD=1,$(SMALL)))
 $(eval $(call add_test,ras2_stress_216,stress_ras,216,+COMMANDS=10 +LINES=64 +GAP=800,$(SMALL)))
 $(eval $(call add_test,ras2_stress_268,stress_ras,268,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))
+# a lost socket's own NC_READ whose probe to the socket waited for a credit or met the fall of its link
+$(eval $(call add_test,ras2_stress_277,stress_ras,277,,$(SMALL)))
+$(eval $(call add_test,ras2_link_down_broadcast_201,link_down_broadcast,201,,$(SMALL)))
+$(eval $(call add_test,ras2_link_down_broadcast_209,link_down_broadcast,209,,$(SMALL)))
