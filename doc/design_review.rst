@@ -28,10 +28,10 @@ under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
 full load from the other sockets, rows R89 to R94 by further seeds
-of the loss stress, row R105 by ``stress_ras_1`` on the coverage build and
-by seeds of the loss stress, rows R107 and R108 by a review of the
-reference model's rules after a loss against the interface specification,
-and row R109 by further seeds of the loss stress.
+of the loss stress, rows R105 and R106 by ``stress_ras_1`` on the coverage
+build and by seeds of the loss stress, rows R107 and R108 by a review of
+the reference model's rules after a loss against the interface
+specification, and row R109 by further seeds of the loss stress.
 
 .. list-table::
    :header-rows: 1
@@ -1375,6 +1375,22 @@ and row R109 by further seeds of the loss stress.
      - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
        ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
        ``ras2_stress_268``
+   * - R106
+     - In broadcast mode port 0's ``RD_EXCL`` of line 0x100001 is served from
+       the write buffer without a memory read. Port 3's ``RD_EXCL`` of the
+       line then takes the same tracker index, and its probes to ports 0,
+       1, 2, 4 and 5 leave in one cycle. Port 0 answers with its dirty line,
+       socket 7's link falls before it answers, and the read gets
+       ``STS_OK`` with port 0's data, which is correct. The reference model
+       walked the ports in order and began a new record at the probe to
+       port 1, which the first transaction had probed, so the probe to
+       port 0 stayed in the old record, port 0's answer was not counted and
+       the model expected ``STS_POISON`` (``stress_ras``, seed 308, on the
+       coverage build only).
+     - low
+     - A record begun at a probe takes over the probes of the same cycle and
+       a memory read issued after the old transaction was answered.
+     - ``ras2_probe_index_reuse``
    * - R107
      - Socket 5 holds a line in M and stops answering probes. A broadcast
        ``NC_READ`` of the line gets ``STS_POISON`` when the socket's probe

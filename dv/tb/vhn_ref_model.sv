@@ -706,6 +706,8 @@ package vhn_ref_pkg;
     bit read_seen;
     bit read_poisoned;
     logic [NUM_PORTS-1:0] probed;
+    longint probed_at[NUM_PORTS];
+    longint read_at;
     logic [NUM_PORTS-1:0] owner_probed;
     logic [NUM_PORTS-1:0] answered;
     logic [NUM_PORTS-1:0] answered_late;
@@ -816,6 +818,8 @@ package vhn_ref_pkg;
     r.read_seen = 0;
     r.read_poisoned = 0;
     r.probed = '0;
+    for (int q = 0; q < NUM_PORTS; q++) r.probed_at[q] = -1;
+    r.read_at = -1;
     r.owner_probed = '0;
     r.answered = '0;
     r.answered_late = '0;
@@ -852,8 +856,32 @@ package vhn_ref_pkg;
     int h;
     if (m.opc == PRB_FLUSH_CACHE) return;
     h = int'(m.htag);
-    if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p]) htx_begin(h, m.line);
+    if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p]) begin
+      htx_t old;
+      bit same;
+      same = htx.exists(h) && htx[h].line == m.line;
+      if (same) old = htx[h];
+      htx_begin(h, m.line);
+
+      // The ports are walked in order, so the probes that the new transaction sent in this cycle to ports
+      // below p went to the old record, as did a memory read issued after the old transaction was answered.
+      if (same) begin
+        for (int q = 0; q < NUM_PORTS; q++)
+          if (old.probed[q] && old.probed_at[q] == cycle) begin
+            htx[h].probed[q] = 1'b1;
+            htx[h].probed_at[q] = cycle;
+            htx[h].owner_probed[q] = old.owner_probed[q];
+          end
+        if (old.read_seen && old.answered_cycle >= 0 && old.read_at > old.answered_cycle) begin
+          htx[h].read_seen = 1;
+          htx[h].read_poisoned = old.read_poisoned;
+          htx[h].read_at = old.read_at;
+          htx[h].looked_up_at = old.read_at;
+        end
+      end
+    end
     htx[h].probed[p] = 1'b1;
+    htx[h].probed_at[p] = cycle;
     htx[h].probe_opc = m.opc;
     if (owner_of(p, m.line)) htx[h].owner_probed[p] = 1'b1;
   endfunction
@@ -919,6 +947,7 @@ package vhn_ref_pkg;
     trace(line, $sformatf("memory read htag %0d", h));
     if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen) htx_begin(h, line);
     htx[h].read_seen = 1;
+    htx[h].read_at = cycle;
   endfunction
 
   function automatic void port_mem_data(int h, bit poisoned);

@@ -33,3 +33,5 @@ $(eval $(call add_test,ras2_stress_268,stress_ras,268,+COMMANDS=10 +LINES=32 +GA
 $(eval $(call add_test,ras2_stress_277,stress_ras,277,,$(SMALL)))
 $(eval $(call add_test,ras2_link_down_broadcast_201,link_down_broadcast,201,,$(SMALL)))
 $(eval $(call add_test,ras2_link_down_broadcast_209,link_down_broadcast,209,,$(SMALL)))
+# a tracker index taken over by a read whose probes leave in one cycle, with a target lost
+$(eval $(call add_test,ras2_probe_index_reuse,ras2_probe_index_reuse,1,,$(SMALL)))

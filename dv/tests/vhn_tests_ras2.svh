@@ -767,6 +767,76 @@ task automatic t_ras2_lost_writeback_pick();
   idle_mask = 8'hbf;
 endtask
 
+// Port 0's RD_EXCL of a line that waits in the write buffer is served without a memory read, and
+// port 3's RD_EXCL of the line then takes the same tracker index over. Its probes leave in one cycle,
+// and port 0, which was not a target of the first transaction, answers with its dirty line. Socket 7
+// holds its answer and its link falls, so only the dirty answer keeps the read from the poison of the
+// loss. The answer must count although the probes to the lower ports were sent in the same cycle as
+// the first probe that shows a new transaction on the index.
+task automatic t_ras2_probe_index_reuse();
+  localparam int LOST = 7;
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  line_t owner_value;
+  prb_msg_t probe;
+  longint start;
+  int first_index;
+  int second_index;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1370);
+  read_status[3].delete(longint'(line));
+
+  // the line stays in the write buffer while write addresses are held
+  mem_cfg.aw_ready_pct = 0;
+  do_nc_write(4, line, pattern(80), '1, 0, 1);
+  wait_ports(1 << 4);
+  first_index = -1;
+  do_store(0, line, pattern(81));
+  start = cycle;
+  while (first_index < 0 && cycle - start < 2000) begin
+    @(posedge clk);
+    probe = unpack_prb(prb_out_flit[1*PRB_W+:PRB_W]);
+    if (prb_out_valid[1] && probe.line == line) first_index = int'(probe.htag);
+  end
+  wait_ports(1 << 0);
+  if (cache_state(0, line) != CST_M) tb_error("port 0 does not hold the line in M");
+  owner_value = golden_get(line);
+
+  // the second read, whose probe to socket 7 is not answered
+  sock_cfg[LOST].mute_probes = 1;
+  second_index = -1;
+  do_op(3, OP_RD_EXCL, line);
+  start = cycle;
+  while (holds(0, line) && cycle - start < 2000) begin
+    @(posedge clk);
+    probe = unpack_prb(prb_out_flit[1*PRB_W+:PRB_W]);
+    if (prb_out_valid[1] && probe.line == line) second_index = int'(probe.htag);
+  end
+  if (holds(0, line)) tb_error("port 0 never gave up its line");
+  if (first_index < 0 || second_index != first_index)
+    tb_error($sformatf("the second read took index %0d, the first %0d, so the case is not reached", second_index,
+                       first_index));
+  wait_cycles(30);
+  if (outst[3].size() != 1) tb_error("the second read was answered before socket 7 was lost");
+
+  lose_link(LOST, 0, owned);
+  sock_cfg[LOST].mute_probes = 0;
+  mem_cfg.aw_ready_pct = 100;
+  wait_ports(1 << 3);
+  if (!read_status[3].exists(longint'(line))) tb_error("the second read got no data");
+  else if (read_status[3][longint'(line)] != STS_OK)
+    tb_error($sformatf("the second read got status %0d, expected OK from the dirty answer",
+                       read_status[3][longint'(line)]));
+  if (!holds(3, line) || caches[3][line].data !== owner_value) tb_error("port 3 does not hold port 0's line");
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, 1, "target lost after a dirty answer");
+  wait_busy_clear("removal of socket 7");
+  expect_socket_en(8'h7f, "target lost after a dirty answer");
+  link_down[LOST] = 0;
+  idle_mask = 8'h7f;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -781,6 +851,7 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_lost_target_dirty": t_ras2_lost_target_dirty();
     "ras2_lost_owner_unreported": t_ras2_lost_owner_unreported();
     "ras2_lost_writeback_pick": t_ras2_lost_writeback_pick();
+    "ras2_probe_index_reuse": t_ras2_probe_index_reuse();
     default: found = 0;
   endcase
 endtask
