@@ -1358,7 +1358,12 @@ specification, and row R109 by further seeds of the loss stress.
        poisoned line after the loss, and the home wrote it poisoned because
        the requester was lost, which is correct. The model looked for a
        lost read's record only when the loss was reported, so it missed the
-       write and expected ``STS_OK`` for a later read.
+       write and expected ``STS_OK`` for a later read. In seed 320 the test
+       reported a link loss before the fall was sampled, and the model took
+       another port's ``RD_EXCL`` record, which had probed the lost socket,
+       for the lost socket's own ``RD_EXCL``, which never probes its
+       requester, and poisoned the line, although the socket's answer came
+       on the edge of the fall and was taken.
      - low
      - The model gives a lost read a lookup record only when the record's
        probes are those of the read (``PRB_DOWNGRADE`` for ``RD_SHARED``,
@@ -1371,10 +1376,12 @@ specification, and row R109 by further seeds of the loss stress.
        whose own lookup has not been seen is kept until the removal of its
        socket ends, and the first data answer to a later record that fits
        it alone makes the record its own, with a lost requester, so the
-       answer's data and poison reach the home's copy.
+       answer's data and poison reach the home's copy. The same test decides
+       whether a record without a requester is the lookup of a lost read
+       that owed it an answer.
      - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
        ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
-       ``ras2_stress_268``
+       ``ras2_stress_268``, ``ras2_stress_320``
    * - R106
      - In broadcast mode port 0's ``RD_EXCL`` of line 0x100001 is served from
        the write buffer without a memory read. Port 3's ``RD_EXCL`` of the
@@ -1403,12 +1410,20 @@ specification, and row R109 by further seeds of the loss stress.
        or O. The removal of the socket had also ended before the test
        reported the loss, so the model still counted the socket as a
        possible target and left the status of later reads free, which hid
-       the fault.
+       the fault. In seed 334 of the loss stress a directed ``RD_SHARED``
+       took the answer of an owner that kept the line in S, in the last tick
+       period of the owner's timeout, which a log that already held an
+       error did not show. Whether the home took or dropped that answer is
+       free, and the home granted E with ``STS_POISON``, as it does for a
+       dropped answer. The model still counted the lost owner as a holder
+       and demanded S.
      - low
      - The model decides from the probe answers alone whether a poisoned
        read leaves its line unpoisoned. A fall of ``BUSY`` between a
        timeout and its report ends the lost socket's removal in the model.
-     - ``ras2_lost_owner_unreported``
+       A holder whose answer the home may have dropped no longer forces a
+       grant of S.
+     - ``ras2_lost_owner_unreported``, ``ras2_stress_334``
    * - R108
      - The reference model was told of a link loss in the cycle in which
        the test set the link down, one or two edges before ``link_up`` is
@@ -1427,8 +1442,9 @@ specification, and row R109 by further seeds of the loss stress.
        returned on or before the edge on which the loss takes effect left
        its buffer before the loss, one returned on the next edge may have
        done either, and a later one was dropped. The same boundary holds
-       for a timeout. The interface specification (Loss of a socket) now
-       states how the ports show it.
+       for a timeout. Whether the socket owed a transaction an answer is
+       decided after the answers that the fall still lets in. The interface
+       specification (Loss of a socket) now states how the ports show it.
      - ``ras2_lost_writeback_pick``, ``ras2_lost_writeback_pick_late``
    * - R109
      - In broadcast mode socket 7 stops answering probes, and its own

@@ -62,6 +62,19 @@ package vhn_ref_pkg;
   } loss_pick_t;
   loss_pick_t loss_picks[$];
 
+  // a transaction that the socket of a falling link may owe an answer, decided once the answers that the
+  // fall still lets in have been taken
+  typedef struct {
+    int h;
+    int port;
+    lineaddr_t line;
+    longint looked_up_at;
+    bit writer;
+    bit reader;
+    bit read_pending;
+  } loss_owed_t;
+  loss_owed_t loss_owed[$];
+
   // the lost_at that socket_lost assumed for a link whose fall it had not seen, or -1
   longint loss_settle_at[NUM_PORTS] = '{default: -1};
 
@@ -293,6 +306,12 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // the same, leaving out the sockets whose answers the home may have dropped
+  function automatic bit other_holder_except(int p, lineaddr_t line, logic [NUM_PORTS-1:0] skip);
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p && !skip[q] && holds(q, line)) return 1;
+    return 0;
+  endfunction
+
   // the home may still count a socket whose eviction or write-back it has not yet served
   function automatic bit other_evicting(int p, lineaddr_t line);
     int keys[$];
@@ -415,6 +434,7 @@ package vhn_ref_pkg;
 
   function automatic void socket_added(int p);
     for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
+    for (int i = loss_owed.size() - 1; i >= 0; i--) if (loss_owed[i].port == p) loss_owed.delete(i);
     loss_settle_at[p] = -1;
     socket_enabled[p] = 1;
     grants_refused_after[p] = -1;
@@ -1108,10 +1128,13 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
-  // a lost socket whose answer kept the line counts as a holder for the grant, though its copy is gone
+  // a lost socket whose answer kept the line counts as a holder for the grant, though its copy is gone,
+  // unless the home may have dropped that answer
   function automatic bit lost_kept(int p, lineaddr_t line, int h);
+    logic [NUM_PORTS-1:0] late;
     if (!htx.exists(h) || htx[h].line != line) return 0;
-    for (int q = 0; q < NUM_PORTS; q++) if (q != p && htx[h].kept[q] && lost_at[q] >= 0) return 1;
+    late = late_answers(htx[h]);
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p && htx[h].kept[q] && lost_at[q] >= 0 && !late[q]) return 1;
     return 0;
   endfunction
 
@@ -1347,6 +1370,7 @@ package vhn_ref_pkg;
     bit strict_mode;
     status_pred_t pred;
     longint picked;
+    logic [NUM_PORTS-1:0] late;
     m = unpack_rsp(hdr);
     stat_rsp_out++;
     if (!outst[p].exists(int'(m.rtag))) begin
@@ -1406,11 +1430,14 @@ package vhn_ref_pkg;
         // granted state
         case (o.req.opc)
           REQ_RD_SHARED: begin
-            if (other_holder(p, o.line) || lost_kept(p, o.line, int'(m.htag))) begin
+            // a holder whose answer the home may have dropped counts as answering I, which allows E
+            late = '0;
+            if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) late = late_answers(htx[int'(m.htag)]);
+            if (other_holder_except(p, o.line, late) || lost_kept(p, o.line, int'(m.htag))) begin
               if (m.state != CST_S)
                 tb_error($sformatf("%s: granted %s while another socket holds the line", where,
                                    cst_name(m.state)));
-            end else if (!other_evicting(p, o.line) && strict_mode &&
+            end else if (!other_holder(p, o.line) && !other_evicting(p, o.line) && strict_mode &&
                        !lost_listed(p, o.line, picked_at(p, int'(o.req.rtag), o.sent_at))) begin
               if (m.state != CST_E)
                 tb_error($sformatf("%s: granted %s, expected E (no other holder)", where, cst_name(m.state)));
@@ -1699,6 +1726,18 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // a read of the lost socket that the record may be the lookup of, which a cache read that the record
+  // probed cannot be
+  function automatic bit own_read_fits(int p, htx_t r);
+    int keys[$];
+    outst_keys(p, keys);
+    foreach (keys[k])
+      if ((cache_read(outst[p][keys[k]].req.opc) || outst[p][keys[k]].req.opc == REQ_NC_READ) &&
+          record_fits(p, outst[p][keys[k]], r))
+        return 1;
+    return 0;
+  endfunction
+
   // the lost socket's own NC_READ of the line, or with nc clear its cache read, sent by the transaction's
   // lookup
   function automatic bit own_read_pending(int p, lineaddr_t line, longint looked_up_at, bit nc);
@@ -1744,27 +1783,51 @@ package vhn_ref_pkg;
   // the write's transaction was seen before the loss and no other request on the line can own the record.
   // Otherwise the write may wait behind another transaction and choose its targets after the hold, so
   // the line's poison is left free. A lost socket's own NC_READ probes the socket in the same way. A read
-  // whose probe another socket answered keeping the line in E, M or O writes nothing.
-  function automatic void owed_without_requester(int h, int p);
+  // whose probe another socket answered keeping the line in E, M or O writes nothing. With later set, the
+  // home has not yet sampled the link low, so the decision waits for the answers that the fall lets in.
+  function automatic void owed_without_requester(int h, int p, bit later);
+    htx_t r;
+    bit writer;
+    bit reader;
+    loss_owed_t w;
+    r = htx[h];
+    if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
+    writer = r.requester < 0 && write_pending(p, r.line, r.looked_up_at);
+    if (r.requester < 0 ? !(own_read_fits(p, r) || writer) : !(r.requester == p || lost_at[r.requester] >= 0))
+      return;
+    // a record with no probe yet is the NC_READ's when the socket has no cache read of the line
+    reader = r.requester < 0 && !writer && own_read_pending(p, r.line, r.looked_up_at, 1) &&
+        (r.probed != '0 ? r.probe_opc == PRB_READ : !own_read_pending(p, r.line, r.looked_up_at, 0));
+    w.h = h;
+    w.port = p;
+    w.line = r.line;
+    w.looked_up_at = r.looked_up_at;
+    w.writer = writer;
+    w.reader = reader;
+    w.read_pending = read_pending(p, r.line, r.looked_up_at);
+    if (later) loss_owed.push_back(w);
+    else owed_decide(w);
+  endfunction
+
+  function automatic void owed_decide(loss_owed_t w);
     htx_t r;
     bit owed;
     bit writer;
     bit reader;
+    int h;
+    int p;
+    h = w.h;
+    p = w.port;
+    if (!htx.exists(h) || htx[h].line != w.line || htx[h].looked_up_at != w.looked_up_at || htx[h].dirty) return;
     r = htx[h];
-    if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
-    writer = r.requester < 0 && write_pending(p, r.line, r.looked_up_at);
-    if (r.requester < 0 ? !(read_pending(p, r.line, r.looked_up_at) || writer) :
-                          !(r.requester == p || lost_at[r.requester] >= 0))
-      return;
+    writer = w.writer;
+    reader = w.reader;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
-    if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] &&
-        !read_pending(p, r.line, r.looked_up_at) && !other_request(p, r.line))
+    if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] && !w.read_pending &&
+        !other_request(p, r.line))
       owed = 1;
-    // a record with no probe yet is the NC_READ's when the socket has no cache read of the line
-    reader = r.requester < 0 && !writer && own_read_pending(p, r.line, r.looked_up_at, 1) &&
-        (r.probed != '0 ? r.probe_opc == PRB_READ : !own_read_pending(p, r.line, r.looked_up_at, 0));
     if (reader && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] && !other_request(p, r.line))
       owed = 1;
     if (!writer && (r.answered & r.kept_owner) != '0) begin
@@ -1818,6 +1881,7 @@ package vhn_ref_pkg;
       loss_settle_at[p] = -1;
     end
     loss_picks.delete();
+    loss_owed.delete();
     lost_reads_waiting.delete();
   endfunction
 
@@ -1925,6 +1989,8 @@ package vhn_ref_pkg;
       if (loss_settle_at[p] < 0 || !link_fall_seen[p] || cycle < lost_at[p] + 2) continue;
       foreach (loss_picks[i]) if (loss_picks[i].port == p) loss_pick_settle(loss_picks[i]);
       for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
+      foreach (loss_owed[i]) if (loss_owed[i].port == p) owed_decide(loss_owed[i]);
+      for (int i = loss_owed.size() - 1; i >= 0; i--) if (loss_owed[i].port == p) loss_owed.delete(i);
       if (lost_read_at.first(line))
         do if (lost_read_at[line] == loss_settle_at[p]) lost_read_at[line] = lost_at[p]; while (lost_read_at.next(line));
       loss_settle_at[p] = -1;
@@ -2149,7 +2215,7 @@ package vhn_ref_pkg;
           home_poison_free[longint'(htx[h].line)] = 1;
       end
       if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
-      owed_without_requester(h, p);
+      owed_without_requester(h, p, settle_later);
       if (htx[h].partial_write && htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] && !htx[h].answered[p] &&
           !htx[h].dirty)
         set_home_poison(longint'(htx[h].line), 1);

@@ -35,3 +35,7 @@ $(eval $(call add_test,ras2_link_down_broadcast_201,link_down_broadcast,201,,$(S
 $(eval $(call add_test,ras2_link_down_broadcast_209,link_down_broadcast,209,,$(SMALL)))
 # a tracker index taken over by a read whose probes leave in one cycle, with a target lost
 $(eval $(call add_test,ras2_probe_index_reuse,ras2_probe_index_reuse,1,,$(SMALL)))
+# loss campaign seeds: a lost socket's answer on the edge of its link's fall, and a grant after a
+# timeout that the log did not show
+$(eval $(call add_test,ras2_stress_320,stress_ras,320,+COMMANDS=9 +LINES=24 +GAP=1500,$(SMALL)))
+$(eval $(call add_test,ras2_stress_334,stress_ras,334,+FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
