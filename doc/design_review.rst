@@ -1363,7 +1363,10 @@ specification, and row R109 by further seeds of the loss stress.
        another port's ``RD_EXCL`` record, which had probed the lost socket,
        for the lost socket's own ``RD_EXCL``, which never probes its
        requester, and poisoned the line, although the socket's answer came
-       on the edge of the fall and was taken.
+       on the edge of the fall and was taken. In seeds 367 and 372 a
+       way-disable sweep's eviction, which has no requester, took an
+       owner's dirty line after a loss and wrote it with its own poison,
+       which the model did not follow either.
      - low
      - The model gives a lost read a lookup record only when the record's
        probes are those of the read (``PRB_DOWNGRADE`` for ``RD_SHARED``,
@@ -1378,10 +1381,14 @@ specification, and row R109 by further seeds of the loss stress.
        it alone makes the record its own, with a lost requester, so the
        answer's data and poison reach the home's copy. The same test decides
        whether a record without a requester is the lookup of a lost read
-       that owed it an answer.
+       that owed it an answer. The dirty answer to an invalidating record
+       without a requester outside broadcast mode sets the home's copy to
+       the answer's poison, as an eviction writes it, and a request that
+       later claims the record restores the copy.
      - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
        ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
-       ``ras2_stress_268``, ``ras2_stress_320``
+       ``ras2_stress_268``, ``ras2_stress_320``, ``ras2_stress_367``,
+       ``ras2_stress_372``
    * - R106
      - In broadcast mode port 0's ``RD_EXCL`` of line 0x100001 is served from
        the write buffer without a memory read. Port 3's ``RD_EXCL`` of the
@@ -1393,11 +1400,17 @@ specification, and row R109 by further seeds of the loss stress.
        port 1, which the first transaction had probed, so the probe to
        port 0 stayed in the old record, port 0's answer was not counted and
        the model expected ``STS_POISON`` (``stress_ras``, seed 308, on the
-       coverage build only).
+       coverage build only, and seed 396 in warm-up). In the directed test
+       ``lost_owner_rewritten`` with an upgrade, an ``UPGRADE`` answered
+       ``RSP_UPG_GRANT`` after its owner timed out left its record open, and the memory read and probe of the next read on
+       the same index did not begin a new one, so that read's dirty answer
+       was not seen.
      - low
      - A record begun at a probe takes over the probes of the same cycle and
-       a memory read issued after the old transaction was answered.
-     - ``ras2_probe_index_reuse``
+       a memory read issued after the old transaction was answered. A
+       memory read or probe after a record's data response or grant begins
+       a new record.
+     - ``ras2_probe_index_reuse``, ``ras2_stress_396``
    * - R107
      - Socket 5 holds a line in M and stops answering probes. A broadcast
        ``NC_READ`` of the line gets ``STS_POISON`` when the socket's probe
@@ -1410,10 +1423,12 @@ specification, and row R109 by further seeds of the loss stress.
        or O. The removal of the socket had also ended before the test
        reported the loss, so the model still counted the socket as a
        possible target and left the status of later reads free, which hid
-       the fault. In seed 334 of the loss stress a directed ``RD_SHARED``
-       took the answer of an owner that kept the line in S, in the last tick
-       period of the owner's timeout, which a log that already held an
-       error did not show. Whether the home took or dropped that answer is
+       the fault. In seed 363 the model's copy check, run in the cycle
+       between the timeout and its report, found the silenced socket's old
+       copy of a line that another port had just written. In seed 334 a
+       directed ``RD_SHARED`` took the answer of an owner that kept the line
+       in S, in the last tick period of the owner's timeout, which a log
+       that already held an error did not show. Whether the home took or dropped that answer is
        free, and the home granted E with ``STS_POISON``, as it does for a
        dropped answer. The model still counted the lost owner as a holder
        and demanded S.
@@ -1422,8 +1437,11 @@ specification, and row R109 by further seeds of the loss stress.
        read leaves its line unpoisoned. A fall of ``BUSY`` between a
        timeout and its report ends the lost socket's removal in the model.
        A holder whose answer the home may have dropped no longer forces a
-       grant of S.
-     - ``ras2_lost_owner_unreported``, ``ras2_stress_334``
+       grant of S, and a silenced socket is left out of the copy checks
+       once ``irq_error`` has risen, as it already was from the inclusion
+       check.
+     - ``ras2_lost_owner_unreported``, ``ras2_stress_334``,
+       ``ras2_stress_363``
    * - R108
      - The reference model was told of a link loss in the cycle in which
        the test set the link down, one or two edges before ``link_up`` is

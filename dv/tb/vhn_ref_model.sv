@@ -236,6 +236,7 @@ package vhn_ref_pkg;
     owners = 0;
     readers = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      if (given_up_unseen(p)) continue;
       case (cache_state(p, line))
         CST_M, CST_E: writers++;
         CST_O: owners++;
@@ -249,7 +250,7 @@ package vhn_ref_pkg;
     if (unknown_of(line) == '1) return;
     value = golden_get(line);
     for (int p = 0; p < NUM_PORTS; p++)
-      if (holds(p, line) && !same_known(line, caches[p][line].data, value))
+      if (holds(p, line) && !given_up_unseen(p) && !same_known(line, caches[p][line].data, value))
         tb_error($sformatf("%s: port %0d holds stale data for line %h in %s", where, p, line,
                            cst_name(cache_state(p, line))));
   endfunction
@@ -752,6 +753,11 @@ package vhn_ref_pkg;
     longint claimed_at;
     int claimed_by;
     bit owner_unsure;
+    longint final_at;
+    bit copy_saved;
+    bit copy_had;
+    bit copy_was;
+    bit copy_free;
   } htx_t;
 
   htx_t htx[int];
@@ -801,6 +807,12 @@ package vhn_ref_pkg;
   // set by a test that saw a poisoned read raise irq_error before a timeout it reports, so that the
   // rise does not date the loss
   bit irq_rise_other = 0;
+
+  // a silenced socket whose timeout may have been logged, whose cache the home may have given up before
+  // the test reports the loss
+  function automatic bit given_up_unseen(int p);
+    return timeout_suspect[p] && irq_rose_at >= 0;
+  endfunction
 
   // a silenced socket whose timeout may have been logged can already be given up and swept from the
   // filter before the test reports the loss
@@ -863,6 +875,11 @@ package vhn_ref_pkg;
     r.claimed_at = -1;
     r.claimed_by = -1;
     r.owner_unsure = 0;
+    r.final_at = -1;
+    r.copy_saved = 0;
+    r.copy_had = 0;
+    r.copy_was = 0;
+    r.copy_free = 0;
     r.broadcast = r.lookup == LOOKUP_OUTSIDE && ref_mode == MODE_BROADCAST && !warmup_running && uerr_epoch != mode_epoch;
     htx[h] = r;
   endfunction
@@ -876,7 +893,8 @@ package vhn_ref_pkg;
     int h;
     if (m.opc == PRB_FLUSH_CACHE) return;
     h = int'(m.htag);
-    if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p]) begin
+    if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p] ||
+        (htx[h].final_at >= 0 && cycle > htx[h].final_at)) begin
       htx_t old;
       bit same;
       same = htx.exists(h) && htx[h].line == m.line;
@@ -959,13 +977,28 @@ package vhn_ref_pkg;
       if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 1);
       else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
     end
+
+    // An invalidating record without a requester may be an eviction, which writes the dirty data it
+    // collects with that data's poison. A request that claims the record later restores the copy.
+    if (m.opc == RSP_PRB_ACK_DATA && !htx[h].kept[p] && htx[h].requester < 0 && !htx[h].requester_lost &&
+        !htx[h].partial_write && htx[h].probe_opc == PRB_INV && !htx[h].broadcast &&
+        !lost_writes.exists(longint'(htx[h].line)) && !htx[h].copy_saved) begin
+      htx[h].copy_saved = 1;
+      htx[h].copy_had = home_poison.exists(longint'(htx[h].line));
+      htx[h].copy_was = htx[h].copy_had && home_poison[longint'(htx[h].line)];
+      htx[h].copy_free = home_poison_free.exists(longint'(htx[h].line));
+      home_poison[longint'(htx[h].line)] = m.status == STS_POISON;
+      home_poison_free.delete(longint'(htx[h].line));
+    end
   endfunction
 
   function automatic void port_mem_read(int h, longint local_line);
     lineaddr_t line;
     line = local_to_sys(local_line);
     trace(line, $sformatf("memory read htag %0d", h));
-    if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen) htx_begin(h, line);
+    if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen ||
+        (htx[h].final_at >= 0 && cycle > htx[h].final_at))
+      htx_begin(h, line);
     htx[h].read_seen = 1;
     htx[h].read_at = cycle;
   endfunction
@@ -1057,6 +1090,14 @@ package vhn_ref_pkg;
   function automatic void htx_answered(int p, outst_t o, int h, logic [2:0] granted);
     served_at[p][int'(o.req.rtag)] = cycle;
     if (!htx.exists(h) || htx[h].line != o.line) return;
+
+    // the record was a request's, not an eviction's
+    if (htx[h].copy_saved && htx[h].requester < 0) begin
+      if (htx[h].copy_had) home_poison[longint'(htx[h].line)] = htx[h].copy_was;
+      else home_poison.delete(longint'(htx[h].line));
+      if (htx[h].copy_free) home_poison_free[longint'(htx[h].line)] = 1;
+      htx[h].copy_saved = 0;
+    end
 
     // A record that socket_lost could not give to the lost read alone goes to this request when it
     // fits it, and is otherwise the lost read's, taken over. A request that took over the htag would
@@ -1413,6 +1454,7 @@ package vhn_ref_pkg;
 
         // status
         htx_answered(p, o, int'(m.htag), m.state);
+        if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) htx[int'(m.htag)].final_at = cycle;
         pred = predict_status(p, o, int'(m.htag));
         if (pred.may_ok && pred.may_poison) stat_status_free++;
         else if (pred.may_poison) stat_status_poison++;
@@ -1480,6 +1522,7 @@ package vhn_ref_pkg;
 
       RSP_UPG_GRANT: begin
         htx_answered(p, o, int'(m.htag), CST_M);
+        if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) htx[int'(m.htag)].final_at = cycle;
         if (o.req.opc != REQ_UPGRADE) tb_error($sformatf("%s: UPG_GRANT not expected", where));
         else if (own == CST_I)
           tb_error($sformatf("%s: UPG_GRANT to a socket whose copy was invalidated", where));

@@ -39,3 +39,9 @@ $(eval $(call add_test,ras2_probe_index_reuse,ras2_probe_index_reuse,1,,$(SMALL)
 # timeout that the log did not show
 $(eval $(call add_test,ras2_stress_320,stress_ras,320,+COMMANDS=9 +LINES=24 +GAP=1500,$(SMALL)))
 $(eval $(call add_test,ras2_stress_334,stress_ras,334,+FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+# loss campaign seeds: an eviction that writes the dirty data it collects, a copy check while a
+# timeout is not yet reported, and a tracker index taken over with its probes in one cycle
+$(eval $(call add_test,ras2_stress_363,stress_ras,363,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
+$(eval $(call add_test,ras2_stress_367,stress_ras,367,+COMMANDS=40 +LINES=32 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,ras2_stress_372,stress_ras,372,+LOSS_FLOW=1,$(SMALL)))
+$(eval $(call add_test,ras2_stress_396,stress_ras,396,+LOSS_FLOW=1,$(SMALL)))
