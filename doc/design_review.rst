@@ -1431,17 +1431,19 @@ specification, and row R109 by further seeds of the loss stress.
        that already held an error did not show. Whether the home took or dropped that answer is
        free, and the home granted E with ``STS_POISON``, as it does for a
        dropped answer. The model still counted the lost owner as a holder
-       and demanded S.
+       and demanded S. In seed 351 the model took such an answer, which had
+       kept the line in O, for an owner left after the poisoned read, where
+       the home had dropped it and written the line poisoned.
      - low
      - The model decides from the probe answers alone whether a poisoned
        read leaves its line unpoisoned. A fall of ``BUSY`` between a
        timeout and its report ends the lost socket's removal in the model.
        A holder whose answer the home may have dropped no longer forces a
-       grant of S, and a silenced socket is left out of the copy checks
-       once ``irq_error`` has risen, as it already was from the inclusion
-       check.
+       grant of S or keeps a poisoned read from writing its line, and a
+       silenced socket is left out of the copy checks once ``irq_error``
+       has risen, as it already was from the inclusion check.
      - ``ras2_lost_owner_unreported``, ``ras2_stress_334``,
-       ``ras2_stress_363``
+       ``ras2_stress_351``, ``ras2_stress_363``
    * - R108
      - The reference model was told of a link loss in the cycle in which
        the test set the link down, one or two edges before ``link_up`` is

@@ -1194,12 +1194,15 @@ package vhn_ref_pkg;
   // A poisoned read is written back poisoned unless a socket answered its probe keeping the line in E,
   // M or O. The answer decides, not the caches at the response: a socket that has evicted the line
   // since still counts, because its eviction is ordered behind the read, and a lost socket that the
-  // test has not yet reported still shows the copy that went with it.
+  // test has not yet reported still shows the copy that went with it. An answer that the home may have
+  // dropped does not count, because a poisoned read shows that it was dropped.
   function automatic bit owner_left(int p, outst_t o, int h);
+    logic [NUM_PORTS-1:0] late;
     if (!htx.exists(h) || htx[h].line != o.line || htx[h].looked_up_at < o.sent_at) return 0;
+    late = late_answers(htx[h]);
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p && cache_read(o.req.opc)) continue;
-      if (htx[h].answered[q] && htx[h].kept_owner[q]) return 1;
+      if (htx[h].answered[q] && htx[h].kept_owner[q] && !late[q]) return 1;
     end
     return 0;
   endfunction

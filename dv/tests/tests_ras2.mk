@@ -45,3 +45,5 @@ $(eval $(call add_test,ras2_stress_363,stress_ras,363,+COMMANDS=10 +LINES=32 +GA
 $(eval $(call add_test,ras2_stress_367,stress_ras,367,+COMMANDS=40 +LINES=32 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,ras2_stress_372,stress_ras,372,+LOSS_FLOW=1,$(SMALL)))
 $(eval $(call add_test,ras2_stress_396,stress_ras,396,+LOSS_FLOW=1,$(SMALL)))
+# a poisoned read whose owner's keeping answer came in the last tick period of its timeout
+$(eval $(call add_test,ras2_stress_351,stress_ras,351,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
