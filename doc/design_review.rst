@@ -1366,7 +1366,11 @@ specification, and row R109 by further seeds of the loss stress.
        on the edge of the fall and was taken. In seeds 367 and 372 a
        way-disable sweep's eviction, which has no requester, took an
        owner's dirty line after a loss and wrote it with its own poison,
-       which the model did not follow either.
+       which the model did not follow either. In seed 324 the lost socket's
+       ``NC_READ``, looked up after the loss, took the poisoned line of an
+       owner that kept it in M, and the home wrote it poisoned, where the
+       model took the owner's keeping answer for a read that writes
+       nothing.
      - low
      - The model gives a lost read a lookup record only when the record's
        probes are those of the read (``PRB_DOWNGRADE`` for ``RD_SHARED``,
@@ -1384,7 +1388,11 @@ specification, and row R109 by further seeds of the loss stress.
        that owed it an answer. The dirty answer to an invalidating record
        without a requester outside broadcast mode sets the home's copy to
        the answer's poison, as an eviction writes it, and a request that
-       later claims the record restores the copy.
+       later claims the record restores the copy. A lost socket's
+       ``NC_READ`` is followed like its cache reads, and a transaction whose
+       requester is lost writes the dirty data it collects also when the
+       owner kept the line. The interface specification (Loss of a socket)
+       now states that case.
      - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
        ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
        ``ras2_stress_268``, ``ras2_stress_320``, ``ras2_stress_367``,

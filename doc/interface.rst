@@ -1619,7 +1619,10 @@ transactions waiting on the lost socket complete at once:
   a write or atomic whose probe to the lost socket itself was not answered
   before the loss,
 * a transaction of its own that collected dirty data and has not yet
-  answered it writes that data to memory,
+  answered it writes that data to memory, poisoned if it came poisoned.
+  This holds also when the socket that supplied the data kept the line in M
+  or O, because the rule above that such a read writes nothing is for a read
+  that collected no dirty data,
 * a cache read of its own that left its REQ buffer before the loss completes
   as if its data response had been delivered. In directed mode its update
   lists the socket in the state it was granted, so a line granted E or M

@@ -380,6 +380,11 @@ package vhn_ref_pkg;
     return opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE};
   endfunction
 
+  // a read whose response the home drops when its socket is lost
+  function automatic bit own_read(logic [3:0] opc);
+    return cache_read(opc) || opc == REQ_NC_READ;
+  endfunction
+
   function automatic void grants_refused_begin(int socket, longint at);
     int keys[$];
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -961,8 +966,9 @@ package vhn_ref_pkg;
           home_poison_free[longint'(htx[h].line)] = 1;
         end else set_home_poison(longint'(htx[h].line), 0);
       end
-      // a merge, or a transaction whose requester is lost, writes the dirty data unpoisoned
-      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
+      // a merge writes the dirty data unpoisoned, and so does a transaction whose requester is lost,
+      // also when the socket that gave the data kept the line
+      if ((!htx[h].kept[p] && htx[h].partial_write) || htx[h].requester_lost) set_home_poison(longint'(htx[h].line), 0);
       else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
     end
 
@@ -974,7 +980,7 @@ package vhn_ref_pkg;
         home_poison[longint'(htx[h].line)] = 1;
         home_poison_free.delete(longint'(htx[h].line));
       end
-      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 1);
+      if ((!htx[h].kept[p] && htx[h].partial_write) || htx[h].requester_lost) set_home_poison(longint'(htx[h].line), 1);
       else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
     end
 
@@ -1842,7 +1848,8 @@ package vhn_ref_pkg;
     if (r.requester < 0 ? !(own_read_fits(p, r) || writer) : !(r.requester == p || lost_at[r.requester] >= 0))
       return;
     // a record with no probe yet is the NC_READ's when the socket has no cache read of the line
-    reader = r.requester < 0 && !writer && own_read_pending(p, r.line, r.looked_up_at, 1) &&
+    reader = (r.requester < 0 || r.requester == p) && !writer &&
+        own_read_pending(p, r.line, r.looked_up_at, 1) &&
         (r.probed != '0 ? r.probe_opc == PRB_READ : !own_read_pending(p, r.line, r.looked_up_at, 0));
     w.h = h;
     w.port = p;
@@ -2009,7 +2016,7 @@ package vhn_ref_pkg;
       return;
     end
     if (pick_cycle[p][w.index] > lost_at[p] + 1) begin
-      if (cache_read(o.req.opc)) lost_read_record(p, w.rtag, o, 0);
+      if (own_read(o.req.opc)) lost_read_record(p, w.rtag, o, 0);
       return;
     end
     trace(o.line, $sformatf("%s of lost port %0d left its REQ buffer before the loss", req_name(o.req.opc), p));
@@ -2219,14 +2226,14 @@ package vhn_ref_pkg;
         end
       end
 
-      if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 2)
+      if (own_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 2)
         lost_read_record(p, keys[k], o, 1);
-      else if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 1 && !settle_later)
+      else if (own_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 1 && !settle_later)
         lost_read_record(p, keys[k], o, 0);
 
       // requests whose credits may still come back before the loss takes effect
       if (settle_later && picked_before_loss(p, keys[k], sure) == 1 &&
-          (cache_read(o.req.opc) || o.req.opc == REQ_EVICT_CLEAN ||
+          (own_read(o.req.opc) || o.req.opc == REQ_EVICT_CLEAN ||
            (o.req.opc == REQ_WRITEBACK && !o.wrote &&
             (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given) || !owned_poisoned)))) begin
         loss_pick_t w;
