@@ -28,9 +28,13 @@ under a full tracker and the proof of the sweep's borrow wait, row
 R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
 full load from the other sockets, rows R89 to R94 by further
-seeds of the loss stress, rows R97 to R100 by its seeds from 201 on, and
-rows R112 to R115 by a reading of the RTL against the interface
-specification.
+seeds of the loss stress, rows R97 to R100 by its seeds from 201 on, rows
+R105 and R106 by ``stress_ras_1`` on the coverage build and by seeds of
+the loss stress, rows R107 and R108 by a review of the reference model's
+rules after a loss against the interface specification, row R109 by
+further seeds of the loss stress, rows R112 to R115 by a reading of the
+RTL against the interface specification, and rows R119 and R120 by seeds
+of the loss stress from 201 on.
 
 .. list-table::
    :header-rows: 1
@@ -1535,6 +1539,165 @@ specification.
        ``ras_lost_reader_kept_e_broadcast_seen``,
        ``ras_lost_reader_kept_e_uerr``, ``stress_ras_30``,
        ``stress_ras_41``, ``stress_ras_44``, ``stress_ras_36``
+   * - R105
+     - In broadcast mode port 0's ``RD_EXCL`` of line 0x100012 probes every
+       enabled socket. Socket 1 has stopped answering probes, so its probe
+       waits for a PRB credit, and socket 2, the line's M owner, answers
+       with dirty data. Socket 1 times out at cycle 13,721 without an
+       answer, and the read gets ``STS_OK`` with socket 2's data at cycle
+       13,731, which is correct because a dirty answer replaces the poison
+       of the loss. Socket 1's own ``RD_SHARED`` of the line, picked before
+       the loss, waited behind the read. At the loss the reference model
+       made that read the requester of the line's latest lookup record
+       (R78), because the record showed no probe to socket 1, so it dropped
+       the record's dirty answer as an earlier transaction's and expected
+       ``STS_POISON`` (``stress_ras_1``, seed 11, on the coverage build
+       only). Seeds 207, 208 and 317 of the loss stress show the same case
+       with a credit or a probe timeout, and seed 268 with a link loss
+       reported before the read's probes had left. In seed 216 the lost
+       socket's ``RD_EXCL`` waited behind another transaction, took a
+       poisoned line after the loss, and the home wrote it poisoned because
+       the requester was lost, which is correct. The model looked for a
+       lost read's record only when the loss was reported, so it missed the
+       write and expected ``STS_OK`` for a later read. In seed 320 the test
+       reported a link loss before the fall was sampled, and the model took
+       another port's ``RD_EXCL`` record, which had probed the lost socket,
+       for the lost socket's own ``RD_EXCL``, which never probes its
+       requester, and poisoned the line, although the socket's answer came
+       on the edge of the fall and was taken. In seeds 367 and 372 a
+       way-disable sweep's eviction, which has no requester, took an
+       owner's dirty line after a loss and wrote it with its own poison,
+       which the model did not follow either. In seed 324 the lost socket's
+       ``NC_READ``, looked up after the loss, took the poisoned line of an
+       owner that kept it in M, and the home wrote it poisoned, where the
+       model took the owner's keeping answer for a read that writes
+       nothing.
+     - low
+     - The model gives a lost read a lookup record only when the record's
+       probes are those of the read (``PRB_DOWNGRADE`` for ``RD_SHARED``,
+       ``PRB_INV`` for ``RD_EXCL`` and ``UPGRADE``) and no waiting request
+       of a live socket fits the record as well. A record that fits both is
+       settled by the response that uses it. It is that request's when a
+       broadcast request would have probed again a live socket that the
+       record shows probed, and otherwise either status is accepted. A lost
+       upgrade poisons its record's line under the same test. A lost read
+       whose own lookup has not been seen is kept until the removal of its
+       socket ends, and the first data answer to a later record that fits
+       it alone makes the record its own, with a lost requester, so the
+       answer's data and poison reach the home's copy. The same test decides
+       whether a record without a requester is the lookup of a lost read
+       that owed it an answer. The dirty answer to an invalidating record
+       without a requester outside broadcast mode sets the home's copy to
+       the answer's poison, as an eviction writes it, and a request that
+       later claims the record restores the copy. A lost socket's
+       ``NC_READ`` is followed like its cache reads, and a transaction whose
+       requester is lost writes the dirty data it collects also when the
+       owner kept the line. The interface specification (Loss of a socket)
+       now states that case.
+     - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
+       ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
+       ``ras2_stress_268``, ``ras2_stress_320``, ``ras2_stress_367``,
+       ``ras2_stress_372``
+   * - R106
+     - In broadcast mode port 0's ``RD_EXCL`` of line 0x100001 is served from
+       the write buffer without a memory read. Port 3's ``RD_EXCL`` of the
+       line then takes the same tracker index, and its probes to ports 0,
+       1, 2, 4 and 5 leave in one cycle. Port 0 answers with its dirty line,
+       socket 7's link falls before it answers, and the read gets
+       ``STS_OK`` with port 0's data, which is correct. The reference model
+       walked the ports in order and began a new record at the probe to
+       port 1, which the first transaction had probed, so the probe to
+       port 0 stayed in the old record, port 0's answer was not counted and
+       the model expected ``STS_POISON`` (``stress_ras``, seed 308, on the
+       coverage build only, and seed 396 in warm-up). In the directed test
+       ``lost_owner_rewritten`` with an upgrade, an ``UPGRADE`` answered
+       ``RSP_UPG_GRANT`` after its owner timed out left its record open, and the memory read and probe of the next read on
+       the same index did not begin a new one, so that read's dirty answer
+       was not seen.
+     - low
+     - A record begun at a probe takes over the probes of the same cycle and
+       a memory read issued after the old transaction was answered. A
+       memory read or probe after a record's data response or grant begins
+       a new record.
+     - ``ras2_probe_index_reuse``, ``ras2_stress_396``
+   * - R107
+     - Socket 5 holds a line in M and stops answering probes. A broadcast
+       ``NC_READ`` of the line gets ``STS_POISON`` when the socket's probe
+       wait times out, and the home writes the line poisoned, because no
+       socket answered keeping the line. The read is answered before the
+       test has seen the timeout, and the reference model, which still
+       showed socket 5's copy, took it for an owner left after the read, so
+       it expected a later read of the line clean. The interface
+       specification counts only a probe answer that kept the line in E, M
+       or O. The removal of the socket had also ended before the test
+       reported the loss, so the model still counted the socket as a
+       possible target and left the status of later reads free, which hid
+       the fault. In seed 363 the model's copy check, run in the cycle
+       between the timeout and its report, found the silenced socket's old
+       copy of a line that another port had just written. In seed 334 a
+       directed ``RD_SHARED`` took the answer of an owner that kept the line
+       in S, in the last tick period of the owner's timeout, which a log
+       that already held an error did not show. Whether the home took or dropped that answer is
+       free, and the home granted E with ``STS_POISON``, as it does for a
+       dropped answer. The model still counted the lost owner as a holder
+       and demanded S. In seed 351 the model took such an answer, which had
+       kept the line in O, for an owner left after the poisoned read, where
+       the home had dropped it and written the line poisoned.
+     - low
+     - The model decides from the probe answers alone whether a poisoned
+       read leaves its line unpoisoned. A fall of ``BUSY`` between a
+       timeout and its report ends the lost socket's removal in the model.
+       A holder whose answer the home may have dropped no longer forces a
+       grant of S or keeps a poisoned read from writing its line, and a
+       silenced socket is left out of the copy checks once ``irq_error``
+       has risen, as it already was from the inclusion check.
+     - ``ras2_lost_owner_unreported``, ``ras2_stress_334``,
+       ``ras2_stress_351``, ``ras2_stress_363``
+   * - R108
+     - The reference model was told of a link loss in the cycle in which
+       the test set the link down, one or two edges before ``link_up`` is
+       first sampled low, and took every request of the socket whose REQ
+       credit had not yet come back as perhaps picked. A write-back, clean
+       eviction or cache read that the home picked in the cycles before the
+       loss took effect therefore left its line's poison free where the
+       interface specification decides it, and a response that the home
+       took on the edge after that call was dropped in the model. A timeout
+       took the credit returned on the edge on which the loss takes effect
+       as perhaps dropped.
+     - low
+     - The model dates a link loss at the first edge at which ``link_up``
+       is sampled low, and settles the requests that may still be picked
+       once their credits can have come back. A request whose credit is
+       returned on or before the edge on which the loss takes effect left
+       its buffer before the loss, one returned on the next edge may have
+       done either, and a later one was dropped. The same boundary holds
+       for a timeout. Whether the socket owed a transaction an answer is
+       decided after the answers that the fall still lets in. The interface
+       specification (Loss of a socket) now states how the ports show it.
+     - ``ras2_lost_writeback_pick``, ``ras2_lost_writeback_pick_late``
+   * - R109
+     - In broadcast mode socket 7 stops answering probes, and its own
+       ``NC_READ`` of line 0x10003f probes every other socket. Its probe to
+       socket 7 itself, a target because the host bridge does not see the
+       socket's caches, waits for a PRB credit. The other sockets answer
+       without data, none keeping the line in E, M or O. Socket 7 times out,
+       and the home writes the line poisoned, which is correct, so port 4's
+       later ``RD_EXCL`` gets ``STS_POISON`` at cycle 39,712. The reference
+       model counted a lost socket as owing an answer to a transaction
+       without a requester only from a probe seen at its port, so it set no
+       poison and expected ``STS_OK`` (loss stress, seed 277). Seeds 201 and
+       209 of ``link_down_broadcast`` fail the same way when the link falls
+       before the probe of the socket's own read has left. The same rule
+       poisoned the home's copy for a lost requester's read that another
+       socket answered keeping the line in E, which writes nothing.
+     - low
+     - A lost socket owes the answer to its own ``NC_READ``, looked up
+       before the loss, as it already did for its own ``NC_WRITE`` and
+       ``ATOMIC``, unless another request on the line may own the record,
+       which leaves the poison free. A read of a lost requester whose probe
+       another socket answered keeping the line in E, M or O writes nothing.
+     - ``ras2_stress_277``, ``ras2_link_down_broadcast_201``,
+       ``ras2_link_down_broadcast_209``
    * - R112
      - Every timeout limit is zero while socket 5 holds back its answer to
        the broadcast probe of port 2's ``RD_SHARED``, so the entry's probe

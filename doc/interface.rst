@@ -1628,7 +1628,10 @@ transactions waiting on the lost socket complete at once:
   a write or atomic whose probe to the lost socket itself was not answered
   before the loss,
 * a transaction of its own that collected dirty data and has not yet
-  answered it writes that data to memory,
+  answered it writes that data to memory, poisoned if it came poisoned.
+  This holds also when the socket that supplied the data kept the line in M
+  or O, because the rule above that such a read writes nothing is for a read
+  that collected no dirty data,
 * a cache read of its own that left its REQ buffer before the loss completes
   as if its data response had been delivered. In directed mode its update
   lists the socket in the state it was granted, so a line granted E or M
@@ -1663,6 +1666,12 @@ dropped from the edge before the first edge at which ``irq_error`` is
 sampled high (with ``CTRL.IRQ_EN`` set). When the log already holds an
 error, the loss is not seen at the ports, and whether a response that the
 socket sends in the last tick period of the wait is taken is free.
+
+At the ports a request is seen to leave its REQ buffer by the return of its
+credit. A request of the lost socket whose credit is returned on or before
+the edge on which the loss takes effect left the buffer before the loss.
+Whether one whose credit is returned on the next edge left it before the
+loss or was dropped is free.
 
 Outside directed mode a lost socket stays a broadcast target until its
 removal holds its ports. Every transaction that chooses its targets before

@@ -31,11 +31,52 @@ package vhn_ref_pkg;
   // the socket out of SOCKET_EN at the first fall of reconfig_busy.
   longint lost_at[NUM_PORTS];
   longint gone_at[NUM_PORTS];
+  longint busy_fell_at = -1;
   bit link_fall_seen[NUM_PORTS];
 
   // arrival index of each request, and the cycle in which each arrival's REQ credit came back
   int arrival_of[NUM_PORTS][int];
   longint pick_cycle[NUM_PORTS][int];
+
+  // cycle in which the home answered a request with data, a grant or a pull
+  longint served_at[NUM_PORTS][int];
+
+  // Cache reads of lost sockets that left their REQ buffers before the loss and whose own lookup was
+  // not seen by then, by line. Such a read still completes, and writes the dirty data that it collects.
+  typedef struct {
+    int port;
+    int rtag;
+    outst_t req;
+  } lost_read_t;
+  lost_read_t lost_reads_waiting[longint][$];
+
+  // A request of a socket whose link fell that may have left its REQ buffer before the loss, kept until
+  // its credit can have come back. It was taken as possibly picked, and is settled by its credit.
+  typedef struct {
+    int port;
+    int rtag;
+    int index;
+    outst_t req;
+    bit owner_evicted;
+    bit freed;
+  } loss_pick_t;
+  loss_pick_t loss_picks[$];
+
+  // a transaction that the socket of a falling link may owe an answer, decided once the answers that the
+  // fall still lets in have been taken
+  typedef struct {
+    int h;
+    int port;
+    lineaddr_t line;
+    longint looked_up_at;
+    bit writer;
+    bit reader;
+    bit read_pending;
+  } loss_owed_t;
+  loss_owed_t loss_owed[$];
+
+  // the lost_at that socket_lost assumed for a link whose fall it had not seen, or -1
+  longint loss_settle_at[NUM_PORTS] = '{default: -1};
 
   // probe mode as the testbench knows it
   logic [1:0] ref_mode = MODE_BROADCAST;
@@ -195,6 +236,7 @@ package vhn_ref_pkg;
     owners = 0;
     readers = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      if (given_up_unseen(p)) continue;
       case (cache_state(p, line))
         CST_M, CST_E: writers++;
         CST_O: owners++;
@@ -208,7 +250,7 @@ package vhn_ref_pkg;
     if (unknown_of(line) == '1) return;
     value = golden_get(line);
     for (int p = 0; p < NUM_PORTS; p++)
-      if (holds(p, line) && !same_known(line, caches[p][line].data, value))
+      if (holds(p, line) && !given_up_unseen(p) && !same_known(line, caches[p][line].data, value))
         tb_error($sformatf("%s: port %0d holds stale data for line %h in %s", where, p, line,
                            cst_name(cache_state(p, line))));
   endfunction
@@ -224,6 +266,7 @@ package vhn_ref_pkg;
 
   function automatic void check_touched();
     while (touched.size() > 0) check_line(touched.pop_front(), touched_where.pop_front());
+    loss_settle();
   endfunction
 
   // cache updates from the socket models
@@ -261,6 +304,12 @@ package vhn_ref_pkg;
 
   function automatic bit other_holder(int p, lineaddr_t line);
     for (int q = 0; q < NUM_PORTS; q++) if (q != p && holds(q, line)) return 1;
+    return 0;
+  endfunction
+
+  // the same, leaving out the sockets whose answers the home may have dropped
+  function automatic bit other_holder_except(int p, lineaddr_t line, logic [NUM_PORTS-1:0] skip);
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p && !skip[q] && holds(q, line)) return 1;
     return 0;
   endfunction
 
@@ -331,6 +380,11 @@ package vhn_ref_pkg;
     return opc inside {REQ_RD_SHARED, REQ_RD_EXCL, REQ_UPGRADE};
   endfunction
 
+  // a read whose response the home drops when its socket is lost
+  function automatic bit own_read(logic [3:0] opc);
+    return cache_read(opc) || opc == REQ_NC_READ;
+  endfunction
+
   function automatic void grants_refused_begin(int socket, longint at);
     int keys[$];
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -385,6 +439,9 @@ package vhn_ref_pkg;
   int flush_late_grants[NUM_PORTS];
 
   function automatic void socket_added(int p);
+    for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
+    for (int i = loss_owed.size() - 1; i >= 0; i--) if (loss_owed[i].port == p) loss_owed.delete(i);
+    loss_settle_at[p] = -1;
     socket_enabled[p] = 1;
     grants_refused_after[p] = -1;
     lost_at[p] = -1;
@@ -394,6 +451,7 @@ package vhn_ref_pkg;
 
   // last line each port read, for tests that observe the order of other ports' writes
   line_t read_value[NUM_PORTS][longint];
+  logic [1:0] read_status[NUM_PORTS][longint];
 
   // The carry of an add and the compare of a compare-and-swap reach every byte of the operand, so one
   // unknown byte of the old value leaves all of them unknown.
@@ -638,6 +696,7 @@ package vhn_ref_pkg;
         outst[p][int'(m.rtag)].maybe_error = 1;
     end
     arrival_of[p][int'(m.rtag)] = arrivals[p];
+    served_at[p].delete(int'(m.rtag));
     stat_req_in++;
     stat_req_in_port[p]++;
     last_req_in_cycle = cycle;
@@ -673,6 +732,8 @@ package vhn_ref_pkg;
     bit read_seen;
     bit read_poisoned;
     logic [NUM_PORTS-1:0] probed;
+    longint probed_at[NUM_PORTS];
+    longint read_at;
     logic [NUM_PORTS-1:0] owner_probed;
     logic [NUM_PORTS-1:0] answered;
     logic [NUM_PORTS-1:0] answered_late;
@@ -694,6 +755,14 @@ package vhn_ref_pkg;
     bit partial_write;
     bit dirty_released;
     bit broadcast;
+    longint claimed_at;
+    int claimed_by;
+    bit owner_unsure;
+    longint final_at;
+    bit copy_saved;
+    bit copy_had;
+    bit copy_was;
+    bit copy_free;
   } htx_t;
 
   htx_t htx[int];
@@ -744,6 +813,12 @@ package vhn_ref_pkg;
   // rise does not date the loss
   bit irq_rise_other = 0;
 
+  // a silenced socket whose timeout may have been logged, whose cache the home may have given up before
+  // the test reports the loss
+  function automatic bit given_up_unseen(int p);
+    return timeout_suspect[p] && irq_rose_at >= 0;
+  endfunction
+
   // a silenced socket whose timeout may have been logged can already be given up and swept from the
   // filter before the test reports the loss
   function automatic bit inclusion_port(int p);
@@ -780,6 +855,8 @@ package vhn_ref_pkg;
     r.read_seen = 0;
     r.read_poisoned = 0;
     r.probed = '0;
+    for (int q = 0; q < NUM_PORTS; q++) r.probed_at[q] = -1;
+    r.read_at = -1;
     r.owner_probed = '0;
     r.answered = '0;
     r.answered_late = '0;
@@ -800,6 +877,14 @@ package vhn_ref_pkg;
     r.comp_ack_seen = 0;
     r.partial_write = 0;
     r.dirty_released = 0;
+    r.claimed_at = -1;
+    r.claimed_by = -1;
+    r.owner_unsure = 0;
+    r.final_at = -1;
+    r.copy_saved = 0;
+    r.copy_had = 0;
+    r.copy_was = 0;
+    r.copy_free = 0;
     r.broadcast = r.lookup == LOOKUP_OUTSIDE && ref_mode == MODE_BROADCAST && !warmup_running && uerr_epoch != mode_epoch;
     htx[h] = r;
   endfunction
@@ -813,8 +898,33 @@ package vhn_ref_pkg;
     int h;
     if (m.opc == PRB_FLUSH_CACHE) return;
     h = int'(m.htag);
-    if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p]) htx_begin(h, m.line);
+    if (!htx.exists(h) || htx[h].line != m.line || htx[h].probed[p] ||
+        (htx[h].final_at >= 0 && cycle > htx[h].final_at)) begin
+      htx_t old;
+      bit same;
+      same = htx.exists(h) && htx[h].line == m.line;
+      if (same) old = htx[h];
+      htx_begin(h, m.line);
+
+      // The ports are walked in order, so the probes that the new transaction sent in this cycle to ports
+      // below p went to the old record, as did a memory read issued after the old transaction was answered.
+      if (same) begin
+        for (int q = 0; q < NUM_PORTS; q++)
+          if (old.probed[q] && old.probed_at[q] == cycle) begin
+            htx[h].probed[q] = 1'b1;
+            htx[h].probed_at[q] = cycle;
+            htx[h].owner_probed[q] = old.owner_probed[q];
+          end
+        if (old.read_seen && old.answered_cycle >= 0 && old.read_at > old.answered_cycle) begin
+          htx[h].read_seen = 1;
+          htx[h].read_poisoned = old.read_poisoned;
+          htx[h].read_at = old.read_at;
+          htx[h].looked_up_at = old.read_at;
+        end
+      end
+    end
     htx[h].probed[p] = 1'b1;
+    htx[h].probed_at[p] = cycle;
     htx[h].probe_opc = m.opc;
     if (owner_of(p, m.line)) htx[h].owner_probed[p] = 1'b1;
   endfunction
@@ -822,7 +932,9 @@ package vhn_ref_pkg;
   // a response that arrives after its port was lost is dropped by the home
   function automatic void port_answer(int p, rsp_msg_t m);
     int h;
+    int lost_lookup;
     h = int'(m.htag);
+    lost_lookup = 0;
     if (htx.exists(h))
       trace(htx[h].line, $sformatf("home takes %s htag %0d from port %0d, lost at %0d, irq rose at %0d", rsp_name(m.opc),
                                    m.htag, p, lost_at[p], irq_rose_at));
@@ -830,6 +942,7 @@ package vhn_ref_pkg;
     if (m.opc == RSP_COMP_ACK && htx.exists(h) && htx[h].requester == p) htx[h].comp_ack_seen = 1;
     if (!(m.opc inside {RSP_PRB_ACK, RSP_PRB_ACK_DATA})) return;
     if (!htx.exists(h) || !htx[h].probed[p] || htx[h].answered[p]) return;
+    if (m.opc == RSP_PRB_ACK_DATA) lost_lookup = lost_read_lookup(h);
     htx[h].answered[p] = 1'b1;
     htx[h].answered_at[p] = cycle;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
@@ -853,8 +966,10 @@ package vhn_ref_pkg;
           home_poison_free[longint'(htx[h].line)] = 1;
         end else set_home_poison(longint'(htx[h].line), 0);
       end
-      // a merge, or a transaction whose requester is lost, writes the dirty data unpoisoned
-      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 0);
+      // a merge writes the dirty data unpoisoned, and so does a transaction whose requester is lost,
+      // also when the socket that gave the data kept the line
+      if ((!htx[h].kept[p] && htx[h].partial_write) || htx[h].requester_lost) set_home_poison(longint'(htx[h].line), 0);
+      else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
     end
 
     // poisoned probe data keeps its poison through every merge and write of the line
@@ -865,7 +980,21 @@ package vhn_ref_pkg;
         home_poison[longint'(htx[h].line)] = 1;
         home_poison_free.delete(longint'(htx[h].line));
       end
-      if (!htx[h].kept[p] && (htx[h].partial_write || htx[h].requester_lost)) set_home_poison(longint'(htx[h].line), 1);
+      if ((!htx[h].kept[p] && htx[h].partial_write) || htx[h].requester_lost) set_home_poison(longint'(htx[h].line), 1);
+      else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
+    end
+
+    // An invalidating record without a requester may be an eviction, which writes the dirty data it
+    // collects with that data's poison. A request that claims the record later restores the copy.
+    if (m.opc == RSP_PRB_ACK_DATA && !htx[h].kept[p] && htx[h].requester < 0 && !htx[h].requester_lost &&
+        !htx[h].partial_write && htx[h].probe_opc == PRB_INV && !htx[h].broadcast &&
+        !lost_writes.exists(longint'(htx[h].line)) && !htx[h].copy_saved) begin
+      htx[h].copy_saved = 1;
+      htx[h].copy_had = home_poison.exists(longint'(htx[h].line));
+      htx[h].copy_was = htx[h].copy_had && home_poison[longint'(htx[h].line)];
+      htx[h].copy_free = home_poison_free.exists(longint'(htx[h].line));
+      home_poison[longint'(htx[h].line)] = m.status == STS_POISON;
+      home_poison_free.delete(longint'(htx[h].line));
     end
   endfunction
 
@@ -873,8 +1002,11 @@ package vhn_ref_pkg;
     lineaddr_t line;
     line = local_to_sys(local_line);
     trace(line, $sformatf("memory read htag %0d", h));
-    if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen) htx_begin(h, line);
+    if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen ||
+        (htx[h].final_at >= 0 && cycle > htx[h].final_at))
+      htx_begin(h, line);
     htx[h].read_seen = 1;
+    htx[h].read_at = cycle;
   endfunction
 
   function automatic void port_mem_data(int h, bit poisoned);
@@ -902,8 +1034,17 @@ package vhn_ref_pkg;
   endfunction
 
   function automatic void port_busy_fell();
+    longint line;
+    busy_fell_at = cycle;
     for (int p = 0; p < NUM_PORTS; p++) if (lost_at[p] >= 0 && gone_at[p] < 0) gone_at[p] = cycle;
     warmup_running = 0;
+
+    // a removal ends only after the lost socket's reads have completed
+    if (lost_reads_waiting.first(line))
+      do
+        for (int i = lost_reads_waiting[line].size() - 1; i >= 0; i--)
+          if (gone_at[lost_reads_waiting[line][i].port] >= 0) lost_reads_waiting[line].delete(i);
+      while (lost_reads_waiting.next(line));
   endfunction
 
   // a partial write on a line that a lost target may have held dirty: certain once the target is lost
@@ -940,8 +1081,38 @@ package vhn_ref_pkg;
     return mem_poison.exists(local_line) || mem_rresp.exists(local_line);
   endfunction
 
+  // answers taken up to a cycle belong to an earlier transaction on the htag
+  function automatic void htx_drop_answers(int h, longint upto);
+    if (htx[h].poisoned_data && htx[h].poisoned_at <= upto) htx[h].poisoned_data = 0;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (htx[h].answered_at[q] <= upto) begin
+        htx[h].dirty_from[q] = 1'b0;
+        htx[h].kept_owner[q] = 1'b0;
+      end
+    htx[h].dirty = htx[h].dirty_from != 0;
+    htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
+  endfunction
+
   function automatic void htx_answered(int p, outst_t o, int h, logic [2:0] granted);
+    served_at[p][int'(o.req.rtag)] = cycle;
     if (!htx.exists(h) || htx[h].line != o.line) return;
+
+    // the record was a request's, not an eviction's
+    if (htx[h].copy_saved && htx[h].requester < 0) begin
+      if (htx[h].copy_had) home_poison[longint'(htx[h].line)] = htx[h].copy_was;
+      else home_poison.delete(longint'(htx[h].line));
+      if (htx[h].copy_free) home_poison_free[longint'(htx[h].line)] = 1;
+      htx[h].copy_saved = 0;
+    end
+
+    // A record that socket_lost could not give to the lost read alone goes to this request when it
+    // fits it, and is otherwise the lost read's, taken over. A request that took over the htag would
+    // have probed again a live socket that the record shows probed, which would have begun a new record.
+    if (htx[h].requester < 0 && htx[h].claimed_at >= 0) begin
+      if (!record_fits(p, o, htx[h])) htx_drop_answers(h, htx[h].claimed_at);
+      else if (!reprobed_by(p, htx[h])) htx[h].owner_unsure = 1;
+      if (!htx[h].owner_unsure) htx[h].claimed_at = -1;
+    end
 
     // A later request to the line can reuse the htag without a memory read or a probe of its own, so
     // the record still holds the earlier transaction's poisoned or dirty answers. They are dropped here.
@@ -951,15 +1122,11 @@ package vhn_ref_pkg;
     // purpose. The merge test of a write and the dirty-release rule after a read also use these fields
     // without the test.
     if (htx[h].requester >= 0 && (htx[h].requester != p || htx[h].requester_rtag != int'(o.req.rtag))) begin
-      if (htx[h].poisoned_data && htx[h].poisoned_at <= htx[h].answered_cycle) htx[h].poisoned_data = 0;
-      for (int q = 0; q < NUM_PORTS; q++)
-        if (htx[h].answered_at[q] <= htx[h].answered_cycle) begin
-          htx[h].dirty_from[q] = 1'b0;
-          htx[h].kept_owner[q] = 1'b0;
-        end
-      htx[h].dirty = htx[h].dirty_from != 0;
-      htx[h].dirty_released = (htx[h].dirty_from & ~htx[h].kept) != 0;
+      htx_drop_answers(h, htx[h].answered_cycle);
       htx[h].answered_cycle = -1;
+      htx[h].owner_unsure = 0;
+      htx[h].claimed_at = -1;
+      htx[h].claimed_by = -1;
     end
     if (htx[h].answered_cycle < 0) htx[h].answered_cycle = cycle;
     htx[h].requester_rtag = int'(o.req.rtag);
@@ -968,10 +1135,53 @@ package vhn_ref_pkg;
     htx[h].upgrade = o.req.opc == REQ_UPGRADE;
   endfunction
 
-  // a lost socket whose answer kept the line counts as a holder for the grant, though its copy is gone
+  // the probe that a request's transaction sends, or -1 for a request that probes nothing
+  function automatic int probe_of(logic [3:0] opc);
+    case (opc)
+      REQ_RD_SHARED: return int'(PRB_DOWNGRADE);
+      REQ_RD_EXCL, REQ_UPGRADE, REQ_NC_WRITE, REQ_ATOMIC: return int'(PRB_INV);
+      REQ_NC_READ: return int'(PRB_READ);
+      default: return -1;
+    endcase
+  endfunction
+
+  // A lookup record may be the request's own when it began after the request reached the home, its
+  // probes are those of the request, and a cache read did not probe its own requester.
+  function automatic bit record_fits(int p, outst_t o, htx_t r);
+    if (r.line != o.line || !o.sent || r.looked_up_at < o.sent_at || probe_of(o.req.opc) < 0) return 0;
+    if (cache_read(o.req.opc) && r.probed[p]) return 0;
+    return r.probed == '0 || int'(r.probe_opc) == probe_of(o.req.opc);
+  endfunction
+
+  // a broadcast request of port p would probe a live socket that the record shows probed
+  function automatic bit reprobed_by(int p, htx_t r);
+    if (!r.broadcast || ref_mode != MODE_BROADCAST || mode_uncertain) return 0;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (r.probed[q] && q != p && q != r.claimed_by && lost_at[q] < 0 && socket_enabled[q] && !socket_leaving[q])
+        return 1;
+    return 0;
+  endfunction
+
+  // another socket's request, not yet answered, that the record may belong to as well
+  function automatic bit record_contested(int p, htx_t r);
+    int keys[$];
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p) continue;
+      outst_keys(q, keys);
+      foreach (keys[k])
+        if (!served_at[q].exists(keys[k]) && !outst[q][keys[k]].expect_error && record_fits(q, outst[q][keys[k]], r))
+          return 1;
+    end
+    return 0;
+  endfunction
+
+  // a lost socket whose answer kept the line counts as a holder for the grant, though its copy is gone,
+  // unless the home may have dropped that answer
   function automatic bit lost_kept(int p, lineaddr_t line, int h);
+    logic [NUM_PORTS-1:0] late;
     if (!htx.exists(h) || htx[h].line != line) return 0;
-    for (int q = 0; q < NUM_PORTS; q++) if (q != p && htx[h].kept[q] && lost_at[q] >= 0) return 1;
+    late = late_answers(htx[h]);
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p && htx[h].kept[q] && lost_at[q] >= 0 && !late[q]) return 1;
     return 0;
   endfunction
 
@@ -987,16 +1197,18 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
-  // A poisoned read is written back poisoned unless a socket still owns the line after it. A socket
-  // whose answer kept the line in E, M or O counts even when it has evicted the line since, because
-  // its eviction is ordered behind the read.
+  // A poisoned read is written back poisoned unless a socket answered its probe keeping the line in E,
+  // M or O. The answer decides, not the caches at the response: a socket that has evicted the line
+  // since still counts, because its eviction is ordered behind the read, and a lost socket that the
+  // test has not yet reported still shows the copy that went with it. An answer that the home may have
+  // dropped does not count, because a poisoned read shows that it was dropped.
   function automatic bit owner_left(int p, outst_t o, int h);
-    bit have;
-    have = htx.exists(h) && htx[h].line == o.line && htx[h].looked_up_at >= o.sent_at;
+    logic [NUM_PORTS-1:0] late;
+    if (!htx.exists(h) || htx[h].line != o.line || htx[h].looked_up_at < o.sent_at) return 0;
+    late = late_answers(htx[h]);
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p && cache_read(o.req.opc)) continue;
-      if (cache_state(q, o.line) inside {CST_E, CST_M, CST_O}) return 1;
-      if (have && htx[h].answered[q] && htx[h].kept_owner[q]) return 1;
+      if (htx[h].answered[q] && htx[h].kept_owner[q] && !late[q]) return 1;
     end
     return 0;
   endfunction
@@ -1097,7 +1309,7 @@ package vhn_ref_pkg;
   // it is poisoned when its probe to the line's owner went unanswered, and the home's copy of a line that
   // a lost socket owned is poisoned from the loss. A dirty answer from another socket clears the poison
   // in both modes.
-  function automatic status_pred_t predict_status(int p, outst_t o, int h);
+  function automatic status_pred_t predict_status_of(int p, outst_t o, int h);
     status_pred_t s;
     htx_t r;
     bit have;
@@ -1180,6 +1392,24 @@ package vhn_ref_pkg;
     return s;
   endfunction
 
+  // A record that may be a lost read's as well as this request's is judged both ways.
+  function automatic status_pred_t predict_status(int p, outst_t o, int h);
+    status_pred_t s;
+    status_pred_t other;
+    htx_t saved;
+    s = predict_status_of(p, o, h);
+    if (!htx.exists(h) || htx[h].line != o.line || !htx[h].owner_unsure) return s;
+    saved = htx[h];
+    htx_drop_answers(h, saved.claimed_at);
+    other = predict_status_of(p, o, h);
+    htx[h] = saved;
+    if ((other.may_ok && !s.may_ok) || (other.may_poison && !s.may_poison))
+      s.why = $sformatf("%s, or %s if the record was a lost read's", s.why, other.why);
+    s.may_ok |= other.may_ok;
+    s.may_poison |= other.may_poison;
+    return s;
+  endfunction
+
   // a response that the home sent: every field is predicted here
   function automatic void home_rsp_out(int p, logic [RSP_HDR_W-1:0] hdr, line_t data);
     rsp_msg_t m;
@@ -1190,6 +1420,7 @@ package vhn_ref_pkg;
     bit strict_mode;
     status_pred_t pred;
     longint picked;
+    logic [NUM_PORTS-1:0] late;
     m = unpack_rsp(hdr);
     stat_rsp_out++;
     if (!outst[p].exists(int'(m.rtag))) begin
@@ -1232,6 +1463,7 @@ package vhn_ref_pkg;
 
         // status
         htx_answered(p, o, int'(m.htag), m.state);
+        if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) htx[int'(m.htag)].final_at = cycle;
         pred = predict_status(p, o, int'(m.htag));
         if (pred.may_ok && pred.may_poison) stat_status_free++;
         else if (pred.may_poison) stat_status_poison++;
@@ -1249,11 +1481,14 @@ package vhn_ref_pkg;
         // granted state
         case (o.req.opc)
           REQ_RD_SHARED: begin
-            if (other_holder(p, o.line) || lost_kept(p, o.line, int'(m.htag))) begin
+            // a holder whose answer the home may have dropped counts as answering I, which allows E
+            late = '0;
+            if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) late = late_answers(htx[int'(m.htag)]);
+            if (other_holder_except(p, o.line, late) || lost_kept(p, o.line, int'(m.htag))) begin
               if (m.state != CST_S)
                 tb_error($sformatf("%s: granted %s while another socket holds the line", where,
                                    cst_name(m.state)));
-            end else if (!other_evicting(p, o.line) && strict_mode &&
+            end else if (!other_holder(p, o.line) && !other_evicting(p, o.line) && strict_mode &&
                        !lost_listed(p, o.line, picked_at(p, int'(o.req.rtag), o.sent_at))) begin
               if (m.state != CST_E)
                 tb_error($sformatf("%s: granted %s, expected E (no other holder)", where, cst_name(m.state)));
@@ -1271,6 +1506,7 @@ package vhn_ref_pkg;
           tb_error($sformatf("%s: DATA for an upgrade whose copy is still held, expected UPG_GRANT", where));
 
         read_value[p][longint'(o.line)] = data;
+        read_status[p][longint'(o.line)] = m.status;
 
         // data in the line's serialization order
         if (o.req.opc == REQ_ATOMIC) expect_data = o.old_line;
@@ -1295,6 +1531,7 @@ package vhn_ref_pkg;
 
       RSP_UPG_GRANT: begin
         htx_answered(p, o, int'(m.htag), CST_M);
+        if (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line) htx[int'(m.htag)].final_at = cycle;
         if (o.req.opc != REQ_UPGRADE) tb_error($sformatf("%s: UPG_GRANT not expected", where));
         else if (own == CST_I)
           tb_error($sformatf("%s: UPG_GRANT to a socket whose copy was invalidated", where));
@@ -1541,6 +1778,30 @@ package vhn_ref_pkg;
     return 0;
   endfunction
 
+  // a read of the lost socket that the record may be the lookup of, which a cache read that the record
+  // probed cannot be
+  function automatic bit own_read_fits(int p, htx_t r);
+    int keys[$];
+    outst_keys(p, keys);
+    foreach (keys[k])
+      if ((cache_read(outst[p][keys[k]].req.opc) || outst[p][keys[k]].req.opc == REQ_NC_READ) &&
+          record_fits(p, outst[p][keys[k]], r))
+        return 1;
+    return 0;
+  endfunction
+
+  // the lost socket's own NC_READ of the line, or with nc clear its cache read, sent by the transaction's
+  // lookup
+  function automatic bit own_read_pending(int p, lineaddr_t line, longint looked_up_at, bit nc);
+    int keys[$];
+    outst_keys(p, keys);
+    foreach (keys[k])
+      if (outst[p][keys[k]].line == line && outst[p][keys[k]].sent && outst[p][keys[k]].sent_at <= looked_up_at &&
+          (nc ? outst[p][keys[k]].req.opc == REQ_NC_READ : cache_read(outst[p][keys[k]].req.opc)))
+        return 1;
+    return 0;
+  endfunction
+
   // a request of a port other than p on the line, to which a record without a requester may belong
   function automatic bit other_request(int p, lineaddr_t line);
     int keys[$];
@@ -1573,28 +1834,65 @@ package vhn_ref_pkg;
   // socket as well, and that probe may still wait for a credit at the loss. It is owed all the same once
   // the write's transaction was seen before the loss and no other request on the line can own the record.
   // Otherwise the write may wait behind another transaction and choose its targets after the hold, so
-  // the line's poison is left free.
-  function automatic void owed_without_requester(int h, int p);
+  // the line's poison is left free. A lost socket's own NC_READ probes the socket in the same way. A read
+  // whose probe another socket answered keeping the line in E, M or O writes nothing. With later set, the
+  // home has not yet sampled the link low, so the decision waits for the answers that the fall lets in.
+  function automatic void owed_without_requester(int h, int p, bit later);
     htx_t r;
-    bit owed;
     bit writer;
+    bit reader;
+    loss_owed_t w;
     r = htx[h];
     if (r.lookup != LOOKUP_OUTSIDE || r.dirty) return;
     writer = r.requester < 0 && write_pending(p, r.line, r.looked_up_at);
-    if (r.requester < 0 ? !(read_pending(p, r.line, r.looked_up_at) || writer) :
-                          !(r.requester == p || lost_at[r.requester] >= 0))
+    if (r.requester < 0 ? !(own_read_fits(p, r) || writer) : !(r.requester == p || lost_at[r.requester] >= 0))
       return;
+    // a record with no probe yet is the NC_READ's when the socket has no cache read of the line
+    reader = (r.requester < 0 || r.requester == p) && !writer &&
+        own_read_pending(p, r.line, r.looked_up_at, 1) &&
+        (r.probed != '0 ? r.probe_opc == PRB_READ : !own_read_pending(p, r.line, r.looked_up_at, 0));
+    w.h = h;
+    w.port = p;
+    w.line = r.line;
+    w.looked_up_at = r.looked_up_at;
+    w.writer = writer;
+    w.reader = reader;
+    w.read_pending = read_pending(p, r.line, r.looked_up_at);
+    if (later) loss_owed.push_back(w);
+    else owed_decide(w);
+  endfunction
+
+  function automatic void owed_decide(loss_owed_t w);
+    htx_t r;
+    bit owed;
+    bit writer;
+    bit reader;
+    int h;
+    int p;
+    h = w.h;
+    p = w.port;
+    if (!htx.exists(h) || htx[h].line != w.line || htx[h].looked_up_at != w.looked_up_at || htx[h].dirty) return;
+    r = htx[h];
+    writer = w.writer;
+    reader = w.reader;
     owed = 0;
     for (int q = 0; q < NUM_PORTS; q++)
       if (r.probed[q] && !r.answered[q] && (q == p || lost_at[q] >= 0)) owed = 1;
-    if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] &&
-        !read_pending(p, r.line, r.looked_up_at) && !other_request(p, r.line))
+    if (writer && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] && !w.read_pending &&
+        !other_request(p, r.line))
       owed = 1;
+    if (reader && !r.answered[p] && !loss_blurred[p] && r.looked_up_at < lost_at[p] && !other_request(p, r.line))
+      owed = 1;
+    if (!writer && (r.answered & r.kept_owner) != '0) begin
+      owed = 0;
+      reader = 0;
+    end
     // a live socket's dirty answer that comes after the loss is still written, unpoisoned
     if (owed) begin
       set_home_poison(longint'(r.line), 1);
       if (!writer) htx[h].requester_lost = 1;
-    end else if (writer && !r.answered[p] && !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
+    end else if ((writer || reader) && !r.answered[p] &&
+                 !(home_poison.exists(longint'(r.line)) && home_poison[longint'(r.line)]))
       home_poison_free[longint'(r.line)] = 1;
   endfunction
 
@@ -1622,6 +1920,7 @@ package vhn_ref_pkg;
     irq_rose_at = -1;
     irq_rise_other = 0;
     poison_beat_at = -1;
+    busy_fell_at = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lost_at[p] = -1;
       gone_at[p] = -1;
@@ -1631,20 +1930,138 @@ package vhn_ref_pkg;
       timeout_suspect[p] = 0;
       arrival_of[p].delete();
       pick_cycle[p].delete();
+      served_at[p].delete();
+      loss_settle_at[p] = -1;
+    end
+    loss_picks.delete();
+    loss_owed.delete();
+    lost_reads_waiting.delete();
+  endfunction
+
+  // The home drops the response of a cache read picked before the loss, so the record of the latest
+  // lookup on its line gets no requester, and a later request that takes over its htag without a
+  // memory read would be predicted from the dirty answers the lost read took. The record is given
+  // the lost read as requester, so that those answers are dropped as for any other takeover.
+  // A record whose probes do not fit the read is another request's. One that fits another waiting
+  // request as well, such as a read whose probe to the lost socket still waited for a credit, is
+  // settled by the response that uses it. A read that may have been dropped claims no record, and its
+  // lookup, if one comes, shows that it was picked.
+  function automatic void lost_read_record(int p, int rtag, outst_t o, bit picked);
+    int h;
+    bit fits;
+    bit known;
+    longint line;
+    lost_read_t w;
+    line = longint'(o.line);
+    h = htx_of_line(o.line);
+    fits = h >= 0 && htx[h].requester < 0 && record_fits(p, o, htx[h]);
+
+    // a read whose own lookup may still come
+    known = 0;
+    if (lost_reads_waiting.exists(line))
+      for (int i = 0; i < lost_reads_waiting[line].size(); i++)
+        if (lost_reads_waiting[line][i].port == p && lost_reads_waiting[line][i].rtag == rtag) known = 1;
+    if (!known && (!fits || record_contested(p, htx[h]))) begin
+      w.port = p;
+      w.rtag = rtag;
+      w.req = o;
+      lost_reads_waiting[line].push_back(w);
+    end
+    if (!picked || !fits) return;
+    if (record_contested(p, htx[h])) begin
+      htx[h].claimed_at = cycle;
+      htx[h].claimed_by = p;
+    end else begin
+      htx[h].requester = p;
+      htx[h].requester_rtag = rtag;
+      htx[h].answered_cycle = cycle;
+    end
+  endfunction
+
+  // A record that gets its first data answer after the loss may be the lookup of a waiting lost read:
+  // 1 when it is, and the record takes the read as its lost requester, 2 when another request may own
+  // it as well, 0 when it is not.
+  function automatic int lost_read_lookup(int h);
+    longint line;
+    line = longint'(htx[h].line);
+    if (!lost_reads_waiting.exists(line) || htx[h].requester >= 0 || htx[h].requester_lost) return 0;
+    for (int i = 0; i < lost_reads_waiting[line].size(); i++) begin
+      lost_read_t w;
+      w = lost_reads_waiting[line][i];
+      if (!record_fits(w.port, w.req, htx[h])) continue;
+      if (record_contested(w.port, htx[h])) return 2;
+      htx[h].requester = w.port;
+      htx[h].requester_rtag = w.rtag;
+      htx[h].answered_cycle = cycle;
+      htx[h].requester_lost = 1;
+      trace(htx[h].line, $sformatf("htag %0d is the lookup of lost port %0d's %s", h, w.port, req_name(w.req.req.opc)));
+      lost_reads_waiting[line].delete(i);
+      if (lost_reads_waiting[line].size() == 0) lost_reads_waiting.delete(line);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void loss_pick_settle(loss_pick_t w);
+    int p;
+    outst_t o;
+    longint line;
+    p = w.port;
+    o = w.req;
+    line = longint'(o.line);
+
+    // a write-back dropped from the buffer writes nothing
+    if (!pick_cycle[p].exists(w.index) || pick_cycle[p][w.index] > lost_at[p] + 2) begin
+      if (o.req.opc == REQ_WRITEBACK && w.freed) home_poison_free.delete(line);
+      return;
+    end
+    if (pick_cycle[p][w.index] > lost_at[p] + 1) begin
+      if (own_read(o.req.opc)) lost_read_record(p, w.rtag, o, 0);
+      return;
+    end
+    trace(o.line, $sformatf("%s of lost port %0d left its REQ buffer before the loss", req_name(o.req.opc), p));
+    case (o.req.opc)
+      REQ_WRITEBACK: begin
+        set_home_poison(line, 1);
+        lost_writeback_pick[line] = pick_cycle[p][w.index];
+      end
+      REQ_EVICT_CLEAN: begin
+        lost_held[p].delete(line);
+        if (w.owner_evicted) lost_read_at[line] = lost_at[p];
+      end
+      default: lost_read_record(p, w.rtag, o, 1);
+    endcase
+  endfunction
+
+  // Once the fall of a lost link has been seen and the credits up to the edge on which the loss takes
+  // effect have come back, the requests kept by socket_lost are settled, and the reads it timed by its
+  // assumed loss take the edge seen.
+  function automatic void loss_settle();
+    longint line;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (loss_settle_at[p] < 0 || !link_fall_seen[p] || cycle < lost_at[p] + 2) continue;
+      foreach (loss_picks[i]) if (loss_picks[i].port == p) loss_pick_settle(loss_picks[i]);
+      for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
+      foreach (loss_owed[i]) if (loss_owed[i].port == p) owed_decide(loss_owed[i]);
+      for (int i = loss_owed.size() - 1; i >= 0; i--) if (loss_owed[i].port == p) loss_owed.delete(i);
+      if (lost_read_at.first(line))
+        do if (lost_read_at[line] == loss_settle_at[p]) lost_read_at[line] = lost_at[p]; while (lost_read_at.next(line));
+      loss_settle_at[p] = -1;
     end
   endfunction
 
   // Whether a request of a lost port left its REQ buffer before the loss: 2 when its credit came back
-  // by the last cycle the socket was surely served, 1 when it came back so close to the loss that it
-  // may have been dropped, 0 when it was dropped. Credits of dropped requests also come back.
+  // by the edge on which the loss took effect, 1 when it came back on the edge after, which a credit
+  // returned a cycle late for a request picked before the loss shares with one of a dropped request, 0
+  // when it was dropped. Credits of dropped requests also come back.
   function automatic int picked_before_loss(int p, int rtag, longint sure);
     int index;
     // an rtag's arrival record is left from an earlier request until the request reaches the home
     if (!outst[p].exists(rtag) || !outst[p][rtag].sent || !arrival_of[p].exists(rtag)) return 0;
     index = arrival_of[p][rtag];
 
-    // A link loss is told to the model in its own cycle, before the credits of the last requests picked
-    // ahead of it have come back, so the next ones in the buffer may still have been picked.
+    // A link loss is told to the model before the home has sampled the link low, so the next ones in
+    // the buffer may still be picked. loss_settle decides them once their credits can have come back.
     if (!pick_cycle[p].exists(index))
       return cycle <= lost_at[p] + 2 && index < req_removed(p) + (lost_at[p] + 3 - cycle) ? 1 : 0;
     if (pick_cycle[p][index] <= sure) return 2;
@@ -1662,6 +2079,7 @@ package vhn_ref_pkg;
     int keys[$];
     longint sure;
     bit by_timeout;
+    bit settle_later;
     owned.delete();
     timeout_suspect[p] = 0;
 
@@ -1674,18 +2092,31 @@ package vhn_ref_pkg;
     if (lost_at[p] < 0) begin
       loss_blurred[p] = 0;
       leaving_at_loss[p] = socket_leaving[p];
-      if (link_down[p] || irq_rose_at <= 1) lost_at[p] = cycle;
+      // The link is driven low on the next edge at the latest, and the home takes a response on the
+      // first edge at which it samples the link low. port_link_fell sets the edge it sees.
+      if (link_down[p]) lost_at[p] = cycle + 1;
+      else if (irq_rose_at <= 1) lost_at[p] = cycle;
       else if (by_timeout) begin
         lost_at[p] = irq_rose_at - 2;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_dropped(h, p);
+
+        // BUSY reads 1 from a loss until the removal of the lost socket ends, so a fall of BUSY since
+        // the loss, before the test reported it, ended that removal
+        if (busy_fell_at > lost_at[p] + 1) gone_at[p] = busy_fell_at;
       end else begin
         lost_at[p] = cycle;
         loss_blurred[p] = 1;
         for (int h = 0; h < TRK_N_MAX; h++) if (htx.exists(h)) answer_maybe_dropped(h, p);
       end
     end
-    sure = lost_at[p];
-    if (!link_down[p] && timeout_from[p] >= 0 && !by_timeout) sure = timeout_from[p] - 1;
+    // A request whose REQ credit came back by the edge on which the loss takes effect left its buffer
+    // before the loss. Until the fall of a link is seen, only the credits seen so far are sure, and the
+    // requests that may still follow are settled once their credits can have come back.
+    settle_later = link_down[p] && (!link_fall_seen[p] || cycle <= lost_at[p] + 1);
+    if (settle_later) sure = cycle;
+    else if (link_down[p] || by_timeout) sure = lost_at[p] + 1;
+    else if (timeout_from[p] >= 0) sure = timeout_from[p] - 1;
+    else sure = lost_at[p];
     irq_rise_other = 0;
     timeout_from[p] = -1;
     lost_held[p].delete();
@@ -1711,7 +2142,9 @@ package vhn_ref_pkg;
     foreach (keys[k]) begin
       outst_t o;
       int h;
+      bit was_free;
       o = outst[p][keys[k]];
+      was_free = home_poison_free.exists(longint'(o.line));
       if (o.req.opc == REQ_WRITEBACK && !o.wrote) begin
         unknown_bytes[o.line] = '1;
         // A write-back whose data a probe took writes nothing in directed mode, where its lookup does
@@ -1783,25 +2216,45 @@ package vhn_ref_pkg;
         lost_read_at[longint'(o.line)] = lost_at[p];
       end
 
+      // An upgrade's record that another request may own as well leaves the line's poison free.
       if (o.req.opc == REQ_UPGRADE) begin
         h = htx_of_line(o.line);
-        if (h >= 0 && htx[h].requester < 0 && o.sent && htx[h].looked_up_at >= o.sent_at && !htx[h].probed[p])
-          upgrade_requester_lost(h);
-      end
-
-      // The home drops the response of a cache read picked before the loss, so the record of the latest
-      // lookup on its line gets no requester, and a later request that takes over its htag without a
-      // memory read would be predicted from the dirty answers the lost read took. The record is given
-      // the lost read as requester, so that those answers are dropped as for any other takeover.
-      if (cache_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 2) begin
-        h = htx_of_line(o.line);
-        if (h >= 0 && htx[h].requester < 0 && htx[h].looked_up_at >= o.sent_at && !htx[h].probed[p]) begin
-          htx[h].requester = p;
-          htx[h].requester_rtag = keys[k];
-          htx[h].answered_cycle = cycle;
+        if (h >= 0 && htx[h].requester < 0 && record_fits(p, o, htx[h])) begin
+          if (!record_contested(p, htx[h])) upgrade_requester_lost(h);
+          else if (!(home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]))
+            home_poison_free[longint'(o.line)] = 1;
         end
       end
+
+      if (own_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 2)
+        lost_read_record(p, keys[k], o, 1);
+      else if (own_read(o.req.opc) && picked_before_loss(p, keys[k], sure) == 1 && !settle_later)
+        lost_read_record(p, keys[k], o, 0);
+
+      // requests whose credits may still come back before the loss takes effect
+      if (settle_later && picked_before_loss(p, keys[k], sure) == 1 &&
+          (own_read(o.req.opc) || o.req.opc == REQ_EVICT_CLEAN ||
+           (o.req.opc == REQ_WRITEBACK && !o.wrote &&
+            (!(wbbuf[p].exists(o.line) && wbbuf[p][o.line].given) || !owned_poisoned)))) begin
+        loss_pick_t w;
+        w.port = p;
+        w.rtag = keys[k];
+        w.index = arrival_of[p][keys[k]];
+        w.req = o;
+        w.freed = !was_free && home_poison_free.exists(longint'(o.line));
+        w.owner_evicted = 0;
+        if (owned_poisoned && o.req.opc == REQ_EVICT_CLEAN) begin
+          w.owner_evicted = o.prior_state == CST_E;
+          for (h = 0; h < TRK_N_MAX; h++)
+            if (htx.exists(h) && htx[h].line == o.line && htx[h].requester == p &&
+                htx[h].granted inside {CST_E, CST_M} && !htx[h].comp_ack_seen)
+              w.owner_evicted = 1;
+          if (home_poison.exists(longint'(o.line)) && home_poison[longint'(o.line)]) w.owner_evicted = 0;
+        end
+        loss_picks.push_back(w);
+      end
     end
+    if (settle_later) loss_settle_at[p] = lost_at[p];
     for (int h = 0; h < TRK_N_MAX; h++) begin
       if (!htx.exists(h)) continue;
       // E or M sent to it but not yet acknowledged: the entry names it as owner once its acknowledgment
@@ -1815,7 +2268,7 @@ package vhn_ref_pkg;
           home_poison_free[longint'(htx[h].line)] = 1;
       end
       if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
-      owed_without_requester(h, p);
+      owed_without_requester(h, p, settle_later);
       if (htx[h].partial_write && htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] && !htx[h].answered[p] &&
           !htx[h].dirty)
         set_home_poison(longint'(htx[h].line), 1);

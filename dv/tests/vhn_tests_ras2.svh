@@ -536,6 +536,307 @@ task automatic t_ras2_lost_acks_buffered();
   idle_mask = '1;
 endtask
 
+// A broadcast RD_EXCL probes a socket that has no probe credit left and is lost before the probe
+// leaves, while the line's M owner answers with dirty data. The dirty answer replaces the poison of
+// the loss, so the read is answered STS_OK with the owner's data. The lost socket's own RD_SHARED of
+// the line, picked before the loss, waits behind the read and must not be taken for the read's
+// owner. With +KIND=timeout the probe wait times out instead, and the read's data response waits for
+// a response credit until the test has seen the timeout.
+task automatic t_ras2_lost_target_dirty();
+  localparam int REQUESTER = 0;
+  localparam int LOST = 1;
+  localparam int OWNER = 2;
+  localparam int BLOCKER = 3;
+  localparam int READER = 4;
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  line_t owner_value;
+  string kind;
+  prb_msg_t probe;
+  longint start;
+  int k;
+  int count;
+  bit first_seen;
+  bit lost_probed;
+  if (!$value$plusargs("KIND=%s", kind)) kind = "link";
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1320);
+  read_status[REQUESTER].delete(longint'(line));
+  step_store(OWNER, line, 50);
+  if (cache_state(OWNER, line) != CST_M) tb_error("socket 2 does not hold the line in M");
+  owner_value = golden_get(line);
+
+  // for a timeout, no response credit is left at the requester's port
+  if (kind == "timeout") begin
+    link_cfg[REQUESTER].rsp_depth = 0;
+    k = 0;
+    while (g_port[REQUESTER].link.rsp_home_credits > 0 && k < 8) begin
+      step(REQUESTER, OP_NC_READ, L(1330 + k));
+      k++;
+    end
+    if (g_port[REQUESTER].link.rsp_home_credits > 0) tb_error("the requester's port still has response credits");
+  end
+
+  // one probe credit is left at the lost socket's port, for the blocker's read
+  link_cfg[LOST].prb_depth = 0;
+  k = 0;
+  while (g_port[LOST].link.prb_home_credits > 1 && k < 8) begin
+    step(BLOCKER, OP_LOAD, L(1340 + k));
+    k++;
+  end
+  if (g_port[LOST].link.prb_home_credits != 1)
+    tb_error($sformatf("%0d probe credits at port 1, expected 1", g_port[LOST].link.prb_home_credits));
+
+  // the blocker's non-coherent read holds the line while its own probe answer is held at its link
+  if (kind == "timeout") apb.write_ok(TB_REG_TIMEOUT, 32'hf << TB_TIMEOUT_PROBE_LSB);
+  link_cfg[BLOCKER].rsp_hold = 1;
+  do_op(BLOCKER, OP_NC_READ, line);
+  wait_req_flit(BLOCKER);
+  wait_cycles(20);
+  do_op(REQUESTER, OP_RD_EXCL, line);
+  wait_req_flit(REQUESTER);
+  wait_cycles(5);
+  do_op(LOST, OP_RD_SHARED, line);
+  wait_req_flit(LOST);
+  wait_cycles(20);
+  if (g_port[LOST].link.prb_home_credits != 0) tb_error("the blocker's read did not take the last probe credit");
+
+  // The read takes the line next. Its probe to socket 1 waits for a credit, and socket 2 answers
+  // with its dirty line.
+  link_cfg[BLOCKER].rsp_hold = 0;
+  first_seen = 0;
+  lost_probed = 0;
+  start = cycle;
+  while (holds(OWNER, line) && cycle - start < 2000) begin
+    @(posedge clk);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      probe = unpack_prb(prb_out_flit[q*PRB_W+:PRB_W]);
+      if (!prb_out_valid[q] || probe.line != line) continue;
+      if (!first_seen && probe.opc != PRB_INV) tb_error("the lost socket's read took the line before the RD_EXCL");
+      first_seen = 1;
+      if (q == LOST) lost_probed = 1;
+    end
+  end
+  if (holds(OWNER, line)) tb_error("socket 2 never gave up its line");
+  wait_cycles(30);
+  if (lost_probed) tb_error("the probe to socket 1 left without a credit");
+  if (outst[REQUESTER].size() != 1 || holds(REQUESTER, line))
+    tb_error("the RD_EXCL was answered before socket 1 was lost");
+
+  // the loss
+  if (kind == "timeout") begin
+    count = 0;
+    start = cycle;
+    while (count == 0 && cycle - start < 3000) read_class(ERR_PROBE_TIMEOUT, count);
+    if (count == 0) tb_error("no timeout of socket 1");
+    give_up_socket(LOST, 0);
+    apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+    expect_error_log(ERR_PROBE_TIMEOUT, 1, "probe target timed out");
+    link_cfg[REQUESTER].rsp_depth = 4;
+  end else begin
+    lose_link(LOST, 0, owned);
+    wait_cycles(20);
+    expect_error_log(ERR_LINK_DOWN, 1, "probe target lost");
+  end
+  link_cfg[LOST].prb_depth = 4;
+
+  // The read is answered with the owner's dirty line, unpoisoned. The lost socket's read, which the
+  // home serves next, leaves the requester in O.
+  wait_ports(1 << REQUESTER);
+  if (!read_status[REQUESTER].exists(longint'(line))) tb_error("the RD_EXCL got no data after the loss");
+  else if (read_status[REQUESTER][longint'(line)] != STS_OK)
+    tb_error($sformatf("the RD_EXCL got status %0d, expected OK from the dirty answer",
+                       read_status[REQUESTER][longint'(line)]));
+  if (!holds(REQUESTER, line) || caches[REQUESTER][line].data !== owner_value)
+    tb_error("the requester does not hold the owner's line");
+
+  wait_busy_clear("removal of socket 1");
+  expect_socket_en(8'hfd, "probe target lost");
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+  step(READER, OP_NC_READ, line);
+  link_down[LOST] = 0;
+  link_discard[LOST] = 0;
+  idle_mask = 8'hfd;
+endtask
+
+// A socket holds a line in M and stops answering probes. A broadcast NC_READ of the line is answered
+// STS_POISON once the socket's probe wait times out, and the home writes the line poisoned, because
+// no socket answered keeping the line. The read is answered before the test has seen the timeout, so
+// the model still shows the lost socket's copy at that time and must go by the answers alone. The line
+// is first written whole, so that only the read's write can have poisoned it.
+task automatic t_ras2_lost_owner_unreported();
+  localparam int WRITER = 3;
+  localparam int LOST = 5;
+  localparam int READER = 2;
+  localparam int CHECKER = 4;
+  lineaddr_t line;
+  longint start;
+  int count;
+  configure_map();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1350);
+  do_nc_write(WRITER, line, pattern(60), '1, 0, 1);
+  wait_ports(1 << WRITER);
+  step_store(LOST, line, 61);
+  if (cache_state(LOST, line) != CST_M) tb_error("socket 5 does not hold the line in M");
+
+  // the read, answered once socket 5 has timed out
+  apb.write_ok(TB_REG_TIMEOUT, 32'h4 << TB_TIMEOUT_PROBE_LSB);
+  sock_cfg[LOST].mute_probes = 1;
+  read_status[READER].delete(longint'(line));
+  do_op(READER, OP_NC_READ, line);
+  wait_ports(1 << READER);
+  if (!read_status[READER].exists(longint'(line))) tb_error("the read got no data");
+  else if (read_status[READER][longint'(line)] != STS_POISON)
+    tb_error($sformatf("the read got status %0d, expected POISON", read_status[READER][longint'(line)]));
+  if (!holds(LOST, line)) tb_error("the model no longer shows the lost socket's copy");
+
+  // the timeout is seen and reported
+  count = 0;
+  start = cycle;
+  while (count == 0 && cycle - start < 3000) read_class(ERR_PROBE_TIMEOUT, count);
+  if (count == 0) tb_error("no timeout of socket 5");
+  give_up_socket(LOST, 0);
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  sock_cfg[LOST].mute_probes = 0;
+  expect_error_log(ERR_PROBE_TIMEOUT, 1, "owner timed out");
+  wait_busy_clear("removal of socket 5");
+  expect_socket_en(8'hdf, "owner timed out");
+  if (sync_flood_req) tb_error("sync flood raised while it is not enabled");
+
+  // the line was written poisoned, and a later read returns the poison
+  drain_memory();
+  expect_memory_poison(line, 1, "read that a lost owner owed an answer");
+  step(CHECKER, OP_NC_READ, line);
+  link_discard[LOST] = 0;
+  idle_mask = 8'hdf;
+endtask
+
+// A socket's write-back reaches the home and the socket's link falls at once, so the home picks the
+// write-back from its REQ buffer within a cycle or two of the loss. The write-back left the buffer
+// before the loss when its REQ credit is returned by the edge on which the loss takes effect (one
+// edge after link_up is first sampled low), and the line is then written poisoned. A credit returned
+// on the next edge may belong to either case, and a later one to a dropped request, which writes
+// nothing. +DELAY gives the cycles between the flit and the fall.
+task automatic t_ras2_lost_writeback_pick();
+  localparam int LOST = 6;
+  localparam int READER = 2;
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  longint fall;
+  longint credit;
+  int delay;
+  if (!$value$plusargs("DELAY=%d", delay)) delay = 0;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1360);
+  step_store(LOST, line, 70);
+  if (cache_state(LOST, line) != CST_M) tb_error("socket 6 does not hold the line in M");
+  drain_memory();
+
+  // the write-back, and the fall of the link
+  do_op(LOST, OP_EVICT, line);
+  wait_req_flit(LOST);
+  fall = -1;
+  credit = -1;
+  for (int i = 0; i < delay; i++) begin
+    @(posedge clk);
+    if (credit < 0 && req_in_credit[LOST]) credit = cycle;
+  end
+  lose_link(LOST, 0, owned);
+  for (int i = 0; i < 20; i++) begin
+    @(posedge clk);
+    if (fall < 0 && !link_up[LOST]) fall = cycle;
+    if (credit < 0 && req_in_credit[LOST]) credit = cycle;
+  end
+  if (fall < 0) tb_error("link_up of port 6 did not fall");
+  $display("%0d write-back credit at %0d, link_up first sampled low at %0d", cycle, credit, fall);
+
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, 1, "writer lost with a write-back in flight");
+  wait_busy_clear("removal of socket 6");
+  expect_socket_en(8'hbf, "writer lost with a write-back in flight");
+  drain_memory();
+  if (credit >= 0 && credit <= fall + 1) expect_memory_poison(line, 1, "write-back picked before the loss");
+  else if (credit < 0 || credit > fall + 2) expect_memory_poison(line, 0, "write-back dropped at the loss");
+  step(READER, OP_NC_READ, line);
+  link_down[LOST] = 0;
+  idle_mask = 8'hbf;
+endtask
+
+// Port 0's RD_EXCL of a line that waits in the write buffer is served without a memory read, and
+// port 3's RD_EXCL of the line then takes the same tracker index over. Its probes leave in one cycle,
+// and port 0, which was not a target of the first transaction, answers with its dirty line. Socket 7
+// holds its answer and its link falls, so only the dirty answer keeps the read from the poison of the
+// loss. The answer must count although the probes to the lower ports were sent in the same cycle as
+// the first probe that shows a new transaction on the index.
+task automatic t_ras2_probe_index_reuse();
+  localparam int LOST = 7;
+  lineaddr_t owned[$];
+  lineaddr_t line;
+  line_t owner_value;
+  prb_msg_t probe;
+  longint start;
+  int first_index;
+  int second_index;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  line = L(1370);
+  read_status[3].delete(longint'(line));
+
+  // the line stays in the write buffer while write addresses are held
+  mem_cfg.aw_ready_pct = 0;
+  do_nc_write(4, line, pattern(80), '1, 0, 1);
+  wait_ports(1 << 4);
+  first_index = -1;
+  do_store(0, line, pattern(81));
+  start = cycle;
+  while (first_index < 0 && cycle - start < 2000) begin
+    @(posedge clk);
+    probe = unpack_prb(prb_out_flit[1*PRB_W+:PRB_W]);
+    if (prb_out_valid[1] && probe.line == line) first_index = int'(probe.htag);
+  end
+  wait_ports(1 << 0);
+  if (cache_state(0, line) != CST_M) tb_error("port 0 does not hold the line in M");
+  owner_value = golden_get(line);
+
+  // the second read, whose probe to socket 7 is not answered
+  sock_cfg[LOST].mute_probes = 1;
+  second_index = -1;
+  do_op(3, OP_RD_EXCL, line);
+  start = cycle;
+  while (holds(0, line) && cycle - start < 2000) begin
+    @(posedge clk);
+    probe = unpack_prb(prb_out_flit[1*PRB_W+:PRB_W]);
+    if (prb_out_valid[1] && probe.line == line) second_index = int'(probe.htag);
+  end
+  if (holds(0, line)) tb_error("port 0 never gave up its line");
+  if (first_index < 0 || second_index != first_index)
+    tb_error($sformatf("the second read took index %0d, the first %0d, so the case is not reached", second_index,
+                       first_index));
+  wait_cycles(30);
+  if (outst[3].size() != 1) tb_error("the second read was answered before socket 7 was lost");
+
+  lose_link(LOST, 0, owned);
+  sock_cfg[LOST].mute_probes = 0;
+  mem_cfg.aw_ready_pct = 100;
+  wait_ports(1 << 3);
+  if (!read_status[3].exists(longint'(line))) tb_error("the second read got no data");
+  else if (read_status[3][longint'(line)] != STS_OK)
+    tb_error($sformatf("the second read got status %0d, expected OK from the dirty answer",
+                       read_status[3][longint'(line)]));
+  if (!holds(3, line) || caches[3][line].data !== owner_value) tb_error("port 3 does not hold port 0's line");
+  wait_cycles(50);
+  expect_error_log(ERR_LINK_DOWN, 1, "target lost after a dirty answer");
+  wait_busy_clear("removal of socket 7");
+  expect_socket_en(8'h7f, "target lost after a dirty answer");
+  link_down[LOST] = 0;
+  idle_mask = 8'h7f;
+endtask
+
 task automatic run_ras2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -547,6 +848,10 @@ task automatic run_ras2_test(string name, output bit found);
     "ras2_loss_uerr_before_sweep": t_ras2_loss_uerr_before_sweep();
     "ras2_lost_writer_owed": t_ras2_lost_writer_owed();
     "ras2_lost_acks_buffered": t_ras2_lost_acks_buffered();
+    "ras2_lost_target_dirty": t_ras2_lost_target_dirty();
+    "ras2_lost_owner_unreported": t_ras2_lost_owner_unreported();
+    "ras2_lost_writeback_pick": t_ras2_lost_writeback_pick();
+    "ras2_probe_index_reuse": t_ras2_probe_index_reuse();
     default: found = 0;
   endcase
 endtask
