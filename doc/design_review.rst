@@ -1335,3 +1335,20 @@ of the loss stress.
        now states that a later eviction by that socket does not change this
        and that the rule holds outside directed mode too.
      - ``stress_ras_11``
+   * - R101
+     - In broadcast mode port 3's ``RD_EXCL`` of line 0x100001 takes
+       tracker index 15 after port 0's ``RD_EXCL``, which read no memory
+       because the line was in the write buffer. Its probes go to ports 0,
+       1, 2, 4 and 5 in one cycle, port 0 (the M owner) answers with dirty
+       data, and port 7 is lost at cycle 4,393 before it answers. The home
+       answers ``STS_OK`` with port 0's data at cycle 4,412, as the
+       interface specification (Loss of a socket) requires. The reference
+       model began a new record of the index at the probe to port 1, after
+       it had put the probe to port 0 in the old one, so it missed the dirty
+       answer and expected ``STS_POISON`` (``stress_ras_308`` on the
+       coverage build, seed 308).
+     - low
+     - None in the design. The reference model must keep the probes that
+       one cycle sends in one record when it begins a new one. Until it
+       does, ``stress_ras_308`` is a known issue.
+     - ``stress_ras_308``

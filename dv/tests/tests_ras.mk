@@ -35,3 +35,7 @@ $(eval $(call add_test,ras_lost_dirty_evict_probe_link_directed,ras_lost_dirty,1
 $(eval $(call add_test,ras_lost_dirty_evict_probe_timeout_directed,ras_lost_dirty,1,+OP=evict +AT=probe +KIND=timeout +MODE=directed,$(SMALL)))
 $(eval $(call add_test,ras_lost_given_writeback_directed,ras_lost_given_writeback,1,+MODE=directed,$(SMALL)))
 $(eval $(call add_test,ras_lost_given_writeback_broadcast,ras_lost_given_writeback,1,+MODE=broadcast,$(SMALL)))
+
+# loss stress seeds whose coverage-build run found a fault of the reference model: the probes that one
+# cycle sends are split between two records of a reused tracker index, so a dirty answer is missed
+$(eval $(call add_test,stress_ras_308,stress_ras,308,+COMMANDS=10 +LINES=48 +GAP=600 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
