@@ -1352,3 +1352,21 @@ of the loss stress.
        one cycle sends in one record when it begins a new one. Until it
        does, ``stress_ras_308`` is a known issue.
      - ``stress_ras_308``
+   * - R102
+     - In broadcast mode port 0's ``RD_SHARED`` of line 0x100017 probes
+       ports 1 to 5 and 7 at cycle 2,426, and its probe to port 6 waits
+       for a credit because socket 6 has stopped answering probes. Port 7
+       answers with dirty data and keeps the line in O. Socket 6, which
+       has an ``UPGRADE`` of the line picked but not served, times out at
+       cycle 2,490, and the home answers port 0 ``STS_OK`` with port 7's
+       data at cycle 2,494, as the interface specification (Loss of a
+       socket) requires. The reference model took the transaction for
+       socket 6's own read, because it had not probed port 6, and dropped
+       port 7's answer when the response went to port 0, so it expected
+       ``STS_POISON`` (``stress_ras_317`` on the coverage build, seed 317).
+     - low
+     - None in the design. The reference model must not give a record to
+       a lost socket's read when another port has a request on the line,
+       sent before the lookup, that the record did not probe. Until it
+       does, ``stress_ras_317`` is a known issue.
+     - ``stress_ras_317``

@@ -39,3 +39,7 @@ $(eval $(call add_test,ras_lost_given_writeback_broadcast,ras_lost_given_writeba
 # loss stress seeds whose coverage-build run found a fault of the reference model: the probes that one
 # cycle sends are split between two records of a reused tracker index, so a dirty answer is missed
 $(eval $(call add_test,stress_ras_308,stress_ras,308,+COMMANDS=10 +LINES=48 +GAP=600 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+
+# loss stress seeds whose coverage-build run found a fault of the reference model: a lost socket's read
+# is given the record of another port's read, whose probe to the lost socket waited for a credit
+$(eval $(call add_test,stress_ras_317,stress_ras,317,+COMMANDS=9 +LINES=24 +GAP=1200,$(SMALL)))
