@@ -1370,3 +1370,21 @@ of the loss stress.
        sent before the lookup, that the record did not probe. Until it
        does, ``stress_ras_317`` is a known issue.
      - ``stress_ras_317``
+   * - R103
+     - In warm-up, with the mode still broadcast for lookups, socket 6's
+       ``NC_READ`` of line 0x100025 is looked up at cycle 3,472, and socket
+       6's link goes down before the read sends its probes. The read probes
+       the other sockets only, none answers with data or keeps the line in
+       E, M or O, and the home writes the line to memory poisoned at cycle
+       3,731, as the interface specification (Loss of a socket) requires,
+       because the lost socket was a target of its own read. Every later
+       read gets ``STS_POISON``. The reference model counts a lost socket as
+       owing an answer only from a probe seen at its port, so it expected
+       ``STS_OK`` for the five reads from cycle 4,323 (``stress_ras_349`` on
+       the coverage build, seed 349).
+     - low
+     - None in the design. The reference model must count a lost socket as
+       an owed target of its own ``NC_READ`` outside directed mode, as it
+       does for its own ``NC_WRITE`` and ``ATOMIC``. Until it does,
+       ``stress_ras_349`` is a known issue.
+     - ``stress_ras_349``

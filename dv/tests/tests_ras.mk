@@ -43,3 +43,7 @@ $(eval $(call add_test,stress_ras_308,stress_ras,308,+COMMANDS=10 +LINES=48 +GAP
 # loss stress seeds whose coverage-build run found a fault of the reference model: a lost socket's read
 # is given the record of another port's read, whose probe to the lost socket waited for a credit
 $(eval $(call add_test,stress_ras_317,stress_ras,317,+COMMANDS=9 +LINES=24 +GAP=1200,$(SMALL)))
+
+# loss stress seeds whose coverage-build run found a fault of the reference model: a lost socket's own
+# NC_READ outside directed mode, whose probe of the socket itself was never sent, writes its line poisoned
+$(eval $(call add_test,stress_ras_349,stress_ras,349,+COMMANDS=9 +LINES=48 +GAP=800,$(SMALL)))
