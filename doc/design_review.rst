@@ -1371,8 +1371,8 @@ of the loss stress.
        does, ``stress_ras_317`` is a known issue.
      - ``stress_ras_317``
    * - R103
-     - In warm-up, with the mode still broadcast for lookups, socket 6's
-       ``NC_READ`` of line 0x100025 is looked up at cycle 3,472, and socket
+     - During a warm-up socket 6's ``NC_READ`` of line 0x100025 is looked
+       up at cycle 3,472, and socket
        6's link goes down before the read sends its probes. The read probes
        the other sockets only, none answers with data or keeps the line in
        E, M or O, and the home writes the line to memory poisoned at cycle
