@@ -1364,12 +1364,14 @@ of the loss stress.
        socket 6's own read, because it had not probed port 6, and dropped
        port 7's answer when the response went to port 0, so it expected
        ``STS_POISON`` (``stress_ras_317`` on the coverage build, seed 317).
+       Seed 374 met the same case after a credit timeout of socket 7
+       (``stress_ras_374``, cycle 38,380).
      - low
      - None in the design. The reference model must not give a record to
        a lost socket's read when another port has a request on the line,
        sent before the lookup, that the record did not probe. Until it
-       does, ``stress_ras_317`` is a known issue.
-     - ``stress_ras_317``
+       does, ``stress_ras_317`` and ``stress_ras_374`` are known issues.
+     - ``stress_ras_317``, ``stress_ras_374``
    * - R103
      - During a warm-up socket 6's ``NC_READ`` of line 0x100025 is looked
        up at cycle 3,472, and socket

@@ -47,3 +47,4 @@ $(eval $(call add_test,stress_ras_317,stress_ras,317,+COMMANDS=9 +LINES=24 +GAP=
 # loss stress seeds whose coverage-build run found a fault of the reference model: a lost socket's own
 # NC_READ outside directed mode, whose probe of the socket itself was never sent, writes its line poisoned
 $(eval $(call add_test,stress_ras_349,stress_ras,349,+COMMANDS=9 +LINES=48 +GAP=800,$(SMALL)))
+$(eval $(call add_test,stress_ras_374,stress_ras,374,+COMMANDS=12 +LINES=48 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
