@@ -1353,40 +1353,68 @@ of the loss stress.
        does, ``stress_ras_308`` is a known issue.
      - ``stress_ras_308``
    * - R102
-     - In broadcast mode port 0's ``RD_SHARED`` of line 0x100017 probes
-       ports 1 to 5 and 7 at cycle 2,426, and its probe to port 6 waits
-       for a credit because socket 6 has stopped answering probes. Port 7
-       answers with dirty data and keeps the line in O. Socket 6, which
-       has an ``UPGRADE`` of the line picked but not served, times out at
-       cycle 2,490, and the home answers port 0 ``STS_OK`` with port 7's
-       data at cycle 2,494, as the interface specification (Loss of a
-       socket) requires. The reference model took the transaction for
-       socket 6's own read, because it had not probed port 6, and dropped
-       port 7's answer when the response went to port 0, so it expected
-       ``STS_POISON`` (``stress_ras_317`` on the coverage build, seed 317).
-       Seed 374 met the same case after a credit timeout of socket 7
-       (``stress_ras_374``, cycle 38,380).
+     - The reference model handled a lost socket's own reads wrongly in two
+       ways. In broadcast mode port 0's ``RD_SHARED`` of line 0x100017
+       probes ports 1 to 5 and 7 at cycle 2,426, and its probe to port 6
+       waits for a credit because socket 6 has stopped answering probes.
+       Port 7 answers with dirty data and keeps the line in O. Socket 6,
+       which has an ``UPGRADE`` of the line picked but not served, times
+       out at cycle 2,490, and the home answers port 0 ``STS_OK`` with port
+       7's data at cycle 2,494, as the interface specification (Loss of a
+       socket) requires. The model took the transaction for socket 6's own
+       read, because it had not probed port 6, dropped port 7's answer when
+       the response went to port 0, and expected ``STS_POISON``
+       (``stress_ras_317`` on the coverage build, seed 317). Seed 374 met
+       the same case after a credit timeout of socket 7 (``stress_ras_374``,
+       cycle 38,380). In seed 349 socket 6's ``NC_READ`` of line 0x100025
+       is looked up during a warm-up at cycle 3,472, and socket 6's link
+       goes down before the read sends its probes. The read probes the
+       other sockets only, none answers with data or keeps the line in E, M
+       or O, and the home writes the line poisoned at cycle 3,731, because
+       the lost socket was a target of its own read. The model counts a
+       lost socket as owing an answer only from a probe seen at its port,
+       and expected ``STS_OK`` for the five later reads from cycle 4,323
+       (``stress_ras_349``).
      - low
      - None in the design. The reference model must not give a record to
        a lost socket's read when another port has a request on the line,
-       sent before the lookup, that the record did not probe. Until it
-       does, ``stress_ras_317`` and ``stress_ras_374`` are known issues.
-     - ``stress_ras_317``, ``stress_ras_374``
+       sent before the lookup, that the record did not probe, and must
+       count a lost socket as an owed target of its own ``NC_READ`` outside
+       directed mode, as it does for its own ``NC_WRITE`` and ``ATOMIC``.
+       Until then the three seeds are known issues.
+     - ``stress_ras_317``, ``stress_ras_374``, ``stress_ras_349``
    * - R103
-     - During a warm-up socket 6's ``NC_READ`` of line 0x100025 is looked
-       up at cycle 3,472, and socket
-       6's link goes down before the read sends its probes. The read probes
-       the other sockets only, none answers with data or keeps the line in
-       E, M or O, and the home writes the line to memory poisoned at cycle
-       3,731, as the interface specification (Loss of a socket) requires,
-       because the lost socket was a target of its own read. Every later
-       read gets ``STS_POISON``. The reference model counts a lost socket as
-       owing an answer only from a probe seen at its port, so it expected
-       ``STS_OK`` for the five reads from cycle 4,323 (``stress_ras_349`` on
-       the coverage build, seed 349).
+     - In directed mode port 7's ``NC_READ`` of line 0x100012 probes port
+       4, the line's M owner, and socket 4's link goes down with its dirty
+       answer still on the link. The home writes the line poisoned and
+       answers port 7 ``STS_POISON``. Port 3's full-line ``NC_WRITE``,
+       sent before port 1's ``RD_EXCL`` of the line, is then written
+       unpoisoned, and port 1 gets ``STS_OK`` with its data at cycle
+       14,256, as the interface specification (Poison) requires. At the
+       loss the testbench had marked every outstanding request of the other
+       ports on the line to expect ``STS_POISON``, whatever was ordered
+       before it (``stress_ras_390`` on the coverage build, seed 390).
      - low
-     - None in the design. The reference model must count a lost socket as
-       an owed target of its own ``NC_READ`` outside directed mode, as it
-       does for its own ``NC_WRITE`` and ``ATOMIC``. Until it does,
-       ``stress_ras_349`` is a known issue.
-     - ``stress_ras_349``
+     - None in the design. The testbench must leave the status of such a
+       request to the reference model when a full-line ``NC_WRITE`` of the
+       line is outstanding at the loss. Until it does, ``stress_ras_390``
+       is a known issue.
+     - ``stress_ras_390``
+   * - R104
+     - In directed mode port 4's ``NC_READ`` of line 0x10001a probes port
+       1, the E owner, which answers keeping E. Socket 1 then times out,
+       port 3's partial ``NC_WRITE`` is looked up after the loss, writes
+       the line poisoned and leaves no entry. Port 6's ``RD_SHARED`` then
+       takes the tracker index of port 4's read, misses without a memory
+       read or a probe, and is granted E with ``STS_POISON`` at cycle
+       17,225, as the interface specification (Probe-filter entries, Data
+       and grants) requires. The reference model still held port 4's
+       record on that index, with socket 1 marked as keeping the line, and
+       counted the lost socket as a holder, so it expected S
+       (``stress_ras_400`` on the coverage build, seed 400).
+     - low
+     - None in the design. The reference model must drop the kept states of
+       a record's earlier answers when another request takes the index over,
+       as it already drops their owner and dirty marks. Until it does,
+       ``stress_ras_400`` is a known issue.
+     - ``stress_ras_400``

@@ -48,3 +48,11 @@ $(eval $(call add_test,stress_ras_317,stress_ras,317,+COMMANDS=9 +LINES=24 +GAP=
 # NC_READ outside directed mode, whose probe of the socket itself was never sent, writes its line poisoned
 $(eval $(call add_test,stress_ras_349,stress_ras,349,+COMMANDS=9 +LINES=48 +GAP=800,$(SMALL)))
 $(eval $(call add_test,stress_ras_374,stress_ras,374,+COMMANDS=12 +LINES=48 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+
+# a loss stress seed whose coverage-build run found a fault of the testbench: every request on a line
+# whose dirty answer was lost is expected poisoned, though a full-line write ordered before it ends the poison
+$(eval $(call add_test,stress_ras_390,stress_ras,390,+COMMANDS=10 +LINES=24 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+
+# a loss stress seed whose coverage-build run found a fault of the reference model: a request that takes
+# over a tracker index without a lookup of its own sees the kept state of the earlier answers
+$(eval $(call add_test,stress_ras_400,stress_ras,400,+COMMANDS=10 +LINES=48 +GAP=1500 +LOSS_FLOW=1,$(SMALL)))
