@@ -36,18 +36,18 @@ $(eval $(call add_test,ras_lost_dirty_evict_probe_timeout_directed,ras_lost_dirt
 $(eval $(call add_test,ras_lost_given_writeback_directed,ras_lost_given_writeback,1,+MODE=directed,$(SMALL)))
 $(eval $(call add_test,ras_lost_given_writeback_broadcast,ras_lost_given_writeback,1,+MODE=broadcast,$(SMALL)))
 
-# loss stress seeds whose coverage-build run found a fault of the reference model: the probes that one
+# a loss stress seed whose coverage-build run found a fault of the reference model: the probes that one
 # cycle sends are split between two records of a reused tracker index, so a dirty answer is missed
 $(eval $(call add_test,stress_ras_308,stress_ras,308,+COMMANDS=10 +LINES=48 +GAP=600 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 
 # loss stress seeds whose coverage-build run found a fault of the reference model: a lost socket's read
 # is given the record of another port's read, whose probe to the lost socket waited for a credit
 $(eval $(call add_test,stress_ras_317,stress_ras,317,+COMMANDS=9 +LINES=24 +GAP=1200,$(SMALL)))
+$(eval $(call add_test,stress_ras_374,stress_ras,374,+COMMANDS=12 +LINES=48 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 
-# loss stress seeds whose coverage-build run found a fault of the reference model: a lost socket's own
+# a loss stress seed whose coverage-build run found a fault of the reference model: a lost socket's own
 # NC_READ outside directed mode, whose probe of the socket itself was never sent, writes its line poisoned
 $(eval $(call add_test,stress_ras_349,stress_ras,349,+COMMANDS=9 +LINES=48 +GAP=800,$(SMALL)))
-$(eval $(call add_test,stress_ras_374,stress_ras,374,+COMMANDS=12 +LINES=48 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
 
 # a loss stress seed whose coverage-build run found a fault of the testbench: every request on a line
 # whose dirty answer was lost is expected poisoned, though a full-line write ordered before it ends the poison
