@@ -1384,7 +1384,8 @@ of the loss stress.
        Until then the three seeds are known issues.
      - ``stress_ras_317``, ``stress_ras_374``, ``stress_ras_349``
    * - R103
-     - In directed mode port 7's ``NC_READ`` of line 0x100012 probes port
+     - The testbench's expectations after a loss failed in two ways. In
+       directed mode port 7's ``NC_READ`` of line 0x100012 probes port
        4, the line's M owner, and socket 4's link goes down with its dirty
        answer still on the link. The home writes the line poisoned and
        answers port 7 ``STS_POISON``. Port 3's full-line ``NC_WRITE``,
@@ -1393,13 +1394,21 @@ of the loss stress.
        14,256, as the interface specification (Poison) requires. At the
        loss the testbench had marked every outstanding request of the other
        ports on the line to expect ``STS_POISON``, whatever was ordered
-       before it (``stress_ras_390`` on the coverage build, seed 390).
+       before it (``stress_ras_390`` on the coverage build, seed 390). In
+       seed 412 socket 6's partial ``NC_WRITE`` sends its data 6 cycles
+       before its acknowledgment timeout, with the error log not empty, so
+       whether the write is performed is free. The home does not perform it,
+       and port 2's ``RD_EXCL`` fails the data check at cycle 11,208, because
+       the loss stress leaves a line free only for a write that is still
+       outstanding, and the socket model retires a posted write once its
+       data is sent (``stress_ras_412``).
      - low
      - None in the design. The testbench must leave the status of such a
        request to the reference model when a full-line ``NC_WRITE`` of the
-       line is outstanding at the loss. Until it does, ``stress_ras_390``
-       is a known issue.
-     - ``stress_ras_390``
+       line is outstanding at the loss, and must keep the line, mask and
+       send cycle of every posted write's data for the window before a
+       timeout. Until then both seeds are known issues.
+     - ``stress_ras_390``, ``stress_ras_412``
    * - R104
      - In directed mode port 4's ``NC_READ`` of line 0x10001a probes port
        1, the E owner, which answers keeping E. Socket 1 then times out,

@@ -56,3 +56,7 @@ $(eval $(call add_test,stress_ras_390,stress_ras,390,+COMMANDS=10 +LINES=24 +GAP
 # a loss stress seed whose coverage-build run found a fault of the reference model: a request that takes
 # over a tracker index without a lookup of its own sees the kept state of the earlier answers
 $(eval $(call add_test,stress_ras_400,stress_ras,400,+COMMANDS=10 +LINES=48 +GAP=1500 +LOSS_FLOW=1,$(SMALL)))
+
+# a loss stress seed whose coverage-build run found a fault of the testbench: a posted write whose data
+# reached the home in the last tick period of a timeout is not in the window that leaves its line free
+$(eval $(call add_test,stress_ras_412,stress_ras,412,+COMMANDS=11 +LINES=80 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
