@@ -29,6 +29,7 @@ R87 by a review of the reference model's rules after a loss against the
 interface specification, row R88 by a test of socket removal under
 full load from the other sockets, rows R89 to R94 by further
 seeds of the loss stress, rows R97 to R100 by its seeds from 201 on, rows
+R101 to R104 by its seeds from 301 on in the coverage build, rows
 R105 and R106 by ``stress_ras_1`` on the coverage build and by seeds of
 the loss stress, rows R107 and R108 by a review of the reference model's
 rules after a loss against the interface specification, row R109 by
@@ -1539,6 +1540,98 @@ of the loss stress from 201 on.
        ``ras_lost_reader_kept_e_broadcast_seen``,
        ``ras_lost_reader_kept_e_uerr``, ``stress_ras_30``,
        ``stress_ras_41``, ``stress_ras_44``, ``stress_ras_36``
+   * - R101
+     - In broadcast mode port 3's ``RD_EXCL`` of line 0x100001 takes
+       tracker index 15 after port 0's ``RD_EXCL``, which read no memory
+       because the line was in the write buffer. Its probes go to ports 0,
+       1, 2, 4 and 5 in one cycle, port 0 (the M owner) answers with dirty
+       data, and port 7 is lost at cycle 4,393 before it answers. The home
+       answers ``STS_OK`` with port 0's data at cycle 4,412, as the
+       interface specification (Loss of a socket) requires. The reference
+       model began a new record of the index at the probe to port 1, after
+       it had put the probe to port 0 in the old one, so it missed the dirty
+       answer and expected ``STS_POISON`` (``stress_ras_62`` on the
+       coverage build, seed 308).
+     - low
+     - None in the design. The reference model must keep the probes that
+       one cycle sends in one record when it begins a new one. Until it
+       does, ``stress_ras_62`` is a known issue.
+     - ``stress_ras_62``
+   * - R102
+     - The reference model handled a lost socket's own reads wrongly in two
+       ways. In broadcast mode port 0's ``RD_SHARED`` of line 0x100017
+       probes ports 1 to 5 and 7 at cycle 2,426, and its probe to port 6
+       waits for a credit because socket 6 has stopped answering probes.
+       Port 7 answers with dirty data and keeps the line in O. Socket 6,
+       which has an ``UPGRADE`` of the line picked but not served, times
+       out at cycle 2,490, and the home answers port 0 ``STS_OK`` with port
+       7's data at cycle 2,494, as the interface specification (Loss of a
+       socket) requires. The model took the transaction for socket 6's own
+       read, because it had not probed port 6, dropped port 7's answer when
+       the response went to port 0, and expected ``STS_POISON``
+       (``stress_ras_63`` on the coverage build, seed 317). Seed 374 met
+       the same case after a credit timeout of socket 7 (``stress_ras_64``,
+       cycle 38,380). In seed 349 socket 6's ``NC_READ`` of line 0x100025
+       is looked up during a warm-up at cycle 3,472, and socket 6's link
+       goes down before the read sends its probes. The read probes the
+       other sockets only, none answers with data or keeps the line in E, M
+       or O, and the home writes the line poisoned at cycle 3,731, because
+       the lost socket was a target of its own read. The model counts a
+       lost socket as owing an answer only from a probe seen at its port,
+       and expected ``STS_OK`` for the five later reads from cycle 4,323
+       (``stress_ras_65``).
+     - low
+     - None in the design. The reference model must not give a record to
+       a lost socket's read when another port has a request on the line,
+       sent before the lookup, that the record did not probe, and must
+       count a lost socket as an owed target of its own ``NC_READ`` outside
+       directed mode, as it does for its own ``NC_WRITE`` and ``ATOMIC``.
+       Until then the three seeds are known issues.
+     - ``stress_ras_63``, ``stress_ras_64``, ``stress_ras_65``
+   * - R103
+     - The testbench's expectations after a loss failed in two ways. In
+       directed mode port 7's ``NC_READ`` of line 0x100012 probes port
+       4, the line's M owner, and socket 4's link goes down with its dirty
+       answer still on the link. The home writes the line poisoned and
+       answers port 7 ``STS_POISON``. Port 3's full-line ``NC_WRITE``,
+       sent before port 1's ``RD_EXCL`` of the line, is then written
+       unpoisoned, and port 1 gets ``STS_OK`` with its data at cycle
+       14,256, as the interface specification (Poison) requires. At the
+       loss the testbench had marked every outstanding request of the other
+       ports on the line to expect ``STS_POISON``, whatever was ordered
+       before it (``stress_ras_66`` on the coverage build, seed 390). In
+       seed 412 socket 6's partial ``NC_WRITE`` sends its data 6 cycles
+       before its acknowledgment timeout, with the error log not empty, so
+       whether the write is performed is free. The home does not perform it,
+       and port 2's ``RD_EXCL`` fails the data check at cycle 11,208, because
+       the loss stress leaves a line free only for a write that is still
+       outstanding, and the socket model retires a posted write once its
+       data is sent (``stress_ras_68``).
+     - low
+     - None in the design. The testbench must leave the status of such a
+       request to the reference model when a full-line ``NC_WRITE`` of the
+       line is outstanding at the loss, and must keep the line, mask and
+       send cycle of every posted write's data for the window before a
+       timeout. Until then both seeds are known issues.
+     - ``stress_ras_66``, ``stress_ras_68``
+   * - R104
+     - In directed mode port 4's ``NC_READ`` of line 0x10001a probes port
+       1, the E owner, which answers keeping E. Socket 1 then times out,
+       port 3's partial ``NC_WRITE`` is looked up after the loss, writes
+       the line poisoned and leaves no entry. Port 6's ``RD_SHARED`` then
+       takes the tracker index of port 4's read, misses without a memory
+       read or a probe, and is granted E with ``STS_POISON`` at cycle
+       17,225, as the interface specification (Probe-filter entries, Data
+       and grants) requires. The reference model still held port 4's
+       record on that index, with socket 1 marked as keeping the line, and
+       counted the lost socket as a holder, so it expected S
+       (``stress_ras_67`` on the coverage build, seed 400).
+     - low
+     - None in the design. The reference model must drop the kept states of
+       a record's earlier answers when another request takes the index over,
+       as it already drops their owner and dirty marks. Until it does,
+       ``stress_ras_67`` is a known issue.
+     - ``stress_ras_67``
    * - R105
      - In broadcast mode port 0's ``RD_EXCL`` of line 0x100012 probes every
        enabled socket. Socket 1 has stopped answering probes, so its probe

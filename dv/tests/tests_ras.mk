@@ -43,3 +43,27 @@ $(eval $(call add_test,ras_lost_reader_kept_e_broadcast_timeout,ras_lost_reader_
 $(eval $(call add_test,ras_lost_reader_kept_e_warmup,ras_lost_reader_kept,1,+MODE=warmup +AT=credit,$(SMALL)))
 $(eval $(call add_test,ras_lost_reader_kept_e_uerr,ras_lost_reader_kept,1,+MODE=uerr,$(SMALL)))
 $(eval $(call add_test,ras_lost_reader_kept_e_directed,ras_lost_reader_kept,1,+MODE=directed,$(SMALL)))
+# a loss stress seed whose coverage-build run found a fault of the reference model: the probes that one
+# cycle sends are split between two records of a reused tracker index, so a dirty answer is missed
+$(eval $(call add_test,stress_ras_62,stress_ras,308,+COMMANDS=10 +LINES=48 +GAP=600 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+
+# loss stress seeds whose coverage-build run found a fault of the reference model: a lost socket's read
+# is given the record of another port's read, whose probe to the lost socket waited for a credit
+$(eval $(call add_test,stress_ras_63,stress_ras,317,+COMMANDS=9 +LINES=24 +GAP=1200,$(SMALL)))
+$(eval $(call add_test,stress_ras_64,stress_ras,374,+COMMANDS=12 +LINES=48 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+
+# a loss stress seed whose coverage-build run found a fault of the reference model: a lost socket's own
+# NC_READ outside directed mode, whose probe of the socket itself was never sent, writes its line poisoned
+$(eval $(call add_test,stress_ras_65,stress_ras,349,+COMMANDS=9 +LINES=48 +GAP=800,$(SMALL)))
+
+# a loss stress seed whose coverage-build run found a fault of the testbench: every request on a line
+# whose dirty answer was lost is expected poisoned, though a full-line write ordered before it ends the poison
+$(eval $(call add_test,stress_ras_66,stress_ras,390,+COMMANDS=10 +LINES=24 +GAP=700 +FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
+
+# a loss stress seed whose coverage-build run found a fault of the reference model: a request that takes
+# over a tracker index without a lookup of its own sees the kept state of the earlier answers
+$(eval $(call add_test,stress_ras_67,stress_ras,400,+COMMANDS=10 +LINES=48 +GAP=1500 +LOSS_FLOW=1,$(SMALL)))
+
+# a loss stress seed whose coverage-build run found a fault of the testbench: a posted write whose data
+# reached the home in the last tick period of a timeout is not in the window that leaves its line free
+$(eval $(call add_test,stress_ras_68,stress_ras,412,+COMMANDS=11 +LINES=80 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
