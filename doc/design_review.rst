@@ -1441,15 +1441,18 @@ specification, and row R109 by further seeds of the loss stress.
        dropped answer. The model still counted the lost owner as a holder
        and demanded S. In seed 351 the model took such an answer, which had
        kept the line in O, for an owner left after the poisoned read, where
-       the home had dropped it and written the line poisoned.
+       the home had dropped it and written the line poisoned. In seed 417 a
+       partial ``NC_WRITE`` took such an answer, and the model wrote its
+       line unpoisoned where the home may write it either way.
      - low
      - The model decides from the probe answers alone whether a poisoned
        read leaves its line unpoisoned. A fall of ``BUSY`` between a
        timeout and its report ends the lost socket's removal in the model.
        A holder whose answer the home may have dropped no longer forces a
-       grant of S or keeps a poisoned read from writing its line, and a
-       silenced socket is left out of the copy checks once ``irq_error``
-       has risen, as it already was from the inclusion check.
+       grant of S or keeps a poisoned read or a partial write from writing
+       its line poisoned, and a silenced socket is left out of the copy
+       checks once ``irq_error`` has risen, as it already was from the
+       inclusion check.
      - ``ras2_lost_owner_unreported``, ``ras2_stress_334``,
        ``ras2_stress_351``, ``ras2_stress_363``
    * - R108
@@ -1470,8 +1473,9 @@ specification, and row R109 by further seeds of the loss stress.
        returned on or before the edge on which the loss takes effect left
        its buffer before the loss, one returned on the next edge may have
        done either, and a later one was dropped. The same boundary holds
-       for a timeout. Whether the socket owed a transaction an answer is
-       decided after the answers that the fall still lets in. The interface
+       for a timeout. Whether the socket owed a transaction an answer, and
+       whether a lost upgrade's acknowledgment arrived, is decided after the
+       answers that the fall still lets in (seed 424 of the loss stress). The interface
        specification (Loss of a socket) now states how the ports show it.
      - ``ras2_lost_writeback_pick``, ``ras2_lost_writeback_pick_late``
    * - R109

@@ -75,6 +75,9 @@ package vhn_ref_pkg;
   } loss_owed_t;
   loss_owed_t loss_owed[$];
 
+  // upgrades of a socket whose link fell that wait for an acknowledgment, by tracker index
+  int loss_upgrades[$];
+
   // the lost_at that socket_lost assumed for a link whose fall it had not seen, or -1
   longint loss_settle_at[NUM_PORTS] = '{default: -1};
 
@@ -1064,6 +1067,8 @@ package vhn_ref_pkg;
     lost_targets(p, o, htx[h], picked_at(p, int'(o.req.rtag), o.sent_at), all_certain, possible);
     for (int q = 0; q < NUM_PORTS; q++)
       if (htx[h].probed[q] && !htx[h].answered[q] && lost_at[q] >= 0 && cycle >= lost_at[q]) certain = 1;
+    // an answer that the home may have dropped leaves the poison free
+    if (!certain && late_answers(htx[h]) != '0) possible = 1;
     if (htx[h].lookup == LOOKUP_UNKNOWN && (certain || possible)) begin
       certain = 0;
       possible = 1;
@@ -1935,6 +1940,7 @@ package vhn_ref_pkg;
     end
     loss_picks.delete();
     loss_owed.delete();
+    loss_upgrades.delete();
     lost_reads_waiting.delete();
   endfunction
 
@@ -2044,6 +2050,13 @@ package vhn_ref_pkg;
       for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
       foreach (loss_owed[i]) if (loss_owed[i].port == p) owed_decide(loss_owed[i]);
       for (int i = loss_owed.size() - 1; i >= 0; i--) if (loss_owed[i].port == p) loss_owed.delete(i);
+      for (int i = loss_upgrades.size() - 1; i >= 0; i--) begin
+        int h;
+        h = loss_upgrades[i];
+        if (!htx.exists(h) || htx[h].requester != p) continue;
+        if (htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
+        loss_upgrades.delete(i);
+      end
       if (lost_read_at.first(line))
         do if (lost_read_at[line] == loss_settle_at[p]) lost_read_at[line] = lost_at[p]; while (lost_read_at.next(line));
       loss_settle_at[p] = -1;
@@ -2267,7 +2280,11 @@ package vhn_ref_pkg;
         else if (!(home_poison.exists(longint'(htx[h].line)) && home_poison[longint'(htx[h].line)]))
           home_poison_free[longint'(htx[h].line)] = 1;
       end
-      if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) upgrade_requester_lost(h);
+      // an acknowledgment that the fall of the link still lets in is waited for
+      if (htx[h].requester == p && htx[h].upgrade && !htx[h].comp_ack_seen) begin
+        if (settle_later) loss_upgrades.push_back(h);
+        else upgrade_requester_lost(h);
+      end
       owed_without_requester(h, p, settle_later);
       if (htx[h].partial_write && htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] && !htx[h].answered[p] &&
           !htx[h].dirty)
