@@ -1688,9 +1688,9 @@ of the loss stress from 201 on.
        owner kept the line. The interface specification (Loss of a socket)
        now states that case.
      - ``ras2_lost_target_dirty_link``, ``ras2_lost_target_dirty_timeout``,
-       ``ras2_stress_207``, ``ras2_stress_208``, ``ras2_stress_216``,
-       ``ras2_stress_268``, ``ras2_stress_320``, ``ras2_stress_367``,
-       ``ras2_stress_372``
+       ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_25``,
+       ``stress_ras_32``, ``stress_ras_35``, ``stress_ras_42``,
+       ``stress_ras_43``
    * - R106
      - In broadcast mode port 0's ``RD_EXCL`` of line 0x100001 is served from
        the write buffer without a memory read. Port 3's ``RD_EXCL`` of the
@@ -1712,7 +1712,7 @@ of the loss stress from 201 on.
        a memory read issued after the old transaction was answered. A
        memory read or probe after a record's data response or grant begins
        a new record.
-     - ``ras2_probe_index_reuse``, ``ras2_stress_396``
+     - ``ras2_probe_index_reuse``, ``stress_ras_48``
    * - R107
      - Socket 5 holds a line in M and stops answering probes. A broadcast
        ``NC_READ`` of the line gets ``STS_POISON`` when the socket's probe
@@ -1747,8 +1747,8 @@ of the loss stress from 201 on.
        its line poisoned, and a silenced socket is left out of the copy
        checks once ``irq_error`` has risen, as it already was from the
        inclusion check.
-     - ``ras2_lost_owner_unreported``, ``ras2_stress_334``,
-       ``ras2_stress_351``, ``ras2_stress_363``
+     - ``ras2_lost_owner_unreported``, ``stress_ras_37``,
+       ``stress_ras_38``, ``stress_ras_40``
    * - R108
      - The reference model was told of a link loss in the cycle in which
        the test set the link down, one or two edges before ``link_up`` is
@@ -1793,8 +1793,8 @@ of the loss stress from 201 on.
        ``ATOMIC``, unless another request on the line may own the record,
        which leaves the poison free. A read of a lost requester whose probe
        another socket answered keeping the line in E, M or O writes nothing.
-     - ``ras2_stress_277``, ``ras2_link_down_broadcast_201``,
-       ``ras2_link_down_broadcast_209``
+     - ``stress_ras_33``, ``link_down_broadcast_2``,
+       ``link_down_broadcast_3``
    * - R112
      - Every timeout limit is zero while socket 5 holds back its answer to
        the broadcast probe of port 2's ``RD_SHARED``, so the entry's probe

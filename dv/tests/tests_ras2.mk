@@ -24,26 +24,5 @@ $(eval $(call add_test,ras2_lost_owner_unreported,ras2_lost_owner_unreported,1,,
 # a write-back picked in the cycles before its socket's link loss takes effect
 $(eval $(call add_test,ras2_lost_writeback_pick,ras2_lost_writeback_pick,1,+DELAY=1,$(SMALL)))
 $(eval $(call add_test,ras2_lost_writeback_pick_late,ras2_lost_writeback_pick,1,+DELAY=2,$(SMALL)))
-# loss campaign seeds: a lost socket's cache read and the lookup records of its line
-$(eval $(call add_test,ras2_stress_207,stress_ras,207,+FLOOD=1,$(SMALL)))
-$(eval $(call add_test,ras2_stress_208,stress_ras,208,+FLOOD=1,$(SMALL)))
-$(eval $(call add_test,ras2_stress_216,stress_ras,216,+COMMANDS=10 +LINES=64 +GAP=800,$(SMALL)))
-$(eval $(call add_test,ras2_stress_268,stress_ras,268,+COMMANDS=10 +LINES=32 +GAP=600 +FLOOD=1,$(SMALL)))
-# a lost socket's own NC_READ whose probe to the socket waited for a credit or met the fall of its link
-$(eval $(call add_test,ras2_stress_277,stress_ras,277,,$(SMALL)))
-$(eval $(call add_test,ras2_link_down_broadcast_201,link_down_broadcast,201,,$(SMALL)))
-$(eval $(call add_test,ras2_link_down_broadcast_209,link_down_broadcast,209,,$(SMALL)))
 # a tracker index taken over by a read whose probes leave in one cycle, with a target lost
 $(eval $(call add_test,ras2_probe_index_reuse,ras2_probe_index_reuse,1,,$(SMALL)))
-# loss campaign seeds: a lost socket's answer on the edge of its link's fall, and a grant after a
-# timeout that the log did not show
-$(eval $(call add_test,ras2_stress_320,stress_ras,320,+COMMANDS=9 +LINES=24 +GAP=1500,$(SMALL)))
-$(eval $(call add_test,ras2_stress_334,stress_ras,334,+FLOOD=1 +LOSS_FLOW=1,$(SMALL)))
-# loss campaign seeds: an eviction that writes the dirty data it collects, a copy check while a
-# timeout is not yet reported, and a tracker index taken over with its probes in one cycle
-$(eval $(call add_test,ras2_stress_363,stress_ras,363,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
-$(eval $(call add_test,ras2_stress_367,stress_ras,367,+COMMANDS=40 +LINES=32 +GAP=600 +LOSS_FLOW=1,$(SMALL)))
-$(eval $(call add_test,ras2_stress_372,stress_ras,372,+LOSS_FLOW=1,$(SMALL)))
-$(eval $(call add_test,ras2_stress_396,stress_ras,396,+LOSS_FLOW=1,$(SMALL)))
-# a poisoned read whose owner's keeping answer came in the last tick period of its timeout
-$(eval $(call add_test,ras2_stress_351,stress_ras,351,+COMMANDS=10 +LINES=32 +GAP=600,$(SMALL)))
