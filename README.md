@@ -209,10 +209,10 @@ and simulated from its RTL model. The target runs outside CI.
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,788 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 11,185 and 27 cycles, and at 512 sets with the reduced pools 15,734 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 94.0% of line points (773 of 822) and 94.4% of branch points (1,469 of 1,556), reduced build, merged from the 200 passing coverage runs; 54 of 54 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 698,608 cells, 126,478 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 334,172 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 3 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's hand-off flag; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,407,750 instances (838,276 of them fill), 116,688 registers, 64 RAM macros, 99,552 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +201.20 ps (WC) and +1,206.83 ps (BC), worst hold slack +54.24 ps (WC) and +21.33 ps (BC), on the ports setup +452.10 ps (inputs) and +697.65 ps (outputs) at WC, hold +57.04 ps and +158.00 ps at WC and +45.81 ps and +101.88 ps at BC, reset recovery +1,126.67 ps (WC) and removal +78.32 ps (BC); worst setup path from the reconfiguration controller's `mode_q` into a tracker entry's `gone_q` | `make pnr` |
-| routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 31 s) and the routed netlist against the synthesized one, flat (22 s) | `make pnr` |
-| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passed on the netlist with every control output known on all 736 clock edges after reset | `make gate` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 691,350 cells, 126,509 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 333,789 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 50 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's hand-off flag; not laid out at full size | `make synth` |
+| reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,394,495 instances (825,945 of them fill), 116,706 registers, 64 RAM macros, 99,689 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +204.32 ps (WC) and +1,198.07 ps (BC), worst hold slack +50.47 ps (WC) and +20.55 ps (BC), on the ports setup +461.49 ps (inputs) and +696.99 ps (outputs) at WC, hold +64.31 ps and +155.55 ps at WC and +49.05 ps and +101.41 ps at BC, reset recovery +1,250.62 ps (WC) and removal +71.32 ps (BC); worst setup path from a tracker entry's state register into another entry's `gone_q` | `make pnr` |
+| routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 36 s) and the routed netlist against the synthesized one, flat (19 s) | `make pnr` |
+| reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passed on the netlist with every control output known on all 737 clock edges after reset | `make gate` |
 
 ## Known issues
 
@@ -354,14 +354,13 @@ as known.
   `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
   `vhn_mem_wbuf` keep their own one-hot loops, and `vhn_trk_rsp` its literal
   widths.
-- Full-size synthesis meets 2,500 ps by its layout estimate with 3 ps
+- Full-size synthesis meets 2,500 ps by its layout estimate with 50 ps
   beyond the 100 ps held back (`make synth`), on a path from the
   reconfiguration controller's mode register into a tracker entry's
-  hand-off flag. The RTL before the order unit released every ready fence
-  and flush in one cycle (R93) had 64 ps to spare, although the order unit
-  is not on the latest path. Synthesis spends spare time on area, so the
-  figure shows only that the paths meet, and untouched paths move by tens
-  of picoseconds between runs. The margin is thin.
+  hand-off flag. An earlier revision of the RTL met with 3 ps to spare, and
+  none of the changes since lies on that path. Synthesis spends spare time
+  on area, so the figure shows only that the paths meet, and untouched
+  paths move by tens of picoseconds between runs. The margin is thin.
 - The second response lane, the eviction-room order, the bank-room offers
   and the owed heads of the filter port pickers changed the architecture
   without a separate design review beyond rows R11, R45 and R61.
@@ -425,10 +424,10 @@ as known.
   decoder are continuous assignments, which carry no line points.
 - Layout: `make pnr`, its equivalence check, `make gate` and `make synth`
   were run on the RTL of this revision. Synthesis's own estimate of the
-  reduced build misses by 191 ps on tracker entry-to-entry paths that cross
-  kept module borders, while the routed result meets with 201.20 ps to
-  spare, so the estimate is not a sign-off
-  figure. Hold at the fast corner has +21.33 ps and reset removal +78.32 ps. Synthesis keeps 98 register
+  reduced build misses by 154 ps on tracker entry-to-entry paths that cross
+  kept module borders, while the routed result meets with 204.32 ps to
+  spare, so the estimate is not a sign-off figure. Hold at the fast corner
+  has +20.55 ps and reset removal +71.32 ps. Synthesis in `make pnr` keeps 98 register
   bits that are constant and not reset (the zero upper bits of the probe
   engine's `done_tid_q`, for example) at that value. The port delays are the
   budget that the interface specification gives the neighbouring blocks
