@@ -1852,3 +1852,39 @@ of the loss stress from 201 on.
        takes ``+POSTED=1`` to run its writes posted.
      - stress_ras seed 232, stress_ras seed 312,
        ``lost_writer_offsets_posted``
+   * - R121
+     - In directed mode socket 3's ``RD_EXCL`` of line 0x10002d leaves its
+       REQ buffer at cycle 31,541, and the link of socket 3 falls with
+       effect at cycle 31,546. The read is looked up after the loss, takes
+       the dirty data of socket 7, the line's M owner, and writes it to
+       memory unpoisoned, as the interface specification (Loss of a
+       socket) requires of a lost requester's transaction. It then
+       completes as if its response had been delivered, so the entry names
+       socket 3 as owner. Port 6's ``ATOMIC``, allocated after the loss, is
+       ordered after the read, finds the lost owner and gets
+       ``STS_POISON`` at cycle 31,655, and the reads after its poisoned
+       write get ``STS_POISON`` too, all as required. The reference model
+       took the read's lookup record, which the waiting ``ATOMIC`` also
+       fitted, for an eviction without a requester (R105). It set its copy
+       of the line to the dirty answer's poison and dropped the freedom
+       that the lost read leaves, so it expected ``STS_OK``
+       (``stress_ras_27``, seed 208). Seed 354 fails the same way after a
+       link loss with a waiting ``RD_EXCL`` of port 5 (``stress_ras_41``,
+       cycle 18,045), and seed 367 after a pull timeout (``stress_ras_42``,
+       cycle 100,727). In seed 378 a pull timeout entered a log that
+       already held an error, and the lost read's record had begun before
+       the test reported the loss, so the model neither gave the record to
+       the read nor kept the read waiting, and the same eviction rule
+       applied (``stress_ras_44``, cycle 30,992).
+     - low
+     - Open. In directed mode a record that may be the lookup of a lost
+       socket's cache read picked before the loss is not to be taken for an
+       eviction. Its dirty answer sets the home's copy to the answer's
+       poison only for the transaction's own write, and the entry then
+       names the lost socket as owner, so a transaction allocated after the
+       loss is predicted poisoned and one allocated before it is left free.
+       A lost read that may have been picked and whose record began before
+       the report is to be tied to that record as one whose lookup comes
+       later is.
+     - ``stress_ras_27``, ``stress_ras_41``, ``stress_ras_42``,
+       ``stress_ras_44`` (known issues until the model is fixed)
