@@ -1870,8 +1870,10 @@ of the loss stress from 201 on.
        that the lost read leaves, so it expected ``STS_OK``
        (``stress_ras_27``, seed 208). Seed 354 fails the same way after a
        link loss with a waiting ``RD_EXCL`` of port 5 (``stress_ras_41``,
-       cycle 18,045), and seed 367 after a pull timeout (``stress_ras_42``,
-       cycle 100,727). In seed 378 a pull timeout entered a log that
+       cycle 18,045), seed 413 after a link loss with two reads sent before
+       it and ordered after the lost read (``stress_ras_51``, cycle 19,358),
+       and seed 367 after a pull timeout (``stress_ras_42``, cycle 100,727).
+       In seed 378 a pull timeout entered a log that
        already held an error, and the lost read's record had begun before
        the test reported the loss, so the model neither gave the record to
        the read nor kept the read waiting, and the same eviction rule
@@ -1887,4 +1889,25 @@ of the loss stress from 201 on.
        the report is to be tied to that record as one whose lookup comes
        later is.
      - ``stress_ras_27``, ``stress_ras_41``, ``stress_ras_42``,
-       ``stress_ras_44`` (known issues until the model is fixed)
+       ``stress_ras_44``, ``stress_ras_51`` (known issues until the model is
+       fixed)
+   * - R122
+     - In broadcast mode socket 0 holds line 0x100009 in S and sends
+       ``UPGRADE``, which leaves its REQ buffer at cycle 32,551. The link of
+       socket 0 falls with effect at cycle 32,565, and the upgrade is looked
+       up after the loss. No socket answers it with data, so the home
+       writes the line to memory poisoned (cycle 32,894), as the interface
+       specification (Loss of a socket) requires of an upgrade whose
+       requester is lost, and port 1's ``RD_SHARED`` reads it back with
+       ``m_axi_ruser`` high and gets ``STS_POISON`` at cycle 33,195. The
+       reference model keeps a lost read whose record has not been seen and
+       ties it to a later record only at that record's first data answer.
+       The upgrade's record had no data answer, so the model never took its
+       requester as lost and expected ``STS_OK`` (``stress_ras_56``,
+       seed 433).
+     - low
+     - Open. A waiting lost ``UPGRADE`` outside directed mode is to be tied
+       to the first later record of its line that fits it, also when no
+       answer carries data, and then poisons the home's copy unless a
+       dirty answer came.
+     - ``stress_ras_56`` (a known issue until the model is fixed)
