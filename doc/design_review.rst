@@ -1911,3 +1911,22 @@ of the loss stress from 201 on.
        answer carries data, and then poisons the home's copy unless a
        dirty answer came.
      - ``stress_ras_56`` (a known issue until the model is fixed)
+   * - R123
+     - In broadcast mode socket 7 holds line 0x100046 in E. Socket 6 stops
+       returning credits, and its own ``NC_READ`` of the line is looked up.
+       Socket 6 times out at cycle 25,744 before its probe of itself has
+       been sent, and the read's probes to the other sockets leave at cycle
+       25,755. Socket 7 answers keeping the line in E, so the poisoned read
+       writes nothing, and port 0's ``RD_SHARED`` gets ``STS_OK`` at cycle
+       27,971, as the interface specification (Loss of a socket) requires.
+       The reference model decides whether a lost socket owed a transaction
+       an answer when the test reports a timeout. No answer to the read had
+       come in then, so the model poisoned its copy of the line, and socket
+       7's later answer did not undo it, so it expected ``STS_POISON``
+       (``stress_ras_54``, seed 421).
+     - low
+     - Open. For a timeout, as after the fall of a link, the decision is to
+       wait for the answers of the live sockets that the record probed, so
+       that an answer keeping the line in E, M or O leaves the line
+       unpoisoned.
+     - ``stress_ras_54`` (a known issue until the model is fixed)
