@@ -1949,3 +1949,81 @@ of the loss stress from 201 on.
        takes ``+POSTED=1`` to run its writes posted.
      - stress_ras seed 232, stress_ras seed 312,
        ``lost_writer_offsets_posted``
+   * - R121
+     - In directed mode socket 3's ``RD_EXCL`` of line 0x10002d leaves its
+       REQ buffer at cycle 31,541, and the link of socket 3 falls with
+       effect at cycle 31,546. The read is looked up after the loss, takes
+       the dirty data of socket 7, the line's M owner, and writes it to
+       memory unpoisoned, as the interface specification (Loss of a
+       socket) requires of a lost requester's transaction. It then
+       completes as if its response had been delivered, so the entry names
+       socket 3 as owner. Port 6's ``ATOMIC``, allocated after the loss, is
+       ordered after the read, finds the lost owner and gets
+       ``STS_POISON`` at cycle 31,655, and the reads after its poisoned
+       write get ``STS_POISON`` too, all as required. The reference model
+       took the read's lookup record, which the waiting ``ATOMIC`` also
+       fitted, for an eviction without a requester (R105). It set its copy
+       of the line to the dirty answer's poison and dropped the freedom
+       that the lost read leaves, so it expected ``STS_OK``
+       (``stress_ras_27``, seed 208). Seed 354 fails the same way after a
+       link loss with a waiting ``RD_EXCL`` of port 5 (``stress_ras_41``,
+       cycle 18,045), seed 413 after a link loss with two reads sent before
+       it and ordered after the lost read (``stress_ras_51``, cycle 19,358),
+       and seed 367 after a pull timeout (``stress_ras_42``, cycle 100,727).
+       In seed 378 a pull timeout entered a log that
+       already held an error, and the lost read's record had begun before
+       the test reported the loss, so the model neither gave the record to
+       the read nor kept the read waiting, and the same eviction rule
+       applied (``stress_ras_44``, cycle 30,992).
+     - low
+     - Open. In directed mode a record that may be the lookup of a lost
+       socket's cache read picked before the loss is not to be taken for an
+       eviction. Its dirty answer sets the home's copy to the answer's
+       poison only for the transaction's own write, and the entry then
+       names the lost socket as owner, so a transaction allocated after the
+       loss is predicted poisoned and one allocated before it is left free.
+       A lost read that may have been picked and whose record began before
+       the report is to be tied to that record as one whose lookup comes
+       later is.
+     - ``stress_ras_27``, ``stress_ras_41``, ``stress_ras_42``,
+       ``stress_ras_44``, ``stress_ras_51`` (known issues until the model is
+       fixed)
+   * - R122
+     - In broadcast mode socket 0 holds line 0x100009 in S and sends
+       ``UPGRADE``, which leaves its REQ buffer at cycle 32,551. The link of
+       socket 0 falls with effect at cycle 32,565, and the upgrade is looked
+       up after the loss. No socket answers it with data, so the home
+       writes the line to memory poisoned (cycle 32,894), as the interface
+       specification (Loss of a socket) requires of an upgrade whose
+       requester is lost, and port 1's ``RD_SHARED`` reads it back with
+       ``m_axi_ruser`` high and gets ``STS_POISON`` at cycle 33,195. The
+       reference model keeps a lost read whose record has not been seen and
+       ties it to a later record only at that record's first data answer.
+       The upgrade's record had no data answer, so the model never took its
+       requester as lost and expected ``STS_OK`` (``stress_ras_56``,
+       seed 433).
+     - low
+     - Open. A waiting lost ``UPGRADE`` outside directed mode is to be tied
+       to the first later record of its line that fits it, also when no
+       answer carries data, and then poisons the home's copy unless a
+       dirty answer came.
+     - ``stress_ras_56`` (a known issue until the model is fixed)
+   * - R123
+     - In broadcast mode socket 7 holds line 0x100046 in E. Socket 6 stops
+       returning credits, and its own ``NC_READ`` of the line is looked up.
+       Socket 6 times out at cycle 25,744 before its probe of itself has
+       been sent, and the read's probes to the other sockets leave at cycle
+       25,755. Socket 7 answers keeping the line in E, so the poisoned read
+       writes nothing, and port 0's ``RD_SHARED`` gets ``STS_OK`` at cycle
+       27,971, as the interface specification (Loss of a socket) requires.
+       The reference model decides whether a lost socket owed a transaction
+       an answer when the test reports a timeout. No answer to the read had
+       come in then, so the model poisoned its copy of the line, and socket
+       7's later answer did not undo it, so it expected ``STS_POISON``
+       (``stress_ras_54``, seed 421).
+     - low
+     - Open. For a timeout, as after the fall of a link, the decision is to
+       wait for the answers of the live sockets that the record probed, so
+       that an answer keeping the line in E, M or O leaves the line
+       unpoisoned.
+     - ``stress_ras_54`` (a known issue until the model is fixed)
