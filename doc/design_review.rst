@@ -34,8 +34,9 @@ R105 and R106 by ``stress_ras_1`` on the coverage build and by seeds of
 the loss stress, rows R107 and R108 by a review of the reference model's
 rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
-RTL against the interface specification, and rows R119 and R120 by seeds
-of the loss stress from 201 on.
+RTL against the interface specification, rows R119 and R120 by seeds
+of the loss stress from 201 on, and rows R121 to R123 by a trace of the
+seeds that still failed after those fixes.
 
 .. list-table::
    :header-rows: 1
