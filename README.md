@@ -221,76 +221,39 @@ weakness, with its reason. `dv/tests/known_issues.txt` holds the failing
 tests and proofs that `make test`, `make coverage` and `make formal` report
 as known.
 
-- Random loss stress (`stress_ras`, 24 seeds in the suite). Tracing its
-  failures found four design faults, all fixed and covered by directed
-  tests: R55 and R63 earlier, R66 (a lost socket's full-line `NC_WRITE`
-  that owed the answer to its own probe left the stale line in memory
-  unpoisoned, `ras2_lost_writer_owed_*`) and R82 (a lost write-back that
-  had already given its data to a probe in directed mode wrote its line
-  poisoned over a later atomic's result, `ras_lost_given_writeback_*`). The
-  other failures were faults of the reference model or the loss stress
-  (R57 to R60, R64, R65, R67 to R74, R77 to R81). Seeds 101 to 120 were run
-  outside CI before. Seeds 121 to 140 were then run outside CI in the event
-  simulator at the reduced size (8 to 12 commands, 24 to 96 lines, gaps of
-  600 to 1,500 cycles, sync flood on 10 of them, 16 sets on seeds 126 and
-  135, and losses aimed at the middle of a transaction with `+LOSS_FLOW=1`
-  on seeds 131 to 140): 16 of 20 passed in the first round, 20 of 20 after
-  the model faults R72 to R74 were fixed, and 16 of 20 again on the tree
-  that combined every fix of the loss stress, where the four failures were
-  traced to R77 to R82. The eight seeds that found a fault are in the suite
-  as `stress_ras_13` to `stress_ras_20`. One read of wrong data with good
-  status after a sync-flood reset (seed 110, in an early round) was not
-  traced and was not seen again. The model fault R83, which failed
-  `sync_flood_off` on the coverage build, does not explain it, because R83
-  lay in the memory check at the end of a test and concerned only a line
-  that memory held poisoned, whose reads return `STS_POISON`. Seeds 141 to
-  160 were then run outside CI in the same way (8 to 12 commands, 24 to 96
-  lines, gaps of 600 to 1,400 cycles, sync flood on 9 of them, 16 sets on
-  seeds 146, 152 and 159, and `+LOSS_FLOW=1` on 11 of them). 19 of 20
-  passed, and seed 150 failed on a fault of the reference model (R89), so
-  it is in the suite as `stress_ras_21`. The same seeds were run a second
-  time with the sync flood and `+LOSS_FLOW=1` settings swapped and other
-  sizes (30 commands on four seeds, 16 sets on seeds 144, 150 and 156), and
-  17 of 20 passed. Seeds 151, 145 and 143 failed on faults of the model
-  (R90, R92) and of the loss stress's watch of lost owners' lines (R91),
-  and are in the suite as `stress_ras_22` to `stress_ras_24`. No design
-  fault was found in the 40 runs. Seeds 10 to 29 of `sync_flood` were run
-  in the event simulator with sync flood disabled and enabled, and all
-  passed except seed 23 with sync flood disabled, which found the memory
-  check fault R83 on another line (`sync_flood_off_2`). New tests in the
-  testbench then changed the random streams that the loss stress draws,
-  and two runs failed in the event simulator. `stress_ras_8` found a design
-  fault (R93): the order unit released one fence or flush per cycle across
-  all sources, so a barrier of one source could wait behind those of two
-  others and be released 5 cycles after its order was free, against the
-  specified 4 (the order proof had used two sources and now takes every
-  source and stream).
-  `stress_ras_11` found a fault of the model (R94), which poisoned its copy
-  of a line after a poisoned read whose probe another socket had answered
-  keeping the line in E, although that socket's later eviction is ordered
-  behind the read. Every `stress_ras` test but `stress_ras_1`,
-  `stress_ras_10` and `stress_ras_13` passes in the event simulator on this
-  revision.
-- `stress_ras_1`, `stress_ras_10` and `stress_ras_13` fail in the event
-  simulator since command and clear writes take an APB wait state (design
-  review R113), which shifts their random runs. Each passes with a later
-  revision of the reference model's loss rules. In `stress_ras_1` two
-  reads of a lost socket's own broadcast `NC_READ` whose probe to that
-  socket was owed write their lines poisoned, as the interface
-  specification (Loss of a socket) requires, and the reference model, which
-  does not count that owed answer, expects the later reads of those lines
-  to get `STS_OK`. `stress_ras_10` shows the same symptom and was not traced.
-  In `stress_ras_13` an `NC_READ` gets `STS_OK` while socket 6, which held
-  the line in M, is lost by a credit timeout, and the model expects
-  `STS_POISON`. It was not traced, because a traced run draws another
-  random run. `stress_ras_1` also fails on the coverage build, whose random
-  run differs. There a `RD_EXCL` of port 0 in broadcast mode gets
-  `STS_OK` ten cycles after socket 1, one of its targets, timed out without
-  answering, and the reference model expects `STS_POISON`. The data
-  matched the model and came from the dirty answer of port 2, which held
-  the line in M, so no other socket could have held it dirty, and the
-  model's rule, which did not count that answer, is the likely fault. It
-  has not been traced to a verdict.
+- Random loss stress (`stress_ras`, 68 seeds in the suite). Tracing its
+  failures has found six design faults, all fixed and covered by directed
+  tests: R55, R63, R66, R82 and R93 in earlier rounds, and R100 in the
+  latest one (a poisoned read whose requester was itself the lost socket
+  wrote its line to memory poisoned although another socket had answered
+  keeping the line in E, so a good line became uncorrectable,
+  `ras_lost_reader_kept_e_*`). The other failures were faults of the
+  reference model (R57 to R60, R64, R65, R67 to R74, R77 to R81, R83, R89,
+  R90, R92, R94, R97, R98, R101, R102, R104 to R109) or of the loss stress's
+  own checks (R91, R99, R103, R119, R120). Seeds 101 to 160 were run
+  outside CI in earlier rounds. In the latest round seeds 201 to 460 were
+  run outside CI in the event simulator at the reduced size (258 runs, 8
+  to 40 commands, 24 to 96 lines, gaps of 600 to 1,500 cycles, sync flood
+  on 95 of them, `+LOSS_FLOW=1` on 113, and 16 sets at the shipped tracker
+  size on 7), with sockets lost by link loss and by every kind of timeout
+  in broadcast, warm-up and directed mode and in the middle of way-disable
+  sweeps, removals, warm-ups and epoch switches. 221 passed. Seeds 301 to
+  470 were run on the coverage build, which draws other random runs from
+  the same seeds (170 runs, 8 to 30 commands, 24 of them with 16 sets), and
+  163 passed. 300 runs of 30 other randomized loss tests (seeds 201 to 210:
+  `sync_flood`, `link_down`, removal, flush-timeout, `lost_writer` and
+  `remove_load` tests) in the event simulator and 70 on the coverage build
+  passed except `link_down_broadcast` seeds 201 and 209 (model fault R97).
+  Every seed that failed is in the suite (`stress_ras_25` to
+  `stress_ras_68`, `link_down_broadcast_2` and `_3`). After the fixes,
+  seven of them (`stress_ras_27`, `_41`, `_42`, `_44`, `_51`, `_54` and
+  `_56`) still fail in the event simulator, each traced to a fault of the
+  reference model (R121 to R123) in a case where the design's status is
+  the one that the interface specification (Loss of a socket) requires.
+  They are known issues. No data corruption or hang of the design was
+  found in this round. One read of wrong data with good status after a
+  sync-flood reset (seed 110, in an early round) was never traced and was
+  not seen again.
 - After a socket is lost, the reference model accepts either status where
   the interface specification leaves it free (no probe to the lost socket
   seen before the loss, a request picked before the end of its removal, a
@@ -301,11 +264,6 @@ as known.
   must report the lost socket to the model itself, and the model drops the
   answers taken on the edge before `irq_error` rose, which is exact only
   when the timeout enters an empty error log.
-- `ras_lost_reader_kept_e_broadcast_seen` and `ras_lost_reader_kept_e_uerr`
-  fail on the reference model. The requester of a read is lost while it owes
-  the answer to its own probe, and another socket has answered keeping the
-  line in E. The read writes nothing (design review R100) and later reads
-  get `STS_OK`, but the model predicts the home's copy poisoned.
 - A read whose requester is lost before its data response leaves names the
   lost socket as owner in directed mode, so the next read of the line is
   poisoned although memory holds good data. The home cannot tell whether the
