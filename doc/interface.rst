@@ -1712,9 +1712,10 @@ Sync flood
 From the cycle after ``sync_flood_req`` rises, the home starts no new AXI
 write and sends no new probe. A write whose address or data had already
 been presented is completed, address and data, and no other write address
-or data is presented. Requests are still
-accepted and memory reads still issued, but nothing reaches memory or the
-sockets' caches. The state, including the error log, is held until reset.
+or data is presented. Requests are still accepted, memory reads still
+issued and responses still sent, so a transaction that needs no new probe
+and no write can still complete, but no write reaches memory and no probe
+reaches a socket. The state, including the error log, is held until reset.
 
 Timeouts
 ~~~~~~~~
