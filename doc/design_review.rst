@@ -1383,19 +1383,12 @@ seeds that still failed after those fixes.
        36,597), and seed 435 the eviction case of seed 372 (``stress_ras_57``,
        cycle 39,505).
      - low
-     - Open. The model is to keep a lost socket's picked and unanswered reads
-       at the loss, give each the next record of its line that does not probe
-       the socket, so that the record's dirty answer sets the poison of the
-       home's copy, and count the socket as an owed target of its own
-       ``NC_READ`` outside directed mode, as it already does for its own
-       ``NC_WRITE`` and ``ATOMIC``. Every transaction without a live
-       requester that writes dirty data it collected is to set the poison of
-       the model's copy to that of the data.
+     - The reference model is fixed as rows R105 to R109 describe, and the
+       seeds that still fail do so on rows R121 to R123.
      - ``stress_ras_25``, ``stress_ras_33``, ``stress_ras_42``,
        ``stress_ras_43``, ``stress_ras_46``, ``stress_ras_52``,
        ``stress_ras_56``, ``stress_ras_57``,
-       ``link_down_broadcast_2``, ``link_down_broadcast_3`` (known issues
-       until the model is fixed)
+       ``link_down_broadcast_2``, ``link_down_broadcast_3``
    * - R98
      - In broadcast mode port 6's ``RD_EXCL`` of line 0x100024 probes every
        socket but socket 3, whose probe waits for a credit that socket 3
@@ -1445,24 +1438,14 @@ seeds that still failed after those fixes.
        in the old record, and that socket's dirty answer was ignored after a
        flush timeout (``stress_ras_48``, cycle 79,040).
      - low
-     - Open. A record that shows no probe to the lost socket is to be taken
-       as that socket's read only when no other port has a request on the
-       line sent before the record's lookup, because the probe may still
-       wait for a credit or not have been sent when the loss is reported. A
-       record that probed the socket is never its cache read, an answer
-       taken on the edge of the link fall is to count as received, and an
-       answer that may have been dropped is to leave the granted state and
-       the line's poison free as well as the status. A record is to begin with the first probe of a
-       new transaction, whichever port it goes to. A request counts as
-       picked only once it has reached the home, and a clean eviction of the
-       lost socket leaves the grant of a read allocated before the loss free.
+     - The reference model is fixed as rows R105 to R109 describe, and the
+       seeds that still fail do so on rows R121 to R123.
      - ``stress_ras_26``, ``stress_ras_27``, ``stress_ras_32``,
        ``stress_ras_35``, ``stress_ras_37``, ``stress_ras_38``,
        ``stress_ras_39``, ``stress_ras_45``, ``stress_ras_47``,
        ``stress_ras_48``, ``stress_ras_49``, ``stress_ras_50``,
        ``stress_ras_51``, ``stress_ras_53``, ``stress_ras_55``,
-       ``stress_ras_58`` to ``stress_ras_61`` (known issues until the model
-       is fixed)
+       ``stress_ras_58`` to ``stress_ras_61``
    * - R99
      - The loss stress begins its checks of a timeout when it reports the
        loss, some cycles after the home gave the socket up, and three of
