@@ -1538,8 +1538,8 @@ seeds that still failed after those fixes.
        coverage build, seed 308).
      - low
      - None in the design. The reference model must keep the probes that
-       one cycle sends in one record when it begins a new one. Until it
-       does, ``stress_ras_62`` is a known issue.
+       one cycle sends in one record when it begins a new one, which it now
+       does (R106), and ``stress_ras_62`` passes on the coverage build.
      - ``stress_ras_62``
    * - R102
      - The reference model handled a lost socket's own reads wrongly in two
@@ -1570,7 +1570,8 @@ seeds that still failed after those fixes.
        sent before the lookup, that the record did not probe, and must
        count a lost socket as an owed target of its own ``NC_READ`` outside
        directed mode, as it does for its own ``NC_WRITE`` and ``ATOMIC``.
-       Until then the three seeds are known issues.
+       The model now does so (R105, R109), and the three seeds pass on the
+       coverage build.
      - ``stress_ras_63``, ``stress_ras_64``, ``stress_ras_65``
    * - R103
      - The testbench's expectations after a loss failed in two ways. In
@@ -1596,7 +1597,10 @@ seeds that still failed after those fixes.
        request to the reference model when a full-line ``NC_WRITE`` of the
        line is outstanding at the loss, and must keep the line, mask and
        send cycle of every posted write's data for the window before a
-       timeout. Until then both seeds are known issues.
+       timeout. The posted-write window is fixed (R120). The first fault is
+       not fixed in the testbench, and ``stress_ras_66`` no longer reaches
+       it since command and clear writes take a wait state (R113), which
+       moved its random run, so both seeds pass on the coverage build.
      - ``stress_ras_66``, ``stress_ras_68``
    * - R104
      - In directed mode port 4's ``NC_READ`` of line 0x10001a probes port
@@ -1613,8 +1617,8 @@ seeds that still failed after those fixes.
      - low
      - None in the design. The reference model must drop the kept states of
        a record's earlier answers when another request takes the index over,
-       as it already drops their owner and dirty marks. Until it does,
-       ``stress_ras_67`` is a known issue.
+       as it already drops their owner and dirty marks. ``stress_ras_67``
+       passes on the coverage build with the model of this revision.
      - ``stress_ras_67``
    * - R105
      - In broadcast mode port 0's ``RD_EXCL`` of line 0x100012 probes every
