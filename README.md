@@ -208,7 +208,7 @@ and simulated from its RTL model. The target runs outside CI.
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,788 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 11,185 and 27 cycles, and at 512 sets with the reduced pools 15,734 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 94.0% of line points (773 of 822) and 94.4% of branch points (1,469 of 1,556), reduced build, merged from the 200 passing coverage runs; 54 of 54 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, at least 90% each | 94.2% of line points (779 of 827) and 94.2% of branch points (1,472 of 1,562), reduced build, merged from the 217 passing coverage runs; 59 of 59 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 691,350 cells, 126,509 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 333,789 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 50 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's hand-off flag; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,394,495 instances (825,945 of them fill), 116,706 registers, 64 RAM macros, 99,689 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +204.32 ps (WC) and +1,198.07 ps (BC), worst hold slack +50.47 ps (WC) and +20.55 ps (BC), on the ports setup +461.49 ps (inputs) and +696.99 ps (outputs) at WC, hold +64.31 ps and +155.55 ps at WC and +49.05 ps and +101.41 ps at BC, reset recovery +1,250.62 ps (WC) and removal +71.32 ps (BC); worst setup path from a tracker entry's state register into another entry's `gone_q` | `make pnr` |
 | routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 36 s) and the routed netlist against the synthesized one, flat (19 s) | `make pnr` |
@@ -250,8 +250,15 @@ as known.
   `_56`) still fail in the event simulator, each traced to a fault of the
   reference model (R121 to R123) in a case where the design's status is
   the one that the interface specification (Loss of a socket) requires.
-  They are known issues. No data corruption or hang of the design was
-  found in this round. One read of wrong data with good status after a
+  They are known issues. On the coverage build, whose random runs differ,
+  `stress_ras_22` gets a poisoned read where the model expects a clean one
+  after a lost socket's own `NC_READ` (not traced), `stress_ras_31` a clean
+  one where the model expects poison (not traced), and
+  `lost_writer_offsets_posted` fails on the loss stress's window for a
+  posted write whose data the home correctly dropped at the loss. 19 of the
+  seeds that pass in the event simulator with the model fixes have not yet
+  been run on the coverage build and stay listed until they are. No data
+  corruption or hang of the design was found in this round. One read of wrong data with good status after a
   sync-flood reset (seed 110, in an early round) was never traced and was
   not seen again.
 - After a socket is lost, the reference model accepts either status where
@@ -369,13 +376,18 @@ as known.
   epoch flips, because the write keeps its epoch bit until it retires. The
   tracker reads the hold only in the order wait, which the write has left
   before it is performed, so the raised hold is never read.
-- CI: `bash .ci/run` on a clean clone of this revision took 29.3 minutes
-  on 8 cores: 19.6 for the tests (83 in the event simulator), 29.3 for the
-  coverage target (its Verilator build at the lower priority, then 200
-  runs), and 11.1 for the third chain (4.9 for the 31 proofs, 0.7 for lint,
-  0.0 for elaboration, 5.5 for the mutants). The aim of the requirements is
-  half an hour. The testbench draws its random stimulus from the
-  simulator's own generator, so a test on the coverage build is another
+- CI: the last full `bash .ci/run` was made on a clean clone of the
+  revision before the final known-issue list, on a machine shared with
+  other runs and with the coverage build limited to 4 compile jobs, and
+  took 49.2 minutes. Lint, elaboration, the 31 proofs and the mutants
+  passed, the tests in the event simulator passed except the listed known
+  issues (the run was stopped before `perf_reconfig` finished), and the
+  coverage target ran 219 tests, of which `stress_ras_22` and
+  `lost_writer_offsets_posted` failed and are now known issues. On an idle
+  8-core machine the earlier revision's run took 29.3 minutes. The aim of
+  the requirements is half an hour. The testbench draws its random stimulus
+  from the simulator's own generator, so a test on the coverage build is
+  another
   random run than the event simulator's with the same seed. The top-level tests that run only in Verilator lose the
   event simulator's four-state checks there, so X faults in them are caught
   only by the random-start runs and `make gate`. The SECDED encoder and
