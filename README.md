@@ -253,7 +253,8 @@ as known.
   They are known issues. On the coverage build, whose random runs differ,
   `stress_ras_22` gets a poisoned read where the model expects a clean one
   after a lost socket's own `NC_READ` (not traced), `stress_ras_31` a clean
-  one where the model expects poison (not traced), and
+  one where the model expects poison (traced to the model, which misses
+  the kept-E exception of R100 for a lost socket's own `NC_READ`), and
   `lost_writer_offsets_posted` fails on the loss stress's window for a
   posted write whose data the home correctly dropped at the loss. 19 of the
   seeds that pass in the event simulator with the model fixes have not yet
