@@ -256,9 +256,11 @@ as known.
   one where the model expects poison (traced to the model, which misses
   the kept-E exception of R100 for a lost socket's own `NC_READ`), and
   `lost_writer_offsets_posted` fails on the loss stress's window for a
-  posted write whose data the home correctly dropped at the loss. 19 of the
-  seeds that pass in the event simulator with the model fixes have not yet
-  been run on the coverage build and stay listed until they are. No data
+  posted write whose data the home correctly dropped at the loss.
+  `stress_ras_39` and `stress_ras_48` get a poisoned read there where the
+  model expects a clean one (not traced), and `stress_ras_52`, which passes
+  in the event simulator, has not yet been run to its end on the coverage
+  build. These stay listed. No data
   corruption or hang of the design was found in this round. One read of wrong data with good status after a
   sync-flood reset (seed 110, in an early round) was never traced and was
   not seen again.
