@@ -206,7 +206,7 @@ and simulated from its RTL model. The target runs outside CI.
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
 | directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,788 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 11,185 and 27 cycles, and at 512 sets with the reduced pools 15,734 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,787 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 11,184 and 27 cycles, and at 512 sets with the reduced pools 15,733 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 94.2% of line points (779 of 827) and 94.2% of branch points (1,472 of 1,562), reduced build, merged from the 217 passing coverage runs; 59 of 59 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 691,350 cells, 126,509 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 333,789 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 50 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's hand-off flag; not laid out at full size | `make synth` |
@@ -384,7 +384,8 @@ as known.
   other runs and with the coverage build limited to 4 compile jobs, and
   took 49.2 minutes. Lint, elaboration, the 31 proofs and the mutants
   passed, the tests in the event simulator passed except the listed known
-  issues (the run was stopped before `perf_reconfig` finished), and the
+  issues (the run was stopped before `perf_reconfig` finished, which then
+  passed when run alone on the final revision), and the
   coverage target ran 219 tests, of which `stress_ras_22` and
   `lost_writer_offsets_posted` failed and are now known issues. On an idle
   8-core machine the earlier revision's run took 29.3 minutes. The aim of
