@@ -298,10 +298,12 @@ as known.
   400,000 cycles, and the cause was not found. A sweep could then starve
   for its first borrowed tracker entry while entries retired one at a time
   (design review R85 and R86, fixed), which may have been that cause. With
-  the fix the measurement finishes in 15,734 cycles in the event simulator
+  the fix the measurement finished in 15,734 cycles in the event simulator
   and in 15,872 cycles on the coverage build (built from the revision
   before the removal-hold change of R88, which takes no part in a
-  way-disable sweep), with a longest acceptance gap of 28 cycles.
+  way-disable sweep), with a longest acceptance gap of 28 cycles, on an
+  earlier revision. On this revision it finishes in 15,733 cycles in the
+  event simulator (`make run-way_disable_small_pools`).
 - While the memory takes one read in 8 cycles (`sweep_tracker_full_trickle`),
   the way-disable sweep takes most entries of its range as they free, and
   the longest run in which a waiting request was not accepted is 71 cycles.
