@@ -50,8 +50,20 @@ module vhn_apb_bfm (
     penable <= 0;
   endtask
 
+  // the end of one access of a pair: a command or clear write takes one wait state, every
+  // other access none
+  task automatic pair_ready(input bit write, input logic [APB_ADDR_W-1:0] addr);
+    @(posedge clk);
+    if (!pready) begin
+      if (!(write && (addr == REG_CMD || addr == REG_ERR_CLEAR || addr == REG_PERF_CTRL)))
+        tb_error($sformatf("APB access to %h took a wait state", addr));
+      @(posedge clk);
+      if (!pready) tb_error($sformatf("APB access to %h took two wait states", addr));
+    end
+  endtask
+
   // two transfers with psel held, the second setup phase in the cycle after the first access phase
-  // ends; a command or clear write takes one wait state
+  // ends
   task automatic pair(input bit write0, input logic [APB_ADDR_W-1:0] addr0, input logic [31:0] wdata0,
                       output logic [31:0] rdata0, output bit err0, input bit write1,
                       input logic [APB_ADDR_W-1:0] addr1, input logic [31:0] wdata1, output logic [31:0] rdata1,
@@ -64,13 +76,7 @@ module vhn_apb_bfm (
     pwdata <= wdata0;
     @(posedge clk);
     penable <= 1;
-    @(posedge clk);
-    if (!pready) begin
-      if (!(write0 && (addr0 == REG_CMD || addr0 == REG_ERR_CLEAR || addr0 == REG_PERF_CTRL)))
-        tb_error($sformatf("APB access to %h took a wait state", addr0));
-      @(posedge clk);
-      if (!pready) tb_error($sformatf("APB access to %h took two wait states", addr0));
-    end
+    pair_ready(write0, addr0);
     rdata0 = prdata;
     err0 = pslverr;
 
@@ -80,13 +86,7 @@ module vhn_apb_bfm (
     pwdata <= wdata1;
     @(posedge clk);
     penable <= 1;
-    @(posedge clk);
-    if (!pready) begin
-      if (!(write1 && (addr1 == REG_CMD || addr1 == REG_ERR_CLEAR || addr1 == REG_PERF_CTRL)))
-        tb_error($sformatf("APB access to %h took a wait state", addr1));
-      @(posedge clk);
-      if (!pready) tb_error($sformatf("APB access to %h took two wait states", addr1));
-    end
+    pair_ready(write1, addr1);
     rdata1 = prdata;
     err1 = pslverr;
     if (trace)
