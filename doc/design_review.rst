@@ -35,8 +35,9 @@ the loss stress, rows R107 and R108 by a review of the reference model's
 rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
-of the loss stress from 201 on, and rows R121 to R123 by a trace of the
-seeds that still failed after those fixes.
+of the loss stress from 201 on, rows R121 to R123 by a trace of the
+seeds that still failed after those fixes, and row R126 by a reading of
+the register table against the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2015,3 +2016,12 @@ seeds that still failed after those fixes.
        that an answer keeping the line in E, M or O leaves the line
        unpoisoned.
      - ``stress_ras_54`` (a known issue until the model is fixed)
+   * - R126
+     - After ``home_ready``, 0xFFFF_FFFF is written to ``TIMEOUT`` and read
+       back as 0x000F_FFFF. Bits 7:4 are not listed in Registers, so they
+       must read as zero. The tick never used them, so only the read value
+       was wrong.
+     - low
+     - The register keeps only its listed fields. A write stores the fields
+       and clears bits 7:4.
+     - ``timeout_reserved_bits``

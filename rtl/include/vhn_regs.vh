@@ -156,6 +156,7 @@ localparam integer TIMEOUT_CREDIT_LSB = 16;
 localparam integer TIMEOUT_LIMIT_W = 4;
 localparam integer TIMEOUT_W = 20;
 localparam [TIMEOUT_W-1:0] TIMEOUT_RESET = 20'hfff04;
+localparam [TIMEOUT_W-1:0] TIMEOUT_FIELDS = 20'hfff0f;
 localparam integer TICK_BASE_LOG2 = 4;
 localparam integer FLUSH_TICK_LOG2 = 8;
 localparam integer ERR_STATUS_OVERFLOW_BIT = 2;

@@ -319,7 +319,7 @@ module vhn_regs (
         port_socket_q <= pwdata[NUM_PORTS*SOCKET_W-1:0];
       end
       if (word_addr == REG_TIMEOUT) begin
-        timeout_q <= pwdata[TIMEOUT_W-1:0];
+        timeout_q <= pwdata[TIMEOUT_W-1:0] & TIMEOUT_FIELDS;
       end
     end
   end
