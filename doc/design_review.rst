@@ -36,8 +36,8 @@ rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
 of the loss stress from 201 on, rows R121 to R123 by a trace of the
-seeds that still failed after those fixes, and row R126 by a reading of
-the register table against the RTL.
+seeds that still failed after those fixes, and row R126 by a test of the
+unlisted bits of a register.
 
 .. list-table::
    :header-rows: 1
