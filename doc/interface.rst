@@ -35,11 +35,16 @@ accept no transfer and the register port accepts only reads of ``STATUS``
 once reset has ended:
 
 * ``req_in_credit``, ``rsp_in_credit``, ``prb_out_valid``,
-  ``rsp_out_valid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
-  ``m_axi_rready`` and ``m_axi_bready`` are low.
+  ``rsp_out_valid``, ``m_axi_arvalid``, ``m_axi_awvalid`` and
+  ``m_axi_wvalid`` are low.
 * Flits presented on ``req_in_valid`` or ``rsp_in_valid`` and credits
   presented on ``prb_out_credit`` or ``rsp_out_credit`` are ignored.
 * APB accesses complete with PSLVERR as given in `APB rules`_.
+
+``m_axi_rready`` and ``m_axi_bready`` are low while the logic is in reset.
+They can be high from the next cycle on, before ``home_ready`` rises. No R or
+B beat can arrive then, because the DDR5 controller is reset with the home
+and no read or write address is issued before ``home_ready``.
 
 After the synchronized reset ends, the probe filter clears all its sets. The
 clear takes ``PF_SETS / PF_BANKS`` cycles (2,048 at the shipped size).
