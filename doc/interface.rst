@@ -1001,12 +1001,12 @@ APB rules
 Every access completes in its first access-phase cycle, except an accepted
 write to ``CMD``, ``ERR_CLEAR`` or ``PERF_CTRL``. Such a write takes one wait
 state (``pready`` low in its first access-phase cycle) and is performed in
-that cycle, so that its effects are in place when the access completes. A
-read returns the registers as they stand in its setup phase. A read whose
-setup phase follows the end of a write therefore returns the state after the
-write, including the command's status, ``STATUS.BUSY`` of a flow it started,
-the immediate effects listed in `Reconfiguration commands`_, and the empty
-log, counts and counters after a clear.
+its last access-phase cycle, so that its effects are in place when the access
+completes. A read returns the registers as they stand in its setup phase. A
+read whose setup phase follows the end of a write therefore returns the state
+after the write, including the command's status, ``STATUS.BUSY`` of a flow it
+started, the immediate effects listed in `Reconfiguration commands`_, and the
+empty log, counts and counters after a clear.
 
 An access is refused with PSLVERR, no effect and PRDATA zero in these cases:
 
