@@ -556,9 +556,11 @@ After ``home_ready`` rises the credits are exchanged again as after a cold
 start, and only then are flits sent. A request that had not completed is sent
 again if the socket still needs it. A write-back that had not received
 ``RSP_DONE`` must be sent again, because its data is still dirty in the
-socket. Because the home forgets its tracker indexes at reset and the socket
-discards all answers from before it, an old acknowledgment cannot reach a new
-transaction that reuses its index.
+socket, unless a probe has taken its data. Such a write-back is not sent
+again, because the socket no longer holds that data. Because the home forgets
+its tracker indexes at reset and the socket discards all answers from before
+it, an old acknowledgment cannot reach a new transaction that reuses its
+index.
 
 A socket port whose ``link_up`` is low keeps its link layer running. The link
 layer keeps returning PRB and RSP credits for the flits that the home sends,
