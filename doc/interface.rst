@@ -508,7 +508,10 @@ The home relies on them and does not check them unless stated.
    ``UPGRADE``, ``WRITEBACK``, ``EVICT_CLEAN``) outstanding per line. Its host
    bridge's ``NC_READ``, ``NC_WRITE`` and ``ATOMIC`` requests are not limited
    by this.
-4. ``UPGRADE`` is sent only from S or O, and the copy is not dropped while the
+4. ``RD_SHARED`` is sent only for a line held I, and ``RD_EXCL`` only for a
+   line held I or S. The home does not probe the requester of either, and
+   would answer it with memory data older than a dirty copy of its own.
+   ``UPGRADE`` is sent only from S or O, and the copy is not dropped while the
    upgrade is outstanding unless a probe invalidates it. When an upgrade is
    answered with ``RSP_DATA`` and the requester's copy is still valid, it keeps
    its own data and takes only the M state. It installs the data only if a
