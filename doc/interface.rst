@@ -1528,11 +1528,13 @@ which stays high until reset.
    * - ``ERR_AXI`` (4)
      - no
      - RRESP or BRESP of SLVERR or DECERR. Read data is returned with
-       ``STS_POISON``.
+       ``STS_POISON``. Every such R beat is logged, including one whose data
+       is discarded.
      - local line address
    * - ``ERR_POISON`` (5)
      - no
      - Read data with ``m_axi_ruser`` high, returned with ``STS_POISON``.
+       Every such R beat is logged, including one whose data is discarded.
      - local line address
    * - ``ERR_UNEXPECTED`` (6)
      - no
