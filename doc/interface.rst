@@ -35,11 +35,16 @@ accept no transfer and the register port accepts only reads of ``STATUS``
 once reset has ended:
 
 * ``req_in_credit``, ``rsp_in_credit``, ``prb_out_valid``,
-  ``rsp_out_valid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
-  ``m_axi_rready`` and ``m_axi_bready`` are low.
+  ``rsp_out_valid``, ``m_axi_arvalid``, ``m_axi_awvalid`` and
+  ``m_axi_wvalid`` are low.
 * Flits presented on ``req_in_valid`` or ``rsp_in_valid`` and credits
   presented on ``prb_out_credit`` or ``rsp_out_credit`` are ignored.
 * APB accesses complete with PSLVERR as given in `APB rules`_.
+
+``m_axi_rready`` and ``m_axi_bready`` are low while the logic is in reset.
+They can be high from the next cycle on, before ``home_ready`` rises. No R or
+B beat can arrive then, because the DDR5 controller is reset with the home
+and no read or write address is issued before ``home_ready``.
 
 After the synchronized reset ends, the probe filter clears all its sets. The
 clear takes ``PF_SETS / PF_BANKS`` cycles (2,048 at the shipped size).
@@ -503,7 +508,10 @@ The home relies on them and does not check them unless stated.
    ``UPGRADE``, ``WRITEBACK``, ``EVICT_CLEAN``) outstanding per line. Its host
    bridge's ``NC_READ``, ``NC_WRITE`` and ``ATOMIC`` requests are not limited
    by this.
-4. ``UPGRADE`` is sent only from S or O, and the copy is not dropped while the
+4. ``RD_SHARED`` is sent only for a line held I, and ``RD_EXCL`` only for a
+   line held I or S. The home does not probe the requester of either, and
+   would answer it with memory data older than a dirty copy of its own.
+   ``UPGRADE`` is sent only from S or O, and the copy is not dropped while the
    upgrade is outstanding unless a probe invalidates it. When an upgrade is
    answered with ``RSP_DATA`` and the requester's copy is still valid, it keeps
    its own data and takes only the M state. It installs the data only if a
@@ -551,9 +559,11 @@ After ``home_ready`` rises the credits are exchanged again as after a cold
 start, and only then are flits sent. A request that had not completed is sent
 again if the socket still needs it. A write-back that had not received
 ``RSP_DONE`` must be sent again, because its data is still dirty in the
-socket. Because the home forgets its tracker indexes at reset and the socket
-discards all answers from before it, an old acknowledgment cannot reach a new
-transaction that reuses its index.
+socket, unless a probe has taken its data. Such a write-back is not sent
+again, because the socket no longer holds that data. Because the home forgets
+its tracker indexes at reset and the socket discards all answers from before
+it, an old acknowledgment cannot reach a new transaction that reuses its
+index.
 
 A socket port whose ``link_up`` is low keeps its link layer running. The link
 layer keeps returning PRB and RSP credits for the flits that the home sends,
@@ -996,12 +1006,12 @@ APB rules
 Every access completes in its first access-phase cycle, except an accepted
 write to ``CMD``, ``ERR_CLEAR`` or ``PERF_CTRL``. Such a write takes one wait
 state (``pready`` low in its first access-phase cycle) and is performed in
-that cycle, so that its effects are in place when the access completes. A
-read returns the registers as they stand in its setup phase. A read whose
-setup phase follows the end of a write therefore returns the state after the
-write, including the command's status, ``STATUS.BUSY`` of a flow it started,
-the immediate effects listed in `Reconfiguration commands`_, and the empty
-log, counts and counters after a clear.
+its last access-phase cycle, so that its effects are in place when the access
+completes. A read returns the registers as they stand in its setup phase. A
+read whose setup phase follows the end of a write therefore returns the state
+after the write, including the command's status, ``STATUS.BUSY`` of a flow it
+started, the immediate effects listed in `Reconfiguration commands`_, and the
+empty log, counts and counters after a clear.
 
 An access is refused with PSLVERR, no effect and PRDATA zero in these cases:
 
@@ -1518,11 +1528,13 @@ which stays high until reset.
    * - ``ERR_AXI`` (4)
      - no
      - RRESP or BRESP of SLVERR or DECERR. Read data is returned with
-       ``STS_POISON``.
+       ``STS_POISON``. Every such R beat is logged, including one whose data
+       is discarded.
      - local line address
    * - ``ERR_POISON`` (5)
      - no
      - Read data with ``m_axi_ruser`` high, returned with ``STS_POISON``.
+       Every such R beat is logged, including one whose data is discarded.
      - local line address
    * - ``ERR_UNEXPECTED`` (6)
      - no
