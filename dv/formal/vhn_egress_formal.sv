@@ -88,6 +88,7 @@ module vhn_egress_formal (
       .ras_port_lost  ('0),
       .sync_flood_req (1'b0),
       .egr_credit_wait(),
+      .egr_prb_held   (),
       .trk_pull_valid (trk_pull_valid),
       .trk_pull_port  (trk_pull_port),
       .trk_pull_hdr   (trk_pull_hdr),

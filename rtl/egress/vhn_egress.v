@@ -24,6 +24,7 @@ module vhn_egress (
     ras_port_lost,
     sync_flood_req,
     egr_credit_wait,
+    egr_prb_held,
     trk_pull_valid,
     trk_pull_port,
     trk_pull_hdr,
@@ -70,6 +71,9 @@ module vhn_egress (
   input wire [NUM_PORTS-1:0] ras_port_lost;
   input wire sync_flood_req;
   output wire [NUM_PORTS-1:0] egr_credit_wait;
+
+  // ports whose probe queue the flood holds
+  output wire [NUM_PORTS-1:0] egr_prb_held;
 
   // pulls on a second lane; a port takes one on each lane when both entries are free
   input wire trk_pull_valid;
@@ -125,7 +129,8 @@ module vhn_egress (
       assign prb_leave[p] = live && !prb_empty[p] && !sync_flood_req &&
           (ras_port_lost[p] || (credit_q != {CREDIT_W{1'b0}}));
       assign prb_send[p] = prb_leave[p] && !ras_port_lost[p];
-      assign prb_starved[p] = live && !prb_empty[p] && (credit_q == {CREDIT_W{1'b0}});
+      assign prb_starved[p] = live && !prb_empty[p] && !sync_flood_req &&
+          (credit_q == {CREDIT_W{1'b0}});
       assign prb_pop[p] = prb_leave[p] || (!live && !prb_empty[p]);
 
       vhn_fifo #(
@@ -379,6 +384,7 @@ module vhn_egress (
   endgenerate
 
   assign egr_credit_wait = (prb_starved | rsp_starved) & ~ras_port_lost;
+  assign egr_prb_held = {NUM_PORTS{sync_flood_req}} & ~prb_empty;
 
   assign idle = (&prb_empty) && rdq_empty && !(|ent_busy_q) && !(|rd_pipe_valid_q);
 

@@ -8,6 +8,8 @@ module vhn_probe #(
     ras_port_absent,
     ras_tick,
     reg_probe_limit,
+    sync_flood_req,
+    egr_prb_held,
     trk_prb_valid,
     trk_prb_tid,
     trk_prb_opc,
@@ -53,6 +55,10 @@ module vhn_probe #(
   input wire [NUM_PORTS-1:0] ras_port_absent;
   input wire ras_tick;
   input wire [TIMEOUT_LIMIT_W-1:0] reg_probe_limit;
+
+  // probes held by the flood, in the issue window or in an egress queue
+  input wire sync_flood_req;
+  input wire [NUM_PORTS-1:0] egr_prb_held;
 
   // probe work from the tracker; targets are sockets
   input wire trk_prb_valid;
@@ -385,21 +391,47 @@ module vhn_probe #(
     end
   end
 
+  // sockets with a probe held by the flood
+  reg [NUM_PORTS-1:0] window_ports;
+  reg [NUM_PORTS-1:0] held_ports;
+  reg [NUM_SOCKETS-1:0] held_sockets;
+  integer h;
+
+  always @* begin
+    window_ports = {NUM_PORTS{1'b0}};
+    for (h = 0; h < SLOTS; h = h + 1) begin
+      if (slot_valid_q[h]) begin
+        window_ports = window_ports | slot_ports_q[h];
+      end
+    end
+    held_ports = egr_prb_held | (window_ports & {NUM_PORTS{sync_flood_req}});
+    held_sockets = {NUM_SOCKETS{1'b0}};
+    for (h = 0; h < NUM_PORTS; h = h + 1) begin
+      if (held_ports[h]) begin
+        held_sockets = held_sockets | port_socket_hot[h];
+      end
+    end
+  end
+
   // targets answered by a loss, and the age of each wait for the timeout
   reg [NUM_SOCKETS-1:0] lost_q[0:TRK_N-1];
   reg [TIMEOUT_LIMIT_W-1:0] age_q[0:TRK_N-1];
+  reg [NUM_SOCKETS-1:0] due_sockets;
   reg [NUM_SOCKETS-1:0] expired_sockets;
   reg [NUM_SOCKETS-1:0] timeout_q;
   integer t;
 
+  // The entries do not record which of their probes have left, so a socket with any probe held
+  // by the flood does not time out on any entry.
   always @* begin
-    expired_sockets = {NUM_SOCKETS{1'b0}};
+    due_sockets = {NUM_SOCKETS{1'b0}};
     for (t = 0; t < TRK_N; t = t + 1) begin
       if (active_q[t] && ras_tick && (reg_probe_limit != {TIMEOUT_LIMIT_W{1'b0}}) &&
           (age_q[t] >= reg_probe_limit - 1'b1)) begin
-        expired_sockets = expired_sockets | pending_q[t];
+        due_sockets = due_sockets | pending_q[t];
       end
     end
+    expired_sockets = due_sockets & ~held_sockets;
   end
 
   always @(posedge clk or negedge rst_n) begin

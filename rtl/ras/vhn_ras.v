@@ -156,6 +156,7 @@ module vhn_ras #(
       .pull_expired(pull_expired),
       .credit_expired(credit_expired),
       .rcfg_flush_wait(rcfg_flush_wait),
+      .sync_flood_req(sync_flood_req),
       .flush_expired(flush_expired)
   );
 

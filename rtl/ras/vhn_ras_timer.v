@@ -11,6 +11,7 @@ module vhn_ras_timer #(
     pull_expired,
     credit_expired,
     rcfg_flush_wait,
+    sync_flood_req,
     flush_expired
 );
 
@@ -40,6 +41,7 @@ module vhn_ras_timer #(
 
   // sockets owing RSP_FLUSH_DONE
   input wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
+  input wire sync_flood_req;
   output wire [NUM_SOCKETS-1:0] flush_expired;
 
   localparam integer PRESCALE_W = TICK_BASE_LOG2 + (1 << TIMEOUT_PRESCALE_W);
@@ -123,6 +125,8 @@ module vhn_ras_timer #(
       );
     end
 
+    // A flush age stops in a flood, because the answer waits for write-backs whose writes, and
+    // the probes chained ahead of them, the flood holds.
     for (g = 0; g < NUM_SOCKETS; g = g + 1) begin : g_flush
       vhn_ras_age #(
           .AGE_W(AGE_W)
@@ -130,7 +134,7 @@ module vhn_ras_timer #(
           .clk(clk),
           .rst_n(rst_n),
           .wait_valid(rcfg_flush_wait[g]),
-          .tick(flush_tick_q),
+          .tick(flush_tick_q && !sync_flood_req),
           .limit(flush_limit),
           .expired(flush_expired[g])
       );

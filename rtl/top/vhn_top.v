@@ -388,6 +388,7 @@ module vhn_top #(
   wire [PORT_W:0] prb_unexp_count;
   wire [NUM_SOCKETS-1:0] prb_timeout_sockets;
   wire [NUM_PORTS-1:0] egr_credit_wait;
+  wire [NUM_PORTS-1:0] egr_prb_held;
   wire [NUM_SOCKETS-1:0] rcfg_flush_wait;
   wire prb_done_dropped;
 
@@ -784,6 +785,8 @@ module vhn_top #(
       .ras_port_absent(ras_port_absent),
       .ras_tick(ras_tick),
       .reg_probe_limit(reg_timeout[TIMEOUT_PROBE_LSB+:TIMEOUT_LIMIT_W]),
+      .sync_flood_req(sync_flood_req),
+      .egr_prb_held(egr_prb_held),
       .trk_prb_valid(trk_prb_valid),
       .trk_prb_tid(trk_prb_tid),
       .trk_prb_opc(trk_prb_opc),
@@ -990,6 +993,7 @@ module vhn_top #(
       .ras_port_lost(ras_port_lost),
       .sync_flood_req(sync_flood_req),
       .egr_credit_wait(egr_credit_wait),
+      .egr_prb_held(egr_prb_held),
       .trk_pull_valid(trk_pull_valid),
       .trk_pull_port(trk_pull_port),
       .trk_pull_hdr(trk_pull_hdr),
