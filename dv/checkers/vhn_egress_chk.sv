@@ -23,6 +23,8 @@ module vhn_egress_chk (
     dbuf_egr_rdata,
     ras_port_lost,
     sync_flood_req,
+    egr_credit_wait,
+    egr_prb_held,
     prb_leave,
     rsp_leave,
     trk_pull_valid,
@@ -38,6 +40,8 @@ module vhn_egress_chk (
   input logic clk;
   input logic [NUM_PORTS-1:0] ras_port_lost;
   input logic sync_flood_req;
+  input logic [NUM_PORTS-1:0] egr_credit_wait;
+  input logic [NUM_PORTS-1:0] egr_prb_held;
   input logic [NUM_PORTS-1:0] prb_leave;
   input logic [NUM_PORTS-1:0] rsp_leave;
   input logic rst_n;
@@ -280,6 +284,22 @@ module vhn_egress_chk (
 
   a_flood_no_probe :
   assert property (@(posedge clk) disable iff (!rst_n) $past(sync_flood_req) |-> prb_out_valid == '0);
+
+  // probes held by the flood are reported, and only a response waits for a credit meanwhile
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flood
+    a_flood_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rcfg_home_ready && $past(sync_flood_req) |-> egr_prb_held[p] == (prb_count[p] > 0));
+
+    a_flood_credit_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rcfg_home_ready && sync_flood_req && egr_credit_wait[p] |->
+        rsp_credit[p] == int'(rsp_out_valid[p]));
+
+    c_flood_held_starved :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        egr_prb_held[p] && prb_credit[p] == 0);
+  end
 
   // a port with work and credit sends within two cycles, whatever the other ports do
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_progress

@@ -6,6 +6,8 @@ module vhn_probe_chk #(
     reg_port_socket,
     ras_port_gone,
     ras_port_absent,
+    sync_flood_req,
+    egr_prb_held,
     trk_prb_valid,
     trk_prb_tid,
     trk_prb_opc,
@@ -29,7 +31,10 @@ module vhn_probe_chk #(
     prb_err_valid,
     prb_err_code,
     prb_err_addr,
+    prb_timeout_sockets,
     slot_valid_q,
+    slot_ports_q,
+    due_sockets,
     active_q,
     done_q,
     ack_valid,
@@ -50,6 +55,8 @@ module vhn_probe_chk #(
   input logic [NUM_PORTS*SOCKET_W-1:0] reg_port_socket;
   input logic [NUM_PORTS-1:0] ras_port_gone;
   input logic [NUM_PORTS-1:0] ras_port_absent;
+  input logic sync_flood_req;
+  input logic [NUM_PORTS-1:0] egr_prb_held;
   input logic trk_prb_valid;
   input logic [HTAG_W-1:0] trk_prb_tid;
   input logic [2:0] trk_prb_opc;
@@ -73,7 +80,10 @@ module vhn_probe_chk #(
   input logic prb_err_valid;
   input logic [3:0] prb_err_code;
   input logic [LINE_ADDR_W-1:0] prb_err_addr;
+  input logic [NUM_SOCKETS-1:0] prb_timeout_sockets;
   input logic [SLOTS-1:0] slot_valid_q;
+  input logic [NUM_PORTS-1:0] slot_ports_q[SLOTS];
+  input logic [NUM_SOCKETS-1:0] due_sockets;
   input logic [TRK_N-1:0] active_q;
   input logic [TRK_N-1:0] done_q;
   input logic [NUM_PORTS-1:0] ack_valid;
@@ -158,6 +168,37 @@ module vhn_probe_chk #(
   c_absent_target :
   cover property (@(posedge clk) disable iff (!rst_n)
     trk_prb_valid && prb_trk_ready && (quiet & trk_prb_targets) != '0);
+
+  // a probe held by the flood, in the window or in the egress, is never timed out
+  logic [NUM_SOCKETS-1:0] flood_held;
+
+  always_comb begin
+    flood_held = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic held;
+      held = egr_prb_held[p];
+      for (int w = 0; w < SLOTS; w++) begin
+        if (sync_flood_req && slot_valid_q[w] && slot_ports_q[w][p]) held = 1'b1;
+      end
+      if (held) flood_held[reg_port_socket[p*SOCKET_W+:SOCKET_W]] = 1'b1;
+    end
+  end
+
+  a_flood_held_untimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (prb_timeout_sockets & $past(flood_held)) == '0)
+  else $error("timeout reported for a socket whose probe the flood holds");
+
+  a_held_by_flood :
+  assert property (@(posedge clk) disable iff (!rst_n) !sync_flood_req |-> egr_prb_held == '0)
+  else $error("probe reported held with no flood");
+
+  c_flood_held_due :
+  cover property (@(posedge clk) disable iff (!rst_n) (due_sockets & flood_held) != '0);
+
+  c_flood_timeout_unheld :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sync_flood_req && $past(sync_flood_req) && prb_timeout_sockets != '0);
 
   // completions
   a_done_source :

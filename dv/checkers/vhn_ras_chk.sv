@@ -44,6 +44,8 @@ module vhn_ras_chk (
     lost_q,
     absent_q,
     port_timeout,
+    rcfg_flush_wait,
+    flush_expired,
     ras_port_lost,
     ras_port_gone
 );
@@ -99,6 +101,8 @@ module vhn_ras_chk (
   input logic [NUM_PORTS-1:0] lost_q;
   input logic [NUM_PORTS-1:0] absent_q;
   input logic [NUM_PORTS-1:0] port_timeout;
+  input logic [NUM_SOCKETS-1:0] rcfg_flush_wait;
+  input logic [NUM_SOCKETS-1:0] flush_expired;
   input logic [NUM_PORTS-1:0] ras_port_lost;
   input logic [NUM_PORTS-1:0] ras_port_gone;
 
@@ -234,6 +238,15 @@ module vhn_ras_chk (
 
   a_flood_held :
   assert property (@(posedge clk) disable iff (!rst_n) sync_flood_req |=> sync_flood_req);
+
+  // a flush answer waits for writes that the flood holds, so no flush wait expires in a flood
+  a_flood_flush_untimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sync_flood_req && $past(sync_flood_req) |-> flush_expired == '0)
+  else $error("flush wait timed out in a sync flood");
+
+  c_flood_flush_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_flood_req && rcfg_flush_wait != '0);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq_error == (ras_log_valid && reg_irq_en));
