@@ -35,8 +35,9 @@ the loss stress, rows R107 and R108 by a review of the reference model's
 rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
-of the loss stress from 201 on, and rows R121 to R123 by a trace of the
-seeds that still failed after those fixes.
+of the loss stress from 201 on, rows R121 to R123 by a trace of the
+seeds that still failed after those fixes, and row R124 by a test of a sync
+flood that held probes.
 
 .. list-table::
    :header-rows: 1
@@ -2015,3 +2016,23 @@ seeds that still failed after those fixes.
        that an answer keeping the line in E, M or O leaves the line
        unpoisoned.
      - ``stress_ras_54`` (a known issue until the model is fixed)
+   * - R124
+     - In directed mode with ``TIMEOUT`` at 0x000FF300, socket 5 holds line X
+       in E, and sockets 1 and 3 hold line Y in S. Socket 5 stops answering
+       probes, so the ``PRB_INV`` of port 2's ``RD_EXCL`` of X times out and
+       ``sync_flood_req`` rises. Port 4 then sends ``RD_EXCL`` of Y. Its
+       probes to sockets 1 and 3 are held by the flood, but the probe engine
+       aged the wait all the same, and about 64 cycles later both sockets were
+       taken as lost. Port 4 was granted Y in M while sockets 1 and 3 still
+       held it in S. With traffic in flight at the flood, a socket lost in
+       the same way had all its later requests dropped, so an ``NC_READ``
+       that needs no probe and no write never completed.
+     - high
+     - No probe wait on a socket times out while the flood holds a probe to
+       that socket, in the issue window or in an egress queue. The flush
+       wait stops in a flood, and a probe flit held by the flood is not
+       counted as waiting for a credit. Waits on probes that were sent before
+       the flood still time out.
+     - ``flood_held_probe``, ``flood_held_probe_shipped``,
+       ``flood_held_probe_traffic`` to ``flood_held_probe_traffic_3``, and
+       the rules of the probe, egress and RAS checkers in every test

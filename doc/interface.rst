@@ -1717,6 +1717,10 @@ issued and responses still sent, so a transaction that needs no new probe
 and no write can still complete, but no write reaches memory and no probe
 reaches a socket. The state, including the error log, is held until reset.
 
+A probe that the flood holds back is not timed, so a transaction that needs
+a probe waits until reset, and so does a warm-up or removal that waits for
+a flush answer. Neither makes a socket lost (see `Timeouts`_).
+
 Timeouts
 ~~~~~~~~
 
@@ -1752,6 +1756,16 @@ was off is bounded as soon as a limit is written.
      - ``TIMEOUT.PROBE``, in units of 256 T
      - a socket's ``RSP_FLUSH_DONE``, from the probe engine accepting the
        ``PRB_FLUSH_CACHE`` of a warm-up or removal
+
+A probe is held by the flood when the probe engine has accepted it and its
+flit has not been sent by the cycle in which ``sync_flood_req`` rises. While
+a probe to a socket is held, no probe wait on that socket times out, in any
+entry. A probe wait on a socket whose probes were all sent before the flood
+still times out. No flush wait times out during a flood, because the socket
+answers only after its write-backs, and these need writes or probes that the
+flood holds. A probe flit held by the flood does not count as waiting for a
+credit. A response flit without a credit still does, and the pull wait is
+kept as before.
 
 A timed-out socket is logged as ``ERR_PROBE_TIMEOUT`` and treated as lost
 (see `Loss of a socket`_). A probe or flush timeout names every port mapped

@@ -821,7 +821,15 @@ reset or since its removal.
 
 Each entry keeps a 4-bit age that counts ``ras_tick`` while it waits. On
 every tick that finds it at or past the probe limit minus one, the entry's
-pending sockets are reported on ``prb_timeout_sockets``. All lanes that
+pending sockets are reported on ``prb_timeout_sockets``, except the sockets
+with a probe held by a sync flood. A port holds a probe when its egress
+queue is stopped by the flood with a flit in it (``egr_prb_held``), or when
+a job in the issue window still has the port as a lane while
+``sync_flood_req`` is high. The entries do not record which of their probes
+have left, so the mask is applied per socket to the OR of all entries, one
+gate after the existing reduction. The age runs on, and only the report is
+suppressed. A held flit never leaves before reset, so the mask does not
+fall while the wait lasts. All lanes that
 carry an unexpected acknowledgment in one cycle are counted
 (``prb_unexp_count``), and the lowest is logged. The lanes and their headers
 are registered before the lowest is chosen, so the report follows the
@@ -1080,7 +1088,8 @@ The queues of a lost port drain without credits, and their flits are
 dropped. A data response still reads its slot first, so the slot reads keep
 their order. ``egr_credit_wait`` flags a port whose ready probe or response
 has no credit, for the credit timeout. While ``sync_flood_req`` is high no
-probe leaves.
+probe leaves, a queued probe does not count toward ``egr_credit_wait``, and
+``egr_prb_held`` is high for every port whose probe queue is not empty.
 
 
 Reconfiguration controller
@@ -1335,8 +1344,10 @@ data or ``RSP_COMP_ACK``) and for each port whose egress waits on a credit
 (``egr_credit_wait``). It keeps one more age for each socket that owes
 ``RSP_FLUSH_DONE`` (``rcfg_flush_wait``, set by the controller when the probe
 engine takes the flush-cache probe). It counts a coarse tick that pulses once
-every 256 shared ticks, against the probe limit. Probe ages are kept in the
-probe engine. Every age saturates at 15 and expires on a tick at which it is
+every 256 shared ticks, against the probe limit. The coarse tick does not
+reach the flush ages while ``sync_flood_req`` is high, because a flushing
+socket waits for write-backs that the flood can hold. Probe ages are kept in
+the probe engine. Every age saturates at 15 and expires on a tick at which it is
 at or past its limit minus one, so a limit lowered below an age in progress
 still ends its wait. An expired age names a port or a socket, and each
 port of that socket is logged as ``ERR_PROBE_TIMEOUT``, one per cycle through
