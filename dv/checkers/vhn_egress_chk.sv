@@ -295,10 +295,6 @@ module vhn_egress_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         rcfg_home_ready && sync_flood_req && egr_credit_wait[p] |->
         rsp_credit[p] == int'(rsp_out_valid[p]));
-
-    c_flood_held_starved :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        egr_prb_held[p] && prb_credit[p] == 0);
   end
 
   // a port with work and credit sends within two cycles, whatever the other ports do

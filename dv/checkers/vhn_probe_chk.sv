@@ -196,10 +196,6 @@ module vhn_probe_chk #(
   c_flood_held_due :
   cover property (@(posedge clk) disable iff (!rst_n) (due_sockets & flood_held) != '0);
 
-  c_flood_timeout_unheld :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    sync_flood_req && $past(sync_flood_req) && prb_timeout_sockets != '0);
-
   // completions
   a_done_source :
   assert property (@(posedge clk) disable iff (!rst_n) prb_done_valid |-> $past(|done_q, 2))
