@@ -8,6 +8,7 @@ $(eval $(call add_test,ras_timeout_pull,ras_timeout_pull,1,,$(SMALL)))
 $(eval $(call add_test,ras_timeout_credit,ras_timeout_credit,1,,$(SMALL)))
 $(eval $(call add_test,ras_sync_flood,ras_sync_flood,1,,$(SMALL)))
 $(eval $(call add_test,ras_flush_timeout,ras_flush_timeout,1,,$(SMALL)))
+$(eval $(call add_test,ras_flood_flush_wait,ras_flood_flush_wait,1,,$(SMALL)))
 $(eval $(call add_test,ras_upgrade_lost,ras_upgrade_lost,1,,$(SMALL)))
 
 # requesters lost with collected dirty data, before the owner answers or with the data response still in egress

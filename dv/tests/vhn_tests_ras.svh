@@ -802,6 +802,51 @@ task automatic t_ras_lost_reader_kept();
   idle_mask = 8'hef;
 endtask
 
+// a warm-up that waits for a flush answer when a sync flood rises keeps waiting: the flush wait is
+// not timed in a flood, so the socket that holds its answer is not lost
+task automatic t_ras_flood_flush_wait();
+  logic [31:0] classes[ERR_CLASS_REGS];
+  logic [31:0] v;
+  logic [1:0] mode;
+  bit ok;
+  configure_map();
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.write_ok(REG_CTRL, 32'h3);
+  apb.write_ok(REG_TIMEOUT, 32'h000F_F300);
+
+  // the flush probes leave before the flood, and socket 7 holds its answer
+  sock_cfg[7].flush_hold = 1;
+  mode_uncertain = 1;
+  mode_epoch++;
+  apb.write_ok(REG_CMD, {16'd0, 12'd0, CMD_DIRECTED});
+  apb.poll(REG_STATUS, 32'h6, 32'(MODE_WARMUP) << STATUS_MODE_LSB, 10000, ok);
+  if (!ok) tb_error("mode never read warm-up");
+  wait_cycles(300);
+
+  // socket 5 stops answering probes, and its timeout raises the flood
+  link_cfg[5].rsp_hold = 1;
+  do_op(2, OP_NC_READ, L(810));
+  apb.poll(REG_STATUS, 32'h1 << STATUS_SYNC_FLOOD_BIT, 32'h1 << STATUS_SYNC_FLOOD_BIT, 5000, ok);
+  if (!ok) tb_error("no sync flood after the probe timeout");
+
+  // past the flush limit of 3 x 256 x 16 cycles the warm-up still waits for socket 7
+  wait_cycles(16000);
+  read_classes(classes);
+  if (class_of(classes, ERR_PROBE_TIMEOUT) != 1)
+    tb_error($sformatf("%0d timeouts counted in the flood, expected the probe timeout only",
+                       class_of(classes, ERR_PROBE_TIMEOUT)));
+  read_mode(mode);
+  if (mode != MODE_WARMUP) tb_error($sformatf("mode %0d in the flood, expected warm-up", mode));
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_BUSY_BIT]) tb_error("warm-up no longer busy in the flood");
+
+  link_cfg[5].rsp_hold = 0;
+  sock_cfg[7].flush_hold = 0;
+  reset_home(10);
+  configure_map();
+  step(2, OP_LOAD, L(812));
+endtask
+
 task automatic run_ras_test(string name, output bit found);
   found = 1;
   case (name)
@@ -814,6 +859,7 @@ task automatic run_ras_test(string name, output bit found);
     "ras_timeout_credit": t_ras_timeout_credit();
     "ras_sync_flood": t_ras_sync_flood();
     "ras_flush_timeout": t_ras_flush_timeout();
+    "ras_flood_flush_wait": t_ras_flood_flush_wait();
     "ras_upgrade_lost": t_ras_upgrade_lost();
     "ras_lost_dirty": t_ras_lost_dirty();
     "ras_lost_given_writeback": t_ras_lost_given_writeback();
