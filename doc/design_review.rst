@@ -2033,6 +2033,6 @@ flood that held probes.
        wait stops in a flood, and a probe flit held by the flood is not
        counted as waiting for a credit. Waits on probes that were sent before
        the flood still time out.
-     - ``flood_held_probe``, ``flood_held_probe_shipped``,
-       ``flood_held_probe_traffic`` to ``flood_held_probe_traffic_3``, and
-       the rules of the probe, egress and RAS checkers in every test
+     - the ``flood_held_probe`` tests (case A at both sizes and under
+       random traffic), ``ras_flood_flush_wait``, and the rules of the
+       probe, egress and RAS checkers in every test
