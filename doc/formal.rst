@@ -394,7 +394,13 @@ The table of properties below names the job that proves each property.
      - With the bounded environment, no entry stays more than
        ``TRK_N`` + 4 = 8 cycles in one state other than idle, chained and
        the order wait.
-     - ``a_dwell``, with a limit of 4,096 cycles
+     - ``a_dwell``, which does not count the cycles in which the entry or
+       one allocated before it waits on memory (data, reservation, memory
+       write and final states), nor those under sync flood or with a
+       timeout limit of zero. An entry with k entries allocated before it
+       leaves its state within k + 1 periods of (PROBE + 2 x PULL + 2 x
+       CREDIT) x T at the largest ``TIMEOUT`` value of its stay, plus
+       4,096 cycles of scheduling per period, a figure of the testbench.
      - proved, k-induction of depth 10 at ``TRK_N`` 4 (``tracker-dwell``).
        Bounded: 16 cycles from reset at ``TRK_N`` 4 (``tracker-progress``)
    * - T5

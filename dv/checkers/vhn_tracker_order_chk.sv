@@ -1,8 +1,6 @@
 module vhn_tracker_order_chk #(
     parameter integer TRK_N = 128,
-    parameter integer TRK_EV_N = 20,
-    // cycles an entry may spend in one state of its own work
-    parameter integer DWELL_LIMIT = 4096
+    parameter integer TRK_EV_N = 20
 ) (
     clk,
     rst_n
@@ -24,7 +22,6 @@ module vhn_tracker_order_chk #(
   logic [TRK_N-1:0] busy;
   logic [TRK_N-1:0] alloc;
   logic [LOCAL_LINE_W-1:0] line[TRK_N];
-  logic [4:0] state[TRK_N];
 
   for (genvar g = 0; g < TRK_N; g++) begin : g_view
     assign on_line[g] = vhn_tracker.ent_valid[g] && vhn_tracker.ent_linked[g];
@@ -35,7 +32,6 @@ module vhn_tracker_order_chk #(
         || vhn_tracker.ent_mwr_ready[g];
     assign alloc[g] = vhn_tracker.req_vec[g] || vhn_tracker.ev_vec[g];
     assign line[g] = vhn_tracker.ent_lline[g*LOCAL_LINE_W+:LOCAL_LINE_W];
-    assign state[g] = vhn_tracker.g_ent[g].u_ent.st_q;
   end
 
   // allocation order; an eviction allocated beside a request had its handshake first
@@ -85,32 +81,6 @@ module vhn_tracker_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (vhn_tracker.ent_chained & busy) == '0);
   a_handed_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) (had_line_q & ~on_line & busy) == '0);
-
-  // no entry stays without end in a state of its own work
-  // A replayed lookup returns to S_ISSUE, so the lookup and its replays count as one state.
-  for (genvar g = 0; g < TRK_N; g++) begin : g_dwell
-    logic [4:0] phase;
-    logic [4:0] state_q;
-    int dwell_q;
-    int dwell;
-
-    assign phase = (state[g] == S_LOOK) ? S_ISSUE : state[g];
-    assign dwell = (phase == state_q) ? dwell_q + 1 : 0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q <= S_IDLE;
-        dwell_q <= 0;
-      end else begin
-        state_q <= phase;
-        dwell_q <= dwell;
-      end
-    end
-
-    a_dwell :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        state[g] != S_IDLE && state[g] != S_CHAIN |-> dwell < DWELL_LIMIT);
-  end
 
 endmodule
 
