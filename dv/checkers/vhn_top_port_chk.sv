@@ -125,8 +125,10 @@ module vhn_top_port_chk (
                    !home_ready |-> !(|prb_out_valid) && !(|rsp_out_valid) && !(|req_in_credit) && !(|rsp_in_credit));
 
   // the links send nothing toward a home that is not ready
+  // A flit already on its way when rst_n falls is allowed, so the edges in reset are left out.
   a_no_in_before_ready :
-  assert property (@(posedge clk) !home_ready |-> !(|req_in_valid) && !(|rsp_in_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !home_ready |-> !(|req_in_valid) && !(|rsp_in_valid));
+  c_ready_wait : cover property (@(posedge clk) rst_n && reset_seen_q && !home_ready);
 
   // credit counters per port and channel, cleared with home_ready
   genvar p;
