@@ -35,8 +35,10 @@ the loss stress, rows R107 and R108 by a review of the reference model's
 rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
-of the loss stress from 201 on, and rows R121 to R123 by a trace of the
-seeds that still failed after those fixes.
+of the loss stress from 201 on, rows R121 to R123 by a trace of the
+seeds that still failed after those fixes, and rows R128 and R129 by
+tests of sequences that the interface specification allows and that a
+bound checker stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2015,3 +2017,25 @@ seeds that still failed after those fixes.
        that an answer keeping the line in E, M or O leaves the line
        unpoisoned.
      - ``stress_ras_54`` (a known issue until the model is fixed)
+   * - R128
+     - A tracker entry stayed over 4,096 cycles in one state while memory
+       answered its read 6,000 cycles after the AR, while a sync flood held
+       its posted write until reset, or while its lookup waited beside a
+       way-disable sweep, and ``a_dwell`` stopped the run. The interface
+       specification (Timeouts, Sync flood) bounds none of these waits.
+     - low
+     - ``a_dwell`` does not count memory waits, a sync flood or a timeout
+       turned off, and takes its limit from ``TIMEOUT`` and the number of
+       entries allocated before the entry (Formal verification, property
+       T4).
+     - ``dwell_slow_memory``, ``dwell_flood_posted``,
+       ``dwell_sweep_two_ways``
+   * - R129
+     - A request flit presented for the edge at which ``rst_n`` is already
+       low failed ``a_no_in_before_ready``, although the interface
+       specification (Clock, reset and build parameters) has the home
+       ignore it.
+     - low
+     - The rule is disabled while ``rst_n`` is low, and still applies from
+       the release of reset until ``home_ready`` rises.
+     - ``reset_flit``
