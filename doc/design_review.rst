@@ -37,8 +37,9 @@ further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
 of the loss stress from 201 on, rows R121 to R123 by a trace of the
 seeds that still failed after those fixes, row R124 by a test of a sync
-flood that held probes, and row R126 by a test of the unlisted bits of a
-register.
+flood that held probes, row R126 by a test of the unlisted bits of a
+register, and rows R128 and R129 by tests of sequences that the interface
+specification allows and that a bound checker stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2046,3 +2047,25 @@ register.
      - The register keeps only its listed fields. A write stores the fields
        and clears bits 7:4.
      - ``timeout_reserved_bits``
+   * - R128
+     - A tracker entry stayed over 4,096 cycles in one state while memory
+       answered its read 6,000 cycles after the AR, while a sync flood held
+       its posted write until reset, or while its lookup waited beside a
+       way-disable sweep, and ``a_dwell`` stopped the run. The interface
+       specification (Timeouts, Sync flood) bounds none of these waits.
+     - low
+     - ``a_dwell`` does not count memory waits, a sync flood or a timeout
+       turned off, and takes its limit from ``TIMEOUT`` and the number of
+       entries allocated before the entry (Formal verification, property
+       T4).
+     - ``dwell_slow_memory``, ``dwell_flood_posted``,
+       ``dwell_sweep_two_ways``
+   * - R129
+     - A request flit presented for the edge at which ``rst_n`` is already
+       low failed ``a_no_in_before_ready``, although the interface
+       specification (Clock, reset and build parameters) has the home
+       ignore it.
+     - low
+     - The rule is disabled while ``rst_n`` is low, and still applies from
+       the release of reset until ``home_ready`` rises.
+     - ``reset_flit``
