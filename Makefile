@@ -68,16 +68,16 @@ pnr:
 
 # gate: the reduced netlist in the simulator from X, with every control output known after reset
 # and the smoke test passing; the platform's RAM macros have no simulation model, so the RAM
-# wrapper stays a box in this synthesis run and the simulator takes its RTL model
+# wrappers stay boxes in this synthesis run and the simulator takes their RTL models
 GATE_DIR := $(BUILD)/gate
 
 gate:
 	@test -n "$(SIM_CELLS)" || { echo "the platform has no cell models for the simulator"; exit 1; }
 	rm -rf $(GATE_DIR)
 	mkdir -p $(GATE_DIR)
-	$(SYNTH_RUN) out=$(GATE_DIR) keep=$(subst $(space),$(comma),$(PNR_UNITS)) blackbox=vhn_ram_sp \
+	$(SYNTH_RUN) out=$(GATE_DIR) keep=$(subst $(space),$(comma),$(PNR_UNITS)) blackbox=vhn_ram_sp,vhn_ram_1r1w \
 	  $(PNR_PARAMS:-G%=param=%) >$(GATE_DIR)/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
-	$(SIM_RUN) $(SIM_NETLIST) $(GATE_DIR)/$(TOP).v rtl/common/vhn_ram_sp.v -f $(TB_F) dv/tb/vhn_netlist_chk.sv \
+	$(SIM_RUN) $(SIM_NETLIST) $(GATE_DIR)/$(TOP).v rtl/common/vhn_ram_sp.v rtl/common/vhn_ram_1r1w.v -f $(TB_F) dv/tb/vhn_netlist_chk.sv \
 	  +define+VHN_NETLIST --top tb --seed 1 +SEED=1 +TEST=smoke $(PNR_PARAMS) >$(GATE_DIR)/smoke.log 2>&1 || \
 	  { tail -20 $(GATE_DIR)/smoke.log; exit 1; }
 	grep -h -E "^(PASS|netlist check)" $(GATE_DIR)/smoke.log

@@ -2,6 +2,7 @@
 rtl/common/vhn_fifo.v
 rtl/common/vhn_onehot_enc.v
 rtl/common/vhn_onehot_mux.v
+rtl/common/vhn_ram_1r1w.v
 rtl/common/vhn_ram_sp.v
 rtl/common/vhn_rr_arb.v
 rtl/common/vhn_rst_sync.v

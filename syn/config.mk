@@ -13,7 +13,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros
-export MACRO_NAMES = fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39
+export MACRO_NAMES = fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -73,21 +73,13 @@ module vhn_databuf #(
   output wire dbuf_aio_rvalid;
   output wire [LINE_BITS-1:0] dbuf_aio_rdata;
 
-  localparam integer NUM_BANKS = 4;
-  localparam integer BANK_SEL_W = 2;
+  localparam integer NUM_BANKS = 2;
+  localparam integer BANK_SEL_W = 1;
   localparam integer BANK_DEPTH = TRK_N / NUM_BANKS;
   localparam integer ROW_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam integer TID_W = $clog2(TRK_N);
 
-  // requesters of one bank, in arbiter order
-  localparam integer NUM_REQ = 5;
-  localparam integer REQ_ING = 0;
-  localparam integer REQ_MEM_WR = 1;
-  localparam integer REQ_EGR = 2;
-  localparam integer REQ_MEM_RD = 3;
-  localparam integer REQ_AIO = 4;
-
-  // readers, in the order of their output registers
+  // readers, in arbiter order and in the order of their output registers
   localparam integer NUM_RD = 3;
   localparam integer RD_EGR = 0;
   localparam integer RD_MEM = 1;
@@ -98,131 +90,156 @@ module vhn_databuf #(
 
   wire mem_same_slot = ing_dw_valid && (ing_dw_slot == mem_dw_slot);
   wire mem_drop = mem_dw_valid && (landed_q[mem_dw_slot[TID_W-1:0]] || mem_same_slot);
-
-  // bank requests
-  wire [NUM_REQ-1:0] req_valid;
-  wire [NUM_REQ*HTAG_W-1:0] req_slot;
-
-  assign req_valid[REQ_ING] = ing_dw_valid;
-  assign req_valid[REQ_MEM_WR] = mem_dw_valid && !mem_drop;
-  assign req_valid[REQ_EGR] = egr_dr_valid;
-  assign req_valid[REQ_MEM_RD] = mem_dr_valid;
-  assign req_valid[REQ_AIO] = aio_dr_valid;
-  assign req_slot[REQ_ING*HTAG_W+:HTAG_W] = ing_dw_slot;
-  assign req_slot[REQ_MEM_WR*HTAG_W+:HTAG_W] = mem_dw_slot;
-  assign req_slot[REQ_EGR*HTAG_W+:HTAG_W] = egr_dr_slot;
-  assign req_slot[REQ_MEM_RD*HTAG_W+:HTAG_W] = mem_dr_slot;
-  assign req_slot[REQ_AIO*HTAG_W+:HTAG_W] = aio_dr_slot;
+  wire mem_live = mem_dw_valid && !landed_q[mem_dw_slot[TID_W-1:0]];
+  wire mem_store = mem_dw_valid && !mem_drop;
 
   // slot to bank and row
-  wire [NUM_REQ*BANK_SEL_W-1:0] req_bank;
-  wire [NUM_REQ*ROW_W-1:0] req_row;
-  wire unused_slot_bits = ^{req_slot, trk_alloc_tid};
+  wire unused_slot_bits = ^{ing_dw_slot, mem_dw_slot, egr_dr_slot, mem_dr_slot, aio_dr_slot, trk_alloc_tid};
+  wire [BANK_SEL_W-1:0] ing_bank = ing_dw_slot[BANK_SEL_W-1:0];
+  wire [BANK_SEL_W-1:0] mem_bank = mem_dw_slot[BANK_SEL_W-1:0];
+  wire [ROW_W-1:0] ing_row;
+  wire [ROW_W-1:0] mem_row;
+
+  wire [NUM_RD-1:0] rd_valid;
+  wire [NUM_RD*HTAG_W-1:0] rd_slot;
+  wire [NUM_RD*BANK_SEL_W-1:0] rd_bank;
+  wire [NUM_RD*ROW_W-1:0] rd_row;
+
+  assign rd_valid[RD_EGR] = egr_dr_valid;
+  assign rd_valid[RD_MEM] = mem_dr_valid;
+  assign rd_valid[RD_AIO] = aio_dr_valid;
+  assign rd_slot[RD_EGR*HTAG_W+:HTAG_W] = egr_dr_slot;
+  assign rd_slot[RD_MEM*HTAG_W+:HTAG_W] = mem_dr_slot;
+  assign rd_slot[RD_AIO*HTAG_W+:HTAG_W] = aio_dr_slot;
 
   genvar q;
   generate
-    for (q = 0; q < NUM_REQ; q = q + 1) begin : g_slot
-      assign req_bank[q*BANK_SEL_W+:BANK_SEL_W] = req_slot[q*HTAG_W+:BANK_SEL_W];
+    if (BANK_DEPTH > 1) begin : g_wr_row
+      assign ing_row = ing_dw_slot[BANK_SEL_W+:ROW_W];
+      assign mem_row = mem_dw_slot[BANK_SEL_W+:ROW_W];
+    end else begin : g_wr_one_row
+      assign ing_row = {ROW_W{1'b0}};
+      assign mem_row = {ROW_W{1'b0}};
+    end
+
+    for (q = 0; q < NUM_RD; q = q + 1) begin : g_rd_slot
+      assign rd_bank[q*BANK_SEL_W+:BANK_SEL_W] = rd_slot[q*HTAG_W+:BANK_SEL_W];
       if (BANK_DEPTH > 1) begin : g_row
-        assign req_row[q*ROW_W+:ROW_W] = req_slot[q*HTAG_W+BANK_SEL_W+:ROW_W];
+        assign rd_row[q*ROW_W+:ROW_W] = rd_slot[q*HTAG_W+BANK_SEL_W+:ROW_W];
       end else begin : g_one_row
-        assign req_row[q*ROW_W+:ROW_W] = {ROW_W{1'b0}};
+        assign rd_row[q*ROW_W+:ROW_W] = {ROW_W{1'b0}};
       end
     end
   endgenerate
 
-  wire [NUM_BANKS*NUM_REQ-1:0] bank_grant;
-  wire [NUM_BANKS*LINE_BITS-1:0] bank_rdata;
-  reg [NUM_REQ-1:0] req_grant;
-  wire [NUM_BANKS-1:0] ing_win;
+  // A read and a write of one row never meet in a bank, because the macros leave that read
+  // undefined. A read waits while memory data for its slot is presented, so memory data never
+  // waits for a reader. Socket data waits while a reader presents its slot.
+  wire [NUM_RD-1:0] rd_req;
+  wire [NUM_RD-1:0] rd_hits_ing;
+  generate
+    for (q = 0; q < NUM_RD; q = q + 1) begin : g_rd_req
+      wire [HTAG_W-1:0] slot = rd_slot[q*HTAG_W+:HTAG_W];
+      assign rd_req[q] = rd_valid[q] && !(mem_live && (slot == mem_dw_slot));
+      assign rd_hits_ing[q] = rd_valid[q] && (slot == ing_dw_slot);
+    end
+  endgenerate
 
-  // requests as they stand if the ingress asks
-  wire [NUM_REQ-1:0] req_valid_if_ing = {
-    req_valid[NUM_REQ-1:REQ_MEM_WR+1],
-    mem_dw_valid && !landed_q[mem_dw_slot[TID_W-1:0]] && (ing_dw_slot != mem_dw_slot),
-    1'b1
-  };
+  wire [NUM_BANKS*NUM_RD-1:0] bank_rd_grant;
+  wire [NUM_BANKS*LINE_BITS-1:0] bank_rdata;
+  wire [NUM_BANKS-1:0] ing_win;
+  wire [NUM_BANKS-1:0] ing_grant;
+  wire [NUM_BANKS-1:0] mem_grant;
 
   genvar b;
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-      reg [NUM_REQ-1:0] bank_req;
-      reg [ROW_W-1:0] bank_row;
+      reg [NUM_RD-1:0] bank_rd_req;
+      reg [ROW_W-1:0] bank_rd_row;
       integer r;
 
       always @(*) begin
-        for (r = 0; r < NUM_REQ; r = r + 1) begin
-          bank_req[r] = req_valid[r] && (req_bank[r*BANK_SEL_W+:BANK_SEL_W] == b);
+        for (r = 0; r < NUM_RD; r = r + 1) begin
+          bank_rd_req[r] = rd_req[r] && (rd_bank[r*BANK_SEL_W+:BANK_SEL_W] == b);
         end
       end
 
-      // round robin, the requester after the last winner first
-      reg  [NUM_REQ-1:0] mask_q;
-      wire [NUM_REQ-1:0] req_masked = bank_req & mask_q;
-      wire [NUM_REQ-1:0] grant_masked = req_masked & (~req_masked + 1'b1);
-      wire [NUM_REQ-1:0] grant_plain = bank_req & (~bank_req + 1'b1);
-      wire [NUM_REQ-1:0] grant = (|req_masked) ? grant_masked : grant_plain;
+      // read port: round robin, the reader after the last winner first
+      reg  [NUM_RD-1:0] rd_mask_q;
+      wire [NUM_RD-1:0] rd_req_masked = bank_rd_req & rd_mask_q;
+      wire [NUM_RD-1:0] rd_grant_masked = rd_req_masked & (~rd_req_masked + 1'b1);
+      wire [NUM_RD-1:0] rd_grant_plain = bank_rd_req & (~bank_rd_req + 1'b1);
+      wire [NUM_RD-1:0] rd_grant = (|rd_req_masked) ? rd_grant_masked : rd_grant_plain;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          mask_q <= {NUM_REQ{1'b1}};
-        end else if (|bank_req) begin
-          mask_q <= ~((grant << 1) - 1'b1);
+          rd_mask_q <= {NUM_RD{1'b1}};
+        end else if (|bank_rd_req) begin
+          rd_mask_q <= ~((rd_grant << 1) - 1'b1);
         end
       end
 
-      assign bank_grant[b*NUM_REQ+:NUM_REQ] = grant;
-
-      // The ingress is told whether its write would win this bank before its own request is
-      // known, because that request comes late through the tracker's and probe engine's
-      // expectation. It holds the lowest index, so it loses only to a requester past the last
-      // winner.
-      reg [NUM_REQ-1:0] other_req;
+      assign bank_rd_grant[b*NUM_RD+:NUM_RD] = rd_grant;
 
       always @(*) begin
-        for (r = 0; r < NUM_REQ; r = r + 1) begin
-          other_req[r] = (r != REQ_ING) && req_valid_if_ing[r] &&
-              (req_bank[r*BANK_SEL_W+:BANK_SEL_W] == b);
+        bank_rd_row = {ROW_W{1'b0}};
+        for (r = 0; r < NUM_RD; r = r + 1) begin
+          bank_rd_row = bank_rd_row | ({ROW_W{rd_grant[r]}} & rd_row[r*ROW_W+:ROW_W]);
         end
       end
 
-      assign ing_win[b] = mask_q[REQ_ING] || !(|(other_req & mask_q));
+      // write port: socket data and memory data take turns when both wait. The ingress is told
+      // whether it would win before its own request is known, because that request comes late
+      // through the tracker's and probe engine's expectation, so memory data is counted as it
+      // would stand if the ingress asks.
+      reg  ing_first_q;
+      wire ing_here = ing_bank == b;
+      wire mem_here = mem_bank == b;
+      wire mem_if_ing = mem_live && mem_here && (ing_dw_slot != mem_dw_slot);
 
-      wire write = grant[REQ_ING] || grant[REQ_MEM_WR];
+      assign ing_win[b] = !(|rd_hits_ing) && (ing_first_q || !mem_if_ing);
+      assign ing_grant[b] = ing_dw_valid && ing_here && ing_win[b];
+      assign mem_grant[b] = mem_store && mem_here && !ing_grant[b];
 
-      always @(*) begin
-        bank_row = {ROW_W{1'b0}};
-        for (r = 0; r < NUM_REQ; r = r + 1) begin
-          bank_row = bank_row | ({ROW_W{grant[r]}} & req_row[r*ROW_W+:ROW_W]);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ing_first_q <= 1'b1;
+        end else if (ing_grant[b]) begin
+          ing_first_q <= 1'b0;
+        end else if (mem_grant[b]) begin
+          ing_first_q <= 1'b1;
         end
       end
 
-      vhn_ram_sp #(
+      vhn_ram_1r1w #(
           .DEPTH (BANK_DEPTH),
           .WIDTH (LINE_BITS),
           .ADDR_W(ROW_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (|grant),
-          .we   (write),
-          .addr (bank_row),
-          .wdata(grant[REQ_ING] ? ing_dw_data : mem_dw_data),
+          .we   (ing_grant[b] || mem_grant[b]),
+          .waddr(ing_grant[b] ? ing_row : mem_row),
+          .wdata(ing_grant[b] ? ing_dw_data : mem_dw_data),
+          .re   (|rd_grant),
+          .raddr(bank_rd_row),
           .rdata(bank_rdata[b*LINE_BITS+:LINE_BITS])
       );
     end
   endgenerate
 
   integer i;
+  reg [NUM_RD-1:0] rd_accept;
+
   always @(*) begin
-    req_grant = {NUM_REQ{1'b0}};
+    rd_accept = {NUM_RD{1'b0}};
     for (i = 0; i < NUM_BANKS; i = i + 1) begin
-      req_grant = req_grant | bank_grant[i*NUM_REQ+:NUM_REQ];
+      rd_accept = rd_accept | bank_rd_grant[i*NUM_RD+:NUM_RD];
     end
   end
 
   // writer handshakes
-  assign dbuf_ing_ready = ing_win[req_bank[REQ_ING*BANK_SEL_W+:BANK_SEL_W]];
-  assign dbuf_mem_wready = req_grant[REQ_MEM_WR] || mem_drop;
+  assign dbuf_ing_ready = ing_win[ing_bank];
+  assign dbuf_mem_wready = (|mem_grant) || mem_drop;
   assign dbuf_mem_wdropped = mem_drop;
 
   // landed and filled bits
@@ -234,11 +251,11 @@ module vhn_databuf #(
   always @(*) begin
     landed_next = landed_q;
     filled_next = filled_q;
-    if (req_grant[REQ_ING]) begin
+    if (|ing_grant) begin
       landed_next[ing_dw_slot[TID_W-1:0]] = 1'b1;
       filled_next[ing_dw_slot[TID_W-1:0]] = 1'b1;
     end
-    if (req_grant[REQ_MEM_WR]) begin
+    if (|mem_grant) begin
       filled_next[mem_dw_slot[TID_W-1:0]] = 1'b1;
     end
     if (trk_alloc_valid) begin
@@ -258,21 +275,12 @@ module vhn_databuf #(
   end
 
   // read pipeline
-  wire [NUM_RD-1:0] rd_accept;
-  wire [NUM_RD*BANK_SEL_W-1:0] rd_bank;
   wire [NUM_RD-1:0] rd_filled;
   reg [NUM_RD-1:0] rd_s1_q;
   reg [NUM_RD-1:0] rd_filled_s1_q;
   reg [NUM_RD*BANK_SEL_W-1:0] rd_bank_s1_q;
   reg [NUM_RD-1:0] rd_s2_q;
   reg [LINE_BITS-1:0] rd_data_s2_q[0:NUM_RD-1];
-
-  assign rd_accept[RD_EGR] = req_grant[REQ_EGR];
-  assign rd_accept[RD_MEM] = req_grant[REQ_MEM_RD];
-  assign rd_accept[RD_AIO] = req_grant[REQ_AIO];
-  assign rd_bank[RD_EGR*BANK_SEL_W+:BANK_SEL_W] = req_bank[REQ_EGR*BANK_SEL_W+:BANK_SEL_W];
-  assign rd_bank[RD_MEM*BANK_SEL_W+:BANK_SEL_W] = req_bank[REQ_MEM_RD*BANK_SEL_W+:BANK_SEL_W];
-  assign rd_bank[RD_AIO*BANK_SEL_W+:BANK_SEL_W] = req_bank[REQ_AIO*BANK_SEL_W+:BANK_SEL_W];
 
   // A slot that nothing has written since its allocation reads as zero. A removal sweep
   // writes such a slot to memory poisoned, and stale data of an earlier transaction must
@@ -317,9 +325,9 @@ module vhn_databuf #(
     end
   end
 
-  assign dbuf_egr_rready = req_grant[REQ_EGR];
-  assign dbuf_mem_rready = req_grant[REQ_MEM_RD];
-  assign dbuf_aio_rready = req_grant[REQ_AIO];
+  assign dbuf_egr_rready = rd_accept[RD_EGR];
+  assign dbuf_mem_rready = rd_accept[RD_MEM];
+  assign dbuf_aio_rready = rd_accept[RD_AIO];
   assign dbuf_egr_rvalid = rd_s2_q[RD_EGR];
   assign dbuf_mem_rvalid = rd_s2_q[RD_MEM];
   assign dbuf_aio_rvalid = rd_s2_q[RD_AIO];
