@@ -64,7 +64,7 @@ module vhn_databuf_chk #(
   input logic dbuf_aio_rvalid;
   input logic [LINE_BITS-1:0] dbuf_aio_rdata;
 
-  // a requester waits behind at most the other four of its bank
+  // a reader waits behind the two others of its bank and the memory write of its slot
   localparam integer MAX_WAIT = 4;
 
   wire ing_acc = ing_dw_valid && dbuf_ing_ready;
@@ -123,23 +123,56 @@ module vhn_databuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (aio_dr_valid && !dbuf_aio_rready) [* MAX_WAIT] |=> !aio_dr_valid || dbuf_aio_rready);
 
-  // one access per bank and cycle; a dropped memory write takes no bank
-  function automatic logic [3:0] bank_hit(input logic acc, input logic [1:0] bank);
-    bank_hit = acc ? (4'b0001 << bank) : 4'b0000;
+  // the bank of a slot is its low bit; a dropped memory write takes no bank
+  wire same_bank_w = ing_dw_slot[0] == mem_dw_slot[0];
+
+  a_one_write_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ing_acc && mem_w_store && same_bank_w));
+  a_one_read_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(egr_acc && mem_r_acc && egr_dr_slot[0] == mem_dr_slot[0])
+      && !(egr_acc && aio_acc && egr_dr_slot[0] == aio_dr_slot[0])
+      && !(mem_r_acc && aio_acc && mem_dr_slot[0] == aio_dr_slot[0]));
+
+  // a row is never read and written in one cycle
+  function automatic logic reads_slot(input logic [HTAG_W-1:0] slot);
+    reads_slot = (egr_acc && egr_dr_slot == slot) || (mem_r_acc && mem_dr_slot == slot)
+        || (aio_acc && aio_dr_slot == slot);
   endfunction
 
-  logic [3:0] hit_ing, hit_mem_w, hit_egr, hit_mem_r, hit_aio;
-  assign hit_ing   = bank_hit(ing_acc, ing_dw_slot[1:0]);
-  assign hit_mem_w = bank_hit(mem_w_store, mem_dw_slot[1:0]);
-  assign hit_egr   = bank_hit(egr_acc, egr_dr_slot[1:0]);
-  assign hit_mem_r = bank_hit(mem_r_acc, mem_dr_slot[1:0]);
-  assign hit_aio   = bank_hit(aio_acc, aio_dr_slot[1:0]);
+  a_no_read_of_ing_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_acc |-> !reads_slot(ing_dw_slot));
+  a_no_read_of_mem_write :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_w_store |-> !reads_slot(mem_dw_slot));
 
-  a_one_per_bank :
+  // memory data waits only for socket data of its bank, never for a reader
+  a_mem_w_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((hit_ing & hit_mem_w) | (hit_ing & hit_egr) | (hit_ing & hit_mem_r) | (hit_ing & hit_aio)
-       | (hit_mem_w & hit_egr) | (hit_mem_w & hit_mem_r) | (hit_mem_w & hit_aio)
-       | (hit_egr & hit_mem_r) | (hit_egr & hit_aio) | (hit_mem_r & hit_aio)) == 4'b0000);
+      mem_dw_valid && !dbuf_mem_wready |-> ing_acc && same_bank_w);
+  a_mem_w_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_dw_valid && !dbuf_mem_wready ##1 mem_dw_valid && $stable(mem_dw_slot) |-> dbuf_mem_wready);
+
+  // socket data waits for memory data of its bank or for a reader of its slot
+  a_ing_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dw_valid && !dbuf_ing_ready |-> (mem_w_store && same_bank_w)
+      || (egr_dr_valid && egr_dr_slot == ing_dw_slot) || (mem_dr_valid && mem_dr_slot == ing_dw_slot)
+      || (aio_dr_valid && aio_dr_slot == ing_dw_slot));
+
+  // a reader waits for another reader of its bank or for memory data of its slot
+  a_egr_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_dr_valid && !dbuf_egr_rready |-> (mem_r_acc && mem_dr_slot[0] == egr_dr_slot[0])
+      || (aio_acc && aio_dr_slot[0] == egr_dr_slot[0]) || (mem_dw_valid && mem_dw_slot == egr_dr_slot));
+  a_mem_r_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_dr_valid && !dbuf_mem_rready |-> (egr_acc && egr_dr_slot[0] == mem_dr_slot[0])
+      || (aio_acc && aio_dr_slot[0] == mem_dr_slot[0]) || (mem_dw_valid && mem_dw_slot == mem_dr_slot));
+  a_aio_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aio_dr_valid && !dbuf_aio_rready |-> (egr_acc && egr_dr_slot[0] == aio_dr_slot[0])
+      || (mem_r_acc && mem_dr_slot[0] == aio_dr_slot[0]) || (mem_dw_valid && mem_dw_slot == aio_dr_slot));
 
   // landed bits and the memory drop rule
   logic [TRK_N-1:0] landed;

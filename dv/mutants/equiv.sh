@@ -19,7 +19,6 @@ blackbox=""
 files=$file
 entry_parts="rtl/tracker/vhn_trk_chain.v rtl/tracker/vhn_trk_fields.v"
 case $id in
-  M17) top=vhn_databuf params="TRK_N=16" method=eqy files="$file rtl/common/vhn_rr_arb.v rtl/common/vhn_ram_sp.v" ;;
   M25 | M35) top=vhn_atomic_io params="TRK_N=32" method=eqy ;;
   M28) top=vhn_rcfg_err params="" method=eqy files="$file rtl/common/vhn_onehot_enc.v rtl/common/vhn_onehot_mux.v" ;;
   M03) top=vhn_trk_entry params="" method=pdr state=evict_q files="$file $entry_parts" ;;
@@ -119,7 +118,6 @@ EQY
   # a default that only exists for an out-of-range index, the flag of an index in range, or a loop
   # variable, is not matched as a net
   case $id in
-    M17) nets="*.r" ;;
     M25 | M35) nets="arr_wide arr_atomic arr_hit alu_load" ;;
     *) nets="" ;;
   esac
