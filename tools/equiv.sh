@@ -28,7 +28,7 @@ for lib in "$@"; do
   esac
   lib_names+=("$name")
   case "$name" in
-    fakeram*) ram_libs+=(--lib "$work/lib/$name") ;;
+    fakeram* | fakeregfile*) ram_libs+=(--lib "$work/lib/$name") ;;
   esac
 done
 

@@ -21,13 +21,13 @@ file mkdir $out
 foreach group {AO INVBUF OA SEQ SIMPLE} {
   read_liberty [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
-read_liberty [lsort [glob $platform/lib/NLDM/fakeram7_*.lib]]
+read_liberty [lsort [glob $platform/lib/NLDM/fakeram7_*.lib $platform/lib/NLDM/fakeregfile_*.lib]]
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # wires
 read_lef -tech $platform/lef/asap7_tech_1x_201209.lef
 read_lef [glob $platform/lef/asap7sc7p5t_28_R_1x_*.lef]
-read_lef [lsort [glob $platform/lef/fakeram7_*.lef]]
+read_lef [lsort [glob $platform/lef/fakeram7_*.lef $platform/lef/fakeregfile_*.lef]]
 flow_source $platform/setRC.tcl
 
 # sources

@@ -16,18 +16,33 @@ SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(TOP)
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 
-# the RAM macros that the layout config names, as the platform's own Verilog declares them
+# The elaboration check reads no Liberty, and the platform's Verilog models of the fakeregfile
+# macros have other pins than their Liberty and layout views. Every RAM macro that the layout config
+# names is therefore declared from its Liberty pins, as a trusted box with ports only.
 RAM_MACROS = $(shell sed -n 's/^export MACRO_NAMES = //p' syn/config.mk)
-RAM_MODELS = $(foreach macro,$(RAM_MACROS),$(firstword $(wildcard $(ASAP7_DIR)/verilog/$(macro).sv \
-  $(ASAP7_DIR)/verilog/$(macro).v)))
+RAM_LIBERTY = $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+RAM_DECLS = $(BUILD)/elab/ram_macros.v
+LIBERTY_PORTS = awk ' \
+  function inner(text) { sub(/^[^(]*\( */, "", text); sub(/ *\).*$$/, "", text); return text } \
+  function value(text) { sub(/^[^:]*: */, "", text); sub(/ *;.*$$/, "", text); return text } \
+  /^ *type *\(/ { type = inner($$0) } \
+  /^ *bit_width *:/ { width[type] = value($$0) } \
+  /^ *cell *\(/ { cell = inner($$0) } \
+  /^ *(pin|bus) *\(/ { n++; port[n] = inner($$0); range[n] = "" } \
+  /^ *bus_type *:/ { range[n] = "[" (width[value($$0)] - 1) ":0] " } \
+  /^ *direction *:/ { dir[n] = value($$0) } \
+  END { print "module " cell " ("; \
+    for (i = 1; i <= n; i++) print "    " dir[i] " " range[i] port[i] (i < n ? "," : ""); \
+    print ");"; print "endmodule" }'
 
-# synthesis elaboration check; the macro models are trusted and not judged
-ELAB_CHECK = gatesyn lint --rules chip --no-latches $(addprefix --ours ,$(RAM_MODELS)) --empty-blackboxes
+# synthesis elaboration check; the macro declarations are trusted and not judged
+ELAB_CHECK = for lib in $(RAM_LIBERTY); do $(LIBERTY_PORTS) $$lib || exit 1; done >$(RAM_DECLS) && \
+  gatesyn lint --rules chip --no-latches --ours $(RAM_DECLS) --empty-blackboxes
 SYNTH = gatesyn
 
 # synthesis at the slow corner: $(SYNTH_RUN) out=DIR [stages=DIR] [param=NAME=VALUE ..]
 ASAP7_SLOW_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
-ASAP7_RAM_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib)
+ASAP7_RAM_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile_*.lib)
 SYNTH_RUN = gatesyn $(CURDIR)/tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(CURDIR)/syn/constraints.sdc \
   platform=$(ASAP7_DIR) reset=rst_n threads=$(TOOL_THREADS)
 
