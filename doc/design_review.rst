@@ -35,8 +35,9 @@ the loss stress, rows R107 and R108 by a review of the reference model's
 rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
-of the loss stress from 201 on, and rows R121 to R123 by a trace of the
-seeds that still failed after those fixes.
+of the loss stress from 201 on, rows R121 to R123 by a trace of the
+seeds that still failed after those fixes, and row R125 by a measurement of
+throughput with the tracker's entries freed out of order.
 
 .. list-table::
    :header-rows: 1
@@ -2015,3 +2016,28 @@ seeds that still failed after those fixes.
        that an answer keeping the line in E, M or O leaves the line
        unpoisoned.
      - ``stress_ras_54`` (a known issue until the model is fixed)
+   * - R125
+     - In directed mode sockets 4 to 7 are removed, and ports 0 to 3 send
+       ``RD_SHARED`` of random fresh lines as fast as their credits allow.
+       The links return credits at once and acknowledge each data response
+       3 cycles after it leaves, and memory answers 60 cycles after each AR,
+       in AR order. Memory-data writes and egress reads then each need the
+       data buffer in about every cycle, and with four single-port banks
+       chosen by the two low tid bits they met in one bank about a quarter of
+       the time. Each refused memory write waited in the memory path's
+       2-beat R buffer, ``m_axi_rready`` fell, AR to R grew past 60 cycles
+       and the general pool filled, so 0.874 to 0.879 requests per cycle
+       were accepted over 20,000 cycles on three seeds, against 0.9. The
+       earlier throughput test freed its entries in an order that kept the
+       two streams in different banks.
+     - high
+     - Two banks chosen by the low tid bit, each a one-write one-read RAM.
+       Socket data and memory data alternate at the write port and the
+       three readers share the read port, so a reader never refuses a
+       memory write. A read and a write of one row never meet: the read
+       waits for memory data of its slot, and socket data waits for a
+       reader of its slot. 0.982 to 0.984 requests per cycle on the same
+       seeds.
+     - ``perf_throughput`` (seeds 1 to 3, entries freed out of order), the
+       data buffer's checker (a memory write is refused only by socket data
+       of its bank)

@@ -1817,7 +1817,11 @@ The targets below are measured at the ports with the shipped build.
 * Throughput: in directed mode with four sockets sending random reads to
   uncached lines, and a memory model that returns one line per cycle after 60
   cycles, the home accepts at least 0.9 requests per cycle over 20,000 cycles.
-  A request is accepted when its REQ credit is returned.
+  A request is accepted when its REQ credit is returned. The sockets return
+  credits at once and acknowledge each data response within 2 cycles of
+  taking it, so its ``RSP_COMP_ACK`` is presented on ``rsp_in_valid`` at
+  most 3 cycles after the ``RSP_DATA`` on ``rsp_out_valid``. The target holds
+  for any order in which the home frees its tracker entries.
 * Probe traffic: on a mix of 80% private lines, directed mode sends at most
   10% of the probe flits that broadcast mode sends on the same traffic.
 * Reconfiguration: disabling 8 ways under full load finishes within 300,000

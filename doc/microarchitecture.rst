@@ -38,6 +38,8 @@ registers              ``vhn_regs``,        APB register file, performance count
 
 Common blocks sit behind wrappers: the single-port RAM ``vhn_ram_sp`` (one
 cycle read latency, no write mask, macros above 4,096 bits and flops below),
+the one-write one-read RAM ``vhn_ram_1r1w`` (the same rules, with the write
+mask of its macros tied on),
 the synchronous FIFO ``vhn_fifo``, the round-robin arbiter ``vhn_rr_arb``,
 the SECDED encoder and decoder, and the reset synchronizer ``vhn_rst_sync``.
 The one-hot encoder ``vhn_onehot_enc`` turns a grant into an index, and the
@@ -159,8 +161,8 @@ buffer would add no bandwidth.
 
 Writing each line straight into its data-buffer slot, whose index the header
 carries, was not chosen. Eight ports can deliver eight lines in one cycle,
-and the four single-port banks of the data buffer, which also serve memory
-data and three readers, take at most one of them per bank. The lines would
+and the two banks of the data buffer, whose write ports also serve memory
+data, take at most one of them per bank. The lines would
 still need a buffer in front of the banks, and a shared multi-bank buffer has
 the same port limit.
 
@@ -1011,25 +1013,53 @@ sent, so a move and a response never name the same line in one cycle.
 Data buffer
 -----------
 
-The data buffer holds one 512-bit slot per tracker entry in 4 single-port
-banks selected by the two low tid bits (32 rows of 512 bits each at full
-size, so each bank is built from macros). Per-bank arbiters serve the
-writers (ingress data, memory data) and readers (egress, memory path,
-atomics and I/O). Read data follows an accepted
-read by ``DBUF_RD_LAT`` = 2 cycles.
+The data buffer holds one 512-bit slot per tracker entry in two banks
+selected by the low tid bit. Each bank is a one-write one-read RAM
+(``vhn_ram_1r1w``) of ``TRK_N``/2 rows, 64 rows at full size and 16 in the
+reduced build. Both sizes are over 4,096 bits, so each bank is built from
+eight ``fakeregfile_64x64`` macros side by side with the write mask tied on.
+Read data follows an accepted read by ``DBUF_RD_LAT`` = 2 cycles.
+
+===========  ============================================  ========================
+bank port    users                                         arbitration
+===========  ============================================  ========================
+write        ingress data (``ing_dw_*``), memory data      alternate when both wait
+             (``mem_dw_*``)
+read         egress, memory path, atomics and I/O          round robin
+             (``egr_dr_*``, ``mem_dr_*``, ``aio_dr_*``)
+===========  ============================================  ========================
+
+A reader never holds up a writer of another row, so memory data can land at
+one line per cycle while the egress reads one line per cycle, in whatever
+order the tracker frees its slots. Memory data is refused only when socket
+data for the same bank wins the write port, and never twice in a row for
+one slot, because the two writers then alternate.
+
+The ingress must be told whether its write is taken before its own request
+is known, because ``ing_dw_valid`` comes late through the tracker's and the
+probe engine's expectation decode. ``dbuf_ing_ready`` is therefore formed
+from the memory data as it would stand if the ingress asked, from the
+bank's turn flag and from the readers, never from ``ing_dw_valid``.
 
 Each slot has a landed bit, cleared when the entry is allocated and set when
-socket data is written. Memory data for a slot whose landed bit is set is
-dropped and reported through ``dbuf_mem_wdropped``. This implements the rule
-that dirty data from a probe wins over the speculative read, in either
-arrival order.
+socket data is written. Memory data for a slot whose landed bit is set, or
+for the slot that the ingress presents in the same cycle, is dropped and
+reported through ``dbuf_mem_wdropped``. This implements the rule that dirty
+data from a probe wins over the speculative read, in either arrival order.
 
 A second bit per slot, the filled bit, is cleared on allocation and set by
 either writer. A read of a slot whose filled bit is clear returns zeros,
 because the row still holds the line of an earlier transaction. The bit is
 sampled when the read is accepted and masks the read data as it enters the
-output register, so the banks keep one port and the read latency is
-unchanged.
+output register, so the read latency is unchanged.
+
+The macros do not define the data of a read of a row that is written in the
+same cycle, so a read and a write of one row never meet. A read waits while
+memory data for its slot is presented and not yet landed, and socket data
+waits while a reader presents its slot. A read therefore returns every
+write accepted before it, and the memory data is never refused because of
+a read. The wrapper's simulation model returns unknown bits for such a read,
+and the bound checker asserts that none is accepted.
 
 
 Atomics and I/O
