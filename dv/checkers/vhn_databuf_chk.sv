@@ -151,28 +151,33 @@ module vhn_databuf_chk #(
       mem_dw_valid && !dbuf_mem_wready |-> ing_acc && same_bank_w);
   a_mem_w_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_dw_valid && !dbuf_mem_wready ##1 mem_dw_valid && $stable(mem_dw_slot) |-> dbuf_mem_wready);
+      mem_dw_valid && !dbuf_mem_wready ##1 mem_dw_valid && $stable(mem_dw_slot)
+      |-> dbuf_mem_wready);
 
   // socket data waits for memory data of its bank or for a reader of its slot
   a_ing_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_dw_valid && !dbuf_ing_ready |-> (mem_w_store && same_bank_w)
-      || (egr_dr_valid && egr_dr_slot == ing_dw_slot) || (mem_dr_valid && mem_dr_slot == ing_dw_slot)
+      || (egr_dr_valid && egr_dr_slot == ing_dw_slot)
+      || (mem_dr_valid && mem_dr_slot == ing_dw_slot)
       || (aio_dr_valid && aio_dr_slot == ing_dw_slot));
 
   // a reader waits for another reader of its bank or for memory data of its slot
   a_egr_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
       egr_dr_valid && !dbuf_egr_rready |-> (mem_r_acc && mem_dr_slot[0] == egr_dr_slot[0])
-      || (aio_acc && aio_dr_slot[0] == egr_dr_slot[0]) || (mem_dw_valid && mem_dw_slot == egr_dr_slot));
+      || (aio_acc && aio_dr_slot[0] == egr_dr_slot[0])
+      || (mem_dw_valid && mem_dw_slot == egr_dr_slot));
   a_mem_r_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_dr_valid && !dbuf_mem_rready |-> (egr_acc && egr_dr_slot[0] == mem_dr_slot[0])
-      || (aio_acc && aio_dr_slot[0] == mem_dr_slot[0]) || (mem_dw_valid && mem_dw_slot == mem_dr_slot));
+      || (aio_acc && aio_dr_slot[0] == mem_dr_slot[0])
+      || (mem_dw_valid && mem_dw_slot == mem_dr_slot));
   a_aio_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
       aio_dr_valid && !dbuf_aio_rready |-> (egr_acc && egr_dr_slot[0] == aio_dr_slot[0])
-      || (mem_r_acc && mem_dr_slot[0] == aio_dr_slot[0]) || (mem_dw_valid && mem_dw_slot == aio_dr_slot));
+      || (mem_r_acc && mem_dr_slot[0] == aio_dr_slot[0])
+      || (mem_dw_valid && mem_dw_slot == aio_dr_slot));
 
   // landed bits and the memory drop rule
   logic [TRK_N-1:0] landed;

@@ -94,7 +94,9 @@ module vhn_databuf #(
   wire mem_store = mem_dw_valid && !mem_drop;
 
   // slot to bank and row
-  wire unused_slot_bits = ^{ing_dw_slot, mem_dw_slot, egr_dr_slot, mem_dr_slot, aio_dr_slot, trk_alloc_tid};
+  wire unused_slot_bits = ^{
+    ing_dw_slot, mem_dw_slot, egr_dr_slot, mem_dr_slot, aio_dr_slot, trk_alloc_tid
+  };
   wire [BANK_SEL_W-1:0] ing_bank = ing_dw_slot[BANK_SEL_W-1:0];
   wire [BANK_SEL_W-1:0] mem_bank = mem_dw_slot[BANK_SEL_W-1:0];
   wire [ROW_W-1:0] ing_row;
@@ -197,7 +199,7 @@ module vhn_databuf #(
       wire mem_here = mem_bank == b;
       wire mem_if_ing = mem_live && mem_here && (ing_dw_slot != mem_dw_slot);
 
-      assign ing_win[b] = !(|rd_hits_ing) && (ing_first_q || !mem_if_ing);
+      assign ing_win[b]   = !(|rd_hits_ing) && (ing_first_q || !mem_if_ing);
       assign ing_grant[b] = ing_dw_valid && ing_here && ing_win[b];
       assign mem_grant[b] = mem_store && mem_here && !ing_grant[b];
 
