@@ -1092,6 +1092,7 @@ package vhn_ref_pkg;
     for (int q = 0; q < NUM_PORTS; q++)
       if (htx[h].answered_at[q] <= upto) begin
         htx[h].dirty_from[q] = 1'b0;
+        htx[h].kept[q] = 1'b0;
         htx[h].kept_owner[q] = 1'b0;
       end
     htx[h].dirty = htx[h].dirty_from != 0;
@@ -1599,10 +1600,22 @@ package vhn_ref_pkg;
         if (!m.cancel) set_home_poison(longint'(o.line), m.status == STS_POISON, picked);
       end
       REQ_NC_WRITE: begin
+        bit own_record;
+        logic [NUM_PORTS-1:0] sure_dirty;
+        own_record = htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line;
+        sure_dirty = own_record ? htx[int'(m.htag)].dirty_from & ~late_answers(htx[int'(m.htag)]) : '0;
+
         // a write merged onto dirty probe data, or over the whole line, leaves no older poison
-        if (o.req.full || (htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line && htx[int'(m.htag)].dirty))
-          set_home_poison(longint'(o.line), m.status == STS_POISON, picked);
-        else begin
+        if (o.req.full || sure_dirty != '0) set_home_poison(longint'(o.line), m.status == STS_POISON, picked);
+        else if (own_record && htx[int'(m.htag)].dirty) begin
+          // The home may have dropped every dirty answer after a timeout that the ports did not show, and
+          // then merges onto the line that the lost owner left poisoned, so either outcome is allowed.
+          if (m.status == STS_POISON) set_home_poison(longint'(o.line), 1, picked);
+          else begin
+            home_poison[longint'(o.line)] = 0;
+            home_poison_free[longint'(o.line)] = 1;
+          end
+        end else begin
           bit certain;
           bit possible;
           bit was_free;
