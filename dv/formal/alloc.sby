@@ -21,7 +21,7 @@ cover: smtbmc bitwuzla
 [script]
 borrow: read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal
 cover: read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal
-bound: read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal -G RETIRE_MAX=6 -G WAIT_LIMIT=17
+bound: read_slang -U SYNTHESIS -I . vhn_trk_alloc.v vhn_alloc_formal.sv --top vhn_alloc_formal -G RETIRE_MAX=6 -G WAIT_LIMIT=17 -G REFUSE_LIMIT=8
 prep -top vhn_alloc_formal
 
 [files]

@@ -4,7 +4,8 @@ module vhn_alloc_formal #(
     parameter integer TRK_EV_N = 1,
     parameter integer TRK_SWEEP_N = 2,
     parameter integer RETIRE_MAX = 0,
-    parameter integer WAIT_LIMIT = 0
+    parameter integer WAIT_LIMIT = 0,
+    parameter integer REFUSE_LIMIT = 0
 ) (
     clk,
     rst_n,
@@ -227,8 +228,28 @@ module vhn_alloc_formal #(
     if (sw_wait_q) assume (bie_sw_valid);
   end
 
+  // a new borrow, seen a cycle later in the held set, that was made while the ingress was refused
+  // room, and no room offered to the ingress since
+  logic gen_ok_q;
+  logic [TRK_SWEEP_N-1:0] held_q;
+  logic owed_before_q;
+  wire new_borrow = (sw_vec[SW_LO+:TRK_SWEEP_N] & ~held_q) != '0;
+  wire ingress_owed = (owed_before_q || new_borrow) && !gen_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_ok_q <= 1'b0;
+      held_q <= '0;
+      owed_before_q <= 1'b0;
+    end else begin
+      gen_ok_q <= trk_gen_ok;
+      held_q <= sw_vec[SW_LO+:TRK_SWEEP_N];
+      owed_before_q <= ingress_owed;
+    end
+  end
+
   // the sweep's wait below its borrow limit, and whether an entry of its range that it does not
-  // hold was released after SWEEP_WAIT cycles of it
+  // hold was released after SWEEP_WAIT cycles of it while no borrow was owed to the ingress
   logic [COUNT_W-1:0] wait_q;
   logic owed_q;
   wire [TRK_SWEEP_N-1:0] held = sw_vec[SW_LO+:TRK_SWEEP_N];
@@ -253,7 +274,7 @@ module vhn_alloc_formal #(
       owed_q <= 1'b0;
     end else begin
       if (wait_q != '1) wait_q <= wait_q + 1'b1;
-      owed_q <= owed_q || (released && int'(wait_q) >= SWEEP_WAIT - 1);
+      owed_q <= owed_q || (released && int'(wait_q) >= SWEEP_WAIT - 1 && !ingress_owed);
     end
   end
 
@@ -336,6 +357,8 @@ module vhn_alloc_formal #(
       if (req_valid) assert ((req_vec & (valid_q | sw_vec)) == '0 && req_vec != '0);
       assert ((ev_vec & valid_q) == '0 && (ev_vec & req_vec) == '0);
       if (owed_q && bie_sw_valid && !ev_take) assert (trk_sw_ready);
+      if (owed_before_q && new_borrow) assert (gen_ok_q);
+      assert (dut.ingress_owed_q == ingress_owed);
 
       // the wait as the allocation unit counts it, and what an owed eviction finds there
       if (!dut.sw_held_q)
@@ -356,20 +379,25 @@ module vhn_alloc_formal #(
   end
 
   // with RETIRE_MAX above 0 no general or write-back entry stays valid for more than RETIRE_MAX
-  // cycles, and a wait for a new borrow lasts at most WAIT_LIMIT of the cycles that the eviction
-  // pool leaves free
+  // cycles, a wait for a new borrow lasts at most WAIT_LIMIT of the cycles that the eviction pool
+  // leaves free, and an ingress that keeps offering a general-pool request is refused for at most
+  // REFUSE_LIMIT cycles in a row
   if (RETIRE_MAX > 0) begin : g_bound
     logic [4:0] age_q[EV_LO];
     logic [5:0] free_wait_q;
+    logic [5:0] refused_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int i = 0; i < EV_LO; i++) age_q[i] <= '0;
         free_wait_q <= '0;
+        refused_q <= '0;
       end else begin
         for (int i = 0; i < EV_LO; i++) age_q[i] <= valid_q[i] ? age_q[i] + 1'b1 : '0;
         if (!waits) free_wait_q <= '0;
         else if (!ev_take && free_wait_q != '1) free_wait_q <= free_wait_q + 1'b1;
+        if (!(offer && !offer_writeback && !trk_gen_ok)) refused_q <= '0;
+        else if (refused_q != '1) refused_q <= refused_q + 1'b1;
       end
     end
 
@@ -379,6 +407,7 @@ module vhn_alloc_formal #(
         if (check) assert (!valid_q[i] || int'(age_q[i]) < RETIRE_MAX);
       end
       if (check) assert (int'(free_wait_q) <= WAIT_LIMIT);
+      if (check && REFUSE_LIMIT > 0) assert (int'(refused_q) <= REFUSE_LIMIT);
     end
   end
 

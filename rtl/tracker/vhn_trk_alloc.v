@@ -286,25 +286,32 @@ module vhn_trk_alloc #(
   // leave room for a pick that this cycle may still make. A new borrow that has waited SWEEP_WAIT
   // cycles goes first in every cycle, eviction-pool takes included, because entries that free one
   // at a time in the ingress's cycles would otherwise all go to the ingress.
+  // A borrow made while the ingress is refused owes the ingress the next unit of room, so the sweep
+  // does not go first again until trk_gen_ok has been asserted. Otherwise an aged sweep would take
+  // every entry that frees while the memory is slow, and no request would be accepted.
   localparam integer SWEEP_WAIT = 8;
   localparam integer WAIT_W = $clog2(SWEEP_WAIT + 1);
   reg sweep_turn_q;
   reg [WAIT_W-1:0] sweep_wait_q;
+  reg ingress_owed_q;
   wire sw_limit = borrowed_count_q < TRK_SWEEP_N[BORROW_W-1:0];
   wire sw_want = bie_sw_valid && !sw_held_q && sw_limit;
   wire sw_aged = sweep_wait_q == SWEEP_WAIT[WAIT_W-1:0];
-  assign sw_first_now = ((sweep_turn_q && !ev_take) || sw_aged) && sw_want && sw_any_q;
+  assign sw_first_now = ((sweep_turn_q && !ev_take) || sw_aged) && sw_want && sw_any_q &&
+      !ingress_owed_q;
   wire sw_room = gen_room_q > ({{(ROOM_W - 1) {1'b0}}, pick_gen_pool} +
       {{(ROOM_W - 1) {1'b0}}, !sw_first_now});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_turn_q <= 1'b0;
-      sweep_wait_q <= {WAIT_W{1'b0}};
+      sweep_turn_q   <= 1'b0;
+      sweep_wait_q   <= {WAIT_W{1'b0}};
+      ingress_owed_q <= 1'b0;
     end else begin
       sweep_turn_q <= !sweep_turn_q;
       sweep_wait_q <= (!sw_want || sw_borrow) ? {WAIT_W{1'b0}} :
           sweep_wait_q + {{(WAIT_W - 1) {1'b0}}, !sw_aged};
+      ingress_owed_q <= (ingress_owed_q || sw_borrow) && !trk_gen_ok;
     end
   end
 
