@@ -696,9 +696,36 @@ module vhn_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_take && trk_sw_ready))
   else $error("sweep eviction offered the allocation fields in a cycle the pool takes them");
 
+  // a new borrow, seen a cycle later in the held set, made while the ingress was refused room owes
+  // the ingress the next room, so the sweep borrows again before trk_gen_ok only from spare room
+  logic gen_ok_q;
+  logic [TRK_N-1:0] held_q;
+  logic ingress_owed_q;
+  wire new_borrow = (sw_vec & ~held_q) != '0;
+  wire ingress_owed = (ingress_owed_q || new_borrow) && !gen_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_ok_q <= 1'b0;
+      held_q <= '0;
+      ingress_owed_q <= 1'b0;
+    end else begin
+      gen_ok_q <= trk_gen_ok;
+      held_q <= sw_vec;
+      ingress_owed_q <= ingress_owed;
+    end
+  end
+
+  a_sweep_share :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_owed_q && new_borrow |-> gen_ok_q)
+  else $error("sweep borrowed twice while the ingress was refused room");
+
+  c_sweep_share :
+  cover property (@(posedge clk) disable iff (!rst_n) ingress_owed_q && gen_ok_q && !ingress_owed);
+
   // a sweep eviction that has waited SWEEP_WAIT cycles below the borrow limit goes ahead of the
-  // ingress, so once an entry of its range that it does not hold is released after that, it gets
-  // an entry in every cycle that the eviction pool leaves free
+  // ingress unless the ingress is owed, so once an entry of its range that it does not hold is
+  // released after that, it gets an entry in every cycle that the eviction pool leaves free
   localparam int SWEEP_WAIT = 8;
 
   function automatic logic range_free(input logic valid, input logic [HTAG_W-1:0] tid);
@@ -724,7 +751,8 @@ module vhn_tracker_chk #(
       sweep_owed_q <= 1'b0;
     end else begin
       sweep_wait_q <= sweep_wait_q + 1;
-      sweep_owed_q <= sweep_owed_q || (range_released && sweep_wait_q >= SWEEP_WAIT - 1);
+      sweep_owed_q <= sweep_owed_q || (range_released && sweep_wait_q >= SWEEP_WAIT - 1 &&
+          !ingress_owed);
     end
   end
 
