@@ -35,8 +35,9 @@ the loss stress, rows R107 and R108 by a review of the reference model's
 rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
-of the loss stress from 201 on, and rows R121 to R123 by a trace of the
-seeds that still failed after those fixes.
+of the loss stress from 201 on, rows R121 to R123 by a trace of the
+seeds that still failed after those fixes, and row R127 by a measurement
+of the way-disable sweep under a memory that takes one read in 8 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2015,3 +2016,20 @@ seeds that still failed after those fixes.
        that an answer keeping the line in E, M or O leaves the line
        unpoisoned.
      - ``stress_ras_54`` (a known issue until the model is fixed)
+   * - R127
+     - Sets 0 to 1,023 are full, all eight ports read fresh lines, and the
+       memory takes one read address in 8 cycles and answers 60 cycles
+       after it, so entries free about once in 8 cycles. After 3,000 cycles
+       ``CMD_SET_WAYS`` 0x00FF starts the sweep. Each sweep eviction that
+       has waited 8 cycles for a new borrow goes ahead of the ingress, and
+       the sweep takes every freed entry until it reaches its borrow limit.
+       No REQ credit is returned for up to 130 cycles at the shipped size,
+       and for 71 cycles at the reduced pools with four ports reading
+       (``sweep_tracker_full_trickle``).
+     - medium
+     - A new borrow made while ``trk_gen_ok`` is low owes the ingress the
+       next room. The sweep does not go first until ``trk_gen_ok`` has been
+       asserted, so a waiting request loses at most one unit of room to the
+       sweep (microarchitecture, Sweep borrow under load).
+     - ``sweep_tracker_full_trickle``, ``a_sweep_share``, ``alloc-borrow``
+       (B4), ``alloc-bound`` (B5)

@@ -10,7 +10,7 @@ assumptions that model its neighbours, and states the properties as
 immediate assertions, because the SystemVerilog front end of Yosys takes no
 sequences. Every property of the design that a harness proves
 is also written as a concurrent assertion in a bound checker, so it is
-checked in every simulation as well. The exceptions are B3 and M1, whose
+checked in every simulation as well. The exceptions are B3, B5 and M1, whose
 limits hold only under a bound of their harness that the simulation does
 not keep, and the invariants that name a harness's own history.
 
@@ -144,17 +144,21 @@ except ``borrow`` and ``borrowcover``, which build the harness with
 and only the borrow properties (B1) are asserted, because the line
 properties T1 to T3 are not inductive.
 
-The wait of a sweep eviction for a new borrow (B2 and B3) is proved on the
+The wait of a sweep eviction for a new borrow (B2 and B3) and the share of
+freed room between the sweep and the ingress (B4 and B5) are proved on the
 allocation unit alone (``vhn_alloc_formal.sv``, jobs ``alloc-borrow``,
 ``alloc-bound`` and ``alloc-cover``), where the entry table is modelled by
-the harness. The ``alloc-bound`` job builds the harness with
-``RETIRE_MAX`` = 6, so that no general or write-back entry stays valid for
-more than 6 cycles, and asserts the wait against ``WAIT_LIMIT`` = 17. The
-borrow job closes by k-induction of depth 12 and the bound job by depth 24,
-both with invariants that tie the unit to the harness: the room of each
-pool against its idle entries, the picks in flight and the releases not
-yet counted (T8 with borrows), the stage registers, the one-hot next-free
-choices, the borrow count, and the wait as the unit counts it. While a borrow is owed, the unit has a candidate, the
+the harness. The ``alloc-bound`` job builds the harness with ``RETIRE_MAX``
+= 6, so that no general or write-back entry stays valid for more than 6
+cycles, and asserts the wait against ``WAIT_LIMIT`` = 17 and the refusal of
+the ingress against ``REFUSE_LIMIT`` = 8. The borrow job closes by
+k-induction of depth 12 and the bound job by depth 24, both with invariants
+that tie the unit to the harness: the room of each pool against its idle
+entries, the picks in flight and the releases not yet counted (T8 with
+borrows), the stage registers, the one-hot next-free choices, the borrow
+count, the wait as the unit counts it, and the unit's ``ingress_owed_q``
+against the harness's own account of borrows made while the ingress was
+refused. While a borrow is owed to the sweep, the unit has a candidate, the
 room exceeds the pick of cycle 1, and an idle entry of the range is left
 after the allocation of the cycle.
 
@@ -476,8 +480,9 @@ The table of properties below names the job that proves each property.
      - A sweep eviction that has waited 8 cycles for a new borrow, below the
        borrow limit, is given an entry in every cycle in which the eviction
        pool leaves the allocation fields free, once an entry of the sweep's
-       range that the sweep does not hold has been released. A request is
-       allocated only into an idle entry that the sweep does not hold.
+       range that the sweep does not hold has been released while no borrow
+       is owed to the ingress (B4). A request is allocated only into an idle
+       entry that the sweep does not hold.
      - ``a_sweep_borrow_wait``, ``a_alloc_idle``, ``a_sweep_held``
      - proved, k-induction of depth 12 at ``TRK_N`` 8 and ``TRK_SWEEP_N``
        2 (``alloc-borrow``)
@@ -492,6 +497,21 @@ The table of properties below names the job that proves each property.
        of 17 cycles (``alloc-bound``). The limit is exact: a limit of
        16 fails at step 27 of a bounded check, and with R 4 a limit of 15
        is proved and 14 fails at step 25
+   * - B4
+     - Once the sweep has made a new borrow in a cycle in which
+       ``trk_gen_ok`` was low, it makes no further new borrow in a cycle in
+       which ``trk_gen_ok`` is low until ``trk_gen_ok`` has been asserted.
+     - ``a_sweep_share``
+     - proved, k-induction of depth 12 at ``TRK_N`` 8 and ``TRK_SWEEP_N``
+       2 (``alloc-borrow``)
+   * - B5
+     - With every general and write-back entry valid for at most R
+       cycles, an ingress that keeps offering a general-pool request is
+       refused for at most 8 cycles in a row.
+     - none, because simulation has no retirement limit of R cycles
+     - proved, k-induction of depth 24 at ``TRK_N`` 8 with R 6
+       (``alloc-bound``). The limit is exact: a limit of 7 fails at step
+       13 of a bounded check
    * - P1
      - Every op that waits for a probe-filter port, an eviction's as well as
        a request's, is taken within (2N)(G + 1) = 104 cycles on the update
@@ -601,7 +621,10 @@ entry to the sweep. Its induction step fails on both. A bounded check of
 lemma of the induction (an owed eviction has a candidate) at step 12, and
 B2 itself at step 12 once the lemmas are left out. With B2 and its lemmas
 left out, the bound job's limit of 17 cycles fails at step 25 on the
-first copy. The order proof was also run on a copy of the order unit that
+first copy. On a copy without the share rule (no ``ingress_owed_q``, and
+the harness's tie to it left out), B4 fails at step 9 of the base case of
+``alloc-borrow``, while B5 with its limit of 8 holds there in a bounded
+check of 40 cycles, so at this size only B4 tells the two apart. The order proof was also run on a copy of the order unit that
 picks one fence and one flush as done per cycle across all sources. Its
 induction step fails on O2, and its base case of 4 cycles passes. This was
 repeated once the harness took requests from every source and stream, with
@@ -891,11 +914,14 @@ What is not proved
   contents are not covered. The socket protocol is model-checked
   separately.
 * The sweep engine is proved alone, the borrow limit (B1) on the
-  tracker with a free sweep port, and the borrow wait (B2, B3) on the
-  allocation unit alone at ``TRK_N`` 8. B3 assumes entries that live at
-  most 6 cycles. At the shipped size it is composed with the retirement
-  bound of the tracker in the microarchitecture document (Sweep borrow
-  under load), not proved. The sweep queue of the back-invalidation
+  tracker with a free sweep port, and the borrow wait and the share with
+  the ingress (B2 to B5) on the allocation unit alone at ``TRK_N`` 8. B3
+  and B5 assume entries that live at most 6 cycles. With entries that live
+  at most 12 cycles, B3's limit of 8 + 12 + 3 = 23 cycles holds in a
+  bounded check of 45 cycles and is not proved. At the shipped size B3 is
+  composed with the retirement bound of the tracker in the
+  microarchitecture document (Sweep borrow under load), not proved. The
+  acceptance gap at the ports is measured in simulation only. The sweep queue of the back-invalidation
   engine is checked only in simulation, by the reconfiguration checker. S4
   depends on the filter and the engine answering within their stated
   cycles, which the design does not bound under load.

@@ -1823,4 +1823,7 @@ The targets below are measured at the ports with the shipped build.
 * Reconfiguration: disabling 8 ways under full load finishes within 300,000
   cycles of the ``CMD`` write, and in no run of more than 64 consecutive
   cycles is no REQ credit returned on any port while a socket has a request
-  waiting for a credit.
+  waiting for a credit. Both figures hold for the memory of the throughput
+  target and for a memory that takes one read address in 8 cycles
+  (``m_axi_arready`` high one cycle in 8) and returns its data 60 cycles
+  after it. Neither is stated for a slower memory.

@@ -258,9 +258,10 @@ the ingress then needs one more unit of room to pick. In the other cycles
 the sweep borrows only while the room exceeds the picks in cycles 1 to 3 by
 at least two, because the ingress pick of that cycle is not yet counted. A
 sweep eviction that has waited 8 cycles for a new borrow goes ahead in
-every cycle until it is taken (see `Sweep borrow under load`_). A held
-entry runs as an eviction entry. Once the sweep has ended, the held entries
-return to the general pool one per cycle as they are free.
+every cycle until it is taken, except while a borrow is owed to the
+ingress (see `Sweep borrow under load`_). A held entry runs as an eviction
+entry. Once the sweep has ended, the held entries return to the general
+pool one per cycle as they are free.
 
 The tracker index (``tid``) is 7 bits at all sizes. It is the htag on the
 socket ports, the ARID, and the data-buffer slot number. An entry is not
@@ -1259,8 +1260,30 @@ A sweep eviction that has waited ``SWEEP_WAIT`` = 8 cycles for a new borrow,
 below the borrow limit and with no held entry free, therefore goes ahead of
 the ingress in every cycle, also in cycles in which the eviction pool takes
 the allocation fields, until it is taken. The ingress then picks only while
-the room exceeds its picks in flight by two. The bound follows from the room
-count (T8 in the formal verification document):
+the room exceeds its picks in flight by two.
+
+A waited borrow that always went first would take every entry that frees
+while requests wait. Under a memory that takes one read in 8 cycles an entry
+frees about once in 8 cycles, so no request would be accepted until the
+sweep reached its borrow limit. A new borrow made in a cycle in which
+``trk_gen_ok`` is low therefore sets ``ingress_owed_q``. While it is set the
+sweep does not go first and borrows only room beyond the pick that the
+ingress may still make. It clears in the cycle after ``trk_gen_ok`` is
+asserted, whether or not the ingress picks. While both sides wait, freed
+room thus alternates between them.
+
+A request that waits for general room loses at most one unit of room to a
+new borrow before ``trk_gen_ok`` is asserted again. Without a sweep the
+first unit of room that frees is offered to the ingress, and with one it is
+the second at the latest. Cycles in which the eviction pool takes the
+allocation fields while a waited borrow goes first come on top, because the
+ingress is refused in them. Held entries never return to the general pool
+while the sweep runs, so they take no part. The rule is asserted in the
+tracker checker (``a_sweep_share``) and proved on the allocation unit (B4 and
+B5 in the formal verification document).
+
+While no borrow is owed to the ingress, the bound on the sweep's wait
+follows from the room count (T8 in the formal verification document):
 
 * In the cycle in which an entry of the sweep's range that the sweep does
   not hold is free after its retirement, the free general entries outnumber
@@ -1281,13 +1304,19 @@ specification, Timeouts), and if it is free it is either borrowed at once
 or taken by a request within 3 cycles and then retires. A sweep eviction
 that waits for a new borrow therefore gets an entry within 8 + R + 3
 cycles, not counting the cycles in which the eviction pool takes the
-allocation fields. The event form of the bound (after 8 cycles of waiting,
-an entry of the range freed means an entry in the next free cycle) is
-asserted in the tracker checker (``a_sweep_borrow_wait``). Both forms are
-proved on the allocation unit alone, the cycle form with entries that live
-at most 4 or 6 cycles, where 8 + R + 3 is exact (B2 and B3 in the formal
-verification document). At the shipped size the composition with R is
-argued here, as the retirement bound itself is.
+allocation fields. A borrow owed to the ingress does not lengthen this
+wait. Only a new borrow sets ``ingress_owed_q``, after which the sweep holds
+an entry until it ends, and a sweep eviction that waits while the sweep
+holds an entry is given that entry once its eviction retires, within R
+cycles. Between sweeps any retirement or returned entry raises
+``trk_gen_ok`` and clears the flag. The event form of the bound (after 8
+cycles of waiting, an entry of the range freed while no borrow is owed to
+the ingress means an entry in the next free cycle) is asserted in the
+tracker checker (``a_sweep_borrow_wait``). Both forms are proved on the
+allocation unit alone, the cycle form with entries that live at most 6
+cycles, where 8 + R + 3 is exact (B2 and B3 in the formal verification
+document). At the shipped size the composition with R is argued here, as
+the retirement bound itself is.
 
 
 RAS
