@@ -39,8 +39,10 @@ of the loss stress from 201 on, rows R121 to R123 by a trace of the
 seeds that still failed after those fixes, row R124 by a test of a sync
 flood that held probes, row R125 by a measurement of throughput with the
 tracker's entries freed out of order, row R126 by a test of the unlisted
-bits of a register, and rows R128 and R129 by tests of sequences that the
-interface specification allows and that a bound checker stopped.
+bits of a register, row R127 by a measurement of the way-disable sweep
+under a memory that takes one read in 8 cycles, and rows R128 and R129 by
+tests of sequences that the interface specification allows and that a
+bound checker stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2073,6 +2075,23 @@ interface specification allows and that a bound checker stopped.
      - The register keeps only its listed fields. A write stores the fields
        and clears bits 7:4.
      - ``timeout_reserved_bits``
+   * - R127
+     - Sets 0 to 1,023 are full, all eight ports read fresh lines, and the
+       memory takes one read address in 8 cycles and answers 60 cycles
+       after it, so entries free about once in 8 cycles. After 3,000 cycles
+       ``CMD_SET_WAYS`` 0x00FF starts the sweep. Each sweep eviction that
+       has waited 8 cycles for a new borrow goes ahead of the ingress, and
+       the sweep takes every freed entry until it reaches its borrow limit.
+       No REQ credit is returned for up to 130 cycles at the shipped size,
+       and for 71 cycles at the reduced pools with four ports reading
+       (``sweep_tracker_full_trickle``).
+     - medium
+     - A new borrow made while ``trk_gen_ok`` is low owes the ingress the
+       next room. The sweep does not go first until ``trk_gen_ok`` has been
+       asserted, so a waiting request loses at most one unit of room to the
+       sweep (microarchitecture, Sweep borrow under load).
+     - ``sweep_tracker_full_trickle``, ``a_sweep_share``, ``alloc-borrow``
+       (B4), ``alloc-bound`` (B5)
    * - R128
      - A tracker entry stayed over 4,096 cycles in one state while memory
        answered its read 6,000 cycles after the AR, while a sync flood held
