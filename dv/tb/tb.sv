@@ -470,6 +470,27 @@ module tb #(
     cmd_q[p].push_back(c);
   endtask
 
+  // reads of lines not used before, drawn at random from fresh_span lines at fresh_base, kept queued
+  // on every port of fresh_ports
+  logic [NUM_PORTS-1:0] fresh_ports = '0;
+  longint fresh_base;
+  longint fresh_span;
+  bit fresh_drawn[longint];
+
+  always @(posedge clk)
+    for (int p = 0; p < NUM_PORTS; p++)
+      while (fresh_ports[p] && cmd_q[p].size() < 4) begin
+        longint line;
+        do line = fresh_base + longint'($urandom) % fresh_span; while (fresh_drawn.exists(line));
+        fresh_drawn[line] = 1;
+        do_op(p, OP_RD_SHARED, L(line));
+      end
+
+  task automatic stop_fresh_reads();
+    fresh_ports = '0;
+    for (int p = 0; p < NUM_PORTS; p++) cmd_q[p].delete();
+  endtask
+
   // ports that wait_idle waits for
   logic [NUM_PORTS-1:0] idle_mask = '1;
 

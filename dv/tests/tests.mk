@@ -68,6 +68,8 @@ $(eval $(call add_test,reset_mid_random_start_1,reset_mid,1,,$(SMALL) $(call SIM
 $(eval $(call add_test,reset_mid_random_start_2,reset_mid,1,,$(SMALL) $(call SIM_RANDOM_INIT,7)))
 $(eval $(call add_test,perf_latency,perf_latency,1,,))
 $(eval $(call add_test,perf_throughput,perf_throughput,1,+WATCHDOG=100000,))
+$(eval $(call add_test,perf_throughput_2,perf_throughput,2,+WATCHDOG=100000,))
+$(eval $(call add_test,perf_throughput_3,perf_throughput,3,+WATCHDOG=100000,))
 $(eval $(call add_test,perf_probe,perf_probe,1,,))
 
 # unit testbenches of the probe filter and the tracker
@@ -117,15 +119,15 @@ $(eval $(call add_test,trk_posted_random_3,random,13,+POSTED=30 +BARRIER=4 +EVIC
 $(eval $(call add_test,trk_posted_evict_late,posted_evict,1,+WATCHDOG=6000 +EV_LATE=1,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 $(eval $(call add_test,trk_posted_evict_bcast,posted_evict,1,+WATCHDOG=6000 +BCAST=1,$(TRK_SMALL),$(TRK_UNIT),tb_tracker))
 
-PERF_TESTS := perf_latency perf_throughput perf_probe
+PERF_TESTS := perf_latency perf_throughput perf_throughput_2 perf_throughput_3 perf_probe
 
 # further groups of top-level tests; a group may add to PERF_TESTS
 -include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk dv/tests/tests_ras.mk dv/tests/tests_ras2.mk dv/tests/tests_stress.mk dv/tests/tests_cover.mk
 
 # the long runs start first, so that none of them is left running alone at the end: the shipped
 # and full-load reconfiguration runs, then the other runs at the shipped tracker size
-LONG_TESTS := perf_reconfig way_disable_full_load way_disable_shipped random_full_1 writeback_stream way_disable_full \
-  sweep_mid_reset perf_throughput perf_counters random_directed_3 stress_3 way_disable remove_directed
+LONG_TESTS := perf_reconfig perf_reconfig_trickle way_disable_full_load way_disable_shipped random_full_1 writeback_stream way_disable_full \
+  sweep_mid_reset perf_throughput perf_throughput_2 perf_throughput_3 perf_counters random_directed_3 stress_3 way_disable remove_directed
 TEST_ORDER := $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
 .PHONY: test perf $(addprefix run-,$(TESTS))

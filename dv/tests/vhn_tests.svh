@@ -1032,42 +1032,105 @@ longint credits_counted;
 bit counting;
 always @(posedge clk) if (counting) credits_counted += $countones(req_in_credit[3:0]);
 
-// directed mode, four sockets, random reads of uncached lines, memory at one line per cycle after 60
+// order in which data responses leave, by home tag, and the cycle from each one to its acknowledgment
+longint data_seen;
+longint data_in_sequence;
+int last_data_htag = -1;
+longint data_sent_at[NUM_PORTS][int];
+int ack_delay_min;
+int ack_delay_max;
+always @(posedge clk)
+  if (counting)
+    for (int p = 0; p < 4; p++) begin
+      rsp_msg_t m;
+      if (rsp_out_valid[p]) begin
+        m = unpack_rsp(rsp_out_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+        if (m.opc == RSP_DATA) begin
+          if (last_data_htag >= 0) begin
+            data_seen++;
+            if (int'(m.htag) == (last_data_htag + 1) % TRK_N) data_in_sequence++;
+          end
+          last_data_htag = int'(m.htag);
+          data_sent_at[p][int'(m.htag)] = cycle;
+        end
+      end
+      if (rsp_in_valid[p]) begin
+        m = unpack_rsp(rsp_in_hdr[p*RSP_HDR_W+:RSP_HDR_W]);
+        if (m.opc == RSP_COMP_ACK && data_sent_at[p].exists(int'(m.htag))) begin
+          int delay;
+          delay = int'(cycle - data_sent_at[p][int'(m.htag)]);
+          data_sent_at[p].delete(int'(m.htag));
+          if (delay < ack_delay_min) ack_delay_min = delay;
+          if (delay > ack_delay_max) ack_delay_max = delay;
+        end
+      end
+    end
+
+// directed mode, sockets 0 to 3 only, reads of uncached lines drawn at random, memory at one line
+// per cycle after 60 in AR order
 task automatic t_perf_throughput();
   real rate;
+  real in_sequence;
   int window;
   if (!$value$plusargs("WINDOW=%d", window)) window = 20000;
   configure_map();
+
+  // sockets 4 to 7 leave, then warm-up with the four that stay
+  for (int p = 4; p < NUM_PORTS; p++) remove_socket(p);
   enter_directed();
   chk.sweep_period = 0;
+
+  mem_cfg.ar_ready_pct = 100;
   mem_cfg.rd_lat_min = 60;
   mem_cfg.rd_lat_max = 60;
+  mem_cfg.reorder = 0;
   for (int p = 0; p < 4; p++) begin
-    sock_cfg[p].random_en = 1;
-    sock_cfg[p].issue_pct = 100;
     sock_cfg[p].max_outst = 128;
-    sock_cfg[p].pool_base = L(0);
-    sock_cfg[p].pool_lines = int'(BLOCK_LINES);
-    sock_cfg[p].fresh_lines = 1;
     sock_cfg[p].unlimited = 1;
-    sock_cfg[p].w_load = 100;
-    sock_cfg[p].w_store = 0;
-    sock_cfg[p].w_evict = 0;
-    sock_cfg[p].w_nc_read = 0;
-    sock_cfg[p].w_nc_write = 0;
-    sock_cfg[p].w_atomic = 0;
-    link_cfg[p].prb_depth = 16;
-    link_cfg[p].rsp_depth = 16;
+    link_cfg[p].prb_depth = 31;
+    link_cfg[p].rsp_depth = 31;
+    link_cfg[p].credit_pct = 100;
+    link_cfg[p].lat_min = 1;
+    link_cfg[p].lat_max = 1;
   end
+
+  // Lines are drawn at random, because the sockets' own fresh-line sequence spreads its lines evenly
+  // over the sets and banks and so keeps the home's transactions finishing in order.
+  fresh_base = 0;
+  fresh_span = BLOCK_LINES / 2;
+  fresh_ports = 8'h0f;
   wait_cycles(2000);
+
   credits_counted = 0;
+  data_seen = 0;
+  data_in_sequence = 0;
+  last_data_htag = -1;
+  ack_delay_min = 1 << 30;
+  ack_delay_max = 0;
   counting = 1;
   wait_cycles(window);
   counting = 0;
+  stop_fresh_reads();
+
   rate = real'(credits_counted) / real'(window);
-  $display("throughput: %0d requests accepted in %0d cycles, %.3f per cycle (target 0.9)", credits_counted,
-           window, rate);
+  in_sequence = data_seen > 0 ? real'(data_in_sequence) / real'(data_seen) : 1.0;
+  $display("throughput: %0d requests accepted in %0d cycles, %.3f per cycle (target 0.9), %0d of %0d data responses follow their predecessor's home tag (%.3f)",
+           credits_counted, window, rate, data_in_sequence, data_seen, in_sequence);
+  $display("acknowledgments %0d to %0d cycles after their data responses at the ports", ack_delay_min,
+           ack_delay_max);
   if (rate < 0.9) tb_error($sformatf("throughput %.3f requests per cycle is below 0.9", rate));
+
+  // transactions that finish in home-tag order are the easiest case for the home, so the measurement
+  // must not fall back to it
+  if (data_seen < longint'(window) / 2) tb_error($sformatf("only %0d data responses in the window", data_seen));
+  if (in_sequence > 0.5)
+    tb_error($sformatf("%.3f of the data responses follow their predecessor's home tag, the order is sequential",
+                       in_sequence));
+
+  // the link answers on the second cycle after it takes a response, the third at the ports
+  if (ack_delay_min != 3 || ack_delay_max != 3)
+    tb_error($sformatf("acknowledgments %0d to %0d cycles after their data, expected 3", ack_delay_min,
+                       ack_delay_max));
 endtask
 
 // probe flits on a mix of 80% private lines, broadcast against directed
