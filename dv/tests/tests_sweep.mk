@@ -14,6 +14,13 @@ $(eval $(call add_test,way_disable_link_down,way_disable_link_down,1,,-GPF_SETS=
 $(eval $(call add_test,perf_reconfig,perf_reconfig,1,+WATCHDOG=1500000,))
 PERF_TESTS += perf_reconfig
 
+# the same sweep on a quarter of the filter, with all eight ports reading and a memory that takes one read in 8 cycles
+$(eval $(call add_test,perf_reconfig_trickle,perf_reconfig_trickle,1,+WATCHDOG=600000,))
+$(eval $(call add_test,perf_reconfig_trickle_2,perf_reconfig_trickle,2,+WATCHDOG=600000,))
+$(eval $(call add_test,perf_reconfig_trickle_3,perf_reconfig_trickle,3,+WATCHDOG=600000,))
+$(eval $(call add_test,perf_reconfig_trickle_4,perf_reconfig_trickle,4,+WATCHDOG=600000,))
+PERF_TESTS += perf_reconfig_trickle perf_reconfig_trickle_2 perf_reconfig_trickle_3 perf_reconfig_trickle_4
+
 $(eval $(call add_test,link_down_broadcast,link_down_broadcast,1,,$(SMALL)))
 $(eval $(call add_test,link_down_directed,link_down_directed,1,,$(SMALL)))
 $(eval $(call add_test,link_down_directed_2,link_down_directed,3,,$(SMALL)))

@@ -390,59 +390,35 @@ always @(posedge clk)
     if (sweep_gap_now > sweep_gap_max) sweep_gap_max = sweep_gap_now;
   end
 
-// full filter, reads of uncached lines at the full rate, 8 ways disabled
-task automatic t_perf_reconfig();
-  longint fill_lines;
-  longint start;
-  longint sweep_cycles;
-  longint limit;
+// every way of sets 0 to sets - 1 gets a clean line, the lines spread over all sockets
+task automatic fill_sets(int sets);
   int count[int];
-  int cached;
-  logic [31:0] v;
-  int load_pct;
-  if (!$value$plusargs("SWEEP_LIMIT=%d", limit)) limit = 400000;
-  if (!$value$plusargs("LOAD=%d", load_pct)) load_pct = 100;
-  configure_map();
-  enter_directed();
-  chk.sweep_period = 0;
-  chk.age_limit = 400000;
-
-  // every way of every set gets a line, 16 per set, spread over all sockets
-  fill_lines = longint'(PF_SETS) * PF_WAYS;
+  longint cached;
+  longint fill_lines;
   for (int p = 0; p < NUM_PORTS; p++) begin
     sock_cfg[p].unlimited = 1;
     sock_cfg[p].max_outst = 32;
   end
-  for (longint i = 0; i < fill_lines; i++) do_op(int'(i % NUM_PORTS), OP_LOAD, L(i));
+  fill_lines = longint'(sets) * PF_WAYS;
+  for (longint w = 0; w < PF_WAYS; w++)
+    for (longint s = 0; s < sets; s++) begin
+      longint i;
+      i = w * PF_SETS + s;
+      do_op(int'(i % NUM_PORTS), OP_LOAD, L(i));
+    end
   wait_idle(int'(fill_lines * 4));
   cached_per_set(count);
   cached = 0;
   foreach (count[s]) cached += count[s];
   $display("%0d filter filled: %0d lines cached in %0d sets", cycle, cached, count.size());
   if (cached != fill_lines) tb_error($sformatf("%0d of %0d fill lines still cached", cached, fill_lines));
+endtask
 
-  // offered load as in the throughput measurement, from lines outside the fill
-  mem_cfg.rd_lat_min = 60;
-  mem_cfg.rd_lat_max = 60;
-  for (int p = 0; p < 4; p++) begin
-    sock_cfg[p].random_en = 1;
-    sock_cfg[p].issue_pct = load_pct;
-    sock_cfg[p].max_outst = 128;
-    sock_cfg[p].pool_base = L(fill_lines);
-    sock_cfg[p].pool_lines = int'(BLOCK_LINES / 2);
-    sock_cfg[p].fresh_lines = 1;
-    sock_cfg[p].w_load = 100;
-    sock_cfg[p].w_store = 0;
-    sock_cfg[p].w_evict = 0;
-    sock_cfg[p].w_nc_read = 0;
-    sock_cfg[p].w_nc_write = 0;
-    sock_cfg[p].w_atomic = 0;
-    link_cfg[p].prb_depth = 16;
-    link_cfg[p].rsp_depth = 16;
-  end
-  wait_cycles(2000);
-
-  // the sweep, timed from the CMD write to the fall of reconfig_busy
+// 8 ways disabled under the load that runs, timed from the CMD write to the fall of reconfig_busy
+task automatic timed_way_disable(string label, longint limit);
+  longint start;
+  longint sweep_cycles;
+  logic [31:0] v;
   sweep_gap_now = 0;
   sweep_gap_max = 0;
   sweep_gap_on = 1;
@@ -455,11 +431,80 @@ task automatic t_perf_reconfig();
   sweep_gap_on = 0;
   if (reconfig_busy) tb_error($sformatf("sweep still running after %0d cycles", limit));
   expect_way_en(16'h00ff);
-  $display("reconfiguration: 8 ways disabled in %0d cycles (target 300000), longest acceptance gap %0d cycles (target 64)",
-           sweep_cycles, sweep_gap_max);
+  $display("%s: 8 ways disabled in %0d cycles (target 300000), longest acceptance gap %0d cycles (target 64)",
+           label, sweep_cycles, sweep_gap_max);
   if (sweep_cycles > 300000) tb_error($sformatf("sweep took %0d cycles, above 300000", sweep_cycles));
   if (sweep_gap_max > 64) tb_error($sformatf("no request accepted for %0d cycles during the sweep", sweep_gap_max));
+endtask
 
+// full filter, reads of uncached lines at the full rate, 8 ways disabled
+task automatic t_perf_reconfig();
+  longint limit;
+  int load_pct;
+  if (!$value$plusargs("SWEEP_LIMIT=%d", limit)) limit = 400000;
+  if (!$value$plusargs("LOAD=%d", load_pct)) load_pct = 100;
+  configure_map();
+  enter_directed();
+  chk.sweep_period = 0;
+  chk.age_limit = 400000;
+  fill_sets(PF_SETS);
+
+  // offered load as in the throughput measurement, from lines outside the fill
+  mem_cfg.rd_lat_min = 60;
+  mem_cfg.rd_lat_max = 60;
+  for (int p = 0; p < 4; p++) begin
+    sock_cfg[p].random_en = 1;
+    sock_cfg[p].issue_pct = load_pct;
+    sock_cfg[p].max_outst = 128;
+    sock_cfg[p].pool_base = L(longint'(PF_SETS) * PF_WAYS);
+    sock_cfg[p].pool_lines = int'(BLOCK_LINES / 2);
+    sock_cfg[p].fresh_lines = 1;
+    sock_cfg[p].w_load = 100;
+    sock_cfg[p].w_store = 0;
+    sock_cfg[p].w_evict = 0;
+    sock_cfg[p].w_nc_read = 0;
+    sock_cfg[p].w_nc_write = 0;
+    sock_cfg[p].w_atomic = 0;
+    link_cfg[p].prb_depth = 16;
+    link_cfg[p].rsp_depth = 16;
+  end
+  wait_cycles(2000);
+  timed_way_disable("reconfiguration", limit);
+
+  quiesce();
+  check_set_occupancy(16'h00ff, "after the measured sweep");
+endtask
+
+// a quarter of the shipped filter full, all eight ports reading fresh lines as fast as their credits
+// allow, and a memory that takes one read in 8 cycles, so that entries free one at a time
+task automatic t_perf_reconfig_trickle();
+  longint limit;
+  int sets;
+  if (!$value$plusargs("SWEEP_LIMIT=%d", limit)) limit = 400000;
+  configure_map();
+  enter_directed();
+  chk.sweep_period = 0;
+  chk.age_limit = 400000;
+  sets = PF_SETS < 1024 ? PF_SETS : 1024;
+  fill_sets(sets);
+
+  mem_cfg.rd_lat_min = 60;
+  mem_cfg.rd_lat_max = 60;
+  mem_cfg.ar_period = 8;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].max_outst = 128;
+    link_cfg[p].prb_depth = 31;
+    link_cfg[p].rsp_depth = 31;
+    link_cfg[p].credit_pct = 100;
+  end
+  fresh_base = longint'(PF_SETS) * PF_WAYS;
+  fresh_span = BLOCK_LINES / 2;
+  fresh_ports = '1;
+  wait_cycles(3000);
+  timed_way_disable("reconfiguration, one read in 8 cycles", limit);
+
+  stop_fresh_reads();
+  mem_cfg.ar_period = 0;
   quiesce();
   check_set_occupancy(16'h00ff, "after the measured sweep");
 endtask
@@ -2268,6 +2313,7 @@ task automatic run_sweep_test(string name, output bit found);
     "way_disable_refuse": t_way_disable_refuse();
     "way_disable_miss_evict": t_way_disable_miss_evict();
     "perf_reconfig": t_perf_reconfig();
+    "perf_reconfig_trickle": t_perf_reconfig_trickle();
     "sweep_tracker_full": t_sweep_tracker_full();
     "link_down_broadcast": t_link_down_broadcast();
     "link_down_directed": t_link_down_directed();
