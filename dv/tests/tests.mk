@@ -126,7 +126,8 @@ PERF_TESTS := perf_latency perf_throughput perf_throughput_2 perf_throughput_3 p
 
 # the long runs start first, so that none of them is left running alone at the end: the shipped
 # and full-load reconfiguration runs, then the other runs at the shipped tracker size
-LONG_TESTS := perf_reconfig perf_reconfig_trickle way_disable_full_load way_disable_shipped random_full_1 writeback_stream way_disable_full \
+LONG_TESTS := perf_reconfig perf_reconfig_trickle perf_reconfig_trickle_2 perf_reconfig_trickle_3 perf_reconfig_trickle_4 \
+  way_disable_full_load way_disable_shipped random_full_1 writeback_stream way_disable_full \
   sweep_mid_reset perf_throughput perf_throughput_2 perf_throughput_3 perf_counters random_directed_3 stress_3 way_disable remove_directed
 TEST_ORDER := $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 

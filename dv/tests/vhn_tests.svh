@@ -1127,7 +1127,8 @@ task automatic t_perf_throughput();
     tb_error($sformatf("%.3f of the data responses follow their predecessor's home tag, the order is sequential",
                        in_sequence));
 
-  // the link answers on the second cycle after it takes a response, the third at the ports
+  // the sockets acknowledge as late as the case allows, 2 cycles after taking the data, which is
+  // 3 cycles at the ports
   if (ack_delay_min != 3 || ack_delay_max != 3)
     tb_error($sformatf("acknowledgments %0d to %0d cycles after their data, expected 3", ack_delay_min,
                        ack_delay_max));
