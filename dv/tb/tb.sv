@@ -570,6 +570,7 @@ module tb #(
   `include "vhn_tests_ras2.svh"
   `include "vhn_tests_stress.svh"
   `include "vhn_tests_cover.svh"
+  `include "vhn_tests_flood.svh"
   `include "vhn_tests.svh"
 
   // test groups
@@ -577,7 +578,7 @@ module tb #(
   // over, because Verilator inlines each task into its caller and would otherwise build all the test
   // bodies into one function
   localparam int GROUP_NONE = 0;
-  localparam int GROUP_COUNT = 8;
+  localparam int GROUP_COUNT = 9;
   int test_group = GROUP_NONE;
   string group_test_name;
   bit group_found;
@@ -639,6 +640,13 @@ module tb #(
     forever begin
       wait (test_group == 7);
       run_cover_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 8);
+      run_flood_test(group_test_name, group_found);
       test_group = GROUP_NONE;
     end
 

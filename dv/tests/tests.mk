@@ -120,7 +120,8 @@ $(eval $(call add_test,trk_posted_evict_bcast,posted_evict,1,+WATCHDOG=6000 +BCA
 PERF_TESTS := perf_latency perf_throughput perf_probe
 
 # further groups of top-level tests; a group may add to PERF_TESTS
--include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk dv/tests/tests_ras.mk dv/tests/tests_ras2.mk dv/tests/tests_stress.mk dv/tests/tests_cover.mk
+-include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk dv/tests/tests_ras.mk dv/tests/tests_ras2.mk dv/tests/tests_stress.mk dv/tests/tests_cover.mk \
+  dv/tests/tests_flood.mk
 
 # the long runs start first, so that none of them is left running alone at the end: the shipped
 # and full-load reconfiguration runs, then the other runs at the shipped tracker size

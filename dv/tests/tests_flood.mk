@@ -1,0 +1,8 @@
+# sync flood: probes held back by the flood are not timed, so their sockets stay enabled
+$(eval $(call add_test,flood_held_probe,flood_held_probe,1,,$(SMALL)))
+$(eval $(call add_test,flood_held_probe_shipped,flood_held_probe,1,,))
+$(eval $(call add_test,flood_held_probe_traffic,flood_held_probe_traffic,1,,$(SMALL)))
+$(eval $(call add_test,flood_held_probe_traffic_2,flood_held_probe_traffic,2,,$(SMALL)))
+$(eval $(call add_test,flood_held_probe_traffic_3,flood_held_probe_traffic,3,,$(SMALL)))
+# reserved bits of TIMEOUT
+$(eval $(call add_test,timeout_reserved_bits,timeout_reserved_bits,1,,$(SMALL)))
