@@ -105,6 +105,13 @@ task automatic flood_expect_held(string where);
   logic [31:0] classes[ERR_CLASS_REGS];
   bit waiting;
   int keys[$];
+  int held;
+  held = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    outst_keys(p, keys);
+    held += keys.size();
+  end
+  $display("%0d %s: %0d requests of the live sockets wait for the reset", cycle, where, held);
   waiting = 0;
   outst_keys(4, keys);
   foreach (keys[k]) if (keys[k] == flood_watch_rtag && outst[4][keys[k]].line == flood_y()) waiting = 1;
@@ -160,8 +167,10 @@ task automatic t_flood_held_probe();
   wait_ports(1 << 2, FLOOD_READ_BOUND);
   flood_held_read();
 
-  // nothing is granted while the flood holds the probes of Y
+  // nothing is granted while the flood holds the probes of Y, and sockets 1, 3 and 4 are still served
   start = cycle;
+  while (cycle - flood_rise < 200) @(posedge clk);
+  flood_fresh_reads(8'b0001_1010, 0);
   while (cycle - start < 4000) @(posedge clk);
   flood_expect_held("after 4,000 cycles of flood");
   flood_reset_and_read();
