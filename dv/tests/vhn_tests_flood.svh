@@ -5,6 +5,10 @@ localparam logic [31:0] FLOOD_TIMEOUT = 32'h000f_f300;
 // retirement bound of an entry at this TIMEOUT (1,008 cycles) with room for the memory.
 localparam int FLOOD_READ_BOUND = 2000;
 
+// The tracker checker fails an entry that stays 4,096 cycles in one state, and a flood does not lift
+// that bound, so the held entries are checked for 3,000 cycles and then reset.
+localparam int FLOOD_HOLD = 3000;
+
 // lines of the sync-flood tests, in a DRAM range of blocks 0 to 63 mapped to local block 0
 function automatic lineaddr_t flood_x();
   return line_of(46'h5e5_e000);
@@ -171,8 +175,8 @@ task automatic t_flood_held_probe();
   start = cycle;
   while (cycle - flood_rise < 200) @(posedge clk);
   flood_fresh_reads(8'b0001_1010, 0);
-  while (cycle - start < 4000) @(posedge clk);
-  flood_expect_held("after 4,000 cycles of flood");
+  while (cycle - start < FLOOD_HOLD) @(posedge clk);
+  flood_expect_held("after the flood held");
   flood_reset_and_read();
 endtask
 
@@ -200,7 +204,7 @@ endtask
 task automatic t_flood_held_probe_traffic();
   longint start;
   flood_setup();
-  random_knobs(48, 0);
+  random_knobs(48, $test$plusargs("HARSH"));
   for (int p = 0; p < NUM_PORTS; p++) begin
     // two requests a port keep the held ones and the reads below within the general pool
     sock_cfg[p].max_outst = 2;
@@ -220,8 +224,8 @@ task automatic t_flood_held_probe_traffic();
   while (cycle - flood_rise < 200) @(posedge clk);
   flood_fresh_reads(8'b0001_0000, 0);
   flood_fresh_reads(8'b1101_1111, 1);
-  while (cycle - start < 4000) @(posedge clk);
-  flood_expect_held("after 4,000 cycles of flood under traffic");
+  while (cycle - start < FLOOD_HOLD) @(posedge clk);
+  flood_expect_held("after the flood held under traffic");
   flood_reset_and_read();
 endtask
 
