@@ -36,8 +36,11 @@ rules after a loss against the interface specification, row R109 by
 further seeds of the loss stress, rows R112 to R115 by a reading of the
 RTL against the interface specification, rows R119 and R120 by seeds
 of the loss stress from 201 on, rows R121 to R123 by a trace of the
-seeds that still failed after those fixes, and row R126 by a test of the
-unlisted bits of a register.
+seeds that still failed after those fixes, row R124 by a test of a sync
+flood that held probes, row R125 by a measurement of throughput with the
+tracker's entries freed out of order, row R126 by a test of the unlisted
+bits of a register, and rows R128 and R129 by tests of sequences that the
+interface specification allows and that a bound checker stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2016,6 +2019,51 @@ unlisted bits of a register.
        that an answer keeping the line in E, M or O leaves the line
        unpoisoned.
      - ``stress_ras_54`` (a known issue until the model is fixed)
+   * - R124
+     - In directed mode with ``TIMEOUT`` at 0x000FF300, socket 5 holds line X
+       in E, and sockets 1 and 3 hold line Y in S. Socket 5 stops answering
+       probes, so the ``PRB_INV`` of port 2's ``RD_EXCL`` of X times out and
+       ``sync_flood_req`` rises. Port 4 then sends ``RD_EXCL`` of Y. Its
+       probes to sockets 1 and 3 are held by the flood, but the probe engine
+       aged the wait all the same, and about 64 cycles later both sockets were
+       taken as lost. Port 4 was granted Y in M while sockets 1 and 3 still
+       held it in S. With traffic in flight at the flood, a socket lost in
+       the same way had all its later requests dropped, so an ``NC_READ``
+       that needs no probe and no write never completed.
+     - high
+     - No probe wait on a socket times out while the flood holds a probe to
+       that socket, in the issue window or in an egress queue. The flush
+       wait stops in a flood, and a probe flit held by the flood is not
+       counted as waiting for a credit. Waits on probes that were sent before
+       the flood still time out.
+     - the ``flood_held_probe`` tests (case A at both sizes and under
+       random traffic), ``ras_flood_flush_wait``, and the rules of the
+       probe, egress and RAS checkers in every test
+   * - R125
+     - In directed mode sockets 4 to 7 are removed, and ports 0 to 3 send
+       ``RD_SHARED`` of random fresh lines as fast as their credits allow.
+       The links return credits at once and acknowledge each data response
+       3 cycles after it leaves, and memory answers 60 cycles after each AR,
+       in AR order. Memory-data writes and egress reads then each need the
+       data buffer in about every cycle, and with four single-port banks
+       chosen by the two low tid bits they met in one bank about a quarter of
+       the time. Each refused memory write waited in the memory path's
+       2-beat R buffer, ``m_axi_rready`` fell, AR to R grew past 60 cycles
+       and the general pool filled, so 0.874 to 0.879 requests per cycle
+       were accepted over 20,000 cycles on three seeds, against 0.9. The
+       earlier throughput test freed its entries in an order that kept the
+       two streams in different banks.
+     - high
+     - Two banks chosen by the low tid bit, each a one-write one-read RAM.
+       Socket data and memory data alternate at the write port and the
+       three readers share the read port, so a reader never refuses a
+       memory write. A read and a write of one row never meet: the read
+       waits for memory data of its slot, and socket data waits for a
+       reader of its slot. 0.982 to 0.984 requests per cycle on the same
+       seeds.
+     - ``perf_throughput`` (seeds 1 to 3, entries freed out of order), the
+       data buffer's checker (a memory write is refused only by socket data
+       of its bank)
    * - R126
      - After ``home_ready``, 0xFFFF_FFFF is written to ``TIMEOUT`` and read
        back as 0x000F_FFFF. Bits 7:4 are not listed in Registers, so they
@@ -2025,3 +2073,25 @@ unlisted bits of a register.
      - The register keeps only its listed fields. A write stores the fields
        and clears bits 7:4.
      - ``timeout_reserved_bits``
+   * - R128
+     - A tracker entry stayed over 4,096 cycles in one state while memory
+       answered its read 6,000 cycles after the AR, while a sync flood held
+       its posted write until reset, or while its lookup waited beside a
+       way-disable sweep, and ``a_dwell`` stopped the run. The interface
+       specification (Timeouts, Sync flood) bounds none of these waits.
+     - low
+     - ``a_dwell`` does not count memory waits, a sync flood or a timeout
+       turned off, and takes its limit from ``TIMEOUT`` and the number of
+       entries allocated before the entry (Formal verification, property
+       T4).
+     - ``dwell_slow_memory``, ``dwell_flood_posted``,
+       ``dwell_sweep_two_ways``
+   * - R129
+     - A request flit presented for the edge at which ``rst_n`` is already
+       low failed ``a_no_in_before_ready``, although the interface
+       specification (Clock, reset and build parameters) has the home
+       ignore it.
+     - low
+     - The rule is disabled while ``rst_n`` is low, and still applies from
+       the release of reset until ``home_ready`` rises.
+     - ``reset_flit``

@@ -1729,6 +1729,10 @@ issued and responses still sent, so a transaction that needs no new probe
 and no write can still complete, but no write reaches memory and no probe
 reaches a socket. The state, including the error log, is held until reset.
 
+A probe that the flood holds back is not timed, so a transaction that needs
+a probe waits until reset, and so does a warm-up or removal that waits for
+a flush answer. Neither makes a socket lost (see `Timeouts`_).
+
 Timeouts
 ~~~~~~~~
 
@@ -1764,6 +1768,16 @@ was off is bounded as soon as a limit is written.
      - ``TIMEOUT.PROBE``, in units of 256 T
      - a socket's ``RSP_FLUSH_DONE``, from the probe engine accepting the
        ``PRB_FLUSH_CACHE`` of a warm-up or removal
+
+A probe is held by the flood when the probe engine has accepted it and its
+flit has not been sent by the cycle in which ``sync_flood_req`` rises. While
+a probe to a socket is held, no probe wait on that socket times out, in any
+entry. A probe wait on a socket whose probes were all sent before the flood
+still times out. No flush wait times out during a flood, because the socket
+answers only after its write-backs, and these need writes or probes that the
+flood holds. A probe flit held by the flood does not count as waiting for a
+credit. A response flit without a credit still does, and the pull wait is
+kept as before.
 
 A timed-out socket is logged as ``ERR_PROBE_TIMEOUT`` and treated as lost
 (see `Loss of a socket`_). A probe or flush timeout names every port mapped
@@ -1829,7 +1843,11 @@ The targets below are measured at the ports with the shipped build.
 * Throughput: in directed mode with four sockets sending random reads to
   uncached lines, and a memory model that returns one line per cycle after 60
   cycles, the home accepts at least 0.9 requests per cycle over 20,000 cycles.
-  A request is accepted when its REQ credit is returned.
+  A request is accepted when its REQ credit is returned. The sockets return
+  credits at once and acknowledge each data response within 2 cycles of
+  taking it, so its ``RSP_COMP_ACK`` is presented on ``rsp_in_valid`` at
+  most 3 cycles after the ``RSP_DATA`` on ``rsp_out_valid``. The target holds
+  for any order in which the home frees its tracker entries.
 * Probe traffic: on a mix of 80% private lines, directed mode sends at most
   10% of the probe flits that broadcast mode sends on the same traffic.
 * Reconfiguration: disabling 8 ways under full load finishes within 300,000

@@ -570,6 +570,7 @@ module tb #(
   `include "vhn_tests_ras2.svh"
   `include "vhn_tests_stress.svh"
   `include "vhn_tests_cover.svh"
+  `include "vhn_tests_bound.svh"
   `include "vhn_tests_flood.svh"
   `include "vhn_tests.svh"
 
@@ -578,7 +579,7 @@ module tb #(
   // over, because Verilator inlines each task into its caller and would otherwise build all the test
   // bodies into one function
   localparam int GROUP_NONE = 0;
-  localparam int GROUP_COUNT = 9;
+  localparam int GROUP_COUNT = 10;
   int test_group = GROUP_NONE;
   string group_test_name;
   bit group_found;
@@ -646,6 +647,13 @@ module tb #(
   initial
     forever begin
       wait (test_group == 8);
+      run_bound_test(group_test_name, group_found);
+      test_group = GROUP_NONE;
+    end
+
+  initial
+    forever begin
+      wait (test_group == 9);
       run_flood_test(group_test_name, group_found);
       test_group = GROUP_NONE;
     end

@@ -5,9 +5,8 @@ localparam logic [31:0] FLOOD_TIMEOUT = 32'h000f_f300;
 // retirement bound of an entry at this TIMEOUT (1,008 cycles) with room for the memory.
 localparam int FLOOD_READ_BOUND = 2000;
 
-// The tracker checker fails an entry that stays 4,096 cycles in one state, and a flood does not lift
-// that bound, so the held entries are checked for 3,000 cycles and then reset.
-localparam int FLOOD_HOLD = 3000;
+// cycles that the held requests are watched before the reset
+localparam int FLOOD_HOLD = 4000;
 
 // lines of the sync-flood tests, in a DRAM range of blocks 0 to 63 mapped to local block 0
 function automatic lineaddr_t flood_x();
