@@ -73,6 +73,9 @@ module vhn_trk_dwell_chk #(
     int ahead;
     longint period_q;
     longint period_max;
+    logic held;
+    longint hold_q;
+    longint hold;
 
     assign phase = (state[g] == S_LOOK) ? S_ISSUE : state[g];
     assign counted = state[g] != S_IDLE && state[g] != S_CHAIN && !sync_flood_req && !timeouts_off
@@ -80,6 +83,8 @@ module vhn_trk_dwell_chk #(
     assign dwell = ((phase == phase_q) ? dwell_q : 0) + longint'(counted);
     assign ahead = (phase == phase_q) ? ahead_q : $countones(older_q[g] & valid);
     assign period_max = (phase == phase_q && period_q > period) ? period_q : period;
+    assign held = state[g] == S_ORD && u_tracker.ord_hold[g];
+    assign hold = held ? ((phase == phase_q) ? hold_q : 0) + longint'(counted) : 0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -87,11 +92,13 @@ module vhn_trk_dwell_chk #(
         dwell_q <= 0;
         ahead_q <= 0;
         period_q <= 0;
+        hold_q <= 0;
       end else begin
         phase_q <= phase;
         dwell_q <= dwell;
         ahead_q <= ahead;
         period_q <= period_max;
+        hold_q <= hold;
       end
     end
 
@@ -100,6 +107,12 @@ module vhn_trk_dwell_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         state[g] != S_IDLE && state[g] != S_CHAIN |-> dwell < longint'(ahead + 1) * (period_max + SCHED_LIMIT))
     else $error("entry %0d counted %0d cycles in state %0d with %0d entries ahead", g, dwell, state[g], ahead);
+
+    // the posted-write order wait has the same bound, counted only while the hold is high
+    a_order_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held |-> hold < longint'(ahead + 1) * (period_max + SCHED_LIMIT))
+    else $error("entry %0d held by the posted-write order for %0d counted cycles with %0d entries ahead", g, hold, ahead);
   end
 
 endmodule

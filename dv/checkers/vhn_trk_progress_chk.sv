@@ -1,8 +1,6 @@
 module vhn_trk_progress_chk #(
     parameter integer TRK_N = 128,
     parameter integer TRK_EV_N = 20,
-    // cycles an order hold may last
-    parameter integer HOLD_LIMIT = 4096,
     // cycles an entry may keep waiting on a socket whose port is lost
     parameter integer LOSS_LIMIT = 3,
     // cycles a probe-filter bank may be without room in a row outside a clear (bankroom-gap)
@@ -224,23 +222,19 @@ module vhn_trk_progress_chk #(
   for (genvar g = 0; g < TRK_N; g++) begin : g_entry
     wire [4:0] state = vhn_tracker.g_ent[g].u_ent.st_q;
     wire [PORT_W-1:0] port = vhn_tracker.ent_port[g*PORT_W+:PORT_W];
-    wire held = state == S_ORD && vhn_tracker.ord_hold[g];
     wire lost_wait = vhn_tracker.trk_sock_wait[g] && vhn_tracker.ras_port_lost[port];
-    int hold_q;
     int free_q;
     int lost_q;
     bit fell_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hold_q <= 0;
         free_q <= 0;
         lost_q <= 0;
         fell_q <= 1'b0;
       end else begin
         fell_q <= !(vhn_tracker.req_vec[g] || vhn_tracker.ev_vec[g]) &&
             (fell_q || (ent[g].live && !vhn_tracker.ord_hold[g]));
-        hold_q <= held ? hold_q + 1 : 0;
         free_q <= (state == S_ORD && !blocked(g)) ? free_q + 1 : 0;
         lost_q <= lost_wait ? lost_q + 1 : 0;
       end
@@ -251,9 +245,6 @@ module vhn_trk_progress_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       state == S_ORD && !vhn_tracker.ord_hold[g] |=> vhn_tracker.g_ent[g].u_ent.st_q != S_ORD)
     else $error("entry %0d stayed in its order wait after its hold fell", g);
-    a_order_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) hold_q < HOLD_LIMIT)
-    else $error("entry %0d held by the posted-write order for %0d cycles", g, hold_q);
     a_order_passed :
     assert property (@(posedge clk) disable iff (!rst_n)
       state == S_ORD && !vhn_tracker.ord_hold[g] |-> !blocked(

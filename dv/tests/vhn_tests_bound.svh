@@ -51,9 +51,8 @@ task automatic t_dwell_flood_posted();
   aw_at_flood = stat_aw;
   wait_cycles(500);
 
-  // The second twelve write the same lines, so that they wait in line chains and not in the order
-  // wait, whose 4,096-cycle limit (a_order_hold) makes no allowance for a sync flood.
-  for (int i = 0; i < 12; i++) do_nc_write(3, L(920 + i), pattern(4300 + i), '1, 1, 1, 1);
+  // the second twelve go to other lines, so that they wait in the order wait behind the first
+  for (int i = 0; i < 12; i++) do_nc_write(3, L(960 + i), pattern(4300 + i), '1, 1, 1, 1);
 
   // the entries wait well past any wait that the timeouts bound
   wait_cycles(8000);
