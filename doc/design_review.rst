@@ -2057,7 +2057,10 @@ specification allows and that a bound checker stopped.
      - ``a_dwell`` does not count memory waits, a sync flood or a timeout
        turned off, and takes its limit from ``TIMEOUT`` and the number of
        entries allocated before the entry (Formal verification, property
-       T4).
+       T4). ``a_order_hold``, which stopped ``dwell_flood_posted`` once its
+       second twelve writes went to other lines than the first, is mended
+       the same way and counts only the cycles of the order wait in which
+       the hold is high.
      - ``dwell_slow_memory``, ``dwell_flood_posted``,
        ``dwell_sweep_two_ways``
    * - R129

@@ -401,6 +401,8 @@ The table of properties below names the job that proves each property.
        leaves its state within k + 1 periods of (PROBE + 2 x PULL + 2 x
        CREDIT) x T at the largest ``TIMEOUT`` value of its stay, plus
        4,096 cycles of scheduling per period, a figure of the testbench.
+       ``a_order_hold`` counts the order wait of an entry whose
+       ``ord_hold`` is high in the same way and holds it to the same limit.
      - proved, k-induction of depth 10 at ``TRK_N`` 4 (``tracker-dwell``).
        Bounded: 16 cycles from reset at ``TRK_N`` 4 (``tracker-progress``)
    * - T5
@@ -454,7 +456,7 @@ The table of properties below names the job that proves each property.
        within 3 cycles, as long as its write has not been performed. The
        tracker reports a retirement to the order unit a cycle late, so its
        checker allows 4.
-     - ``a_order_lag``, and ``a_order_hold`` with a limit of 4,096 cycles
+     - ``a_order_lag``
      - proved with O1
    * - O3
      - Once the hold of an entry has fallen, it stays low until the write of
