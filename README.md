@@ -65,7 +65,8 @@ behind each make target, with their versions, are listed in `tools/`.
 - Way disable by command. In directed mode a sweep through the filter
   pipeline evicts the entries of the disabled ways in borrowed general
   tracker entries, with half of both filter ports while it has work, and
-  requests are accepted throughout. In broadcast mode only the enabled ways
+  requests are accepted throughout, because a borrow made while requests wait
+  for room gives them the next freed entry. In broadcast mode only the enabled ways
   change, because warm-up clears the filter.
 - Socket addition, and socket removal with a flush of the departing socket,
   a hold of its ports, a removal sweep in directed mode and error responses
@@ -78,7 +79,8 @@ behind each make target, with their versions, are listed in `tools/`.
   other responses), so a stream of write-backs moves one line per cycle.
 - Per-line chaining in allocation order, reserved write-back and eviction pools,
   speculative memory reads discarded when an owner supplies dirty data, a
-  64-line write buffer with forwarding, at most one write per line on AXI, and
+  data buffer of two one-write one-read banks, so memory data never waits
+  for a reader, a 64-line write buffer with forwarding, at most one write per line on AXI, and
   a write-response report for flushes.
 - Address map with two copies switched by epoch, each of four DRAM ranges
   with an interleave of 1, 2, 4 or 8 homes and two MMIO ranges, error
@@ -88,7 +90,8 @@ behind each make target, with their versions, are listed in `tools/`.
   socket's transactions, poison of lines owned or owed by a lost socket,
   poison kept through every merge, a guard that keeps unexpected data out of
   the data slots with every unexpected response counted, sync flood that
-  stops memory writes and probes, and an error log with overflow, port,
+  stops memory writes and probes without taking a socket whose probe it holds
+  for lost, and an error log with overflow, port,
   tracker index and a count per error code.
 - APB registers, command interface with refusals, interrupt, and 21
   performance counters of 48 bits with freeze, clear and a tear-free read of
@@ -210,8 +213,8 @@ and simulated from its RTL model. The target runs outside CI.
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 94.2% of line points (779 of 827) and 94.2% of branch points (1,472 of 1,562), reduced build, merged from the 217 passing coverage runs; 59 of 59 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 691,350 cells, 126,509 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 333,789 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 50 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's hand-off flag; not laid out at full size | `make synth` |
-| reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,394,495 instances (825,945 of them fill), 116,706 registers, 64 RAM macros, 99,689 um² at 43% utilization; with the 100 ps setup uncertainty in force, worst setup slack +204.32 ps (WC) and +1,198.07 ps (BC), worst hold slack +50.47 ps (WC) and +20.55 ps (BC), on the ports setup +461.49 ps (inputs) and +696.99 ps (outputs) at WC, hold +64.31 ps and +155.55 ps at WC and +49.05 ps and +101.41 ps at BC, reset recovery +1,250.62 ps (WC) and removal +71.32 ps (BC); worst setup path from a tracker entry's state register into another entry's `gone_q` | `make pnr` |
-| routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 36 s) and the routed netlist against the synthesized one, flat (19 s) | `make pnr` |
+| reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,251,168 instances (752,633 of them fill), 98,288 registers, 80 RAM macros (64 single-port of 128 x 64 for the probe filter and 16 one-write one-read of 64 x 64 for the data buffer), 92,870 um² at 42% utilization; with the 100 ps setup uncertainty in force, worst setup slack +254.78 ps (WC) and +1,204.85 ps (BC), worst hold slack +55.18 ps (WC) and +21.18 ps (BC), on the ports setup +492.78 ps (inputs) and +630.73 ps (outputs) at WC, hold +63.53 ps and +159.42 ps at WC and +49.57 ps and +100.70 ps at BC, reset recovery +1,245.77 ps (WC) and removal +150.48 ps (BC); worst setup endpoint a tracker entry's `linked` register | `make pnr` |
+| routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 21 s) and the routed netlist against the synthesized one, flat (26 s) | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passed on the netlist with every control output known on all 737 clock edges after reset | `make gate` |
 
 ## Known issues
@@ -304,11 +307,6 @@ as known.
   way-disable sweep), with a longest acceptance gap of 28 cycles, on an
   earlier revision. On this revision it finishes in 15,733 cycles in the
   event simulator (`make run-way_disable_small_pools`).
-- While the memory takes one read in 8 cycles (`sweep_tracker_full_trickle`),
-  the way-disable sweep takes most entries of its range as they free, and
-  the longest run in which a waiting request was not accepted is 71 cycles.
-  The 64-cycle target is stated for the throughput load, under which
-  `sweep_tracker_full` measures 61 cycles.
 - The tracker's retirement bound (T9, every entry retires within 628
   cycles of its allocation) is proved by k-induction at 4 entries
   (`tracker-retire`) with answers within one cycle, banks that always have
@@ -381,6 +379,37 @@ as known.
   epoch flips, because the write keeps its epoch bit until it retires. The
   tracker reads the hold only in the order wait, which the write has left
   before it is performed, so the raised hold is never read.
+- A sync flood masks the probe timeout per socket: while any probe to a
+  socket is held by the flood, no probe wait on that socket times out, also
+  one whose probe left before the flood, because the entries do not record
+  which of their probes have left. A warm-up or removal waiting for a flush
+  answer when the flood rises waits until reset, also for a socket that has
+  failed. Both follow the interface specification (Sync flood).
+- The data buffer's two same-row waits (a read of a slot whose memory data is
+  presented in that cycle, and socket data for a slot that a reader
+  presents) were not reached in the random, stress or throughput runs in
+  which they were counted, so simulation does not exercise them. The data
+  buffer's checker asserts that a read and a write of one row never meet.
+- The tracker's dwell and order-hold rules (`vhn_trk_dwell_chk`) do not count
+  memory waits or a sync flood, and bound the rest by the timeouts' period
+  for each older entry plus 4,096 cycles of scheduling. The 4,096 cycles are
+  the testbench's own figure, since the specification gives none. The
+  progress rules `a_own_work` and `a_retire_lead` still count memory waits,
+  so a memory latency or a flood of more than about 86,000 cycles would stop
+  the simulation there.
+- The socket model does not follow two rules of the interface
+  specification: it sends `RD_EXCL` from E and O as well as from I and S
+  (Rules for sockets), and after a restart it sends again a write-back whose
+  data a probe took before the reset, answering the home's pull with a
+  cancel (Credits and the restart handshake). The random stimulus uses
+  neither, and which directed tests reach them was not traced.
+- `stress_ras_19` fails in the event simulator on a read after a socket
+  loss (not traced, a known issue). CI runs the seed only on the coverage
+  build, where it passed in the last full run. `stress_ras_3` failed in the
+  event simulator on two faults of the reference model (a reused record kept
+  a lost socket's answer as keeping the line, and a partial write whose only
+  dirty answer the home may have dropped was required to be clean), both
+  fixed.
 - CI: the last full `bash .ci/run` was made on a clean clone of the
   revision before the final known-issue list, on a machine shared with
   other runs and with the coverage build limited to 4 compile jobs, and
