@@ -199,8 +199,8 @@ simulator from unknown register values, through reset and the `smoke` test,
 and fails if any control output (credits, valids, AXI and APB handshakes,
 `home_ready`, `irq_error`, `sync_flood_req`, `reconfig_busy`) is unknown on a
 clock edge after the first reset. The platform has no simulation models for
-its RAM macros, so in this run the RAM wrapper `vhn_ram_sp` is kept as a box
-and simulated from its RTL model. The target runs outside CI.
+its RAM macros, so in this run the RAM wrappers `vhn_ram_sp` and `vhn_ram_1r1w`
+are kept as boxes and simulated from their RTL models. The target runs outside CI.
 
 ## Measured results
 
