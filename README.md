@@ -212,7 +212,7 @@ are kept as boxes and simulated from their RTL models. The target runs outside C
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,787 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 11,184 and 27 cycles, and at 512 sets with the reduced pools 15,733 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 94.2% of line points (779 of 827) and 94.2% of branch points (1,472 of 1,562), reduced build, merged from the 217 passing coverage runs; 59 of 59 cover points hit | `make coverage` |
-| timing at 400 MHz (2,500 ps at the slow corner), full size | 691,350 cells, 126,509 registers and 80 RAM macros (64 of 2,048 x 39 and 16 of 64 x 256), area 333,789 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 50 ps to spare beyond it, latest path from the reconfiguration controller's mode register into a tracker entry's hand-off flag; not laid out at full size | `make synth` |
+| timing at 400 MHz (2,500 ps at the slow corner), full size | 697,017 cells, 126,507 registers and 88 RAM macros (64 single-port of 2,048 x 39 for the probe filter, 8 single-port of 64 x 256 for the write buffer and 16 one-write one-read of 64 x 64 for the data buffer), area 325,711 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 43 ps to spare beyond it, latest path from a tracker entry's state register into another entry's `linked` register; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,251,168 instances (752,633 of them fill), 98,288 registers, 80 RAM macros (64 single-port of 128 x 64 for the probe filter and 16 one-write one-read of 64 x 64 for the data buffer), 92,870 um² at 42% utilization; with the 100 ps setup uncertainty in force, worst setup slack +254.78 ps (WC) and +1,204.85 ps (BC), worst hold slack +55.18 ps (WC) and +21.18 ps (BC), on the ports setup +492.78 ps (inputs) and +630.73 ps (outputs) at WC, hold +63.53 ps and +159.42 ps at WC and +49.57 ps and +100.70 ps at BC, reset recovery +1,245.77 ps (WC) and removal +150.48 ps (BC); worst setup endpoint a tracker entry's `linked` register | `make pnr` |
 | routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 21 s) and the routed netlist against the synthesized one, flat (26 s) | `make pnr` |
 | reduced netlist from X: control outputs known after reset, one top-level test | `smoke` passed on the netlist with every control output known on all 737 clock edges after reset | `make gate` |
@@ -322,13 +322,13 @@ as known.
   `vhn_mem.v` (646) are not split. `vhn_trk_rsp`, `vhn_trk_order` and
   `vhn_mem_wbuf` keep their own one-hot loops, and `vhn_trk_rsp` its literal
   widths.
-- Full-size synthesis meets 2,500 ps by its layout estimate with 50 ps
-  beyond the 100 ps held back (`make synth`), on a path from the
-  reconfiguration controller's mode register into a tracker entry's
-  hand-off flag. An earlier revision of the RTL met with 3 ps to spare, and
-  none of the changes since lies on that path. Synthesis spends spare time
-  on area, so the figure shows only that the paths meet, and untouched
-  paths move by tens of picoseconds between runs. The margin is thin.
+- Full-size synthesis meets 2,500 ps by its layout estimate with 43 ps
+  beyond the 100 ps held back (`make synth`), on a path from a tracker
+  entry's state register into another entry's `linked` register. Earlier
+  revisions of the RTL met with 3 ps and 50 ps to spare on other paths.
+  Synthesis spends spare time on area, so the figure shows only that the
+  paths meet, and untouched paths move by tens of picoseconds between runs.
+  The margin is thin.
 - The second response lane, the eviction-room order, the bank-room offers
   and the owed heads of the filter port pickers changed the architecture
   without a separate design review beyond rows R11, R45 and R61.
