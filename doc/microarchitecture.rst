@@ -1719,7 +1719,7 @@ RAMs
 RAM                      organization  ports                   bits each   count  built as
 =======================  ============  ======================  ==========  =====  ===================
 probe-filter way         2,048 x 37    single                  75,776      64     one 2,048 x 39 macro
-data-buffer bank         32 x 512      single                  16,384      4      two 64 x 256 macros
+data-buffer bank         64 x 512      one read, one write     32,768      2      eight 64 x 64 macros
 write-buffer bank        16 x 512      single                  8,192       4      two 64 x 256 macros
 RSP line buffer          7 x 576       one read, one write     4,032       8      flops
 =======================  ============  ======================  ==========  =====  ===================
@@ -1727,7 +1727,8 @@ RSP line buffer          7 x 576       one read, one write     4,032       8    
 The REQ buffers, RSP header buffers, egress queues, tracker state,
 pending-allocation table and write-buffer tags are flops as well. In the
 reduced build of make pnr a probe-filter way of a bank is 128 words of 41
-bits, built as one 128 x 64 macro (64 in all), and the data-buffer and
+bits, built as one 128 x 64 macro (64 in all). A data-buffer bank is 16
+words there, still built from eight 64 x 64 macros (16 in all), and the
 write-buffer banks fall to 4,096 bits or less and are built from flops.
 
 
