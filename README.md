@@ -351,11 +351,12 @@ as known.
   The model now predicts a read only from memory reads and probes begun
   after its request arrived.
 - Mutants (`make mutants`, deliberate test bugs applied to copies of the
-  RTL): 55 rows, one drawn line at least in every unit file. 43 are killed,
-  11 proved equivalent and M30 waived. Each equivalent's line was read and
+  RTL): 53 rows, one drawn line at least in every unit file. 42 are killed,
+  10 proved equivalent and M30 waived. Each equivalent's line was read and
   is live logic (reset values that are reloaded or masked before use, loop
   passes past the end of a vector, defaults that every index overrides). M08 left the table with its line, the unused `upd_owed`
-  of the tracker entry. Four checker rules were added for drawn mutants
+  of the tracker entry, and M14 and M17 with theirs when the data buffer's
+  banks became one-write one-read. Four checker rules were added for drawn mutants
   that no test caught: the tracker's pickers hold an offer until it is taken
   (`vhn_trk_pick_chk`), the sweep is busy only after a start, a port's
   response idle flag is high exactly when the port holds none of its
