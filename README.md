@@ -207,9 +207,9 @@ are kept as boxes and simulated from their RTL models. The target runs outside C
 | target (requirement) | measured | make target |
 | --- | --- | --- |
 | idle probe-filter miss, acceptance to AXI read address, at most 8 cycles | 8 cycles worst, broadcast and directed modes, shipped build | `make perf` (`perf_latency`) |
-| directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 1.000 requests per cycle (20,000 in 20,000 cycles), shipped build | `make perf` (`perf_throughput`) |
-| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.018 (284 directed against 15,897 broadcast probes) | `make perf` (`perf_probe`) |
-| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: the sweep finishes in 164,787 cycles and the longest run in which a waiting request was not accepted is 41 cycles; at 512 sets 11,184 and 27 cycles, and at 512 sets with the reduced pools 15,733 and 30 cycles | `make perf` (`perf_reconfig`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
+| directed mode, 4 sockets, random uncached reads, 60-cycle memory, at least 0.9 requests per cycle over 20,000 cycles | 0.982, 0.984 and 0.984 requests per cycle on three seeds (19,643, 19,678 and 19,677 requests in 20,000 cycles), shipped build, sockets 4 to 7 removed, each socket acknowledging its data 2 cycles after taking it, and 11% to 12% of the data responses following their predecessor's home tag, so the tracker's entries free out of order | `make perf` (`perf_throughput`, `perf_throughput_2`, `perf_throughput_3`) |
+| probes in directed mode at most 10% of broadcast on an 80% private mix | 0.017 (273 directed against 15,890 broadcast probes) | `make perf` (`perf_probe`) |
+| 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: with the throughput memory the sweep finishes in 164,452 cycles and the longest run in which a waiting request was not accepted is 35 cycles; with a memory that takes one read in 8 cycles and sets 0 to 1,023 filled, 43,906 to 43,958 cycles and 17 to 23 cycles on four seeds; at 512 sets 11,150 and 28 cycles, and at 512 sets with the reduced pools 15,901 and 30 cycles | `make perf` (`perf_reconfig`, `perf_reconfig_trickle` to `perf_reconfig_trickle_4`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
 | line and branch coverage of the RTL, at least 90% each | 94.2% of line points (779 of 827) and 94.2% of branch points (1,472 of 1,562), reduced build, merged from the 217 passing coverage runs; 59 of 59 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 697,017 cells, 126,507 registers and 88 RAM macros (64 single-port of 2,048 x 39 for the probe filter, 8 single-port of 64 x 256 for the write buffer and 16 one-write one-read of 64 x 64 for the data buffer), area 325,711 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 43 ps to spare beyond it, latest path from a tracker entry's state register into another entry's `linked` register; not laid out at full size | `make synth` |
