@@ -930,6 +930,28 @@ package vhn_ref_pkg;
     htx[h].probed_at[p] = cycle;
     htx[h].probe_opc = m.opc;
     if (owner_of(p, m.line)) htx[h].owner_probed[p] = 1'b1;
+    lost_nc_read_probed(h);
+  endfunction
+
+  // A lost socket's own NC_READ that left its REQ buffer before the loss, and whose lookup comes after
+  // it, is not seen probing the socket. Outside directed mode the socket may still be among its targets,
+  // so the read may write its line poisoned even when no answer carries data, and the poison is left
+  // free. A data answer settles it through lost_read_lookup.
+  function automatic void lost_nc_read_probed(int h);
+    longint line;
+    line = longint'(htx[h].line);
+    if (!lost_reads_waiting.exists(line) || htx[h].lookup == LOOKUP_DIRECTED || htx[h].requester >= 0 ||
+        htx[h].dirty || (home_poison.exists(line) && home_poison[line]))
+      return;
+    foreach (lost_reads_waiting[line][i])
+      if (lost_reads_waiting[line][i].req.req.opc == REQ_NC_READ &&
+          record_fits(lost_reads_waiting[line][i].port, lost_reads_waiting[line][i].req, htx[h])) begin
+        if (!home_poison_free.exists(line))
+          trace(htx[h].line, $sformatf("htag %0d may be the lookup of lost port %0d's NC_READ", h,
+                                       lost_reads_waiting[line][i].port));
+        home_poison_free[line] = 1;
+        return;
+      end
   endfunction
 
   // a response that arrives after its port was lost is dropped by the home
