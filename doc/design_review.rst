@@ -1979,9 +1979,10 @@ bound checker stopped.
        A lost read that may have been picked and whose record began before
        the report is to be tied to that record as one whose lookup comes
        later is.
-     - ``stress_ras_27``, ``stress_ras_41``, ``stress_ras_42``,
-       ``stress_ras_44``, ``stress_ras_51`` (known issues until the model is
-       fixed)
+     - none since the testbench's random runs moved: ``stress_ras_27``,
+       ``stress_ras_41``, ``stress_ras_42``, ``stress_ras_44`` and
+       ``stress_ras_51`` no longer reach the case, and a directed test of it
+       is owed
    * - R122
      - In broadcast mode socket 0 holds line 0x100009 in S and sends
        ``UPGRADE``, which leaves its REQ buffer at cycle 32,551. The link of
@@ -2001,7 +2002,8 @@ bound checker stopped.
        to the first later record of its line that fits it, also when no
        answer carries data, and then poisons the home's copy unless a
        dirty answer came.
-     - ``stress_ras_56`` (a known issue until the model is fixed)
+     - none since the testbench's random runs moved: ``stress_ras_56`` no
+       longer reaches the case, and a directed test of it is owed
    * - R123
      - In broadcast mode socket 7 holds line 0x100046 in E. Socket 6 stops
        returning credits, and its own ``NC_READ`` of the line is looked up.
@@ -2020,7 +2022,8 @@ bound checker stopped.
        wait for the answers of the live sockets that the record probed, so
        that an answer keeping the line in E, M or O leaves the line
        unpoisoned.
-     - ``stress_ras_54`` (a known issue until the model is fixed)
+     - none since the testbench's random runs moved: ``stress_ras_54`` no
+       longer reaches the case, and a directed test of it is owed
    * - R124
      - In directed mode with ``TIMEOUT`` at 0x000FF300, socket 5 holds line X
        in E, and sockets 1 and 3 hold line Y in S. Socket 5 stops answering
