@@ -248,22 +248,21 @@ as known.
   `remove_load` tests) in the event simulator and 70 on the coverage build
   passed except `link_down_broadcast` seeds 201 and 209 (model fault R97).
   Every seed that failed is in the suite (`stress_ras_25` to
-  `stress_ras_68`, `link_down_broadcast_2` and `_3`). After the fixes,
-  seven of them (`stress_ras_27`, `_41`, `_42`, `_44`, `_51`, `_54` and
-  `_56`) still fail in the event simulator, each traced to a fault of the
-  reference model (R121 to R123) in a case where the design's status is
-  the one that the interface specification (Loss of a socket) requires.
-  They are known issues. On the coverage build, whose random runs differ,
-  `stress_ras_22` gets a poisoned read where the model expects a clean one
-  after a lost socket's own `NC_READ` (not traced), `stress_ras_31` a clean
-  one where the model expects poison (traced to the model, which misses
-  the kept-E exception of R100 for a lost socket's own `NC_READ`), and
-  `lost_writer_offsets_posted` fails on the loss stress's window for a
-  posted write whose data the home correctly dropped at the loss.
-  `stress_ras_39` and `stress_ras_48` get a poisoned read there where the
-  model expects a clean one (not traced), and `stress_ras_52`, which passes
-  in the event simulator, has not yet been run to its end on the coverage
-  build. These stay listed. No data
+  `stress_ras_68`, `link_down_broadcast_2` and `_3`). The testbench's
+  random runs moved when test groups were added, so each seed now draws
+  another run than the one that failed. On this revision `stress_ras_3`
+  and `stress_ras_48` failed in the event simulator on faults of the
+  reference model, now fixed (a reused record kept a lost socket's answer
+  as keeping the line, a partial write whose only dirty answers the home
+  may have dropped was required to be clean, and a lost socket's `NC_READ`
+  looked up after the loss was required to read clean). The seeds that
+  reached the open model faults R121 to R123 no longer do, so a directed
+  test of each is owed. On the
+  coverage build `stress_ras_14`, `stress_ras_19`, `stress_ras_27`,
+  `stress_ras_34` and `lost_writer_offsets_posted` fail (see
+  `dv/tests/known_issues.txt` for each status and cycle); the last is a
+  fault of the loss stress's posted-write window, and the others are not
+  traced. They stay listed. No data
   corruption or hang of the design was found in this round. One read of wrong data with good status after a
   sync-flood reset (seed 110, in an early round) was never traced and was
   not seen again.
@@ -404,13 +403,6 @@ as known.
   data a probe took before the reset, answering the home's pull with a
   cancel (Credits and the restart handshake). The random stimulus uses
   neither, and which directed tests reach them was not traced.
-- `stress_ras_19` fails in the event simulator on a read after a socket
-  loss (not traced, a known issue). CI runs the seed only on the coverage
-  build, where it passed in the last full run. `stress_ras_3` failed in the
-  event simulator on two faults of the reference model (a reused record kept
-  a lost socket's answer as keeping the line, and a partial write whose only
-  dirty answer the home may have dropped was required to be clean), both
-  fixed.
 - CI: the last full `bash .ci/run` was made on a clean clone of the
   revision before the final known-issue list, on a machine shared with
   other runs and with the coverage build limited to 4 compile jobs, and
