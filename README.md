@@ -422,10 +422,10 @@ as known.
   decoder are continuous assignments, which carry no line points.
 - Layout: `make pnr`, its equivalence check, `make gate` and `make synth`
   were run on the RTL of this revision. Synthesis's own estimate of the
-  reduced build misses by 154 ps on tracker entry-to-entry paths that cross
-  kept module borders, while the routed result meets with 204.32 ps to
+  reduced build misses by 162 ps on tracker entry-to-entry paths that cross
+  kept module borders, while the routed result meets with 254.78 ps to
   spare, so the estimate is not a sign-off figure. Hold at the fast corner
-  has +20.55 ps and reset removal +71.32 ps. Synthesis in `make pnr` keeps 98 register
+  has +21.18 ps and reset removal +150.48 ps. Synthesis in `make pnr` keeps 98 register
   bits that are constant and not reset (the zero upper bits of the probe
   engine's `done_tid_q`, for example) at that value. The port delays are the
   budget that the interface specification gives the neighbouring blocks
