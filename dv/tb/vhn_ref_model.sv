@@ -1002,8 +1002,13 @@ package vhn_ref_pkg;
       htx[h].poisoned_data = 1;
       htx[h].poisoned_at = cycle;
       if (!htx[h].kept[p] && htx[h].requester < 0 && lost_writes.exists(longint'(htx[h].line))) begin
-        home_poison[longint'(htx[h].line)] = 1;
-        home_poison_free.delete(longint'(htx[h].line));
+        if (other_request(-1, htx[h].line)) begin
+          home_poison[longint'(htx[h].line)] = 0;
+          home_poison_free[longint'(htx[h].line)] = 1;
+        end else begin
+          home_poison[longint'(htx[h].line)] = 1;
+          home_poison_free.delete(longint'(htx[h].line));
+        end
       end
       if ((!htx[h].kept[p] && htx[h].partial_write) || htx[h].requester_lost) set_home_poison(longint'(htx[h].line), 1);
       else if (!htx[h].kept[p] && lost_lookup == 2) home_poison_free[longint'(htx[h].line)] = 1;
