@@ -255,14 +255,18 @@ as known.
   reference model, now fixed (a reused record kept a lost socket's answer
   as keeping the line, a partial write whose only dirty answers the home
   may have dropped was required to be clean, and a lost socket's `NC_READ`
-  looked up after the loss was required to read clean). The seeds that
-  reached the open model faults R121 to R123 no longer do, so a directed
-  test of each is owed. On the
-  coverage build `stress_ras_14`, `stress_ras_19`, `stress_ras_27`,
-  `stress_ras_34` and `lost_writer_offsets_posted` fail (see
-  `dv/tests/known_issues.txt` for each status and cycle); the last is a
-  fault of the loss stress's posted-write window, and the others are not
-  traced. They stay listed. No data
+  looked up after the loss was required to read clean), and `stress_ras_34`
+  on the coverage build on another (poisoned dirty data that a lost
+  socket's unperformed write may have collected marked the home's copy
+  poisoned while another request owned the record), also fixed. The seeds
+  that reached the open model faults R121 to R123 no longer do, so a
+  directed test of each is owed. On the coverage build `stress_ras_14`,
+  `stress_ras_19`, `stress_ras_27` and `lost_writer_offsets_posted` fail
+  (see `dv/tests/known_issues.txt` for each status and cycle). The last is
+  a fault of the loss stress's posted-write window. `stress_ras_14` is
+  traced to whether a lost socket's `RD_EXCL` left its REQ buffer before
+  the loss, which decides between a fault of the model and one of the
+  design, and the other two are not traced. They stay listed. No data
   corruption or hang of the design was found in this round. One read of wrong data with good status after a
   sync-flood reset (seed 110, in an early round) was never traced and was
   not seen again.
