@@ -9,3 +9,6 @@ $(eval $(call add_test,flood_held_probe_traffic_harsh_1,flood_held_probe_traffic
 $(eval $(call add_test,flood_held_probe_traffic_harsh_4,flood_held_probe_traffic,4,+HARSH,$(SMALL)))
 # reserved bits of TIMEOUT
 $(eval $(call add_test,timeout_reserved_bits,timeout_reserved_bits,1,,$(SMALL)))
+# a sync flood held for 90,000 cycles over posted writes, then a reset
+$(eval $(call add_test,flood_long_hold,flood_long_hold,1,,$(SMALL)))
+$(eval $(call add_test,flood_long_hold_shipped,flood_long_hold,1,,))

@@ -279,12 +279,128 @@ task automatic t_timeout_reserved_bits();
   timeout_probe_delay(32'h000f_f3f0, "TIMEOUT 000ff3f0");
 endtask
 
+// cycles that the long flood is held before the reset
+localparam int LONG_HOLD = 90000;
+
+// AXI write handshakes counted from a quiet memory, and the writes presented by the cycle in which
+// sync_flood_req rose, which are the only ones the flood lets finish
+longint hold_aw_done;
+longint hold_w_done;
+longint hold_allowed;
+longint hold_rise;
+int hold_excess;
+
+// one clock edge of the long flood
+task automatic hold_edge();
+  longint aw_shown;
+  longint w_shown;
+  @(posedge clk);
+  aw_shown = hold_aw_done + longint'(m_axi_awvalid);
+  w_shown = hold_w_done + longint'(m_axi_wvalid);
+  if (hold_rise >= 0) begin
+    if (!sync_flood_req) tb_error($sformatf("sync_flood_req low %0d cycles into the flood", cycle - hold_rise));
+    if ((aw_shown > hold_allowed || w_shown > hold_allowed) && hold_excess < 5) begin
+      hold_excess++;
+      tb_error($sformatf("%0d cycles into the flood: write address %0d and data %0d presented, %0d were presented before it",
+                         cycle - hold_rise, aw_shown, w_shown, hold_allowed));
+    end
+  end else if (sync_flood_req) begin
+    hold_rise = cycle;
+    hold_allowed = aw_shown > w_shown ? aw_shown : w_shown;
+  end
+  if (m_axi_awvalid && m_axi_awready) hold_aw_done++;
+  if (m_axi_wvalid && m_axi_wready) hold_w_done++;
+endtask
+
+// four posted full-line writes of port 3, 64 bytes apart
+task automatic hold_posted_writes(sysaddr_t base, int tag);
+  for (int i = 0; i < 4; i++) do_nc_write(3, line_of(base + 64 * i), pattern(tag + i), '1, 1, 1);
+endtask
+
+// a probe timeout raises the flood under posted writes, the flood is held for 90,000 cycles, and
+// the home serves coherent and uncached requests after the reset
+task automatic t_flood_long_hold();
+  lineaddr_t x;
+  longint start;
+  longint aw_before;
+  logic [31:0] v;
+  x = line_of(46'h5b5_b000);
+  configure_map(0, 63, 0);
+  enter_directed();
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT | 32'h1 << CTRL_SYNC_FLOOD_EN_BIT);
+  apb.write_ok(REG_TIMEOUT, FLOOD_TIMEOUT);
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  step(5, OP_RD_SHARED, x);
+  if (cache_state(5, x) != CST_E) tb_error($sformatf("socket 5 holds X in %s, expected E", cst_name(cache_state(5, x))));
+  drain_memory();
+  if (m_axi_awvalid || m_axi_wvalid) tb_error("AXI write presented on a quiet memory");
+  hold_aw_done = 0;
+  hold_w_done = 0;
+  hold_rise = -1;
+  hold_excess = 0;
+
+  // socket 5 stops answering probes
+  sock_cfg[5].mute_probes = 1;
+  timeout_suspect[5] = 1;
+  do_op(2, OP_RD_EXCL, x);
+  hold_posted_writes(46'h5c0_0000, 4600);
+  start = cycle;
+  while (hold_rise < 0 && cycle - start < 1000) hold_edge();
+  if (hold_rise < 0) begin
+    tb_error("sync_flood_req did not rise after socket 5 went silent");
+    return;
+  end
+  $display("%0d sync_flood_req rose, %0d AXI writes presented by then", hold_rise, hold_allowed);
+  while (irq_rose_at < 0 && cycle - hold_rise < 100) hold_edge();
+  if (irq_rose_at < 0) tb_error("irq_error did not rise with the probe timeout");
+  give_up_socket(5, 1);
+  hold_posted_writes(46'h5d0_0000, 4700);
+
+  // held flood
+  while (cycle - hold_rise < LONG_HOLD) hold_edge();
+  $display("%0d flood held %0d cycles, %0d AXI writes in all, %0d of them presented by the rise", cycle,
+           cycle - hold_rise, hold_w_done, hold_allowed);
+  if (!all_idle(8'h04)) tb_error("port 2: RD_EXCL of X not answered during the flood");
+  aw_before = stat_aw;
+  apb.read_ok(REG_STATUS, v);
+  if (!v[STATUS_SYNC_FLOOD_BIT]) tb_error("STATUS.SYNC_FLOOD clear before reset");
+  expect_log(2'b11, ERR_PROBE_TIMEOUT, 5, 5, "after the long flood");
+  if (stat_aw != aw_before) tb_error("AXI write address taken while the error log was read");
+  if (!sync_flood_req) tb_error("sync_flood_req fell while the error log was read");
+
+  // reset ends the flood
+  stop_random();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sock_cfg[p].mute_probes = 0;
+    link_discard[p] = 0;
+  end
+  idle_mask = '1;
+  reset_home(10);
+  if (sync_flood_req || irq_error) tb_error("sync_flood_req or irq_error high after reset");
+  apb.read_ok(REG_ERR_STATUS, v);
+  if (v != 0) tb_error($sformatf("ERR_STATUS %h after reset", v));
+
+  // coherent and uncached requests after the reset
+  configure_map(0, 63, 0);
+  step(4, OP_RD_EXCL, x);
+  if (cache_state(4, x) != CST_M) tb_error("RD_EXCL of X after reset not granted M");
+  step_store(4, x, 4800);
+  step(1, OP_LOAD, x);
+  step(0, OP_NC_READ, line_of(46'h5c0_0000));
+  step_store(6, line_of(46'h5d0_0000), 4801);
+  step(2, OP_NC_READ, line_of(46'h5d0_0000));
+  do_nc_write(3, line_of(46'h5d0_0040), pattern(4802), '1, 0, 1);
+  wait_ports(8'h08);
+  step(5, OP_LOAD, line_of(46'h5d0_0040));
+endtask
+
 task automatic run_flood_test(string name, output bit found);
   found = 1;
   case (name)
     "flood_held_probe": t_flood_held_probe();
     "flood_held_probe_traffic": t_flood_held_probe_traffic();
     "timeout_reserved_bits": t_timeout_reserved_bits();
+    "flood_long_hold": t_flood_long_hold();
     default: found = 0;
   endcase
 endtask
