@@ -4,10 +4,7 @@ module vhn_trk_progress_chk #(
     // cycles an entry may keep waiting on a socket whose port is lost
     parameter integer LOSS_LIMIT = 3,
     // cycles a probe-filter bank may be without room in a row outside a clear (bankroom-gap)
-    parameter integer ROOM_GAP = 12,
-    // cycles an entry may work outside its chain and order waits: 19 states, a lookup with its
-    // replays counted as one, and the memory write of a late loss twice, each within 4,096 cycles
-    parameter integer WORK_LIMIT = 21 * 4096
+    parameter integer ROOM_GAP = 12
 ) (
     clk,
     rst_n
@@ -189,36 +186,6 @@ module vhn_trk_progress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lookup_pointers_ok && update_pointers_ok)
   else $error("a filter port pointer masks no top range");
 
-  // The oldest live entry waits only for its chain release and the fall of its order hold, so
-  // it retires within RETIRE_PERIOD cycles of becoming the oldest, and an entry retires within one
-  // period for itself and one for each entry older than it.
-  localparam integer RETIRE_PERIOD = WORK_LIMIT + ORDER_LAG + 1;
-  localparam longint RETIRE_LIMIT = longint'(TRK_N) * RETIRE_PERIOD;
-
-  // allocation order of every entry; an eviction taken in the same cycle as a request is older
-  longint alloc_seq  [TRK_N];
-  longint alloc_next;
-  longint oldest_seq;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_next <= 0;
-    end else begin
-      for (int t = 0; t < TRK_N; t++) begin
-        if (vhn_tracker.ev_vec[t]) alloc_seq[t] <= alloc_next;
-        if (vhn_tracker.req_vec[t]) alloc_seq[t] <= alloc_next + 1;
-      end
-      alloc_next <= alloc_next + 2;
-    end
-  end
-
-  always_comb begin
-    oldest_seq = alloc_next;
-    for (int t = 0; t < TRK_N; t++) begin
-      if (vhn_tracker.ent_valid[t] && alloc_seq[t] < oldest_seq) oldest_seq = alloc_seq[t];
-    end
-  end
-
   for (genvar g = 0; g < TRK_N; g++) begin : g_entry
     wire [4:0] state = vhn_tracker.g_ent[g].u_ent.st_q;
     wire [PORT_W-1:0] port = vhn_tracker.ent_port[g*PORT_W+:PORT_W];
@@ -273,32 +240,22 @@ module vhn_trk_progress_chk #(
     else $error("entry %0d held again by the posted-write order before its write", g);
 
     // The states of an entry follow their rank, except a lookup replay and the memory write of a
-    // requester lost in its acknowledgment wait, and its own work outside the waits is bounded.
+    // requester lost in its acknowledgment wait.
     logic [4:0] state_was;
     wire posted_op = vhn_tracker.g_ent[g].u_ent.op_posted;
     wire moved = state != state_was && state_was != S_IDLE && state != S_IDLE;
     wire walked_back = rank(state, posted_op) <= rank(state_was, posted_op);
     wire excused = (state_was == S_LOOK && state == S_ISSUE)
         || (state_was == S_ACK && state == S_MWR);
-    int work_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        work_q <= 0;
-        state_was <= S_IDLE;
-      end else begin
-        state_was <= state;
-        if (state == S_IDLE) work_q <= 0;
-        else if (state != S_CHAIN && state != S_ORD) work_q <= work_q + 1;
-      end
+      if (!rst_n) state_was <= S_IDLE;
+      else state_was <= state;
     end
 
     a_state_order :
     assert property (@(posedge clk) disable iff (!rst_n) moved && !excused |-> !walked_back)
     else $error("entry %0d went back from state %0d to %0d", g, state_was, state);
-    a_own_work :
-    assert property (@(posedge clk) disable iff (!rst_n) work_q < WORK_LIMIT)
-    else $error("entry %0d worked %0d cycles outside its waits", g, work_q);
 
     // filter port waits
     wire lookup_want = vhn_tracker.ent_pf_ready[g] &&
@@ -351,29 +308,6 @@ module vhn_trk_progress_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) update_room_q < 2 * TRK_N)
     else $error("entry %0d waited %0d cycles for a filter update with bank room", g, update_room_q);
 
-    // retirement bound
-    wire live = vhn_tracker.ent_valid[g];
-    wire oldest = live && alloc_seq[g] == oldest_seq;
-    longint age_q;
-    int lead_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        age_q  <= 0;
-        lead_q <= 0;
-      end else begin
-        age_q  <= live ? age_q + 1 : 0;
-        lead_q <= oldest ? lead_q + 1 : 0;
-      end
-    end
-
-    a_retire_lead :
-    assert property (@(posedge clk) disable iff (!rst_n) lead_q < RETIRE_PERIOD)
-    else $error("entry %0d still live %0d cycles after it became the oldest", g, lead_q);
-    a_retire_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) age_q < RETIRE_LIMIT)
-    else $error("entry %0d live for %0d cycles", g, age_q);
-
     // a transaction waiting on a lost socket is terminated
     a_lost_terminated :
     assert property (@(posedge clk) disable iff (!rst_n) lost_q < LOSS_LIMIT)
@@ -388,4 +322,199 @@ bind vhn_tracker vhn_trk_progress_chk #(
 ) u_progress_chk (
     .clk  (clk),
     .rst_n(rst_n)
+);
+
+module vhn_trk_retire_chk #(
+    parameter integer TRK_N = 128,
+    // cycles of scheduling allowed per state, a figure of the testbench
+    parameter integer SCHED_LIMIT = 4096
+) (
+    clk,
+    rst_n,
+    reg_timeout,
+    sync_flood_req,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bvalid,
+    m_axi_bready
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vhn_msg.vh"
+  `include "vhn_regs.vh"
+  `include "vhn_trk_state.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic [TIMEOUT_W-1:0] reg_timeout;
+  input logic sync_flood_req;
+  input logic m_axi_arvalid;
+  input logic m_axi_arready;
+  input logic m_axi_rvalid;
+  input logic m_axi_rready;
+  input logic m_axi_awvalid;
+  input logic m_axi_awready;
+  input logic m_axi_wvalid;
+  input logic m_axi_wready;
+  input logic m_axi_bvalid;
+  input logic m_axi_bready;
+
+  // 19 states, a lookup with its replays as one, and the memory write of a late loss twice
+  localparam integer WORK_STATES = 21;
+  localparam integer ORDER_LAG = 4;
+
+  // entry view
+  logic [TRK_N-1:0] valid;
+  logic [TRK_N-1:0] memory_wait;
+  logic [TRK_N-1:0] evict_wait;
+  logic [4:0] state[TRK_N];
+
+  for (genvar g = 0; g < TRK_N; g++) begin : g_view
+    assign valid[g] = u_tracker.ent_valid[g];
+    assign state[g] = u_tracker.g_ent[g].u_ent.st_q;
+    assign memory_wait[g] = state[g] == S_DATA || state[g] == S_RSV || state[g] == S_MWR
+        || state[g] == S_MWRW || state[g] == S_FIN;
+    assign evict_wait[g] = state[g] == S_EVW;
+  end
+
+  // An entry that waits for its victim's eviction is taken as on memory while any entry is,
+  // because the eviction is allocated after it and can wait on memory itself or behind other
+  // entries of the victim line.
+  wire any_memory_wait = (valid & memory_wait) != '0;
+  wire [TRK_N-1:0] on_memory = valid & (memory_wait | (evict_wait & {TRK_N{any_memory_wait}}));
+
+  // answers the memory owes
+  int reads_open;
+  int addresses_open;
+  int data_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open <= 0;
+      addresses_open <= 0;
+      data_open <= 0;
+    end else begin
+      reads_open <= reads_open + int'(m_axi_arvalid && m_axi_arready)
+          - int'(m_axi_rvalid && m_axi_rready);
+      addresses_open <= addresses_open + int'(m_axi_awvalid && m_axi_awready)
+          - int'(m_axi_bvalid && m_axi_bready);
+      data_open <= data_open + int'(m_axi_wvalid && m_axi_wready)
+          - int'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  wire memory_owes = reads_open > 0 || (addresses_open > 0 && data_open > 0)
+      || (m_axi_arvalid && !m_axi_arready) || (m_axi_awvalid && !m_axi_awready)
+      || (m_axi_wvalid && !m_axi_wready);
+
+  // one period of the retirement bound at the live TIMEOUT value
+  wire [3:0] prescale = reg_timeout[TIMEOUT_PRESCALE_LSB+:TIMEOUT_PRESCALE_W];
+  wire [3:0] probe_limit = reg_timeout[TIMEOUT_PROBE_LSB+:TIMEOUT_LIMIT_W];
+  wire [3:0] pull_limit = reg_timeout[TIMEOUT_PULL_LSB+:TIMEOUT_LIMIT_W];
+  wire [3:0] credit_limit = reg_timeout[TIMEOUT_CREDIT_LSB+:TIMEOUT_LIMIT_W];
+  wire timeouts_off = probe_limit == 0 || pull_limit == 0 || credit_limit == 0;
+  longint period;
+  assign period = longint'(probe_limit + 2 * pull_limit + 2 * credit_limit) << (prescale + 4);
+
+  // allocation order; an eviction taken in the same cycle as a request is older
+  longint alloc_seq  [TRK_N];
+  longint alloc_next;
+  longint oldest_seq;
+  longint memory_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_next <= 0;
+    end else begin
+      for (int t = 0; t < TRK_N; t++) begin
+        if (u_tracker.ev_vec[t]) alloc_seq[t] <= alloc_next;
+        if (u_tracker.req_vec[t]) alloc_seq[t] <= alloc_next + 1;
+      end
+      alloc_next <= alloc_next + 2;
+    end
+  end
+
+  always_comb begin
+    oldest_seq = alloc_next;
+    memory_seq = alloc_next;
+    for (int t = 0; t < TRK_N; t++) begin
+      if (valid[t] && alloc_seq[t] < oldest_seq) oldest_seq = alloc_seq[t];
+      if (on_memory[t] && alloc_seq[t] < memory_seq) memory_seq = alloc_seq[t];
+    end
+  end
+
+  // Cycles of a sync flood or of a timeout turned off are not counted, nor cycles in which the
+  // memory owes an answer while the entry or one allocated before it is on memory, because no
+  // limit applies to them. An entry works outside its chain and order waits for less than one
+  // period at the largest TIMEOUT value of its life plus SCHED_LIMIT cycles per state. The oldest
+  // entry retires within that plus the order lag, and every entry within TRK_N such periods.
+  for (genvar g = 0; g < TRK_N; g++) begin : g_entry
+    wire live = valid[g];
+    wire oldest = live && alloc_seq[g] == oldest_seq;
+    wire working = live && state[g] != S_CHAIN && state[g] != S_ORD;
+    wire counted = !sync_flood_req && !timeouts_off && !(memory_owes && memory_seq <= alloc_seq[g]);
+    longint period_q;
+    longint period_max;
+    longint work_limit;
+    longint work_q;
+    longint lead_q;
+    longint age_q;
+
+    assign period_max = (period_q > period) ? period_q : period;
+    assign work_limit = longint'(WORK_STATES) * SCHED_LIMIT + period_max;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        period_q <= 0;
+        work_q <= 0;
+        lead_q <= 0;
+        age_q <= 0;
+      end else begin
+        period_q <= live ? period_max : 0;
+        work_q <= live ? work_q + longint'(working && counted) : 0;
+        lead_q <= oldest ? lead_q + longint'(counted) : 0;
+        age_q <= live ? age_q + longint'(counted) : 0;
+      end
+    end
+
+    a_own_work :
+    assert property (@(posedge clk) disable iff (!rst_n) work_q < work_limit)
+    else
+      $error("entry %0d worked %0d counted cycles outside its waits, limit %0d", g, work_q,
+             work_limit);
+    a_retire_lead :
+    assert property (@(posedge clk) disable iff (!rst_n) lead_q < work_limit + ORDER_LAG + 1)
+    else $error("entry %0d still live %0d counted cycles after it became the oldest", g, lead_q);
+    a_retire_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        age_q < longint'(TRK_N) * (work_limit + ORDER_LAG + 1))
+    else $error("entry %0d live for %0d counted cycles", g, age_q);
+  end
+
+endmodule
+
+bind vhn_top vhn_trk_retire_chk #(
+    .TRK_N(TRK_N)
+) u_retire_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_timeout   (reg_timeout),
+    .sync_flood_req(sync_flood_req),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready)
 );
