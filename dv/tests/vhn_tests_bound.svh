@@ -28,6 +28,53 @@ task automatic t_dwell_slow_memory();
   step(2, OP_NC_READ, a);
 endtask
 
+// one uncached read in broadcast mode whose memory answers 90,000 cycles after its AR
+task automatic t_progress_slow_memory();
+  lineaddr_t a;
+  logic [1:0] mode;
+  longint ar_before;
+  longint checked_before;
+  configure_map();
+  read_mode(mode);
+  if (mode != MODE_BROADCAST) tb_error($sformatf("mode %0d after reset, expected broadcast", mode));
+  a = line_of(sysaddr_t'(46'h7770000));
+  if (!addr_mapped(addr_of(a))) tb_error($sformatf("line %h outside the DRAM range", a));
+
+  // the request life bound is raised past the memory wait, which the specification leaves unbounded
+  chk.age_limit = 150000;
+  mem_cfg.rd_lat_min = 90000;
+  mem_cfg.rd_lat_max = 90000;
+  ar_before = stat_ar;
+  checked_before = stat_reads_checked;
+  slow_ar_cycle = -1;
+  slow_r_cycle = -1;
+  if (read_value[3].exists(longint'(a))) read_value[3].delete(longint'(a));
+  do_op(3, OP_NC_READ, a);
+  wait_ports(8'h08, 150000);
+
+  // one AR, and its R beat no earlier than the latency asked for
+  if (stat_ar != ar_before + 1) tb_error($sformatf("%0d AXI reads for one NC_READ", stat_ar - ar_before));
+  $display("slow read: AR at cycle %0d, R beat at %0d, %0d cycles after", slow_ar_cycle, slow_r_cycle,
+           slow_r_cycle - slow_ar_cycle);
+  if (slow_ar_cycle < 0 || slow_r_cycle < 0) tb_error("no AR or no R beat for the NC_READ");
+  else if (slow_r_cycle - slow_ar_cycle < 90000)
+    tb_error($sformatf("R beat %0d cycles after AR, expected at least 90000", slow_r_cycle - slow_ar_cycle));
+
+  // the memory's value of the unwritten line, as the reference model expects it
+  if (!read_value[3].exists(longint'(a))) tb_error($sformatf("no data for port 3's NC_READ of line %h", a));
+  else begin
+    if (read_status[3][longint'(a)] != STS_OK)
+      tb_error($sformatf("NC_READ of line %h: status %0d, expected OK", a, read_status[3][longint'(a)]));
+    if (read_value[3][longint'(a)] !== golden_get(a)) begin
+      tb_error($sformatf("NC_READ of line %h: data differs from memory", a));
+      $display("  expected %h", golden_get(a));
+      $display("  seen     %h", read_value[3][longint'(a)]);
+    end
+  end
+  if (stat_reads_checked != checked_before + 1)
+    tb_error($sformatf("%0d reads checked by the reference model, expected 1", stat_reads_checked - checked_before));
+endtask
+
 // posted writes that a sync flood keeps from memory until reset
 task automatic t_dwell_flood_posted();
   lineaddr_t held;
@@ -139,6 +186,7 @@ task automatic run_bound_test(string name, output bit found);
   found = 1;
   case (name)
     "dwell_slow_memory": t_dwell_slow_memory();
+    "progress_slow_memory": t_progress_slow_memory();
     "dwell_flood_posted": t_dwell_flood_posted();
     "dwell_sweep_two_ways": t_dwell_sweep_two_ways();
     "reset_flit": t_reset_flit();
