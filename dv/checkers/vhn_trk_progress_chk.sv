@@ -410,7 +410,13 @@ module vhn_trk_retire_chk #(
     end
   end
 
-  wire memory_owes = reads_open > 0 || (addresses_open > 0 && data_open > 0)
+  // an R or B beat that the home leaves waiting is answered already
+  int reads_owed;
+  int writes_owed;
+  assign reads_owed = reads_open - int'(m_axi_rvalid && !m_axi_rready);
+  assign writes_owed = ((addresses_open < data_open) ? addresses_open : data_open)
+      - int'(m_axi_bvalid && !m_axi_bready);
+  wire memory_owes = reads_owed > 0 || writes_owed > 0
       || (m_axi_arvalid && !m_axi_arready) || (m_axi_awvalid && !m_axi_awready)
       || (m_axi_wvalid && !m_axi_wready);
 
