@@ -421,15 +421,17 @@ The table of properties below names the job that proves each property.
        ``TRK_N`` + 4 cycles (T4).
      - ``a_state_order``, which allows a lookup replay and the memory
        write of a requester lost in its acknowledgment wait, and
-       ``a_own_work`` with a limit of 21 x 4,096 cycles
+       ``a_own_work``, with a limit of 21 x 4,096 cycles plus one period
+       of (PROBE + 2 x PULL + 2 x CREDIT) x T over the counted cycles
+       (see `Bound on retirement`_)
      - proved, k-induction of depth 10 at ``TRK_N`` 4 (``tracker-work``)
    * - T9
      - With the bounded environment, every entry retires within
        ``TRK_N`` x (19 x (``TRK_N`` + 4) + 5) = 628 cycles of its
        allocation. The oldest live entry retires within 157 cycles of
        becoming the oldest.
-     - ``a_retire_bound`` and ``a_retire_lead``, with a period of
-       21 x 4,096 + 5 cycles
+     - ``a_retire_bound`` and ``a_retire_lead``, with a period of the
+       ``a_own_work`` limit plus 5 cycles
      - proved, k-induction of depth 4 at ``TRK_N`` 4 (``tracker-retire``),
        with the properties of ``tracker-work`` and O2 as assumptions (see
        `Bound on retirement`_)
@@ -723,13 +725,24 @@ replay and no lost port, so the filter port wait of P1, replays and losses
 rest on the cancel drain of the atomics unit. The rule at the shipped size
 is given in the interface specification under timeouts.
 
-In simulation the progress checker asserts both parts of T9 at the shipped
-size with its own work limit of 21 x 4,096 cycles, so the period is 86,021
-cycles: the oldest live entry retires within one period of becoming the
-oldest (``a_retire_lead``), and every entry within ``TRK_N`` periods of its
-allocation (``a_retire_bound``). These limits lie far beyond the waits that
-the tests reach, so in simulation they catch only an entry that stops
-making progress.
+In simulation the retirement checker (``vhn_trk_retire_chk``) asserts W1
+and both parts of T9 at the shipped size over counted cycles only. A cycle
+is not counted for an entry under sync flood, while a ``TIMEOUT`` limit is
+zero, or while the memory owes an answer and the entry or one allocated
+before it waits on memory (data, reservation, memory write and final
+states, and the eviction wait while any entry waits on memory). The memory
+owes an answer while a read has been handshaken and its R beat not taken,
+while a write has its AW and W handshaken and no B, or while AR, AW or W is
+held by a low ready. An entry that waits on memory while the memory owes
+nothing is counted, so an access that is never issued is still caught. An
+entry works less than 21 x 4,096 cycles of scheduling, a figure of the
+testbench, plus one period at the largest ``TIMEOUT`` value of its life
+outside the chain and order waits (``a_own_work``, 105,216 cycles at the
+reset value). The oldest live entry retires within that limit plus 5
+cycles of becoming the oldest (``a_retire_lead``), and every entry within
+``TRK_N`` such periods of its allocation (``a_retire_bound``). These limits
+lie far beyond the waits that the tests reach, so in simulation they catch
+only an entry that stops making progress.
 
 
 Hold of a performed write

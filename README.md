@@ -394,13 +394,14 @@ as known.
   presents) were not reached in the random, stress or throughput runs in
   which they were counted, so simulation does not exercise them. The data
   buffer's checker asserts that a read and a write of one row never meet.
-- The tracker's dwell and order-hold rules (`vhn_trk_dwell_chk`) do not count
-  memory waits or a sync flood, and bound the rest by the timeouts' period
-  for each older entry plus 4,096 cycles of scheduling. The 4,096 cycles are
-  the testbench's own figure, since the specification gives none. The
-  progress rules `a_own_work` and `a_retire_lead` still count memory waits,
-  so a memory latency or a flood of more than about 86,000 cycles would stop
-  the simulation there.
+- The tracker's dwell, order-hold, work and retirement rules
+  (`vhn_trk_dwell_chk`, `vhn_trk_retire_chk`) do not count memory waits, a
+  sync flood or a timeout turned off, and bound the rest by the timeouts'
+  period plus 4,096 cycles of scheduling per state or per older entry. The
+  4,096 cycles are the testbench's own figure, since the specification
+  gives none. The testbench's own limit on the life of a request at the
+  ports (20,000 cycles unless a test sets another) counts memory waits, so
+  a test of a slower memory raises it, as `progress_slow_memory` does.
 - The socket model does not follow two rules of the interface
   specification: it sends `RD_EXCL` from E and O as well as from I and S
   (Rules for sockets), and after a restart it sends again a write-back whose
