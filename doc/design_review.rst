@@ -40,7 +40,7 @@ seeds that still failed after those fixes, row R124 by a test of a sync
 flood that held probes, row R125 by a measurement of throughput with the
 tracker's entries freed out of order, row R126 by a test of the unlisted
 bits of a register, row R127 by a measurement of the way-disable sweep
-under a memory that takes one read in 8 cycles, and rows R128 and R129 by
+under a memory that takes one read in 8 cycles, and rows R128 to R130 by
 tests of sequences that the interface specification allows and that a
 bound checker stopped.
 
@@ -2120,3 +2120,18 @@ bound checker stopped.
      - The rule is disabled while ``rst_n`` is low, and still applies from
        the release of reset until ``home_ready`` rises.
      - ``reset_flit``
+   * - R130
+     - A tracker entry waited 90,000 cycles for the R beat of its read, or
+       held its posted write for 90,000 cycles of a sync flood before
+       reset, and ``a_own_work`` stopped the run at 86,016 cycles. The
+       rule counted every state outside the chain and order waits against
+       a fixed 21 x 4,096 cycles, and ``a_retire_lead`` and
+       ``a_retire_bound`` counted the same time. The interface
+       specification (Timeouts, Sync flood) bounds neither wait.
+     - low
+     - The three rules count no cycle under sync flood or with a timeout
+       limit of zero, nor one in which the memory owes an answer while
+       the entry or an older one waits on memory, and add one period at
+       the live ``TIMEOUT`` to the work limit (Formal verification, Bound
+       on retirement).
+     - ``progress_slow_memory``, ``flood_long_hold``, both at both sizes
