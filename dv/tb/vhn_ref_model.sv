@@ -2081,11 +2081,14 @@ package vhn_ref_pkg;
 
   // Once the fall of a lost link has been seen and the credits up to the edge on which the loss takes
   // effect have come back, the requests kept by socket_lost are settled, and the reads it timed by its
-  // assumed loss take the edge seen.
+  // assumed loss take the edge seen. The credit of a request picked on the edge that first samples the
+  // link low comes back on the edge after the loss takes effect, so the settling waits for cycle lost_at
+  // + 3, because this runs on the falling edge in either order with the cycle count and would otherwise
+  // miss that credit.
   function automatic void loss_settle();
     longint line;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (loss_settle_at[p] < 0 || !link_fall_seen[p] || cycle < lost_at[p] + 2) continue;
+      if (loss_settle_at[p] < 0 || !link_fall_seen[p] || cycle < lost_at[p] + 3) continue;
       foreach (loss_picks[i]) if (loss_picks[i].port == p) loss_pick_settle(loss_picks[i]);
       for (int i = loss_picks.size() - 1; i >= 0; i--) if (loss_picks[i].port == p) loss_picks.delete(i);
       foreach (loss_owed[i]) if (loss_owed[i].port == p) owed_decide(loss_owed[i]);
