@@ -2329,6 +2329,13 @@ package vhn_ref_pkg;
         else upgrade_requester_lost(h);
       end
       owed_without_requester(h, p, settle_later);
+
+      // A directed lookup of its own write that probed it as owner is poisoned when that answer never
+      // came, although the socket may already have dropped the line on taking the probe.
+      if (owned_poisoned && htx[h].lookup == LOOKUP_DIRECTED && htx[h].requester < 0 && htx[h].probed[p] &&
+          htx[h].owner_probed[p] && !htx[h].answered[p] && !htx[h].dirty &&
+          write_pending(p, htx[h].line, htx[h].looked_up_at) && !record_contested(p, htx[h]))
+        set_home_poison(longint'(htx[h].line), 1);
       if (htx[h].partial_write && htx[h].lookup == LOOKUP_OUTSIDE && htx[h].probed[p] && !htx[h].answered[p] &&
           !htx[h].dirty)
         set_home_poison(longint'(htx[h].line), 1);
