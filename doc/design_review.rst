@@ -40,9 +40,11 @@ seeds that still failed after those fixes, row R124 by a test of a sync
 flood that held probes, row R125 by a measurement of throughput with the
 tracker's entries freed out of order, row R126 by a test of the unlisted
 bits of a register, row R127 by a measurement of the way-disable sweep
-under a memory that takes one read in 8 cycles, and rows R128 to R130 by
+under a memory that takes one read in 8 cycles, rows R128 to R130 by
 tests of sequences that the interface specification allows and that a
-bound checker stopped.
+bound checker stopped, row R131 by a trace of a seed of the loss
+stress on the coverage build, and rows R132 to R136 by traces of the
+seeds of the loss stress that failed in one of the two simulators.
 
 .. list-table::
    :header-rows: 1
@@ -1979,10 +1981,11 @@ bound checker stopped.
        A lost read that may have been picked and whose record began before
        the report is to be tied to that record as one whose lookup comes
        later is.
-     - none since the testbench's random runs moved: ``stress_ras_27``,
-       ``stress_ras_41``, ``stress_ras_42``, ``stress_ras_44`` and
-       ``stress_ras_51`` no longer reach the case, and a directed test of it
-       is owed
+     - ``stress_ras_27`` on the coverage build (a known issue). In the
+       event simulator ``stress_ras_27``, ``stress_ras_41``,
+       ``stress_ras_42``, ``stress_ras_44`` and ``stress_ras_51`` no longer
+       reach the case since the testbench's random runs moved, and a
+       directed test of it is owed
    * - R122
      - In broadcast mode socket 0 holds line 0x100009 in S and sends
        ``UPGRADE``, which leaves its REQ buffer at cycle 32,551. The link of
@@ -2135,3 +2138,112 @@ bound checker stopped.
        the live ``TIMEOUT`` to the work limit (Formal verification, Bound
        on retirement).
      - ``progress_slow_memory``, ``flood_long_hold``, both at both sizes
+   * - R131
+     - In directed mode socket 7 holds line 0x100029 in E and sends a
+       full-line ``NC_WRITE`` of it. The write's lookup names socket 7 as
+       owner, and its ``PRB_INV`` leaves at cycle 13,652. Socket 7 drops
+       the line, but its link falls (first sampled low at cycle 13,666)
+       before the answer reaches the home. The interface specification
+       (Loss of a socket) takes the unanswered probe as an answer in I and
+       treats a line whose lookup named the lost socket as owner as
+       poisoned, and the lost socket's write is not performed, so the home
+       writes the line poisoned and port 5's ``RD_SHARED`` gets
+       ``STS_POISON`` at cycle 13,724. The reference model judges that
+       poison from what the lost socket's cache held when the loss was
+       reported, and the cache no longer held the line, so it expected
+       ``STS_OK`` (``stress_ras_19``, seed 132, coverage build).
+     - low
+     - A lost socket's own ``NC_WRITE`` or ``ATOMIC`` whose directed
+       lookup probed it as owner and got no answer poisons the model's copy
+       of the line, unless another socket gave dirty data.
+     - ``stress_ras_19`` on the coverage build
+   * - R132
+     - In directed mode a requesterless eviction of line 0x100011 takes
+       port 0's poisoned dirty data at cycle 6,062 and writes it poisoned,
+       and port 2's full-line ``NC_WRITE`` writes the line unpoisoned at
+       cycle 6,102. At cycle 8,085 port 4's ``RD_SHARED`` reads memory and
+       takes socket 2's clean dirty answer, and gets ``STS_OK`` at cycle
+       8,113, as the interface specification (Poison) requires. An
+       eviction has no data response, so the reference model never closed
+       its record, joined the read's memory read and probe to it, and
+       restored the copy saved at the eviction's lookup (R105), which was
+       poisoned. It expected ``STS_POISON`` (``stress_ras_7``, seed 113,
+       event simulator).
+     - low
+     - Open. A record is to be closed when its eviction ends, or cut at
+       the sending of a later request, so that a request's events never
+       join an earlier transaction's record.
+     - ``stress_ras_7`` in the event simulator (a known issue)
+   * - R133
+     - In directed mode port 5's ``NC_READ`` of line 0x100011 is sent at
+       cycle 9,428, and socket 7's ``RD_EXCL`` of the line at cycle 9,440,
+       before socket 7's pull timeout takes effect (about cycle 9,520).
+       The lost read takes socket 0's dirty data at cycle 9,540, writes it
+       unpoisoned and leaves the entry naming socket 7 as owner. The
+       ``NC_READ``, ordered after the read, finds the lost owner and gets
+       ``STS_POISON`` at cycle 9,638, which the interface specification
+       (Loss of a socket) allows for a transaction allocated before the
+       loss. The reference model tied the record to the lost read when the
+       test reported the loss (cycle 9,529), kept the dirty answer that
+       came after it and credited it to the ``NC_READ``, so it expected
+       ``STS_OK`` (``stress_ras_13``, seed 121, event simulator).
+     - low
+     - Open. The record of a lost read is to be tied to the read up to its
+       first data answer, which is then the read's and not a later
+       transaction's, as the open fix of R121 states.
+     - ``stress_ras_13`` in the event simulator (a known issue)
+   * - R134
+     - In directed mode socket 7's ``RD_EXCL`` of line 0x100009 waits in
+       its REQ buffer and is picked on edge 5,502, the first that samples
+       its ``link_up`` low, and the loss takes effect on edge 5,503. The
+       read's REQ credit comes back on edge 5,504, the edge after the loss
+       takes effect, where the interface specification (Loss of a socket)
+       leaves the outcome free. The home performs the read, writes port
+       6's dirty answer and later the line poisoned, and port 6's
+       ``RD_EXCL`` gets ``STS_POISON`` at cycle 5,904. The reference model
+       settled the loss on the falling edge once the cycle count reached
+       the loss edge plus 2, which in one order of the falling-edge
+       processes comes before rising edge 5,504. It missed the credit, took
+       the read as dropped and expected ``STS_OK`` (``stress_ras_14``,
+       seed 127, coverage build).
+     - low
+     - The model settles a loss once the cycle count reaches the loss edge
+       plus 3, so the credit of edge plus 2 has been sampled in either
+       order.
+     - ``stress_ras_14`` on the coverage build
+   * - R135
+     - In broadcast mode socket 4 answers port 5's ``RD_SHARED`` of line
+       0x100024 keeping the line in O at cycle 38,122, so nothing is
+       written. An ``ERR_POISON`` of another line has entered the cleared
+       log at cycle 38,103. Socket 4 is lost by its pull timeout at cycle
+       38,288, and port 7's ``RD_SHARED`` chooses its targets before the
+       removal ends and gets the line from memory with ``STS_OK`` at cycle
+       38,577, which the interface specification (Loss of a socket) allows.
+       The reference model dated the possibly late answers of the silenced
+       socket from the rise of ``irq_error`` at cycle 38,103, took the
+       keeping answer as dropped and its poisoned grant for a poisoned
+       write, and expected ``STS_POISON`` (``stress_ras_55``, seed 424,
+       event simulator).
+     - low
+     - Open. A timeout's late answers are to be dated from the loss, and an
+       answer that may be late and kept the line is to leave the copy's
+       poison free.
+     - ``stress_ras_55`` in the event simulator (a known issue)
+   * - R136
+     - In warm-up socket 3 sends a ``WRITEBACK`` of line 0x100008 whose REQ
+       credit comes back at cycle 49,239, and its link falls with effect at
+       cycle 49,389, after the mode has become broadcast. A partial
+       ``NC_WRITE`` of port 7 ordered ahead of the write-back took socket
+       3's data and wrote it unpoisoned. The lost write-back writes its
+       line poisoned at cycle 49,689, as the interface specification (Loss
+       of a socket) requires outside directed mode, later partial writes
+       keep the poison, and port 2's ``NC_READ`` gets ``STS_POISON`` at
+       cycle 50,425. The reference model poisoned its copy at the loss, and
+       then let the two transactions ordered ahead of the write-back
+       restore the copy saved at a lookup (R105) and clear the poison, so
+       it expected ``STS_OK`` (``stress_ras_47``, seed 390, event
+       simulator).
+     - low
+     - Open. A transaction ordered ahead of a lost write-back is not to
+       undo the poison that the write-back's loss gives the copy.
+     - ``stress_ras_47`` in the event simulator (a known issue)

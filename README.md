@@ -258,15 +258,21 @@ as known.
   looked up after the loss was required to read clean), and `stress_ras_34`
   on the coverage build on another (poisoned dirty data that a lost
   socket's unperformed write may have collected marked the home's copy
-  poisoned while another request owned the record), also fixed. The seeds
-  that reached the open model faults R121 to R123 no longer do, so a
-  directed test of each is owed. On the coverage build `stress_ras_14`,
-  `stress_ras_19`, `stress_ras_27` and `lost_writer_offsets_posted` fail
-  (see `dv/tests/known_issues.txt` for each status and cycle). The last is
-  a fault of the loss stress's posted-write window. `stress_ras_14` is
-  traced to whether a lost socket's `RD_EXCL` left its REQ buffer before
-  the loss, which decides between a fault of the model and one of the
-  design, and the other two are not traced. They stay listed. No data
+  poisoned while another request owned the record), also fixed. The 149
+  tests of the loss-stress and RAS groups were run on this revision on the
+  coverage build with both model fixes named below, and in the event
+  simulator with the fix of R134 only (31 of them with that of R131 only).
+  In the event simulator, where CI leaves the reduced-size seeds to the
+  coverage build, `stress_ras_7`, `stress_ras_13`, `stress_ras_47` and
+  `stress_ras_55` fail, and on the coverage build `stress_ras_27` and
+  `lost_writer_offsets_posted` fail (see `dv/tests/known_issues.txt` for
+  each status and cycle). The last is a fault of the loss stress's
+  posted-write window. Each of the others was traced to a fault of the
+  reference model in which the home's status is one that the interface
+  specification requires or allows (R121, R132, R133, R135 and R136, open).
+  Two more traced model faults are fixed (R131, R134), so `stress_ras_19`
+  and `stress_ras_14` pass. The seeds that reached R122 and R123 no longer
+  do, so a directed test of each is owed. No data
   corruption or hang of the design was found in this round. One read of wrong data with good status after a
   sync-flood reset (seed 110, in an early round) was never traced and was
   not seen again.
