@@ -731,9 +731,9 @@ is not counted for an entry under sync flood, while a ``TIMEOUT`` limit is
 zero, or while the memory owes an answer and the entry or one allocated
 before it waits on memory (data, reservation, memory write and final
 states, and the eviction wait while any entry waits on memory). The memory
-owes an answer while a read has been handshaken and its R beat not taken,
-while a write has its AW and W handshaken and no B, or while AR, AW or W is
-held by a low ready. An entry that waits on memory while the memory owes
+owes an answer while a read has been handshaken and its R beat not
+presented, while a write has its AW and W handshaken and no B presented, or
+while AR, AW or W is held by a low ready. An entry that waits on memory while the memory owes
 nothing is counted, so an access that is never issued is still caught. An
 entry works less than 21 x 4,096 cycles of scheduling, a figure of the
 testbench, plus one period at the largest ``TIMEOUT`` value of its life
