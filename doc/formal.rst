@@ -725,7 +725,7 @@ replay and no lost port, so the filter port wait of P1, replays and losses
 rest on the cancel drain of the atomics unit. The rule at the shipped size
 is given in the interface specification under timeouts.
 
-In simulation the retirement checker (``vhn_trk_retire_chk``) asserts W1
+In simulation the dwell checker (``vhn_trk_dwell_chk``) asserts W1
 and both parts of T9 at the shipped size over counted cycles only. A cycle
 is not counted for an entry under sync flood, while a ``TIMEOUT`` limit is
 zero, or while the memory owes an answer and the entry or one allocated

@@ -401,7 +401,7 @@ as known.
   which they were counted, so simulation does not exercise them. The data
   buffer's checker asserts that a read and a write of one row never meet.
 - The tracker's dwell, order-hold, work and retirement rules
-  (`vhn_trk_dwell_chk`, `vhn_trk_retire_chk`) do not count memory waits, a
+  (`vhn_trk_dwell_chk`) do not count memory waits, a
   sync flood or a timeout turned off, and bound the rest by the timeouts'
   period plus 4,096 cycles of scheduling per state or per older entry. The
   4,096 cycles are the testbench's own figure, since the specification
