@@ -646,10 +646,8 @@ Bound on retirement
 -------------------
 
 The interface specification (Timeouts) bounds the retirement of an entry in
-two parts. An entry that is the head of its line retires within its own
-waits on the sockets, memory and schedulers once nothing holds it in the
-posted-write order, and an entry that k other entries are ahead of, on its
-line or in its order, retires within k + 1 such periods.
+two parts, its own waits as the head of its line and one such period for
+each entry ahead of it. The proofs below take the two parts in turn.
 
 The ``work`` job proves the first part at ``TRK_N`` 4 with the bounded
 environment (W1). An entry works on its own in every state except the chain

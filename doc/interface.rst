@@ -1806,7 +1806,10 @@ nothing holds it in the posted-write order. A posted write, ``FENCE`` or
 of its source, and is released at most 4 cycles after the last of them has
 been performed, retired or released. An entry on a line or in an order wait
 waits only for older entries, so an entry that k other entries are ahead of,
-on its line or in its order, retires within k + 1 such periods. A wait on a
+on its line or in its order, retires within k + 1 such periods. A request
+that took a victim also waits for the victim's eviction, so the eviction and
+the entries ahead of it on the victim line count as ahead of the request and
+of every entry behind it. A wait on a
 lost socket ends within 3 cycles of the loss reaching the tracker.
 
 
