@@ -970,6 +970,12 @@ package vhn_ref_pkg;
     if (m.opc == RSP_PRB_ACK_DATA) lost_lookup = lost_read_lookup(h);
     htx[h].answered[p] = 1'b1;
     htx[h].answered_at[p] = cycle;
+
+    // an answer to a probe sent before the record was given to a lost read is that read's, and a later
+    // transaction that takes over the htag drops it
+    if (htx[h].requester >= 0 && lost_at[htx[h].requester] >= 0 && htx[h].final_at < 0 &&
+        htx[h].probed_at[p] <= htx[h].answered_cycle)
+      htx[h].answered_cycle = cycle;
     if (timeout_suspect[p] && irq_rose_at >= 0) htx[h].answered_late[p] = 1'b1;
     if (loss_blurred[p] && cycle == lost_at[p]) htx[h].answered_late[p] = 1'b1;
     if (m.state != CST_I && (htx[h].probe_opc == PRB_DOWNGRADE || htx[h].probe_opc == PRB_READ)) htx[h].kept[p] = 1'b1;
@@ -1028,6 +1034,23 @@ package vhn_ref_pkg;
     end
   endfunction
 
+  // a record without a requester that no request sent by its start can still be the lookup of
+  function automatic bit record_unowned(int h);
+    int keys[$];
+    if (htx[h].requester >= 0 || htx[h].requester_lost || htx[h].claimed_at >= 0) return 0;
+    if (lost_reads_waiting.exists(longint'(htx[h].line))) return 0;
+    foreach (loss_picks[i]) if (loss_picks[i].req.line == htx[h].line) return 0;
+    foreach (loss_owed[i]) if (loss_owed[i].h == h) return 0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      outst_keys(q, keys);
+      foreach (keys[k])
+        if (outst[q][keys[k]].line == htx[h].line && outst[q][keys[k]].sent &&
+            outst[q][keys[k]].sent_at <= htx[h].looked_up_at && !(outst[q][keys[k]].req.opc inside {REQ_FLUSH, REQ_FENCE}))
+          return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic void port_mem_read(int h, longint local_line);
     lineaddr_t line;
     line = local_to_sys(local_line);
@@ -1035,6 +1058,22 @@ package vhn_ref_pkg;
     if (!htx.exists(h) || htx[h].line != line || htx[h].read_seen ||
         (htx[h].final_at >= 0 && cycle > htx[h].final_at))
       htx_begin(h, line);
+    else if (record_unowned(h)) begin
+      htx_t old;
+
+      // An eviction reads no memory, so this read begins a later transaction on the htag, which also
+      // sent the probes of this cycle. The eviction's poison stays in the home's copy.
+      trace(line, $sformatf("htag %0d of an eviction taken over", h));
+      old = htx[h];
+      htx_begin(h, line);
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (old.probed[q] && old.probed_at[q] == cycle) begin
+          htx[h].probed[q] = 1'b1;
+          htx[h].probed_at[q] = cycle;
+          htx[h].owner_probed[q] = old.owner_probed[q];
+          htx[h].probe_opc = old.probe_opc;
+        end
+    end
     htx[h].read_seen = 1;
     htx[h].read_at = cycle;
   endfunction
