@@ -2170,10 +2170,14 @@ seeds of the loss stress that failed in one of the two simulators.
        poisoned. It expected ``STS_POISON`` (``stress_ras_7``, seed 113,
        event simulator).
      - low
-     - Open. A record is to be closed when its eviction ends, or cut at
-       the sending of a later request, so that a request's events never
-       join an earlier transaction's record.
-     - ``stress_ras_7`` in the event simulator (a known issue)
+     - An eviction reads no memory, so a memory read on the htag of a
+       record without a requester begins a new record when no request on
+       the line that was sent before the record began is still outstanding.
+       The new record takes over the probes of the same cycle, and the
+       eviction's poison stays in the model's copy of the line. A later
+       transaction that takes over the htag with probes alone still joins
+       the eviction's record.
+     - ``stress_ras_7``
    * - R133
      - In directed mode port 5's ``NC_READ`` of line 0x100011 is sent at
        cycle 9,428, and socket 7's ``RD_EXCL`` of the line at cycle 9,440,
@@ -2188,10 +2192,11 @@ seeds of the loss stress that failed in one of the two simulators.
        came after it and credited it to the ``NC_READ``, so it expected
        ``STS_OK`` (``stress_ras_13``, seed 121, event simulator).
      - low
-     - Open. The record of a lost read is to be tied to the read up to its
-       first data answer, which is then the read's and not a later
-       transaction's, as the open fix of R121 states.
-     - ``stress_ras_13`` in the event simulator (a known issue)
+     - An answer to a probe that a record sent before it was given to a lost
+       read is the read's, so a transaction that later takes over the htag
+       drops it, as it drops the earlier answers. The ``NC_READ``, allocated
+       before the loss, is then left free.
+     - ``stress_ras_13``
    * - R134
      - In directed mode socket 7's ``RD_EXCL`` of line 0x100009 waits in
        its REQ buffer and is picked on edge 5,502, the first that samples
