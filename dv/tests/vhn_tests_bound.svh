@@ -182,6 +182,209 @@ task automatic t_reset_flit();
   step(3, OP_LOAD, L(61));
 endtask
 
+// cycle of port p's next request flit and of the REQ credit that shows it accepted
+task automatic wait_accepted(int p, output longint sent, output longint accepted);
+  wait_req_flit(p);
+  sent = cycle;
+  accepted = -1;
+  while (accepted < 0 && cycle - sent < 1000) begin
+    @(posedge clk);
+    if (req_in_credit[p]) accepted = cycle;
+  end
+  if (accepted < 0) tb_error($sformatf("port %0d: no REQ credit within 1000 cycles of its request", p));
+endtask
+
+// Sockets 1 to 5 answer no probe. Ports 2 to 5 take line V in turn, each from the silent owner
+// before it, and the eviction of V that port 0's miss on N starts ends the chain on socket 5. Port
+// 6's read of N waits for port 0's entry, which waits for that eviction.
+task automatic t_evict_wait_silent();
+  localparam int PRESCALE = 7;
+  localparam int PROBE_LIMIT = 15;
+  localparam int PULL_LIMIT = 2;
+  localparam int CREDIT_LIMIT = 2;
+  localparam int TICK = 1 << (PRESCALE + 4);
+  localparam int PERIOD = (PROBE_LIMIT + 2 * PULL_LIMIT + 2 * CREDIT_LIMIT) * TICK;
+  localparam int SHORTEST_WAIT = (PROBE_LIMIT - 1) * TICK + 1;
+  localparam int LAST_SILENT = 5;
+  lineaddr_t victim;
+  lineaddr_t line;
+  int readers[2] = '{0, 6};
+  logic [31:0] v;
+  longint sent[NUM_PORTS];
+  longint accepted[NUM_PORTS];
+  longint data_at[NUM_PORTS];
+  int data_htag[NUM_PORTS];
+  longint probe_at[NUM_PORTS];
+  int probe_count[NUM_PORTS];
+  longint timed_out[NUM_PORTS];
+  longint checked_before;
+  longint poisoned_before;
+  longint start;
+  prb_msg_t probe;
+  rsp_msg_t response;
+  bit chain_done;
+  bit ok;
+  int count;
+  configure_map();
+  enter_directed();
+  expect_command(CMD_SET_WAYS, 16'h0001);
+  apb.read_ok(REG_WAY_EN, v);
+  if (v != 32'h0001) tb_error($sformatf("WAY_EN %h, expected 0001", v));
+  apb.write_ok(REG_ERR_CLEAR, 32'h1);
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_IRQ_EN_BIT);
+  apb.write_ok(TB_REG_TIMEOUT, 32'(PRESCALE) << TB_TIMEOUT_PRESCALE_LSB | 32'(PROBE_LIMIT) << TB_TIMEOUT_PROBE_LSB |
+               32'(PULL_LIMIT) << TB_TIMEOUT_PULL_LSB | 32'(CREDIT_LIMIT) << TB_TIMEOUT_CREDIT_LSB);
+
+  // the request life bound is raised past port 6's wait, which five probe timeouts make legal
+  chk.age_limit = 200000;
+
+  victim = set_line(300, 0);
+  line = set_line(300, 1);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    read_status[p].delete(longint'(victim));
+    read_status[p].delete(longint'(line));
+    data_at[p] = -1;
+    data_htag[p] = -1;
+    probe_at[p] = -1;
+    probe_count[p] = 0;
+    timed_out[p] = -1;
+    sent[p] = -1;
+    accepted[p] = -1;
+  end
+  checked_before = stat_reads_checked;
+  poisoned_before = stat_status_poison;
+
+  step(1, OP_RD_EXCL, victim);
+  if (cache_state(1, victim) != CST_M) tb_error("socket 1 does not hold V in M");
+  for (int p = 1; p <= LAST_SILENT; p++) sock_cfg[p].mute_probes = 1;
+
+  chain_done = 0;
+  fork
+    // probes of V and data responses at the ports
+    while (!chain_done) begin
+      @(posedge clk);
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        probe = unpack_prb(prb_out_flit[q*PRB_W+:PRB_W]);
+        if (prb_out_valid[q] && probe.line == victim) begin
+          if (probe_count[q] == 0) probe_at[q] = cycle;
+          probe_count[q]++;
+          if (probe.opc != PRB_INV) tb_error($sformatf("probe %0d of V to socket %0d, expected PRB_INV", probe.opc, q));
+        end
+        response = unpack_rsp(rsp_out_hdr[q*RSP_HDR_W+:RSP_HDR_W]);
+        if (rsp_out_valid[q] && response.opc == RSP_DATA && data_at[q] < 0) begin
+          data_at[q] = cycle;
+          data_htag[q] = int'(response.htag);
+        end
+      end
+    end
+
+    begin
+      // each request sent once the one before has been accepted
+      for (int p = 2; p <= LAST_SILENT; p++) begin
+        do_op(p, OP_RD_EXCL, victim);
+        wait_accepted(p, sent[p], accepted[p]);
+      end
+      do_op(0, OP_RD_SHARED, line);
+      wait_accepted(0, sent[0], accepted[0]);
+      do_op(6, OP_RD_SHARED, line);
+      wait_accepted(6, sent[6], accepted[6]);
+
+      // one timeout per silent socket, each logged into an empty log
+      for (int k = 1; k <= LAST_SILENT; k++) begin
+        timeout_suspect[k] = 1;
+        start = cycle;
+        while (!irq_error && cycle - start < PERIOD + 4096) @(posedge clk);
+        if (!irq_error) begin
+          tb_error($sformatf("no probe timeout of socket %0d within %0d cycles", k, cycle - start));
+          break;
+        end
+        timed_out[k] = cycle;
+        $display("%0d probe timeout of socket %0d logged", cycle, k);
+        expect_log(2'b11, ERR_PROBE_TIMEOUT, k, k, $sformatf("timeout of socket %0d", k));
+        read_class(ERR_PROBE_TIMEOUT, count);
+        apb.read_ok(REG_ERR_COUNT, v);
+        if (count != 1 || v[15:0] != 1)
+          tb_error($sformatf("timeout of socket %0d: %0d timeouts and %0d errors counted, expected one", k, count,
+                             v[15:0]));
+        give_up_socket(k, 1);
+        apb.write_ok(REG_ERR_CLEAR, 32'h1);
+        for (int i = 0; i < 8 && irq_error; i++) @(posedge clk);
+        if (irq_error) tb_error($sformatf("irq_error still high after the clear of socket %0d's timeout", k));
+      end
+
+      start = cycle;
+      while (data_at[6] < 0 && cycle - start < 4096) @(posedge clk);
+      chain_done = 1;
+    end
+  join
+
+  // each owner probed once, and only after the loss of the one before it
+  for (int q = 0; q < NUM_PORTS; q++) begin
+    if (probe_count[q] != ((q >= 1 && q <= LAST_SILENT) ? 1 : 0))
+      tb_error($sformatf("%0d probes of V to socket %0d", probe_count[q], q));
+    if (q < 1 || q > LAST_SILENT || timed_out[q] < 0 || probe_at[q] < 0) continue;
+    $display("socket %0d probed at %0d, timed out %0d cycles after", q, probe_at[q], timed_out[q] - probe_at[q]);
+    if (q > 1 && probe_at[q] < timed_out[q-1])
+      tb_error($sformatf("socket %0d probed at %0d, before socket %0d timed out at %0d", q, probe_at[q], q - 1,
+                         timed_out[q-1]));
+    if (timed_out[q] - probe_at[q] < SHORTEST_WAIT - 16 || timed_out[q] - probe_at[q] > PROBE_LIMIT * TICK + 16)
+      tb_error($sformatf("socket %0d timed out %0d cycles after its probe, limit %0d ticks of %0d", q,
+                         timed_out[q] - probe_at[q], PROBE_LIMIT, TICK));
+  end
+
+  // each RD_EXCL poisoned by the loss of the owner before it
+  for (int p = 2; p <= LAST_SILENT; p++) begin
+    if (data_at[p] < 0 || timed_out[p-1] < 0 || data_at[p] < timed_out[p-1] - 1)
+      tb_error($sformatf("port %0d's RD_EXCL answered at %0d, socket %0d timed out at %0d", p, data_at[p], p - 1,
+                         timed_out[p-1]));
+    if (!read_status[p].exists(longint'(victim)) || read_status[p][longint'(victim)] != STS_POISON)
+      tb_error($sformatf("port %0d's RD_EXCL of V not answered with STS_POISON", p));
+  end
+
+  // the miss does not wait for its eviction, and the read behind it waits for the whole chain
+  foreach (readers[i])
+    $display("port %0d's RD_SHARED of N (htag %0d) accepted at %0d, answered %0d cycles after", readers[i],
+             data_htag[readers[i]], accepted[readers[i]], data_at[readers[i]] - accepted[readers[i]]);
+  if (data_at[0] < 0 || data_at[0] - accepted[0] >= TICK)
+    tb_error($sformatf("port 0's RD_SHARED answered at %0d, accepted at %0d", data_at[0], accepted[0]));
+  if (data_at[6] < 0) tb_error("port 6's RD_SHARED of N never answered");
+  else begin
+    if (data_at[6] - accepted[6] <= 4 * SHORTEST_WAIT)
+      tb_error($sformatf("port 6's RD_SHARED answered %0d cycles after it was accepted, expected more than %0d",
+                         data_at[6] - accepted[6], 4 * SHORTEST_WAIT));
+    if (data_at[LAST_SILENT] >= 0 && timed_out[LAST_SILENT] >= 0 && data_at[6] < timed_out[LAST_SILENT])
+      tb_error($sformatf("port 6's RD_SHARED answered at %0d, before socket 5 timed out at %0d", data_at[6],
+                         timed_out[LAST_SILENT]));
+  end
+  wait_ports(8'h41);
+  foreach (readers[i])
+    if (!read_status[readers[i]].exists(longint'(line)) || read_status[readers[i]][longint'(line)] != STS_OK)
+      tb_error($sformatf("port %0d's RD_SHARED of N not answered with STS_OK", readers[i]));
+
+  // the reference model compared the three clean reads and predicted the four poisoned ones
+  if (stat_reads_checked != checked_before + 3)
+    tb_error($sformatf("%0d reads checked by the reference model, expected 3", stat_reads_checked - checked_before));
+  if (stat_status_poison != poisoned_before + 4)
+    tb_error($sformatf("%0d reads expected poisoned by the reference model, expected 4",
+                       stat_status_poison - poisoned_before));
+
+  // the five removals, and V left poisoned in memory by its eviction
+  apb.poll(REG_SOCKET_EN, 32'hff, 32'hc1, 40000, ok);
+  if (!ok) tb_error("sockets 1 to 5 not all removed");
+  wait_busy_clear("removal of sockets 1 to 5");
+  apb.write_ok(TB_REG_TIMEOUT, TB_TIMEOUT_RESET);
+  for (int p = 1; p <= LAST_SILENT; p++) begin
+    sock_cfg[p].mute_probes = 0;
+    link_discard[p] = 0;
+  end
+  drain_memory();
+  expect_memory_poison(victim, 1, "eviction of V after the loss of its owner");
+  step(7, OP_NC_READ, victim);
+  if (!read_status[7].exists(longint'(victim)) || read_status[7][longint'(victim)] != STS_POISON)
+    tb_error("NC_READ of V after its eviction not answered with STS_POISON");
+  idle_mask = 8'hc1;
+endtask
+
 task automatic run_bound_test(string name, output bit found);
   found = 1;
   case (name)
@@ -190,6 +393,7 @@ task automatic run_bound_test(string name, output bit found);
     "dwell_flood_posted": t_dwell_flood_posted();
     "dwell_sweep_two_ways": t_dwell_sweep_two_ways();
     "reset_flit": t_reset_flit();
+    "evict_wait_silent": t_evict_wait_silent();
     default: found = 0;
   endcase
 endtask
