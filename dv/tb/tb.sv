@@ -592,6 +592,7 @@ module tb #(
   `include "vhn_tests_stress.svh"
   `include "vhn_tests_cover.svh"
   `include "vhn_tests_bound.svh"
+  `include "vhn_tests_evict.svh"
   `include "vhn_tests_flood.svh"
   `include "vhn_tests.svh"
 
@@ -669,6 +670,7 @@ module tb #(
     forever begin
       wait (test_group == 8);
       run_bound_test(group_test_name, group_found);
+      if (!group_found) run_evict_test(group_test_name, group_found);
       test_group = GROUP_NONE;
     end
 

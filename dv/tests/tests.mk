@@ -123,7 +123,7 @@ PERF_TESTS := perf_latency perf_throughput perf_throughput_2 perf_throughput_3 p
 
 # further groups of top-level tests; a group may add to PERF_TESTS
 -include dv/tests/tests_order.mk dv/tests/tests_sweep.mk dv/tests/tests_model.mk dv/tests/tests_ras.mk dv/tests/tests_ras2.mk dv/tests/tests_stress.mk dv/tests/tests_cover.mk \
-  dv/tests/tests_bound.mk dv/tests/tests_flood.mk
+  dv/tests/tests_bound.mk dv/tests/tests_flood.mk dv/tests/tests_evict.mk
 
 # the long runs start first, so that none of them is left running alone at the end: the shipped
 # and full-load reconfiguration runs, then the other runs at the shipped tracker size
