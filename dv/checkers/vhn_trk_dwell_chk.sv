@@ -26,7 +26,8 @@ module vhn_trk_dwell_chk #(
     trk_ev_retire_valid,
     trk_ev_retire_tid,
     bie_release_valid,
-    bie_release_tid
+    bie_release_tid,
+    pf_room_wait
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -58,6 +59,7 @@ module vhn_trk_dwell_chk #(
   input logic [HTAG_W-1:0] trk_ev_retire_tid;
   input logic bie_release_valid;
   input logic [HTAG_W-1:0] bie_release_tid;
+  input logic [TRK_N-1:0] pf_room_wait;
 
   localparam integer EV_LO = TRK_N - TRK_EV_N;
 
@@ -86,6 +88,11 @@ module vhn_trk_dwell_chk #(
     assign evict_wait[g] = state[g] == S_EVW;
   end
 
+  // A lookup refused eviction room waits for evictions of other lines to retire, and the eviction
+  // wait for the victim's own, so both wait on entries that can be younger than the waiter.
+  wire [TRK_N-1:0] room_wait = valid & pf_room_wait;
+  wire [TRK_N-1:0] eviction_block = valid & (evict_wait | pf_room_wait);
+
   // allocation order; an eviction allocated beside a request had its handshake first
   logic [TRK_N-1:0] older_q[TRK_N];
 
@@ -110,8 +117,9 @@ module vhn_trk_dwell_chk #(
   assign period = longint'(probe_limit + 2 * pull_limit + 2 * credit_limit) << (prescale + 4);
 
   // A lookup and its replays count as one state. Cycles spent on memory, by the entry or by one
-  // allocated before it, and cycles of a sync flood or of a timeout turned off are not counted,
-  // because no limit applies to them.
+  // allocated before it, cycles of a sync flood or of a timeout turned off, cycles refused eviction
+  // room, and order-wait cycles behind an older entry that waits on evictions are not counted,
+  // because no limit of the entry's own applies to them.
   for (genvar g = 0; g < TRK_N; g++) begin : g_dwell
     logic [4:0] phase;
     logic [4:0] phase_q;
@@ -128,7 +136,8 @@ module vhn_trk_dwell_chk #(
 
     assign phase = (state[g] == S_LOOK) ? S_ISSUE : state[g];
     assign counted = state[g] != S_IDLE && state[g] != S_CHAIN && !sync_flood_req && !timeouts_off
-        && !memory_wait[g] && (older_q[g] & valid & memory_wait) == '0;
+        && !memory_wait[g] && (older_q[g] & valid & memory_wait) == '0 && !room_wait[g]
+        && !(state[g] == S_ORD && (older_q[g] & eviction_block) != '0);
     assign dwell = ((phase == phase_q) ? dwell_q : 0) + longint'(counted);
     assign ahead = (phase == phase_q) ? ahead_q : $countones(older_q[g] & valid);
     assign period_max = (phase == phase_q && period_q > period) ? period_q : period;
@@ -205,14 +214,14 @@ module vhn_trk_dwell_chk #(
 
   // Cycles of a sync flood or of a timeout turned off are not counted, nor cycles in which the
   // memory owes an answer while the entry or one allocated before it is on memory, because no
-  // limit applies to them. An entry works outside its chain, order and eviction waits for less
-  // than one period at the largest TIMEOUT value of its life plus SCHED_LIMIT cycles per state.
-  // The oldest entry retires within that plus the order lag, not counting its eviction wait, and
-  // every entry within TRK_N such periods.
+  // limit applies to them. An entry works outside its chain, order, room and eviction waits for
+  // less than one period at the largest TIMEOUT value of its life plus SCHED_LIMIT cycles per
+  // state. The oldest entry retires within that plus the order lag, not counting its room and
+  // eviction waits, and every entry within TRK_N such periods.
   for (genvar g = 0; g < TRK_N; g++) begin : g_retire
     wire live = valid[g];
     wire oldest = live && (older_q[g] & valid) == '0;
-    wire working = live && state[g] != S_CHAIN && state[g] != S_ORD && !evict_wait[g];
+    wire working = live && state[g] != S_CHAIN && state[g] != S_ORD && !eviction_block[g];
     wire behind_memory = on_memory[g] || (older_q[g] & on_memory) != '0;
     wire behind_memory_life = on_memory_life[g] || (older_q[g] & on_memory_life) != '0;
     wire counted = !sync_flood_req && !timeouts_off && !(memory_owes && behind_memory);
@@ -236,7 +245,7 @@ module vhn_trk_dwell_chk #(
       end else begin
         period_q <= live ? period_max : 0;
         work_q <= live ? work_q + longint'(working && counted) : 0;
-        lead_q <= oldest ? lead_q + longint'(counted && !evict_wait[g]) : 0;
+        lead_q <= oldest ? lead_q + longint'(counted && !eviction_block[g]) : 0;
         age_q <= live ? age_q + longint'(counted_life) : 0;
       end
     end
@@ -244,15 +253,17 @@ module vhn_trk_dwell_chk #(
     a_own_work :
     assert property (@(posedge clk) disable iff (!rst_n) work_q < work_limit)
     else
-      $error("entry %0d worked %0d counted cycles outside its waits, limit %0d", g, work_q,
-             work_limit);
+      $error("entry %0d worked %0d counted cycles outside its waits, limit %0d", g,
+             $sampled(work_q), $sampled(work_limit));
     a_retire_lead :
     assert property (@(posedge clk) disable iff (!rst_n) lead_q < work_limit + ORDER_LAG + 1)
-    else $error("entry %0d still live %0d counted cycles after it became the oldest", g, lead_q);
+    else
+      $error("entry %0d still live %0d counted cycles after it became the oldest", g,
+             $sampled(lead_q));
     a_retire_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         age_q < longint'(TRK_N) * (work_limit + ORDER_LAG + 1))
-    else $error("entry %0d live for %0d counted cycles", g, age_q);
+    else $error("entry %0d live for %0d counted cycles", g, $sampled(age_q));
   end
 
   // victims of the back-invalidation engine, from its handshakes rather than its waiter table
@@ -408,5 +419,6 @@ bind vhn_top vhn_trk_dwell_chk #(
     .trk_ev_retire_valid(trk_ev_retire_valid),
     .trk_ev_retire_tid(trk_ev_retire_tid),
     .bie_release_valid(bie_release_valid),
-    .bie_release_tid(bie_release_tid)
+    .bie_release_tid(bie_release_tid),
+    .pf_room_wait(pf_room_wait)
 );
