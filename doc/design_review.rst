@@ -2252,3 +2252,27 @@ seeds of the loss stress that failed in one of the two simulators.
      - Open. A transaction ordered ahead of a lost write-back is not to
        undo the poison that the write-back's loss gives the copy.
      - ``stress_ras_47`` in the event simulator (a known issue)
+   * - R137
+     - In directed mode with one usable way per set and ``TIMEOUT`` =
+       0x00022F07 (one period of 47,104 cycles), four ``RD_EXCL`` of a
+       line V wait one after another on owners that answer no probe. A
+       ``RD_SHARED`` of a line N of the same set takes V as its victim, is
+       answered in 34 cycles and waits in ``S_EVW`` until the eviction of
+       V, which is serialized behind the four reads and then probes a fifth
+       silent owner. ``a_own_work`` stopped the run 133,120 cycles after
+       the read was allocated, and a lookup refused eviction room while
+       every eviction entry waited the same way stopped it through
+       ``a_dwell``. The rules counted the wait for an eviction as the
+       entry's own work, although the interface specification (Timeouts)
+       counts the eviction and the entries ahead of it as ahead of the
+       waiting request.
+     - low
+     - The work, dwell and lead rules count neither the eviction wait nor
+       the room wait, and an order wait behind an older entry in either is
+       not held to the entry's own bound. The dwell checker keeps its own
+       copy of the victim queue from the filter's and the tracker's
+       handshakes, and asserts that the waiter leaves ``S_EVW`` within 3
+       cycles of the retirement of its eviction or the drop of its victim,
+       and that every release names that waiter.
+     - ``evict_wait_silent`` at both sizes, ``evict_room``,
+       ``evict_link_down``

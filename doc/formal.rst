@@ -400,13 +400,16 @@ The table of properties below names the job that proves each property.
        the order wait.
      - ``a_dwell``, which does not count the cycles in which the entry or
        one allocated before it waits on memory (data, reservation, memory
-       write and final states), nor those under sync flood or with a
-       timeout limit of zero. An entry with k entries allocated before it
+       write and final states), nor those under sync flood, with a
+       timeout limit of zero or refused eviction room, and does not hold
+       the eviction wait (``S_EVW``) to it. An entry with k entries allocated before it
        leaves its state within k + 1 periods of (PROBE + 2 x PULL + 2 x
        CREDIT) x T at the largest ``TIMEOUT`` value of its stay, plus
        4,096 cycles of scheduling per period, a figure of the testbench.
        ``a_order_hold`` counts the order wait of an entry whose
        ``ord_hold`` is high in the same way and holds it to the same limit.
+       Neither counts an order wait while an entry allocated before it is
+       in the eviction or room wait.
      - proved, k-induction of depth 10 at ``TRK_N`` 4 (``tracker-dwell``).
        Bounded: 16 cycles from reset at ``TRK_N`` 4 (``tracker-progress``)
    * - T5
@@ -423,7 +426,7 @@ The table of properties below names the job that proves each property.
        write of a requester lost in its acknowledgment wait, and
        ``a_own_work``, with a limit of 21 x 4,096 cycles plus one period
        of (PROBE + 2 x PULL + 2 x CREDIT) x T over the counted cycles
-       (see `Bound on retirement`_)
+       outside the eviction and room waits (see `Bound on retirement`_)
      - proved, k-induction of depth 10 at ``TRK_N`` 4 (``tracker-work``)
    * - T9
      - With the bounded environment, every entry retires within
@@ -728,19 +731,42 @@ and both parts of T9 at the shipped size over counted cycles only. A cycle
 is not counted for an entry under sync flood, while a ``TIMEOUT`` limit is
 zero, or while the memory owes an answer and the entry or one allocated
 before it waits on memory (data, reservation, memory write and final
-states, and the eviction wait while any entry waits on memory). The memory
+states). The memory
 owes an answer while a read has been handshaken and its R beat not
 presented, while a write has its AW and W handshaken and no B presented, or
 while AR, AW or W is held by a low ready. An entry that waits on memory while the memory owes
 nothing is counted, so an access that is never issued is still caught. An
 entry works less than 21 x 4,096 cycles of scheduling, a figure of the
 testbench, plus one period at the largest ``TIMEOUT`` value of its life
-outside the chain and order waits (``a_own_work``, 105,216 cycles at the
-reset value). The oldest live entry retires within that limit plus 5
-cycles of becoming the oldest (``a_retire_lead``), and every entry within
-``TRK_N`` such periods of its allocation (``a_retire_bound``). These limits
-lie far beyond the waits that the tests reach, so in simulation they catch
-only an entry that stops making progress.
+outside the chain, order, eviction and room waits (``a_own_work``, 105,216
+cycles at the reset value). The oldest live entry retires within that
+limit plus 5 cycles of becoming the oldest, not counting its eviction and
+room waits (``a_retire_lead``), and every entry within ``TRK_N`` such
+periods of its allocation (``a_retire_bound``). For that bound an entry in
+the eviction wait counts as on memory while any entry waits on memory,
+because the eviction can wait there itself. These limits lie far beyond
+the waits that the tests reach, so in simulation they catch only an entry
+that stops making progress.
+
+The eviction wait and the room wait are waits on other entries, which can
+be younger than the waiter (interface specification, Timeouts). The
+bounded environment of the proofs releases an eviction wait within the
+bound it sets on every answer and never refuses room, so the proofs cover
+neither wait, and in
+simulation the dwell checker bounds them through the entries they wait
+on. It keeps its own copy of the victim queue from the filter's victims,
+the tracker's eviction handshakes and the releases, and asserts that a
+waiter leaves ``S_EVW`` within 3 cycles of the retirement of its eviction
+or the drop of its victim (``a_evict_release``), that no entry waits
+without a victim of its own (``a_evict_victim``) and that every release
+names the waiter of the victim that ended (``a_release_waiter``). A lost
+release after a drop with no later victim is caught only by the engine's
+own checker, and a room order that never grants only by
+``a_retire_bound``. The ``TRK_N``-period bound of ``a_retire_bound`` is a
+figure of the testbench. An entry that waits on one eviction after
+another can have more than ``TRK_N`` - 1 entries ahead of it over its
+life, so the bound does not follow from the specification's k + 1 rule
+there, and no test comes near it.
 
 
 Hold of a performed write

@@ -1809,8 +1809,11 @@ waits only for older entries, so an entry that k other entries are ahead of,
 on its line or in its order, retires within k + 1 such periods. A request
 that took a victim also waits for the victim's eviction, so the eviction and
 the entries ahead of it on the victim line count as ahead of the request and
-of every entry behind it. A wait on a
-lost socket ends within 3 cycles of the loss reaching the tracker.
+of every entry behind it. A lookup that needs a victim while the eviction
+pool has no room waits for room in the order in which lookups were refused
+it, so the evictions that hold the pool and the entries ahead of them on
+their victim lines count as ahead of that request in the same way. A wait on
+a lost socket ends within 3 cycles of the loss reaching the tracker.
 
 
 Reset of the home alone

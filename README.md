@@ -405,9 +405,18 @@ as known.
   sync flood or a timeout turned off, and bound the rest by the timeouts'
   period plus 4,096 cycles of scheduling per state or per older entry. The
   4,096 cycles are the testbench's own figure, since the specification
-  gives none. The testbench's own limit on the life of a request at the
-  ports (20,000 cycles unless a test sets another) counts memory waits, so
-  a test of a slower memory raises it, as `progress_slow_memory` does.
+  gives none. A request's wait for its victim's eviction and a lookup's
+  wait for eviction room are waits on other entries, which can be younger,
+  so these rules do not hold them to the entry's own bound. The end of the
+  eviction wait is tied to the eviction by its own rule, but a room order
+  that never grants is caught only by the retirement bound of `TRK_N`
+  periods, which is itself a figure of the testbench: an entry that waits
+  on one eviction after another can have more entries ahead of it over its
+  life than can be live at once. The testbench's own limit on the life of
+  a request at the ports (20,000 cycles unless a test sets another) counts
+  memory and eviction waits, so a test of a slower memory or of evictions
+  behind silent sockets raises it, as `progress_slow_memory` and
+  `evict_wait_silent` do.
 - The socket model does not follow two rules of the interface
   specification: it sends `RD_EXCL` from E and O as well as from I and S
   (Rules for sockets), and after a restart it sends again a write-back whose
