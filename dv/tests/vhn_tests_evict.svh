@@ -293,12 +293,16 @@ task automatic t_evict_room();
   evict_expect_status(0, spare_victim, STS_OK, "NC_READ of the fifth victim");
 endtask
 
-// Port 0's miss on N takes V, and ports 4 and 5 send RD_EXCL of V in the same cycle (+GAP=0) or GAP
-// cycles later, so that they can be allocated after the miss and ahead of its eviction. Ports 2 and 3
-// wait on V before the miss. Sockets 1 to 5 answer no probe, and port 6 reads N behind the miss.
+// Port 7 takes every eviction entry with misses whose victims wait on muted socket 1. Port 0's miss
+// on N then waits for eviction room while ports 4 and 5 send RD_EXCL of V, so that its eviction of V
+// is allocated after them. Ports 2 and 3 wait on V before the miss, sockets 1 to 5 answer no probe,
+// and port 6 reads N behind the miss.
 task automatic t_evict_younger();
+  localparam int LINES = 4;
   lineaddr_t victim;
   lineaddr_t line;
+  lineaddr_t room_victims[LINES];
+  lineaddr_t room_misses[LINES];
   lineaddr_t poisoned[$];
   longint picked[NUM_PORTS];
   longint checked_before;
@@ -308,10 +312,8 @@ task automatic t_evict_younger();
   int eviction_socket;
   int ahead;
   int younger_ahead;
-  int gap;
   bit request_htag;
   logic [7:0] remaining;
-  if (!$value$plusargs("GAP=%d", gap)) gap = 0;
   evict_setup();
 
   // the RD_EXCLs and both reads of N can wait behind five probe timeouts, which the specification allows
@@ -320,10 +322,17 @@ task automatic t_evict_younger();
   victim = set_line(420, 0);
   line = set_line(420, 1);
   step(1, OP_RD_EXCL, victim);
+  for (int i = 0; i < LINES; i++) begin
+    room_victims[i] = set_line(430 + i, 0);
+    room_misses[i] = set_line(430 + i, 1);
+    step(1, OP_RD_EXCL, room_victims[i]);
+    poisoned.push_back(room_victims[i]);
+  end
   for (int p = 1; p <= 5; p++) sock_cfg[p].mute_probes = 1;
   for (int p = 0; p < NUM_PORTS; p++) begin
     read_status[p].delete(longint'(victim));
     read_status[p].delete(longint'(line));
+    foreach (room_misses[i]) read_status[p].delete(longint'(room_misses[i]));
     picked[p] = -1;
   end
   checked_before = stat_reads_checked;
@@ -338,21 +347,22 @@ task automatic t_evict_younger();
         do_op(p, OP_RD_EXCL, victim);
         evict_picked(p, 1, picked[p]);
       end
-      fork
-        evict_picked(0, 1, picked[0]);
-        evict_picked(4, 1, picked[4]);
-        evict_picked(5, 1, picked[5]);
-        begin
-          do_op(0, OP_RD_SHARED, line);
-          wait_cycles(gap);
-          do_op(4, OP_RD_EXCL, victim);
-          do_op(5, OP_RD_EXCL, victim);
-        end
-      join
+
+      // eviction pool full
+      foreach (room_misses[i]) do_op(7, OP_RD_SHARED, room_misses[i]);
+      evict_picked(7, LINES, picked[7]);
+
+      // miss waits for room, RD_EXCLs of V go ahead of its eviction
+      do_op(0, OP_RD_SHARED, line);
+      evict_picked(0, 1, picked[0]);
+      for (int p = 4; p <= 5; p++) begin
+        do_op(p, OP_RD_EXCL, victim);
+        evict_picked(p, 1, picked[p]);
+      end
       $display("picks: miss at %0d, RD_EXCL of port 4 at %0d, of port 5 at %0d", picked[0], picked[4], picked[5]);
       do_op(6, OP_RD_SHARED, line);
       evict_picked(6, 1, picked[6]);
-      evict_serve(8'h7d, 5);
+      evict_serve(8'hfd, 5);
       evict_watching = 0;
     end
   join
@@ -387,9 +397,13 @@ task automatic t_evict_younger();
   if (younger_ahead == 0)
     tb_error("no RD_EXCL allocated after the miss was served ahead of its eviction, so the case was not reached");
 
-  // the miss is answered at once and its chained read only after the eviction's wait
-  if (evict_data_at(0, line) < 0 || evict_data_at(0, line) - picked[0] > EVICT_TICK)
-    tb_error("the miss on N was not answered within a tick of its pick");
+  // the miss is answered once socket 1 is given up and frees the pool, its chained read only after
+  // the eviction's wait
+  $display("miss on N answered at %0d, socket 1 timed out at %0d", evict_data_at(0, line), evict_timed_out[1]);
+  if (evict_data_at(0, line) < 0 || evict_timed_out[1] < 0 || evict_data_at(0, line) < evict_timed_out[1] ||
+      evict_data_at(0, line) - evict_timed_out[1] > EVICT_TICK)
+    tb_error("the miss on N was not answered within a tick of the timeout that freed eviction room");
+  foreach (room_misses[i]) evict_expect_status(7, room_misses[i], STS_OK, $sformatf("miss %0d filling the pool", i));
   evict_expect_status(0, line, STS_OK, "miss on N");
   evict_expect_status(6, line, STS_OK, "read of N behind the miss");
   if (eviction_socket >= 0 && evict_timed_out[eviction_socket] >= 0 &&
@@ -399,7 +413,7 @@ task automatic t_evict_younger();
   $display("port 6's read of N answered %0d cycles after its pick", evict_data_at(6, line) - picked[6]);
   for (int p = 2; p <= 5; p++) evict_expect_status(p, victim, STS_POISON, "RD_EXCL of V");
 
-  evict_expect_counts(2, 4, checked_before, poisoned_before, free_before);
+  evict_expect_counts(2 + LINES, 4, checked_before, poisoned_before, free_before);
   poisoned.push_back(victim);
   remaining = 8'hff;
   for (int p = 0; p < NUM_PORTS; p++) if (evict_timed_out[p] >= 0) remaining[p] = 1'b0;
@@ -409,7 +423,7 @@ task automatic t_evict_younger();
 endtask
 
 // N's miss waits for its eviction behind three RD_EXCLs of V, each behind a muted owner, and the
-// eviction waits on a fourth. Ports 5 to 7 read N behind the miss, and port 6 then sends a posted
+// eviction waits on a fourth. Ports 5 to 7 read N behind the miss, and port 0 then sends a posted
 // NC_WRITE of N, a FENCE and a posted NC_WRITE of W, so that chain and order waits pile up.
 task automatic t_evict_pile();
   lineaddr_t victim;
@@ -426,6 +440,7 @@ task automatic t_evict_pile();
   longint pull_other_at;
   longint fence_at;
   longint last_read_at;
+  longint writes_picked;
   int at;
   evict_setup();
 
@@ -464,10 +479,11 @@ task automatic t_evict_pile();
       evict_picked(6, 1, picked[6]);
       do_op(7, OP_RD_EXCL, line);
       evict_picked(7, 1, picked[7]);
-      do_nc_write(6, line, pattern(4601), '1, 1, 1);
-      do_op(6, OP_FENCE, line);
-      do_nc_write(6, other, pattern(4602), '1, 1, 1);
-      evict_picked(6, 3, picked[6]);
+      // port 0's miss has been answered, so it alone holds no request of N
+      do_nc_write(0, line, pattern(4601), '1, 1, 1);
+      do_op(0, OP_FENCE, line);
+      do_nc_write(0, other, pattern(4602), '1, 1, 1);
+      evict_picked(0, 3, writes_picked);
       evict_serve(8'hfd, 4);
       evict_watching = 0;
     end
@@ -493,12 +509,12 @@ task automatic t_evict_pile();
 
   // the posted write of N is pulled after the reads ahead of it, the fence answered after that
   // write, and the write of W pulled after the fence's release
-  at = evict_find(6, RSP_PULL, REQ_NC_WRITE, line);
-  pull_line_at = at < 0 ? -1 : evict_rsps[6][at].at;
-  at = evict_find(6, RSP_PULL, REQ_NC_WRITE, other);
-  pull_other_at = at < 0 ? -1 : evict_rsps[6][at].at;
-  at = evict_find(6, RSP_DONE, REQ_FENCE, line);
-  fence_at = at < 0 ? -1 : evict_rsps[6][at].at;
+  at = evict_find(0, RSP_PULL, REQ_NC_WRITE, line);
+  pull_line_at = at < 0 ? -1 : evict_rsps[0][at].at;
+  at = evict_find(0, RSP_PULL, REQ_NC_WRITE, other);
+  pull_other_at = at < 0 ? -1 : evict_rsps[0][at].at;
+  at = evict_find(0, RSP_DONE, REQ_FENCE, line);
+  fence_at = at < 0 ? -1 : evict_rsps[0][at].at;
   $display("posted write of N pulled at %0d, fence answered at %0d, posted write of W pulled at %0d, last read at %0d",
            pull_line_at, fence_at, pull_other_at, last_read_at);
   if (pull_line_at < 0 || fence_at < 0 || pull_other_at < 0) tb_error("a pull or the fence's answer is missing");
