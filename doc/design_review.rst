@@ -2275,4 +2275,4 @@ seeds of the loss stress that failed in one of the two simulators.
        cycles of the retirement of its eviction or the drop of its victim,
        and that every release names that waiter.
      - ``evict_wait_silent`` at both sizes, ``evict_room``,
-       ``evict_link_down``
+       ``evict_younger``, ``evict_pile``, ``evict_link_down``
