@@ -798,14 +798,26 @@ package vhn_ref_pkg;
     return lost_read_at.exists(line) && picked <= lost_read_at[line];
   endfunction
 
+  // A request picked before a lost write-back of its line is ordered ahead of it, so the write-back's
+  // poisoned write comes after whatever the request writes. Picks a cycle apart leave the order free.
+  function automatic void writeback_poison_last(longint line, longint picked);
+    if (picked < 0 || !lost_writeback_pick.exists(line) || picked > lost_writeback_pick[line] + 1) return;
+    if (picked < lost_writeback_pick[line] - 1) begin
+      home_poison[line] = 1;
+      home_poison_free.delete(line);
+    end else if (!home_poison[line]) home_poison_free[line] = 1;
+  endfunction
+
   function automatic void set_home_poison(longint line, bit poisoned, longint picked = -1);
     home_poison[line] = poisoned;
     if (lost_read_early(line, picked)) begin
       home_poison_free[line] = 1;
+      writeback_poison_last(line, picked);
       return;
     end
     home_poison_free.delete(line);
     lost_read_at.delete(line);
+    writeback_poison_last(line, picked);
   endfunction
 
   // every lookup between a warm-up command and the fall of BUSY is made outside directed mode
@@ -1136,6 +1148,8 @@ package vhn_ref_pkg;
       else home_poison.delete(longint'(htx[h].line));
       if (htx[h].copy_free) home_poison_free[longint'(htx[h].line)] = 1;
       htx[h].copy_saved = 0;
+      if (home_poison.exists(longint'(htx[h].line)))
+        writeback_poison_last(longint'(htx[h].line), picked_at(p, int'(o.req.rtag), o.sent_at));
     end
 
     // A record that socket_lost could not give to the lost read alone goes to this request when it
@@ -1242,6 +1256,19 @@ package vhn_ref_pkg;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p && cache_read(o.req.opc)) continue;
       if (htx[h].answered[q] && htx[h].kept_owner[q] && !late[q]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // an answer that kept the line as owner and that the home may have dropped, because irq_error does
+  // not date a timeout whose rise may have come from another error
+  function automatic bit owner_maybe_left(int p, outst_t o, int h);
+    logic [NUM_PORTS-1:0] late;
+    if (!htx.exists(h) || htx[h].line != o.line || htx[h].looked_up_at < o.sent_at) return 0;
+    late = late_answers(htx[h]);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q == p && cache_read(o.req.opc)) continue;
+      if (htx[h].answered[q] && htx[h].kept_owner[q] && late[q]) return 1;
     end
     return 0;
   endfunction
@@ -1503,8 +1530,14 @@ package vhn_ref_pkg;
         if (!((m.status == STS_OK && pred.may_ok) || (m.status == STS_POISON && pred.may_poison)))
           tb_error($sformatf("%s: status %0d, expected %s (%s)", where, m.status,
                              pred.may_poison ? "POISON" : "OK", pred.why == "" ? "clean line" : pred.why));
-        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o, int'(m.htag)))
-          set_home_poison(longint'(o.line), 1, picked);
+        else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o, int'(m.htag))) begin
+          // If that answer was taken, the read is poisoned by its data and writes nothing, so the
+          // home's copy is left free.
+          if (owner_maybe_left(p, o, int'(m.htag)) && !home_copy_poisoned(o.line, -1)) begin
+            home_poison[longint'(o.line)] = 0;
+            home_poison_free[longint'(o.line)] = 1;
+          end else set_home_poison(longint'(o.line), 1, picked);
+        end
         else if (m.status == STS_OK && home_poison_free.exists(longint'(o.line)))
           set_home_poison(longint'(o.line), 0, picked);
         if (m.status == STS_OK && m.state != CST_M && htx.exists(int'(m.htag)) && htx[int'(m.htag)].line == o.line &&
