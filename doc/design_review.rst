@@ -2225,10 +2225,12 @@ seeds of the loss stress that failed in one of the two simulators.
        write, and expected ``STS_POISON`` (``stress_ras_55``, seed 424,
        event simulator).
      - low
-     - Open. A timeout's late answers are to be dated from the loss, and an
-       answer that may be late and kept the line is to leave the copy's
-       poison free.
-     - ``stress_ras_55`` in the event simulator (a known issue)
+     - When the only answer that kept the line came from a silenced socket
+       after the rise of ``irq_error``, a poisoned read leaves the model's
+       copy of the line free, unless the copy was already poisoned. The
+       home may have taken that answer before the loss, and the read then
+       writes nothing.
+     - ``stress_ras_55``
    * - R136
      - In warm-up socket 3 sends a ``WRITEBACK`` of line 0x100008 whose REQ
        credit comes back at cycle 49,239, and its link falls with effect at
@@ -2239,11 +2241,12 @@ seeds of the loss stress that failed in one of the two simulators.
        of a socket) requires outside directed mode, later partial writes
        keep the poison, and port 2's ``NC_READ`` gets ``STS_POISON`` at
        cycle 50,425. The reference model poisoned its copy at the loss, and
-       then let the two transactions ordered ahead of the write-back
-       restore the copy saved at a lookup (R105) and clear the poison, so
-       it expected ``STS_OK`` (``stress_ras_47``, seed 390, event
-       simulator).
+       then let port 7's ``NC_WRITE`` restore the copy saved at its lookup
+       (R105) when it was pulled and clear the poison with its data, so it
+       expected ``STS_OK`` (``stress_ras_47``, seed 390, event simulator).
      - low
-     - Open. A transaction ordered ahead of a lost write-back is not to
-       undo the poison that the write-back's loss gives the copy.
+     - Open. A request whose REQ credit came back more than one cycle
+       before that of a lost write-back of its line is to leave the model's
+       copy poisoned whatever it writes or restores, and credits one cycle
+       apart or fewer are to leave the copy free.
      - ``stress_ras_47`` in the event simulator (a known issue)
