@@ -2245,8 +2245,8 @@ seeds of the loss stress that failed in one of the two simulators.
        (R105) when it was pulled and clear the poison with its data, so it
        expected ``STS_OK`` (``stress_ras_47``, seed 390, event simulator).
      - low
-     - Open. A request whose REQ credit came back more than one cycle
-       before that of a lost write-back of its line is to leave the model's
-       copy poisoned whatever it writes or restores, and credits one cycle
-       apart or fewer are to leave the copy free.
-     - ``stress_ras_47`` in the event simulator (a known issue)
+     - A request whose REQ credit came back more than one cycle before that
+       of a lost write-back of its line is ordered ahead of it, so the
+       model's copy stays poisoned whatever the request writes or restores.
+       Credits one cycle apart or fewer leave the copy free.
+     - ``stress_ras_47``
