@@ -259,19 +259,21 @@ as known.
   on the coverage build on another (poisoned dirty data that a lost
   socket's unperformed write may have collected marked the home's copy
   poisoned while another request owned the record), also fixed. The 149
-  tests of the loss-stress and RAS groups were run on this revision on the
-  coverage build with both model fixes named below, and in the event
-  simulator with the fix of R134 only (31 of them with that of R131 only).
-  In the event simulator, where CI leaves the reduced-size seeds to the
-  coverage build, `stress_ras_7`, `stress_ras_13`, `stress_ras_47` and
-  `stress_ras_55` fail, and on the coverage build `stress_ras_27` and
-  `lost_writer_offsets_posted` fail (see `dv/tests/known_issues.txt` for
-  each status and cycle). The last is a fault of the loss stress's
-  posted-write window. Each of the others was traced to a fault of the
+  tests of the loss-stress and RAS groups were run in the event simulator
+  with the model fixes of R132 and R133 (147 passed, `stress_ras_47` and
+  `stress_ras_55` failed) and, separately, with those of R135 and R136
+  (147 passed, `stress_ras_7` and `stress_ras_13` failed). With all four
+  fixes together only those four seeds were run in the event simulator,
+  and CI runs the reduced-size seeds on the coverage build. On the
+  coverage build the four seeds and, with the fixes of R132 and R133, the
+  RAS groups passed. Each of the four had been traced to a fault of the
   reference model in which the home's status is one that the interface
-  specification requires or allows (R121, R132, R133, R135 and R136, open).
-  Two more traced model faults are fixed (R131, R134), so `stress_ras_19`
-  and `stress_ras_14` pass. The seeds that reached R122 and R123 no longer
+  specification requires or allows. On the coverage build `stress_ras_27`
+  and `lost_writer_offsets_posted` fail (see `dv/tests/known_issues.txt`
+  for each status and cycle). The last is a fault of the loss stress's
+  posted-write window, and the first a fault of the reference model
+  (R121, open). Traced model faults R131 and R134 are fixed as well, so
+  `stress_ras_19` and `stress_ras_14` pass. The seeds that reached R122 and R123 no longer
   do, so a directed test of each is owed. No data
   corruption or hang of the design was found in this round. One read of wrong data with good status after a
   sync-flood reset (seed 110, in an early round) was never traced and was
