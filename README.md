@@ -425,19 +425,18 @@ as known.
   data a probe took before the reset, answering the home's pull with a
   cancel (Credits and the restart handshake). The random stimulus uses
   neither, and which directed tests reach them was not traced.
-- CI: the last full `bash .ci/run` was made on a clean clone of the
-  revision before the work and retirement rules moved into the dwell
-  checker, with an empty HOME, and took 44.2 minutes on 8 cores, which
-  misses the half hour that the requirements aim at: lint, elaboration,
-  the 31 proofs and the mutants (42 killed, 10 proved equivalent, one
-  waived) passed, the tests in the event simulator passed (94, with the 4
-  listed seeds of the loss stress reported as known, the others being left
-  to the coverage build), and the coverage target ran 282 tests, all
-  passing. After the move, which changes no rule, `make lint`, `make
-  mutants`, the Verilator build of the testbench and 22 runs of the four
-  new tests, the dwell tests and random, stress and smoke tests in both
-  simulators passed, and the 14 of them that the full run also made gave
-  the same logs. The testbench draws its random stimulus
+- CI: the last full `bash .ci/run` that finished was made on a clean
+  clone of an earlier revision with an empty HOME and took 44.2 minutes on
+  8 cores, which misses the half hour that the requirements aim at (94
+  tests in the event simulator, 282 coverage runs, all passing). On this
+  revision a full run on a clean clone with an empty HOME passed lint,
+  elaboration, the 31 proofs and the mutants (42 killed, 10 proved
+  equivalent, one waived), and its tests and coverage targets had not
+  finished when this was written, with the machine loaded by the run alone
+  to a load of about 45. Before it, the five eviction tests passed on the
+  coverage build of the revision before the model fixes of R135 and R136,
+  and those fixes were run as described under the loss stress above.
+  The testbench draws its random stimulus
   from the simulator's own generator, so a test on the coverage build is
   another
   random run than the event simulator's with the same seed. The top-level tests that run only in Verilator lose the
