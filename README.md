@@ -431,9 +431,10 @@ as known.
   tests in the event simulator, 282 coverage runs, all passing). On this
   revision a full run on a clean clone with an empty HOME passed lint,
   elaboration, the 31 proofs and the mutants (42 killed, 10 proved
-  equivalent, one waived), and its tests and coverage targets had not
-  finished when this was written, with the machine loaded by the run alone
-  to a load of about 45. Before it, the five eviction tests passed on the
+  equivalent, one waived) and the tests in the event simulator (95 passed,
+  in 36.9 minutes), and its coverage target had finished 202 runs, all
+  passing (20 of them loss-stress seeds), but not the rest when this was
+  written, so no coverage figure of this revision is given. Before it, the five eviction tests passed on the
   coverage build of the revision before the model fixes of R135 and R136,
   and those fixes were run as described under the loss stress above.
   The testbench draws its random stimulus
