@@ -211,7 +211,7 @@ are kept as boxes and simulated from their RTL models. The target runs outside C
 | probes in directed mode at most 10% of broadcast on an 80% private mix | 0.017 (273 directed against 15,890 broadcast probes) | `make perf` (`perf_probe`) |
 | 8 ways disabled under full load within 300,000 cycles, no acceptance gap over 64 cycles | met at the shipped size on a filled filter under full read load: with the throughput memory the sweep finishes in 164,452 cycles and the longest run in which a waiting request was not accepted is 35 cycles; with a memory that takes one read in 8 cycles and sets 0 to 1,023 filled, 43,906 to 43,958 cycles and 17 to 23 cycles on four seeds; at 512 sets 11,150 and 28 cycles, and at 512 sets with the reduced pools 15,901 and 30 cycles | `make perf` (`perf_reconfig`, `perf_reconfig_trickle` to `perf_reconfig_trickle_4`), `make run-way_disable_full_load`, `make run-way_disable_small_pools` |
 | write-back stream against 60-cycle write responses, one line per cycle (write-bandwidth budget, design review R11) | 1.000 lines per cycle (4,000 W beats in 4,000 cycles), shipped build | `make perf` (`writeback_stream`) |
-| line and branch coverage of the RTL, at least 90% each | 94.2% of line points (784 of 832) and 94.4% of branch points (1,482 of 1,570), reduced build, merged from the 282 passing coverage runs; 63 of 63 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, at least 90% each | 94.2% of line points (784 of 832) and 94.5% of branch points (1,483 of 1,570), reduced build, merged from the 292 passing coverage runs; 63 of 63 cover points hit | `make coverage` |
 | timing at 400 MHz (2,500 ps at the slow corner), full size | 697,017 cells, 126,507 registers and 88 RAM macros (64 single-port of 2,048 x 39 for the probe filter, 8 single-port of 64 x 256 for the write buffer and 16 one-write one-read of 64 x 64 for the data buffer), area 325,711 um²; synthesis's layout estimate meets 2,500 ps with the 100 ps setup uncertainty of the constraints held back and 43 ps to spare beyond it, latest path from a tracker entry's state register into another entry's `linked` register; not laid out at full size | `make synth` |
 | reduced build routed, no DRC, no negative slack at both corners | met: every net routed, 0 router DRC violations and 0 on the DRC check of the routed database, 1,251,168 instances (752,633 of them fill), 98,288 registers, 80 RAM macros (64 single-port of 128 x 64 for the probe filter and 16 one-write one-read of 64 x 64 for the data buffer), 92,870 um² at 42% utilization; with the 100 ps setup uncertainty in force, worst setup slack +254.78 ps (WC) and +1,204.85 ps (BC), worst hold slack +55.18 ps (WC) and +21.18 ps (BC), on the ports setup +492.78 ps (inputs) and +630.73 ps (outputs) at WC, hold +63.53 ps and +159.42 ps at WC and +49.57 ps and +100.70 ps at BC, reset recovery +1,245.77 ps (WC) and removal +150.48 ps (BC); worst setup endpoint a tracker entry's `linked` register | `make pnr` |
 | routed netlist equal to the RTL | on the layout above, equal in two steps with exit code 0 of the checker in all 26 checks: the synthesized reduced netlist against the RTL in 25 unit checks (the longest, `vhn_ingress`, 21 s) and the routed netlist against the synthesized one, flat (26 s) | `make pnr` |
@@ -425,18 +425,14 @@ as known.
   data a probe took before the reset, answering the home's pull with a
   cancel (Credits and the restart handshake). The random stimulus uses
   neither, and which directed tests reach them was not traced.
-- CI: the last full `bash .ci/run` that finished was made on a clean
-  clone of an earlier revision with an empty HOME and took 44.2 minutes on
-  8 cores, which misses the half hour that the requirements aim at (94
-  tests in the event simulator, 282 coverage runs, all passing). On this
-  revision a full run on a clean clone with an empty HOME passed lint,
-  elaboration, the 31 proofs and the mutants (42 killed, 10 proved
-  equivalent, one waived) and the tests in the event simulator (95 passed,
-  in 36.9 minutes), and its coverage target had finished 202 runs, all
-  passing (20 of them loss-stress seeds), but not the rest when this was
-  written, so no coverage figure of this revision is given. Before it, the five eviction tests passed on the
-  coverage build of the revision before the model fixes of R135 and R136,
-  and those fixes were run as described under the loss stress above.
+- CI: the last full `bash .ci/run`, on a clean clone of this revision's
+  code with an empty HOME, passed every target in 79.3 minutes on 8 cores,
+  which misses the half hour that the requirements aim at by far: lint,
+  elaboration, the 31 proofs, the mutants (42 killed, 10 proved
+  equivalent, one waived), 95 tests in the event simulator and 292
+  coverage runs. The coverage chain took the whole time, its Verilator
+  build alone about 26 minutes while the event simulator's runs loaded
+  the machine to about 45. An earlier revision took 44.2 minutes.
   The testbench draws its random stimulus
   from the simulator's own generator, so a test on the coverage build is
   another
