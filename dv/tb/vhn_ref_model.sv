@@ -1287,27 +1287,16 @@ package vhn_ref_pkg;
   // M or O. The answer decides, not the caches at the response: a socket that has evicted the line
   // since still counts, because its eviction is ordered behind the read, and a lost socket that the
   // test has not yet reported still shows the copy that went with it. An answer that the home may have
-  // dropped does not count, because a poisoned read shows that it was dropped.
-  function automatic bit owner_left(int p, outst_t o, int h);
+  // dropped does not count, because a poisoned read shows that it was dropped. With dropped set, the
+  // function asks instead for such an answer that the home may have dropped, because irq_error does
+  // not date a timeout whose rise may have come from another error.
+  function automatic bit owner_left(int p, outst_t o, int h, bit dropped = 0);
     logic [NUM_PORTS-1:0] late;
     if (!htx.exists(h) || htx[h].line != o.line || htx[h].looked_up_at < o.sent_at) return 0;
     late = late_answers(htx[h]);
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p && cache_read(o.req.opc)) continue;
-      if (htx[h].answered[q] && htx[h].kept_owner[q] && !late[q]) return 1;
-    end
-    return 0;
-  endfunction
-
-  // an answer that kept the line as owner and that the home may have dropped, because irq_error does
-  // not date a timeout whose rise may have come from another error
-  function automatic bit owner_maybe_left(int p, outst_t o, int h);
-    logic [NUM_PORTS-1:0] late;
-    if (!htx.exists(h) || htx[h].line != o.line || htx[h].looked_up_at < o.sent_at) return 0;
-    late = late_answers(htx[h]);
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      if (q == p && cache_read(o.req.opc)) continue;
-      if (htx[h].answered[q] && htx[h].kept_owner[q] && late[q]) return 1;
+      if (htx[h].answered[q] && htx[h].kept_owner[q] && late[q] == dropped) return 1;
     end
     return 0;
   endfunction
@@ -1572,7 +1561,7 @@ package vhn_ref_pkg;
         else if (m.status == STS_POISON && m.state != CST_M && !owner_left(p, o, int'(m.htag))) begin
           // If that answer was taken, the read is poisoned by its data and writes nothing, so the
           // home's copy is left free.
-          if (owner_maybe_left(p, o, int'(m.htag)) && !home_copy_poisoned(o.line, -1)) begin
+          if (owner_left(p, o, int'(m.htag), 1) && !home_copy_poisoned(o.line, -1)) begin
             home_poison[longint'(o.line)] = 0;
             home_poison_free[longint'(o.line)] = 1;
           end else set_home_poison(longint'(o.line), 1, picked);
